@@ -1,0 +1,105 @@
+# Wicklow-CPU build, lint and test driver. Run from the repository root.
+#
+#   make lint test elab    the CI checks (.ci/run adds -k and -j), then: make summary
+#   make test-<name>       one registered test (likewise lint-verilator-edge, elab-sensor, ...)
+#   make summary           every check's result, last line "N passed, N failed"
+#
+#   BUILD_DIR=<dir>        build products (default build)
+#   CFG=edge|sensor        configuration of the tests that need one (default edge); lint and
+#                          elab always cover every configuration in CONFIGS
+#
+# Every check runs through dv/run_check.sh: it logs to $(BUILD_DIR)/<name>/<name>.log, writes
+# $(BUILD_DIR)/results/<name>.pass or .fail, and never stops make, so one failure does not hide
+# the others. dv/summary.sh then gives the exit status: a failure makes it non-zero unless the
+# check's name is the first word of a line in $(KNOWN_ISSUES) (name, then the reason).
+#
+# A unit test registers itself in dv/unit/<name>/test.mk (top-level tests likewise anywhere
+# under dv/): it adds <name> to UNIT_TESTS (or TOP_TESTS) and defines test-<name>, usually with
+# $(call verilator_test,...).
+
+BUILD_DIR ?= build
+CFG ?= edge
+CONFIGS := edge sensor
+TOP := wk_core
+RESULTS := $(BUILD_DIR)/results
+KNOWN_ISSUES ?= doc/known_issues.rst
+
+ifeq ($(filter $(CFG),$(CONFIGS)),)
+  $(error CFG must be one of: $(CONFIGS))
+endif
+
+# File list of configuration CFG, for tests that compile the design.
+CFG_FLIST := rtl/wk_$(CFG).f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+
+# $(call run_check,name,command)
+run_check = dv/run_check.sh $(RESULTS) $(1) $(BUILD_DIR)/$(1)/$(1).log "$(2)"
+
+# Testbench build: timing for clocks and delays (default unit 1 ns; delays computed at run time
+# are intended, hence no ZERODLY warning), assertions on, random initial state.
+VERILATOR_TB_FLAGS := --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-ZERODLY \
+                      -j 2 --x-assign unique --x-initial unique
+# $(call verilator_test,name,top module,sources and options,run arguments)
+verilator_test = $(call run_check,$(1),$(VERILATOR) $(VERILATOR_TB_FLAGS) \
+                 --Mdir $(BUILD_DIR)/$(1)/obj --top-module $(2) $(3) \
+                 && $(BUILD_DIR)/$(1)/obj/V$(2) +verilator+rand+reset+2 $(4))
+
+# Sources of a testbench of the common cells: the macro package, the cells found by module
+# name, and their checkers.
+COMMON_TB_SOURCES := rtl/common/wk_ram_macro_pkg.sv -y rtl/common -y rtl/common/asap7 \
+                     -f dv/assertions/common/wk_common_sva.f
+
+UNIT_TESTS :=
+TOP_TESTS :=
+include $(sort $(shell find dv -name test.mk))
+TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(CONFIGS))
+LINT_SLANG := $(addprefix lint-slang-,$(CONFIGS))
+LINT_CHECKS := $(LINT_VERILATOR) $(LINT_SLANG) lint-format
+ELAB_CHECKS := $(addprefix elab-,$(CONFIGS))
+ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS)
+
+.PHONY: lint test elab summary clean $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix test-,$(TESTS))
+
+lint: $(LINT_CHECKS)
+	@dv/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(LINT_CHECKS)
+
+test: $(addprefix test-,$(TESTS))
+	@dv/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(TESTS)
+
+elab: $(ELAB_CHECKS)
+	@dv/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(ELAB_CHECKS)
+
+summary:
+	@dv/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(ALL_CHECKS)
+
+# Verilator -Wall on the RTL of one configuration, waivers in lint/verilator.vlt.
+$(LINT_VERILATOR): lint-verilator-%:
+	@$(call run_check,$@,$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/wk_$*.f \
+	  --top-module $(TOP))
+
+# slang with warnings as errors, options and waivers in lint/slang.flags.
+$(LINT_SLANG): lint-slang-%:
+	@$(call run_check,$@,$(SLANG) -f lint/slang.flags -f rtl/wk_$*.f --top $(TOP))
+
+# Verible's formatter must leave every file unchanged; no line over 100 columns.
+lint-format:
+	@$(call run_check,$@,test -n '$(SV_FILES)' || exit 1; printf '%s\n' $(SV_FILES) \
+	  | xargs -n 1 $(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify; status=\$$?; \
+	  awk 'length > 100 { print FILENAME \":\" FNR \": over 100 columns\"; bad = 1 } \
+	  END { exit bad }' $(SV_FILES) && exit \$$status)
+
+# Yosys elaboration of one configuration: no stray latch, loop, undriven or multiple driver.
+$(ELAB_CHECKS): elab-%:
+	@$(call run_check,$@,ELAB_FLIST=rtl/wk_$*.f ELAB_TOP=$(TOP) ELAB_OUT=$(BUILD_DIR)/$@ \
+	  $(YOSYS) -q -l $(BUILD_DIR)/$@/yosys.log -c lint/elab.tcl)
+
+clean:
+	rm -rf $(BUILD_DIR)

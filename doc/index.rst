@@ -1,0 +1,27 @@
+Wicklow-CPU
+===========
+
+Specification of the Wicklow-CPU RV64GC out-of-order core.
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   integration
+   common
+   bpu
+   ftq
+   ifu
+   decode
+   rename
+   isu
+   exu
+   lsu
+   dcache
+   biu
+   rob
+   registers
+   testbench
+   testplan
+   known_issues

@@ -1,0 +1,300 @@
+Registers
+=========
+
+Every control and status register (CSR) that Wicklow-CPU implements, from the privileged
+specification (machine and supervisor levels, RV64, Sv39) with Zicntr and Zihpm, plus three
+custom machine-mode registers. The CSR file is ``wk_csr`` in the commit unit (``rob.rst``);
+``sw/wk_csr.h`` gives the addresses and fields to C code.
+
+.. contents::
+   :local:
+
+Access rules
+------------
+
+A CSR instruction is an illegal-instruction exception (``mcause`` 2, ``mtval`` the encoding)
+when:
+
+* the address is not in the tables below;
+* the current privilege is below the address's level, bits [9:8] (0 U, 1 S, 3 M);
+* it writes (``CSRRW``/``CSRRWI``, or ``CSRRS``/``CSRRC`` and their immediate forms with a
+  non-zero ``rs1`` field or ``zimm``) a read-only address, bits [11:10] = 3;
+* it reads a counter view (``cycle``, ``time``, ``instret``, ``hpmcounterN``) in S or U with
+  the counter's ``mcounteren`` bit clear, or in U with its ``scounteren`` bit clear;
+* it accesses ``satp`` in S with ``mstatus.TVM`` set;
+* it accesses ``fflags``, ``frm`` or ``fcsr`` while the FPU is absent (parameter
+  ``FPU_PRESENT`` = 0, the present state) or ``mstatus.FS`` is Off.
+
+Fields that are not listed read zero and ignore writes. WARL fields keep a legal value as
+stated for each. Reads have no side effects. A write takes effect when the instruction
+commits; the next instruction is fetched again, so it sees the new state.
+
+Reset values are given for every register: the core leaves reset in M mode with every CSR at
+the value listed (the same values as the reference model).
+
+Unprivileged and user-level
+---------------------------
+
+========== ================ ====== =====================================================
+address    name             access meaning
+========== ================ ====== =====================================================
+0x001      ``fflags``       URW    FP accrued exceptions [4:0] NV DZ OF UF NX (FPU only)
+0x002      ``frm``          URW    FP rounding mode [2:0], any value (FPU only)
+0x003      ``fcsr``         URW    ``frm`` [7:5], ``fflags`` [4:0] (FPU only)
+0xC00      ``cycle``        URO    view of ``mcycle``
+0xC01      ``time``         URO    the ``time_i`` input of the core
+0xC02      ``instret``      URO    view of ``minstret``
+0xC03-C1F  ``hpmcounter3``  URO    views of ``mhpmcounter3`` to ``mhpmcounter31``
+           to ``31``
+========== ================ ====== =====================================================
+
+A write to ``fflags``, ``frm`` or ``fcsr`` sets ``mstatus.FS`` to Dirty. All reset to 0.
+
+Supervisor level
+----------------
+
+========== ================ ====== =====================================================
+address    name             access meaning
+========== ================ ====== =====================================================
+0x100      ``sstatus``      SRW    view of ``mstatus``: SIE, SPIE, SPP, FS, SUM, MXR
+                                   writable; UXL and SD read
+0x104      ``sie``          SRW    ``mie`` AND ``mideleg``; writes only where ``mideleg``
+                                   is set
+0x105      ``stvec``        SRW    as ``mtvec``
+0x106      ``scounteren``   SRW    [31:0] all writable (CY, TM, IR, HPM3 to HPM31)
+0x10A      ``senvcfg``      SRW    FIOM [0] writable, the rest zero
+0x140      ``sscratch``     SRW    64 bits
+0x141      ``sepc``         SRW    [63:1], bit 0 reads zero
+0x142      ``scause``       SRW    64 bits as written (interrupt bit 63, code)
+0x143      ``stval``        SRW    64 bits
+0x144      ``sip``          SRW    ``mip`` AND ``mideleg``; only SSIP is writable, where
+                                   ``mideleg`` is set
+0x180      ``satp``         SRW    MODE [63:60], ASID [59:44], PPN [43:0]
+========== ================ ====== =====================================================
+
+``satp`` is WARL: MODE 0 (Bare) and 8 (Sv39) are accepted; a write of any other MODE leaves the
+whole register unchanged. ASID has 16 writable bits, PPN 44. Until the MMU is built, the MODE
+is stored and broadcast but translation stays Bare. All reset to 0.
+
+Machine level
+-------------
+
+========== =================== ====== ==================================================
+address    name                access meaning
+========== =================== ====== ==================================================
+0xF11      ``mvendorid``       MRO    0 (not a registered vendor)
+0xF12      ``marchid``         MRO    parameter ``MARCHID``, default 0
+0xF13      ``mimpid``          MRO    parameter ``MIMPID``, default 0
+0xF14      ``mhartid``         MRO    the ``hart_id_i`` input
+0xF15      ``mconfigptr``      MRO    0 (no configuration structure)
+0x300      ``mstatus``         MRW    fields below
+0x301      ``misa``            MRW    read-only value below; writes are ignored
+0x302      ``medeleg``         MRW    exception delegation, writable bits below
+0x303      ``mideleg``         MRW    interrupt delegation: SSI [1], STI [5], SEI [9]
+0x304      ``mie``             MRW    SSIE [1], MSIE [3], STIE [5], MTIE [7], SEIE [9],
+                                      MEIE [11]
+0x305      ``mtvec``           MRW    BASE [63:2], MODE [0] (0 direct, 1 vectored); bit 1
+                                      reads zero
+0x306      ``mcounteren``      MRW    [31:0] all writable
+0x30A      ``menvcfg``         MRW    FIOM [0] writable, the rest zero
+0x320      ``mcountinhibit``   MRW    CY [0], IR [2], HPM3 to HPM31 [31:3] writable; [1] zero
+0x323-33F  ``mhpmevent3``      MRW    event number, see `Performance events`_
+           to ``31``
+0x340      ``mscratch``        MRW    64 bits
+0x341      ``mepc``            MRW    [63:1], bit 0 reads zero
+0x342      ``mcause``          MRW    64 bits as written (interrupt bit 63, code)
+0x343      ``mtval``           MRW    64 bits
+0x344      ``mip``             MRW    pending interrupts, below
+0x3A0      ``pmpcfg0``         MRW    configuration of PMP entries 0 to 7
+0x3A2      ``pmpcfg2``         MRW    entries 8 to 15 (zero with 8 entries)
+0x3A4-3AE  ``pmpcfg4``         MRW    even addresses: entries 16 to 63, read zero
+           to ``14``
+0x3B0-3EF  ``pmpaddr0``        MRW    PMP addresses; entries from ``PMP_ENTRIES`` upward read
+           to ``63``                  zero
+0xB00      ``mcycle``          MRW    cycle counter, 64 bits
+0xB02      ``minstret``        MRW    instructions retired, 64 bits
+0xB03-B1F  ``mhpmcounter3``    MRW    event counters, 64 bits; from ``3 + HPM_N`` upward zero
+           to ``31``
+========== =================== ====== ==================================================
+
+The odd ``pmpcfg`` addresses (0x3A1 to 0x3AF) and 0xB01 do not exist on RV64 and are illegal.
+All reset to 0 except ``misa``, ``mhartid`` and the read-only fields of ``mstatus``.
+
+mstatus
+~~~~~~~
+
+======= ======== ===== =================================================================
+bits    field    reset behaviour
+======= ======== ===== =================================================================
+1       SIE      0     S interrupt enable
+3       MIE      0     M interrupt enable
+5       SPIE     0     SIE before the last trap to S
+7       MPIE     0     MIE before the last trap to M
+8       SPP      0     privilege before the last trap to S (0 U, 1 S)
+12:11   MPP      0     privilege before the last trap to M; WARL: a write of 2 gives 0 (U)
+14:13   FS       0     FP state Off/Initial/Clean/Dirty, writable (S mode is implemented)
+17      MPRV     0     loads and stores use the privilege in MPP
+18      SUM      0     S-mode access to U pages
+19      MXR      0     loads from executable pages
+20      TVM      0     ``satp`` access and ``sfence.vma`` in S are illegal
+21      TW       0     ``wfi`` outside M is illegal
+22      TSR      0     ``sret`` in S is illegal
+33:32   UXL      2     read-only: XLEN 64 in U
+35:34   SXL      2     read-only: XLEN 64 in S
+63      SD       0     read-only: FS is Dirty
+======= ======== ===== =================================================================
+
+UBE, SBE, MBE (little-endian), VS and XS read zero. ``sstatus`` shows SIE, SPIE, SPP, FS, SUM,
+MXR, UXL and SD of the same register.
+
+misa
+~~~~
+
+MXL [63:62] = 2 (RV64) and the extension bits A [0], C [2], I [8], M [12], S [18], U [20],
+plus D [3] and F [5] when ``FPU_PRESENT`` is 1: ``0x8000_0000_0014_1105`` now,
+``0x8000_0000_0014_112D`` with the FPU. The register is read-only: writes are ignored.
+
+medeleg
+~~~~~~~
+
+Writable bits, as in the reference model: 0 instruction misaligned, 1 instruction access
+fault, 2 illegal instruction, 3 breakpoint, 4 load misaligned, 5 load access fault, 6
+store/AMO misaligned, 7 store/AMO access fault, 8 ECALL from U, 9 ECALL from S, 12
+instruction page fault, 13 load page fault, 15 store/AMO page fault, 18 software check, 19
+hardware error (the last two are never raised). ECALL from M [11] and every other bit read
+zero.
+
+mip and sip
+~~~~~~~~~~~
+
+======= ====== ==============================================================================
+bit     field  source
+======= ====== ==============================================================================
+1       SSIP   software bit, writable in ``mip``, and in ``sip`` when delegated
+3       MSIP   ``irq_m_soft_i``, read-only
+5       STIP   software bit, writable in ``mip`` (M-mode timer emulation)
+7       MTIP   ``irq_m_timer_i``, read-only
+9       SEIP   software bit, writable in ``mip``, OR-ed with ``irq_s_ext_i`` when read; in the
+               read-modify-write of ``CSRRS``/``CSRRC`` only the software bit takes part
+11      MEIP   ``irq_m_ext_i``, read-only
+======= ====== ==============================================================================
+
+The interrupt lines are synchronized (two stages), so a read shows a line two to three cycles
+after it changes.
+
+mtvec and stvec
+~~~~~~~~~~~~~~~
+
+BASE [63:2] holds any 4-byte-aligned address. MODE [1:0] is WARL: bit 0 is stored, bit 1
+reads zero (a write of 2 gives direct, 3 vectored). In vectored mode an interrupt goes to
+BASE + 4 x code; exceptions always go to BASE.
+
+PMP
+~~~
+
+``PMP_ENTRIES`` (8) entries, a granularity of 4 bytes (the reference model is run with the
+same). Each ``pmpcfg`` byte: R [0], W [1], X [2], A [4:3] (0 Off, 1 TOR, 2 NA4, 3 NAPOT),
+L [7]; [6:5] read zero. WARL and lock rules:
+
+* a write of W = 1 with R = 0 stores W = 0;
+* an entry with L set ignores writes to its ``pmpcfg`` byte and its ``pmpaddr``; ``pmpaddr``
+  of entry i also ignores writes while entry i+1 is locked with A = TOR;
+* ``pmpaddr`` holds bits [55:2] of the address, 54 bits; bits [63:54] read zero.
+
+L is cleared only by reset. The checks on fetches, loads, stores and walks come with the MMU.
+
+Counters
+~~~~~~~~
+
+``mcycle`` counts every core clock cycle in which the commit unit is clocked (not in light idle),
+``minstret`` every retired instruction (a trap, including ``ecall`` and ``ebreak``, retires
+nothing). An explicit write takes precedence over the increment of the same instruction. Each
+counter stops while its ``mcountinhibit`` bit is set.
+
+Performance events
+~~~~~~~~~~~~~~~~~~
+
+``mhpmevent3`` to ``mhpmevent(2 + HPM_N)`` (``HPM_N`` = 8: ``mhpmevent3`` to ``mhpmevent10``)
+hold an event number in [4:0]; a write of a number at or above 13 stores 0 (no event). Counter
+``mhpmcounter(3+n)`` adds one in each cycle in which its event occurs.
+
+====== ======================== ==============================================================
+number event                    counted when
+====== ======================== ==============================================================
+0      none                     never
+1      L1-BTB demand miss       an L1-BTB lookup missed while the L2-BTB hit
+2      prefetch-buffer hit      a demand lookup hit the L1-BTB prefetch buffer
+3      L2-BTB override          the L2-BTB overrode the P1 prediction
+4      TAGE override            the TAGE predictor overrode the bimodal prediction
+5      I-cache miss             an I-cache demand miss
+6      D-cache miss             a D-cache demand miss
+7      branch mispredict        the branch unit reported a mispredict
+8      ITLB miss                an ITLB miss
+9      DTLB miss                a DTLB miss
+10     ordering replay          a memory-ordering violation replay
+11     resteer                  a decode-time resteer
+12     load replay              a load-shadow cancel and replay in the issue queues
+====== ======================== ==============================================================
+
+Each unit drives its own bit of the event vector; the events of units that are not built yet
+never occur.
+
+Custom registers
+----------------
+
+Machine-mode read/write range 0x7C0 to 0x7FF; addresses 0x7C3 to 0x7FF are illegal.
+
+wkctrl (0x7C0)
+~~~~~~~~~~~~~~
+
+======= ================= ===== ===============================================================
+bits    field             reset behaviour
+======= ================= ===== ===============================================================
+0       BTB_PREFETCH      1     L1-BTB prefetcher enable
+1       STREAM_PREFETCH   1     D-cache stream prefetcher enable
+2       FETCH_PREFETCH    1     fetch-directed I-cache prefetch enable
+======= ================= ===== ===============================================================
+
+Read/write; bits [63:3] read zero. The enables reach the units in ``wk_csr_state_t.wkctrl``
+after the write commits.
+
+wkbuserr (0x7C1)
+~~~~~~~~~~~~~~~~
+
+======= ========= ===== ===================================================================
+bits    field     reset behaviour
+======= ========= ===== ===================================================================
+0       PENDING   0     a write-back error was recorded; drives ``bus_error_irq_o``; write 1
+                        to clear (also clears OVERFLOW)
+1       OVERFLOW  0     a further error arrived while PENDING was set; write 1 to clear
+3:2     RESP      0     BRESP of the recorded error (2 SLVERR, 3 DECERR), read-only
+7:4     ID        0     AXI write ID of the recorded error, read-only
+======= ========= ===== ===================================================================
+
+An error reported by the bus interface while PENDING is clear sets PENDING and records RESP,
+ID and the line address; while PENDING is set it only sets OVERFLOW, so the record is the first
+error since the last clear. An error in the same cycle as a clearing write is recorded after the
+clear, so it is never lost. The write value is formed as for every CSR (``CSRRW`` the operand,
+``CSRRS``/``CSRRC`` from the old value), and its one bits clear: software clears with ``csrw``.
+
+wkbuserraddr (0x7C2)
+~~~~~~~~~~~~~~~~~~~~
+
+Physical line address of the recorded error: bits [55:6], [5:0] and [63:56] zero. Writes are
+ignored (no exception). Reset 0.
+
+Differences from the reference model
+------------------------------------
+
+Where the specification leaves a choice, the CSR file follows the reference model, except:
+
+* ``misa`` is read-only (the reference model lets software clear M, A, C, F and D);
+* ``satp.ASID`` has 16 bits (the architecture's MMU has ASIDs);
+* ``menvcfg.FIOM`` and ``senvcfg.FIOM`` are writable;
+* ``mhpmevent3`` upward hold event numbers and the counters count;
+* ``marchid`` is 0;
+* the software ``SEIP`` bit alone takes part in a ``CSRRS``/``CSRRC`` of ``mip``;
+* the debug trigger registers, ``mseccfg``, ``scontext`` and ``mcontext`` are not implemented.
+
+The testbench hands the values of non-deterministic reads to the reference model; tests do not
+rely on the other differences.

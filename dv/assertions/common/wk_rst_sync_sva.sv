@@ -1,0 +1,28 @@
+// wk_rst_sync_sva: checker for wk_rst_sync, bound to every instance.
+// In functional mode rst_no is low while rst_ni is low and until the second rising edge of clk_i
+// after rst_ni rises, and high from then on. In test mode rst_no is rst_ni.
+module wk_rst_sync_sva (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_mode_i,
+    input logic rst_no
+);
+
+  // Edges with rst_ni high since it last fell (saturating at two).
+  logic [1:0] edges_released;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) edges_released <= 2'd0;
+    else if (edges_released != 2'd2) edges_released <= edges_released + 2'd1;
+  end
+
+  a_in_reset :
+  assert property (@(posedge clk_i) !test_mode_i && edges_released != 2'd2 |-> !rst_no);
+
+  a_released :
+  assert property (@(posedge clk_i) !test_mode_i && edges_released == 2'd2 |-> rst_no);
+
+  a_bypass :
+  assert property (@(posedge clk_i) test_mode_i |-> rst_no == rst_ni);
+
+endmodule
