@@ -1,0 +1,433 @@
+Prediction unit
+===============
+
+The prediction unit ``wk_bpu`` (``rtl/bpu``) predicts one fetch block per cycle and writes it
+into the fetch target queue (``wk_ftq``, see the FTQ section). It holds the L1-BTB, the L2-BTB,
+the bimodal direction predictor, the return stack and the speculative history, and it repairs
+its speculative state from the checkpoints that the FTQ keeps for every block. It runs on
+``clk_i`` with the synchronized active-low reset ``rst_ni``. Sizes are parameters that default
+from ``wk_cfg_pkg`` and are checked at elaboration.
+
+.. contents::
+   :local:
+
+Scope of this release
+---------------------
+
+Built: the L1-BTB, the L2-BTB with its P2 to P4 override and victim path, the bimodal
+predictor, the return stack with checkpoint repair, the speculative history register, next-PC
+selection, training from the FTQ and BTB correction from decode-time resteers.
+
+Not built yet: the TAGE-class predictor (its P3 override input exists and is driven to "no
+override", see `P3 override hook`_), the indirect target predictor (indirect jumps and calls
+are predicted with the BTB target), and the attachment of the L1-BTB prefetcher: its ports
+(trigger, L1-BTB write copy, L2-BTB request as a fifth port priority below the queued write,
+prefetch-buffer probe in P2 with an override at the end of P2) as its own section lists them.
+
+Fetch blocks
+------------
+
+A fetch block starts at its start PC ``S`` (any 2-byte aligned address) and lies within the
+32-byte region of ``S``. A prediction gives at most one branch for the block, the one recorded
+in the BTB entry of ``S``:
+
+* **predicted taken** (``taken`` = 1): the block ends with the branch at parcel offset
+  ``br_off`` (a 4-byte branch in the last parcel takes its upper half from the next region);
+  the next block starts at ``target``;
+* **not taken, or no branch**: the block runs to the end of the 32-byte region; the next block
+  starts at the next 32-byte boundary, ``{S[63:5] + 1, 5'b0}`` (*fall-through*). A conditional
+  branch predicted not taken does not end the block.
+
+The BTBs are indexed by ``S`` and hold one branch per block. Never-taken branches get no entry.
+
+Pipeline and timing
+-------------------
+
+======= ===============================================================================
+stage   work in the cycle (2.5 ns)
+======= ===============================================================================
+P1      PC register ``pc_p1``: L1-BTB set read (flops) and tag compare of all ways, way
+        select, bimodal counter read (flops), return-stack top read, next-PC select, the
+        redirect priority mux into ``pc_p1``, the FTQ entry write and the return-stack and
+        history update at the end of the cycle
+P2      the P1 block's pipeline register; for an L1-BTB miss, the L2-BTB read request (address
+        from this register into the four way RAMs)
+P3      the RAMs' read data; registered into P4 (four ways)
+P4      partial-tag compare of the four ways, way select, direction and target; the override
+        redirects P1 at the end of the cycle and corrects the FTQ entry; the hit is copied into
+        the L1-BTB (request registered for the U stage)
+U       L1-BTB update stage (write side): set read, tag compare, hit or victim choice, write at
+        the end of the cycle, victim into the L2 write queue
+======= ===============================================================================
+
+Throughput and latency, all from the definitions below:
+
+* One prediction per cycle while the FTQ accepts: a block predicted in cycle *t* has its
+  successor predicted in *t+1*, also after an L1-BTB taken hit (no bubble).
+* L2-BTB hit after an L1-BTB miss: the block missed in P1 at *t*; its taken successor is
+  predicted in *t+4*. The three predictions made in *t+1* to *t+3* (fall-through path) are
+  squashed: **three bubbles**. A hit that predicts not taken leaves them in place (no bubble).
+* External redirect (flush, mispredict, resteer) seen in cycle *r*: P1 predicts the block at
+  the redirect PC in *r+1*; the FTQ can offer it to the fetch unit in *r+2*.
+
+Estimated paths at the slow corner (budget: a 32-bit add takes about 1.1 ns):
+
+* **P1 (critical, about 1.8 ns):** ``pc_p1`` to the set index (one XOR), 16:1 set mux of the
+  four ways with its fan-out buffering, one 59-bit equality compare per way, 4:1 one-hot way
+  select of type, offset and target, taken decision (type decode with the bimodal bit), 3:1
+  next-PC mux (target, return-stack top, fall-through), 5:1 redirect priority mux, ``pc_p1``.
+  The FTQ write data and write enables take the same path minus the last two muxes. In
+  parallel, and not longer: the bimodal 2048:1 read mux (11 levels plus index buffering), the
+  return-stack top (16:1 mux from the pointer register), the fall-through increment of
+  ``pc_p1[63:5]`` (59-bit incrementer from the register, so no adder is in series with the
+  compare) and the return address of a call (a 5-bit add of the offset and the choice between
+  ``pc_p1[63:5]`` and its increment).
+* P2 (about 0.4 ns plus RAM setup): register, set-index XOR, port arbitration against the L2
+  write queue, RAM address and request pins.
+* P3: RAM access and the wrapper's row mux, into the P4 registers.
+* P4 (about 1.2 ns): four 8-bit compares, lowest-way priority, 4:1 way select, taken
+  decision, target mux, redirect priority mux into ``pc_p1``; FTQ correction write.
+* External redirect (about 1.6 ns, the FTQ's share included): the FTQ's priority among flush,
+  mispredict and resteer, its 16:1 checkpoint and start-PC mux, the return-address increment,
+  the return-stack and history write; the redirect PC to ``pc_p1``. This assumes
+  ``wk_flush_t``, ``wk_br_update_t`` and ``wk_resteer_t`` come from registers of their units.
+* U (about 1.4 ns): registered request, 16:1 set mux, four 59-bit compares, way choice, write
+  enables of the L1-BTB flops.
+
+Structures
+----------
+
+Index and tag functions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All three tables are indexed by the block start PC ``S`` with the same fold, which spreads
+blocks that start inside a region over different sets:
+
+  ``fold_W(S)``: bit *i* (0 <= *i* < W) is ``S[5+i] ^ S[1+i]`` for *i* < 4 and ``S[5+i]`` for
+  *i* >= 4.
+
+============= ============================== ========================================
+table         index                          tag
+============= ============================== ========================================
+L1-BTB        ``fold_S1W(S)``, S1W = log2    ``{S[63:5+S1W], S[4:1]}`` (63 - S1W bits):
+              (L1 sets)                      a full tag, the set recovers the rest
+L2-BTB        ``fold_S2W(S)``, S2W = log2    partial tag ``S[5+S2W +: PTAG_W]``
+              (L2 sets), S2W >= 4
+Bimodal       ``fold_BW(S)``, BW = log2      none
+              (BIMODAL_ENTRIES), BW >= 4
+============= ============================== ========================================
+
+================= ======================= ========================
+size              edge-application        sensor-gateway
+================= ======================= ========================
+L1-BTB            16 sets x 4 ways,       4 sets x 4 ways,
+                  index S[8:5]^S[4:1],    index S[6:5]^S[2:1],
+                  tag 59 bits             tag 61 bits
+L2-BTB            512 sets x 4 ways,      64 sets x 4 ways,
+                  partial tag S[21:14]    partial tag S[18:11]
+Bimodal           2048 counters, flops    512 counters, flops
+Return stack      16                      8
+History           32 bits                 32 bits
+================= ======================= ========================
+
+BTB data
+~~~~~~~~
+
+Both BTBs store, per block, ``wk_bpu_btb_data_t`` (72 bits): ``br_type`` (``wk_br_type_e``),
+``br_off`` (``wk_fetch_off_t``, the branch's PC[4:1]), ``br_rvc`` (the branch is a 16-bit
+instruction; used for the return address of a call), ``target`` (PC[63:1]) and ``alt`` (the
+alternate-direction bit). Type ``BR_NONE`` in an L1-BTB entry is a *negative entry*: the block
+is known to hold no predicted branch (written by a decode-time invalidation, see
+`Training and BTB updates`_); it predicts fall-through and suppresses the L2-BTB lookup.
+
+L1-BTB (``wk_bpu_l1btb``)
+  Flops. Per entry: ``valid`` (reset to 0), the tag, the data and an L2 way hint
+  (``l2_valid``, ``l2_way``: the entry came from that way of the L2-BTB, which still holds a
+  copy). Per set a round-robin pointer (reset to 0). One read port for P1 and one
+  lookup-and-write port for the U stage. The U stage never creates a second entry with the same
+  tag in a set, so a P1 lookup hits at most one way.
+
+L2-BTB (``wk_bpu_l2btb``)
+  One ``wk_ram_1p`` per way, ``L2 sets`` words of 81 bits: ``valid``, the partial tag and the
+  data. Tiled from macros by the wrapper in both configurations. A global round-robin way
+  pointer (reset to 0) chooses the way for a victim without a hint. A write queue of four
+  entries (``wk_fifo``) holds pending writes (set, way, word).
+
+Bimodal (``wk_bpu_bimodal``)
+  ``BIMODAL_ENTRIES`` 2-bit saturating counters, predict taken when the upper bit is set.
+  Up to 4,096 bits (both configurations) a flop array, reset to 01 (weakly not taken), read in
+  P1 with the index of ``pc_p1``. Above 4,096 bits a ``wk_ram_1r1w`` read with the index of the
+  PC being loaded into ``pc_p1`` (so the word is on the RAM output in P1), initialized to 01 by
+  a sweep after reset during which P1 reads 01 and training writes are dropped.
+
+Return stack (``wk_bpu_ras``)
+  ``RAS_ENTRIES`` words of PC[63:1] plus a valid bit each (reset to 0), and a pointer ``ptr``
+  (reset to 0) at the top word. Circular: overflow overwrites the oldest word, underflow
+  wraps. The top is ``stack[ptr]``.
+
+Speculative history
+  ``ghist`` (``GHIST_W`` = 32 bits, reset to 0): one bit per predicted block whose branch is
+  conditional, the youngest in bit 0. Kept for the TAGE predictor; no predictor reads it yet.
+
+Checkpoint ``wk_bpu_ckpt_t``
+  ``{ras_ptr, ras_top_valid, ras_top, ghist}``: the return-stack pointer, the valid bit and word
+  at the pointer, and the history, all as they were *before* the block's own effect. P1 writes
+  it into the block's FTQ entry.
+
+Prediction in P1
+----------------
+
+For the block at ``S = pc_p1``, with ``hi = S[63:5]``:
+
+1. **L1-BTB lookup**: ``hit`` when a way of set ``fold_S1W(S)`` is valid and its tag equals
+   the tag of ``S``; ``e`` is its data. ``br_valid = hit && e.br_type != BR_NONE``.
+2. **Direction**: ``taken = br_valid && (e.br_type != BR_COND || ctr[1])`` with ``ctr`` the
+   bimodal counter at ``fold_BW(S)``.
+3. **Target**: for ``BR_RET`` the return-stack top when its valid bit is set, else
+   ``e.target``; for every other type ``e.target``.
+4. **Next PC**: ``taken ? target : {hi + 1, 5'b0}``.
+5. **Effect** on the speculative state (the same function is used by every repair below), for a
+   branch of type ``t``, direction ``d`` at ``br_pc = {hi, br_off, 1'b0}``:
+
+   * ``BR_COND``: ``ghist = {ghist[GHIST_W-2:0], d}``;
+   * ``BR_CALL``, ``BR_ICALL`` (with ``d``): push the return address ``br_pc + (br_rvc ? 2 :
+     4)``: ``ptr = ptr + 1``, then that address and a set valid bit into ``stack[ptr]``;
+   * ``BR_RET`` (with ``d``): pop, ``ptr = ptr - 1``;
+   * otherwise nothing.
+
+   An indirect call that also pops (``jalr`` with both link registers) is treated as a push.
+
+6. **FTQ entry** ``wk_bpu_pred_t``: ``start_pc = S``, the branch ``wk_bpu_br_t``
+   (``br_valid``, ``br_type`` or ``BR_NONE``, ``br_off``, ``br_rvc``, ``alt``, ``taken``,
+   ``target`` = the next PC when taken), the counter ``ctr`` and the checkpoint.
+
+The block is enqueued (``bpu_ftq_enq_valid_o``) in every cycle after the first cycle after
+reset, unless a P4 or P3 override is taken in that cycle. The FTQ accepts it when it is not full
+and no external redirect is in the cycle. When it is accepted, ``pc_p1`` takes the next PC, the
+effect is applied and the block moves to P2 with its FTQ index (``ftq_bpu_enq_idx_i``).
+Otherwise ``pc_p1`` holds, the state is unchanged, and the payload may change in the next cycle
+(the L1-BTB or the bimodal may have been written): the FTQ samples it only on a transfer.
+
+After reset ``pc_p1`` is loaded with ``boot_pc_i`` in the first cycle; P1 predicts from the
+second cycle.
+
+L2-BTB lookup and P4 override
+-----------------------------
+
+Each accepted block moves through P2, P3 and P4 in consecutive cycles (they never stall),
+unless killed (see `Redirects and repair`_). For a block that missed the L1-BTB (``hit`` = 0),
+P2 reads set ``fold_S2W(S)`` of all four ways, if the port is granted:
+
+======== ==========================================================================
+priority L2-BTB port use in a cycle
+======== ==========================================================================
+1        initialization sweep after reset (every way written at one set per cycle)
+2        write queue full: its oldest write (the P2 lookup of this cycle is not made)
+3        the P2 demand lookup
+4        the oldest queued write
+======== ==========================================================================
+
+A block whose lookup is not made, or that hit the L1-BTB, passes P3 and P4 without effect. In
+P4, way *w* hits when its word is valid, its type is not ``BR_NONE`` and its partial tag equals
+``S[5+S2W +: PTAG_W]``; the lowest hitting way wins. For a hit with data ``e``:
+
+* the corrected branch is computed as in P1 steps 2 and 3, with the counter ``ctr`` and the
+  return-stack top of the block's own checkpoint (both carried from P1);
+* **correction**: ``bpu_ftq_ovr_o`` carries the FTQ index and the corrected branch;
+  ``squash`` is set when the corrected branch is taken (P1 predicted fall-through, so only a
+  taken hit changes the next block);
+* **override** (``squash``): the three younger blocks (in P3, P2 and the P1 enqueue of this
+  cycle) are killed, ``pc_p1`` takes the corrected next PC, the return stack and history are
+  restored from the block's checkpoint and the corrected effect is applied (step 5);
+* **no squash** (a conditional predicted not taken): the FTQ entry is corrected and nothing
+  else changes; in particular the history does not receive that block's bit;
+* **copy**: the hit is written into the L1-BTB through the U stage with the way as hint;
+* events: ``EVT_L1BTB_DEMAND_MISS`` for every P4 hit, ``EVT_L2BTB_OVERRIDE`` for every override,
+  one cycle later on ``bpu_evt_o``.
+
+A partial-tag false hit installs another block's branch for ``S``. Its cost is bounded: the
+fetch unit's decode-time resteer or the branch unit corrects it, and the resteer turns the
+entry into a negative entry. No architectural state depends on a prediction.
+
+P3 override hook
+----------------
+
+``wk_bpu`` computes a P3 override request of the same kind as the P4 one (FTQ correction,
+squash, next PC, repair from the block's checkpoint with the corrected effect) and feeds it into
+the redirect priority below P4. The P2 and P3 pipeline registers carry every accepted block
+with its L1-BTB data, counter and checkpoint for that purpose. In this release the request is
+tied to "no override" inside ``wk_bpu``. Rules for the TAGE that will drive it: it may correct
+only a block in P3 that hit the L1-BTB; a P3 override kills the blocks in P2 and the P1 enqueue
+of its cycle; it is dropped when a P4 correction (with or without squash) or an external
+redirect occurs in the same cycle.
+
+Redirects and repair
+--------------------
+
+The FTQ receives ``wk_flush_t``, ``wk_br_update_t`` and ``wk_resteer_t``, applies the
+priority of the interfaces section (flush, mispredict, resteer) and passes the winner to the
+prediction unit as ``ftq_bpu_redirect_i`` (``wk_bpu_redirect_t``) in the same cycle. Priority
+inside ``wk_bpu``: external redirect, P4 override, P3 override, own P1 prediction.
+
+========================= ===========================================================
+source in cycle *r*       effect at the end of *r*
+========================= ===========================================================
+external redirect         ``pc_p1`` = redirect PC; the P1 block and every block in P2
+                          to P4 are killed (no override, copy or lookup result of
+                          theirs is used); state repaired as below
+P4 override               ``pc_p1`` = corrected next PC; P1 block, P2 and P3 killed
+P3 override (hook)        ``pc_p1`` = corrected next PC; P1 block and P2 killed
+none                      P1 as above
+========================= ===========================================================
+
+Repair: when ``ckpt_valid`` the return stack and history are restored from ``ckpt``:
+``ptr = ckpt.ras_ptr``, ``stack[ckpt.ras_ptr]`` and its valid bit = ``ckpt.ras_top`` and
+``ckpt.ras_top_valid``, ``ghist = ckpt.ghist``; then, when ``apply``, the effect of the
+corrected branch (``br_type``, ``taken``, ``br_pc``, ``br_rvc``) is applied as in P1 step 5.
+The FTQ fills these fields as its section describes: a mispredict or resteer restores the
+checkpoint of its block and applies the resolved or decoded branch; a flush restores the
+checkpoint of the oldest uncommitted block, if any, and applies nothing.
+
+Limits of the pointer-and-top repair: a wrong-path pop followed by a push overwrites a word
+below the restored pointer, which a later return then mispredicts. This costs a mispredict,
+never a wrong result.
+
+Training and BTB updates
+------------------------
+
+All L1-BTB writes go through the U stage, one request per cycle, registered by ``wk_bpu_upd``
+(``upd_*``).
+Sources, in priority order: (1) the BTB correction of a resteer (``ftq_bpu_fix_i``), (2) the
+copy of a P4 hit, (3) the FTQ's training message. The training message waits
+(``bpu_ftq_train_ready_o`` low) while (1) or (2) is present; (1) and (2) cannot occur in the
+same cycle because a resteer kills P4.
+
+Request kinds and their effect in U, for block start ``S``:
+
+``WRITE`` (data ``d``, optional hint)
+  Lookup of ``S``. On a hit, the way is rewritten with ``d``; its ``alt`` becomes
+  ``d.alt | old.alt`` when the old and new entries are both ``BR_COND`` at the same offset, else
+  ``d.alt``; the hint becomes the request's if it has one, else stays. On a miss, the victim is
+  the lowest invalid way, else the way of the set's round-robin pointer, which then advances by
+  one. A valid victim whose type is not ``BR_NONE`` is queued for the L2-BTB (below).
+``ALT``
+  On a hit whose entry is ``BR_COND`` at the request's offset: ``alt`` = 1. Else nothing.
+``NONE`` (decode-time invalidation)
+  As ``WRITE`` with data of type ``BR_NONE`` and no hint: the block becomes a negative entry.
+
+L2-BTB write of a victim at start ``V`` (recovered from its tag and set): set
+``fold_S2W(V)``, word ``{1, V[5+S2W +: PTAG_W], data}``, way = the victim's hint when it has
+one (overwriting the copy it came from), else the global round-robin way, which then advances.
+The queue is drained by the port priority above. An L2-BTB hit keeps its copy.
+
+Training message ``wk_bpu_train_t`` of a committed block (from the FTQ, one per cycle), with the
+block's final branch ``br`` (after all corrections), ``dir_valid`` (``br`` is a conditional
+whose direction resolved), ``corrected`` (the branch was changed by a mispredict or resteer
+after prediction) and the counter ``ctr`` read at prediction:
+
+* bimodal: when ``dir_valid``, the counter at ``fold_BW(start_pc)`` is written with ``ctr + 1``
+  (taken) or ``ctr - 1`` (not taken), saturating at 3 and 0, in the cycle after acceptance;
+* L1-BTB: ``WRITE`` with ``{br_type, br_off, br_rvc, target, alt = 0}`` when
+  ``br.br_valid && br.taken && corrected``; ``ALT`` when ``dir_valid && !br.taken &&
+  !br.alt``; nothing otherwise.
+
+Resteer correction ``wk_bpu_fix_t`` (from the FTQ in the resteer cycle, with the block's start
+PC): ``NONE`` when ``inval``, else ``WRITE`` with the decoded branch when ``write``.
+
+Ordering: a write in U at the end of cycle *u* is seen by P1 lookups from *u+1* and by the
+next U request. A bimodal write at the end of *w* is seen by P1 from *w+1*.
+
+Error behaviour
+---------------
+
+The unit has no error outputs: every value it produces is a prediction that the fetch unit,
+the decoder or the branch unit checks, so a stale, aliased or lost entry costs a resteer or a
+mispredict. Writes that can be lost by design: an L2 victim arriving while the write queue is
+full during the initialization sweep; a P4 copy and a P3 override killed by a higher-priority
+redirect. X-safety: every bit that steers the next PC is reset or initialized (L1-BTB valid
+bits, bimodal counters, return-stack valid bits, L2-BTB valid bits by the sweep). Illegal
+parameter values stop elaboration with an error naming the parameter.
+
+Ports of ``wk_bpu``
+-------------------
+
+Parameters: ``L1BTB_ENTRIES``, ``L1BTB_WAYS``, ``L2BTB_ENTRIES``, ``L2BTB_WAYS``,
+``L2BTB_PTAG_W``, ``BIMODAL_ENTRIES``, ``RAS_ENTRIES``, defaulting from ``wk_cfg_pkg``. Checked:
+ways and set counts are powers of two, L2 sets at least 16, the partial tag fits the PC,
+bimodal at least 16 and a power of two, ``RAS_ENTRIES`` a power of two from 2 to the
+package's value (the checkpoint width).
+
+============================ ===== =============================================================
+port                         dir   meaning
+============================ ===== =============================================================
+``clk_i``, ``rst_ni``        in    clock, asynchronous active-low reset
+``boot_pc_i``                in    first PC after reset (``wk_vaddr_t``), static
+``bpu_ftq_enq_valid_o``      out   a predicted block for the FTQ (P1)
+``bpu_ftq_enq_o``            out   ``wk_bpu_pred_t``
+``ftq_bpu_enq_ready_i``      in    the FTQ accepts (registered: not full)
+``ftq_bpu_enq_idx_i``        in    FTQ index the block gets (``wk_ftq_idx_t``)
+``bpu_ftq_ovr_o``            out   ``wk_bpu_ovr_t``: P4 (or P3) correction of an FTQ entry
+``ftq_bpu_redirect_i``       in    ``wk_bpu_redirect_t``: external redirect and repair
+``ftq_bpu_fix_i``            in    ``wk_bpu_fix_t``: BTB correction of a resteer
+``ftq_bpu_train_valid_i``    in    training message valid
+``ftq_bpu_train_i``          in    ``wk_bpu_train_t``
+``bpu_ftq_train_ready_o``    out   message accepted this cycle when valid
+``bpu_evt_o``                out   ``wk_events_t``, registered; only bits
+                                   ``EVT_L1BTB_DEMAND_MISS`` and ``EVT_L2BTB_OVERRIDE`` are driven
+============================ ===== =============================================================
+
+Combinational paths from inputs to outputs: ``ftq_bpu_fix_i`` and ``ftq_bpu_redirect_i`` to
+``bpu_ftq_train_ready_o``.
+``bpu_ftq_enq_valid_o`` and ``bpu_ftq_ovr_o`` do not depend on any input of the same cycle
+(the FTQ discards them itself in a redirect cycle).
+
+Types of ``wk_bpu_pkg`` (``rtl/bpu/wk_bpu_pkg.sv``), shared by ``wk_bpu`` and ``wk_ftq``:
+
+=========================== ===================================================================
+type                        fields
+=========================== ===================================================================
+``wk_bpu_btb_data_t``       ``br_type``, ``br_off``, ``br_rvc``, ``target`` [63:1], ``alt``
+``wk_bpu_br_t``             ``br_valid``, ``br_type``, ``br_off``, ``br_rvc``, ``alt``,
+                            ``taken``, ``target`` (``wk_vaddr_t``, the next PC when taken)
+``wk_bpu_ckpt_t``           ``ras_ptr``, ``ras_top_valid``, ``ras_top`` [63:1], ``ghist``
+``wk_bpu_pred_t``           ``start_pc``, ``br``, ``ctr``, ``ckpt``
+``wk_bpu_ovr_t``            ``valid``, ``squash``, ``ftq_idx``, ``br``
+``wk_bpu_redirect_t``       ``valid``, ``pc``, ``ckpt_valid``, ``ckpt``, ``apply``,
+                            ``br_type``, ``taken``, ``br_pc``, ``br_rvc``
+``wk_bpu_fix_t``            ``valid``, ``start_pc``, ``write``, ``inval``, ``br_type``,
+                            ``br_off``, ``br_rvc``, ``target``
+``wk_bpu_train_t``          ``start_pc``, ``br``, ``dir_valid``, ``corrected``, ``ctr``
+=========================== ===================================================================
+
+Submodules: ``wk_bpu_l1btb`` (L1-BTB array, P1 read, U stage), ``wk_bpu_l2btb`` (way RAMs,
+sweep, write queue, P2 request, P4 compare), ``wk_bpu_bimodal``, ``wk_bpu_ras``,
+``wk_bpu_upd`` (U-request arbitration and bimodal training).
+
+Verification
+------------
+
+Bound checkers (``dv/assertions/bpu``, list ``wk_bpu_sva.f``): in ``wk_bpu_sva``, the P1
+L1-BTB hit vector is one-hot or zero (no duplicate tags), the U stage writes at most one way,
+``pc_p1`` is 2-byte aligned, no enqueue in a P4 override cycle, the P1 transfer rule, an
+override with ``squash`` is taken, every external redirect and P4 override empties P2 to P4,
+and the control outputs are known; in ``wk_bpu_l2btb_sva``, one L2-BTB port operation per
+cycle, the lookup grant rule, a full write queue drains, a write goes to one way, a lookup reads
+all ways, and no victim is dropped after the sweep.
+
+``dv/unit/bpu_smoke`` (``make test-bpu_smoke``, ``CFG=edge`` or ``sensor``) is a directed
+bring-up test of ``wk_bpu`` with ``wk_ftq`` and every checker bound; expected values follow the
+rules above. Run in both configurations, and by hand with ``-GBIMODAL_ENTRIES=4096`` (the RAM
+implementation of the bimodal); measured in all three: 64 predictions in 64 cycles on an
+L1-BTB taken-hit loop; an L2-BTB hit costs 3 bubbles, with the override squash of the block
+already sent in the cycle after P4 and the block sent again one cycle later; 0 bubbles on the
+next visit (copied into the L1-BTB); prediction restarts 1 cycle after a flush, a resteer and a
+mispredict; nested calls and returns (one with a 16-bit call) through the return stack; a
+mispredicted conditional trained at commit into the L1-BTB and the bimodal; the
+alternate-direction bit after both directions. Planted faults in copies of the RTL (no L2-BTB
+lookup, no return-stack target, no squash output, training condition inverted, push to the
+wrong word, wrong squash pointer, wrong bimodal reset value, no P4 override, no alternate bit,
+no resolution record, wrong L1 victim way) each make the test fail.
+
+Not run yet: the independent reference-model testbench of the unit (written from this section
+by another engineer), synthesis and timing (the stage paths above are estimates), and the
+top-level tests.

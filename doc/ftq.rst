@@ -1,0 +1,256 @@
+Fetch target queue
+==================
+
+The fetch target queue ``wk_ftq`` (``rtl/ifu``) holds every predicted fetch block from its
+prediction until its training after commit. It takes one block per cycle from the prediction
+unit, hands blocks to the fetch unit in order, offers the blocks ahead of the fetch pointer as
+prefetch probes, answers the branch unit's and the ROB's PC reads, records branch outcomes,
+applies every redirect and override to its pointers, and sends each committed block's training
+message to the prediction unit. It runs on ``clk_i`` with the synchronized active-low reset
+``rst_ni``. ``FTQ_ENTRIES`` (a power of two equal to ``2**FTQ_IDX_W``, the width of
+``wk_ftq_idx_t``) and ``COMMIT_W`` default from ``wk_cfg_pkg`` and are checked at elaboration.
+
+.. contents::
+   :local:
+
+Entries
+-------
+
+Flops, no reset (the pointers say which entries are live). Per entry:
+
+=================== ============================================================================
+field               meaning
+=================== ============================================================================
+``start_pc``        block start PC
+``br``              the block's branch ``wk_bpu_br_t`` (predicted, then corrected)
+``ctr``             bimodal counter read at prediction
+``ckpt``            ``wk_bpu_ckpt_t``: return stack and history before the block
+``corrected``       ``br`` was changed by a mispredict or a resteer
+``res_valid``       ``br`` is a conditional branch whose direction has resolved (``br.taken``)
+=================== ============================================================================
+
+Pointers and invariants
+-----------------------
+
+Five ring pointers of ``FTQ_IDX_W + 1`` bits (index and wrap bit), reset to zero:
+
+========= ====================================================================================
+pointer   meaning
+========= ====================================================================================
+``head``  oldest allocated entry: the next to train; entries before it are free
+``cmt``   oldest entry whose last instruction has not committed
+``fch``   next entry to send to the fetch unit
+``pf``    prefetch pointer (see `Prefetch probes`_)
+``tail``  next entry to allocate
+========= ====================================================================================
+
+With *d(x)* = (x - ``head``) mod 2 ``FTQ_ENTRIES`` (the distance from ``head``), the invariants
+are 0 <= *d*\ (``cmt``) <= *d*\ (``fch``) <= *d*\ (``pf``) <= *d*\ (``tail``) <=
+``FTQ_ENTRIES``. Entries in [``head``, ``cmt``) are committed and wait for training; entries in
+[``cmt``, ``tail``) are *live*. Full: *d*\ (``tail``) = ``FTQ_ENTRIES``. The position of an FTQ
+index *k* (4 bits, no wrap) is ``head`` + ((*k* - ``head.idx``) mod ``FTQ_ENTRIES``).
+
+Cycle behaviour
+---------------
+
+Every decision below is made from the registers at the start of the cycle and the inputs of the
+cycle; all updates happen at its end. In each cycle, in this order of reasoning:
+
+1. **Commit.** When ``rob_ftq_commit_i.valid``: ``cmt`` = position(``ftq_idx``) +
+   ``block_end``. Every block older than ``ftq_idx`` is complete, since the ROB commits in
+   order. Several blocks can complete in one cycle.
+2. **Redirect.** At most one, by priority: flush (``rob_flush_i.valid``), mispredict
+   (``exu_br_update_i.valid && mispredict``), resteer (``ifu_ftq_resteer_i.valid``). Its effect
+   is in the table below.
+3. **Override.** When there is no redirect and ``bpu_ftq_ovr_i.valid``: the override of the
+   entry at ``ftq_idx``.
+4. **Enqueue.** ``ftq_bpu_enq_ready_o`` = not full (from the registers). The block is written
+   at ``tail`` whenever valid and ready (that entry is free), and ``tail`` advances only when
+   there is neither a redirect nor an override with ``squash``.
+5. **Fetch transfer** (valid and ready): ``fch`` advances by one.
+6. **Probe transfer**: see below.
+7. **Training.** ``ftq_bpu_train_valid_o`` = ``head`` != ``cmt``, payload from entry ``head``;
+   when accepted, ``head`` advances: the entry is free.
+
+========================= ==================================================================
+event                     pointers and entries
+========================= ==================================================================
+flush                     ``tail`` = ``fch`` = ``pf`` = ``cmt`` after step 1: every live
+                          entry is dropped; committed entries stay and are still trained
+mispredict at *k*         ``tail`` = position(*k*) + 1; ``fch``, ``pf`` limited to ``tail``;
+                          entry *k*: ``br`` = {1, ``br_type``, ``pc_off``, ``br_rvc``,
+                          ``alt`` (kept when the old branch is a conditional at the same
+                          offset and the new one is conditional, else 0), ``taken``,
+                          ``target``}, ``corrected`` = 1, ``res_valid`` = (``br_type`` is
+                          ``BR_COND``)
+resteer at *k*            ``tail`` = position(*k*) + 1; ``fch``, ``pf`` limited to ``tail``;
+                          entry *k*: ``br`` = {``v`` = ``btb_write && !btb_inval``,
+                          ``br_type`` (``BR_NONE`` without ``v``), ``br_off``, ``br_rvc``,
+                          ``alt`` (as above), ``taken && v``, ``pc``}, ``corrected`` = 1,
+                          ``res_valid`` = 0
+override at *e*, squash   ``tail`` = position(*e*) + 1; entry *e*: ``br`` =
+                          ``bpu_ftq_ovr_i.br``; if entry *e* has been sent (*d*\ (``fch``
+                          after step 5) > *d*\ (*e*)), ``fch`` = position(*e*) and the fetch
+                          unit is told (below); ``pf`` limited to ``tail``
+override, no squash       entry *e*: ``br`` = ``bpu_ftq_ovr_i.br``; no pointer change
+resolution, no mispredict ``exu_br_update_i.valid`` without ``mispredict``, no flush: when
+                          entry ``ftq_idx`` has ``br`` = a ``BR_COND`` at offset ``pc_off``
+                          and the update is ``BR_COND``: ``res_valid`` = 1. Applied before a
+                          correction of the same entry in the same cycle
+========================= ==================================================================
+
+``br_rvc`` of a resteer is ``ifu_ftq_resteer_rvc_i``. ``wk_br_update_t`` carries no
+instruction-size bit, so a mispredict uses 0 (4 bytes). The size matters only for the return
+address of a call: an indirect call by ``c.jalr`` that the branch unit corrects is recorded as
+4 bytes long, so its return is predicted 2 bytes late and mispredicts, until an instruction-size
+bit is added to ``wk_br_update_t``.
+
+The redirect to the prediction unit, ``ftq_bpu_redirect_o`` (same cycle, combinational):
+
+=========== ======================= ==================================== ========================
+redirect    ``pc``                  ``ckpt_valid``, ``ckpt``             ``apply`` and branch
+=========== ======================= ==================================== ========================
+flush       ``rob_flush_i.pc``      set if an entry is live after the    0
+                                    flush's commit step; that entry's
+                                    (the oldest uncommitted block)
+mispredict  ``target``              1, entry *k*                         1: ``br_type``,
+                                                                         ``taken``, ``br_pc`` =
+                                                                         ``{start_pc[63:5],
+                                                                         pc_off, 1'b0}``
+resteer     ``pc``                  1, entry *k*                         ``btb_write &&
+                                                                         !btb_inval``: the
+                                                                         decoded branch at
+                                                                         ``br_off``
+=========== ======================= ==================================== ========================
+
+A winning resteer with ``btb_write`` or ``btb_inval`` also drives ``ftq_bpu_fix_o`` with entry
+*k*'s start PC, so that the prediction unit corrects the BTB in the next cycle.
+
+Fetch requests and the override squash
+--------------------------------------
+
+``ftq_ifu_fetch_valid_o`` = *d*\ (``fch``) < *d*\ (``tail``) and no squash output this cycle;
+``ftq_ifu_fetch_o`` (``wk_fetch_req_t``) is entry ``fch`` (index, start PC, ``br_valid``,
+``br_off``, ``br_type``, ``pred_taken`` = ``br.taken``, ``pred_target`` = ``br.target``). A
+block predicted in cycle *t* is written at the end of *t* and can transfer from *t+1*.
+
+Override of a block already sent: the P4 override of entry *e* comes three cycles after *e* was
+enqueued, so *e* may have been transferred. Then, in the cycle after the override,
+``ftq_ifu_squash_o`` is high with ``ftq_ifu_squash_idx_o`` = *e*, ``ftq_ifu_fetch_valid_o`` is
+low, and from the next cycle the corrected entry *e* is offered again. Rules for the fetch unit:
+
+* in a cycle with ``ftq_ifu_squash_o``, it drops block *e* and every block it received after
+  *e*, in every stage and in the instruction buffer, and hands none of their instructions to
+  decode in that cycle or later;
+* an instruction of a block received in cycle *T* reaches decode in *T+3* at the earliest (then
+  no instruction of *e* has left the fetch unit when the squash arrives);
+* it raises no resteer for a block it drops this way (such a resteer would be applied and only
+  cost a refetch);
+* the payload of a valid request may change before its transfer when an override corrects that
+  entry or a redirect removes it; the fetch unit samples it on the transfer.
+
+Flush, mispredict and resteer are seen by the fetch unit directly, not through the squash
+output. A fetch transfer in a redirect cycle is void: the fetch unit drops it, and ``fch`` is
+set by the redirect.
+
+Prefetch probes
+---------------
+
+The probe index is *q* = ``fch`` + 1 when ``pf`` = ``fch``, else ``pf``.
+``ftq_ifu_pf_valid_o`` = *d*\ (*q*) < *d*\ (``tail``) and ``ftq_ifu_pf_o.pc`` = entry *q*'s
+start PC. On a probe transfer ``pf`` = *q* + 1. After every update ``pf`` is raised to at least
+``fch`` and limited to ``tail``. So each block from the second unsent one on is probed once, in
+order, unless fetch reaches it first; the block at ``fch`` is never probed (it is the demand
+fetch).
+
+Read ports
+----------
+
+* Branch unit: ``exu_ftq_rd_idx_i`` gives, in the same cycle, ``ftq_exu_rd_start_pc_o``,
+  ``ftq_exu_rd_pred_taken_o``, ``ftq_exu_rd_br_off_o`` and ``ftq_exu_rd_pred_target_o`` of
+  that entry (16:1 muxes). An op at offset *o* was predicted taken exactly when
+  ``pred_taken`` and ``br_off`` = *o*.
+* ROB: ``rob_ftq_rd_idx_i[k]`` gives ``ftq_rob_rd_pc_o[k]``, the block's start PC, for
+  ``COMMIT_W`` ports.
+
+The index of both must be a live entry (checked by the bound checker).
+
+Training message
+----------------
+
+``ftq_bpu_train_o`` (``wk_bpu_train_t``) for the entry at ``head``: ``start_pc``, ``br``,
+``dir_valid`` = ``res_valid && br.br_valid && br.br_type == BR_COND``, ``corrected`` and
+``ctr``. Committed entries are never changed, so the payload is stable until accepted. The
+prediction unit's section gives what it does with it.
+
+Timing
+------
+
+All outputs except the redirect, the fix and the read-port data come from registers or from
+16:1 muxes on registered pointers. Estimated paths at the slow corner:
+
+* Redirect (about 0.9 ns of the 1.6 ns external-redirect path of the prediction unit): input
+  valid bits to the 3-way priority, ``ftq_idx`` to the 16:1 mux of checkpoint and start PC.
+* Pointers (about 1.0 ns): commit index minus ``head`` (4-bit subtract), plus ``block_end``,
+  the priority mux of ``tail`` and ``fch`` with their distance compares, registers.
+* Entry write: enqueue data from the prediction unit's P1 (the P1 path) and the correction data
+  of the winning redirect or override, per-entry write select, flops.
+
+Combinational paths from inputs to outputs: ``rob_flush_i``, ``exu_br_update_i``,
+``ifu_ftq_resteer_i`` and ``rob_ftq_commit_i`` to ``ftq_bpu_redirect_o`` and ``ftq_bpu_fix_o``;
+the read indices to their data.
+
+Ports of ``wk_ftq``
+-------------------
+
+============================== ===== =========================================================
+port                           dir   meaning
+============================== ===== =========================================================
+``clk_i``, ``rst_ni``          in    clock, asynchronous active-low reset
+``bpu_ftq_enq_valid_i``        in    predicted block from the prediction unit
+``bpu_ftq_enq_i``              in    ``wk_bpu_pred_t``
+``ftq_bpu_enq_ready_o``        out   not full (registered)
+``ftq_bpu_enq_idx_o``          out   index of ``tail``
+``bpu_ftq_ovr_i``              in    ``wk_bpu_ovr_t``: correction of an entry, maybe squash
+``ftq_bpu_redirect_o``         out   ``wk_bpu_redirect_t``
+``ftq_bpu_fix_o``              out   ``wk_bpu_fix_t``
+``ftq_bpu_train_valid_o``      out   training message valid
+``ftq_bpu_train_o``            out   ``wk_bpu_train_t``
+``bpu_ftq_train_ready_i``      in    accepted
+``ftq_ifu_fetch_valid_o``      out   fetch request valid
+``ftq_ifu_fetch_o``            out   ``wk_fetch_req_t``
+``ifu_ftq_fetch_ready_i``      in    fetch request taken
+``ftq_ifu_squash_o``           out   override squash of blocks already sent (registered)
+``ftq_ifu_squash_idx_o``       out   oldest squashed block (``wk_ftq_idx_t``)
+``ftq_ifu_pf_valid_o``         out   prefetch probe valid
+``ftq_ifu_pf_o``               out   ``wk_prefetch_req_t``
+``ifu_ftq_pf_ready_i``         in    probe taken
+``ifu_ftq_resteer_i``          in    ``wk_resteer_t``
+``ifu_ftq_resteer_rvc_i``      in    with it: the decoded branch is a 16-bit instruction
+``exu_br_update_i``            in    ``wk_br_update_t``
+``exu_ftq_rd_idx_i``           in    branch unit read index
+``ftq_exu_rd_start_pc_o``      out   start PC of that block
+``ftq_exu_rd_pred_taken_o``    out   its ``br.taken``
+``ftq_exu_rd_br_off_o``        out   its ``br.br_off``
+``ftq_exu_rd_pred_target_o``   out   its ``br.target``
+``rob_ftq_commit_i``           in    ``wk_ftq_commit_t``
+``rob_ftq_rd_idx_i[COMMIT_W]`` in    ROB read indices
+``ftq_rob_rd_pc_o[COMMIT_W]``  out   start PCs
+``rob_flush_i``                in    ``wk_flush_t``
+============================== ===== =========================================================
+
+Verification
+------------
+
+Bound checkers (``dv/assertions/ftq``, list ``wk_ftq_sva.f``): the pointer invariants above
+and ``ready`` = not full; an enqueue never writes an entry that a correction writes; one
+redirect source per cycle and no override in a redirect cycle; fetch requests hold valid and
+payload until taken unless a redirect or an override intervenes, probes likewise unless the
+fetch pointer reaches their block, training messages always; no fetch request in a squash
+cycle, the squash names the entry at the fetch pointer and lasts one cycle; commit moves
+``cmt`` forward and not past ``fch``; branch resolutions and resteers name entries already sent,
+overrides live entries; the control outputs are known.
+
+``dv/unit/bpu_smoke`` runs the queue with the prediction unit (see the prediction unit's
+section for what it shows and what was run). Not run yet: an independent testbench of the
+queue and the top-level tests.

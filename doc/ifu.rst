@@ -1,0 +1,411 @@
+Fetch unit
+==========
+
+The fetch unit ``wk_ifu`` (``rtl/ifu``) takes fetch blocks from the fetch target queue (FTQ
+section), reads them from the instruction cache, aligns and expands the instructions into the
+instruction buffer and hands groups of up to ``DECODE_W`` instructions to decode. It also runs
+the fetch-directed prefetch probes of the FTQ and the decode-time resteer. It runs on ``clk_i``
+with the synchronized active-low reset ``rst_ni``. Sizes are parameters that default from
+``wk_cfg_pkg`` and are checked at elaboration.
+
+.. contents::
+   :local:
+
+Scope of this release
+---------------------
+
+Built: the fetch block queue and access sequencer, the I-cache with its MSHRs, duplicated probe
+tags and fetch-directed prefetch, invalidate-all, fill-error faults, the Bare-mode ITLB
+(``wk_itlb_bare``), alignment across windows, lines and blocks, RVC expansion, the instruction
+buffer and the decode-time resteer.
+
+Not built yet: Sv39 translation (the ITLB port group is there: virtual address in, physical
+address, fault and miss out; ``wk_itlb_bare`` always hits). PMP checks of fetches.
+
+Modules
+-------
+
+=================== ===========================================================================
+module              function
+=================== ===========================================================================
+``wk_ifu``          top: the units below, the redirect and kill logic, the decode port
+``wk_ifu_seq``      fetch block queue (FBQ), access sequencer, F1 and F2 access registers,
+                    miss replay
+``wk_itlb_bare``    Bare translation with the latency of a TLB (one cycle, F1 to F2)
+``wk_icache``       tag, data and valid arrays, F2 hit and way select, probe pipeline, install
+``wk_icache_mshr``  MSHRs, line-read requests, fill beats, install requests
+``wk_ifu_align``    F3: parcel alignment, instruction boundaries, RVC expansion, pre-decode,
+                    resteer candidate, slot compaction
+``wk_rvc_expand``   16-bit to 32-bit expansion (``rtl/dec``, also used by the decoder test)
+``wk_ifu_resteer``  F4: direct-target add and compare, the resteer register
+``wk_ifu_ibuf``     instruction buffer and the decode group
+=================== ===========================================================================
+
+Fetch blocks and accesses
+-------------------------
+
+A block from the FTQ (``wk_fetch_req_t``) starts at ``start_pc`` = *S* and lies in the 32-byte
+region of *S*. Let *s* = ``S[4:1]`` be its first parcel and the **end parcel**
+*E* = ``br_off`` when ``br_valid`` and ``pred_taken``, else 15 (the prediction unit's rule: a
+branch predicted not taken does not end the block). Instructions of the block start at parcels
+*s* to *E*. The instruction starting at *E* may be four bytes long; its upper half is the parcel
+*E* + 1, which belongs to the block even when it lies in the next region or the next line (doc
+interfaces, fetch request).
+
+An **access** reads one line and delivers a **window** of up to nine parcels starting at the
+access address *a*: up to eight parcels where instructions may start and, for the last access
+of a block, the parcel *E* + 1 when it is in the same line. The sequencer cuts each block into
+at most three accesses:
+
+=========== =================== ===========================================================
+access      address             issued when
+=========== =================== ===========================================================
+first       *S*                 always; start parcels *s* .. min(*s* + 7, *E*)
+second      ``S`` with bit 4    *E* > *s* + 7; start parcels *s* + 8 .. *E*
+            set
+line end    ``{S[63:6] + 1,     *E* = 15 and *S* lies in the upper region of its line:
+            6'b0}``             parcel *E* + 1 is parcel 0 of the next line (one parcel)
+=========== =================== ===========================================================
+
+The line-end access is issued for every such block, whether or not its last instruction
+straddles the line, because the sequencer issues it before the aligner knows. It costs one
+access per 64 bytes of straight-line code (16 bytes per cycle becomes 12.8) and, when the next
+line misses and the parcel is not needed, a wait for that fill. Its benefit is that no
+instruction is ever split between two blocks' accesses, so a block never waits for its
+successor and a squash or resteer never leaves half an instruction behind.
+
+Bank organization: each way's data is eight banks of 64-bit words (bank *b* holds word *b* of
+every line, ``wk_ram_1p`` of ``SETS`` x 64). A window of nine parcels (18 bytes) starting at any
+2-byte alignment lies in three consecutive words of the line, always three different banks, so
+every access is one read of at most three banks of every way, whatever 8- or 16-byte boundary it
+crosses. Only the banks of the window are enabled. A window never crosses a line boundary; the
+one parcel that would, *E* + 1 at a line end, is the line-end access.
+
+Skipped parcel: when a block that is not predicted taken ends with a four-byte instruction at
+*E*, its successor (which starts at the next region, parcel *E* + 1) begins with a parcel that
+was already used. The aligner records this per FTQ index (``skip[idx]``, written with the
+block's last access) and drops the first parcel of the next block's first access when
+``skip[idx - 1]`` is set. The record is per index so that it survives a squash: the FTQ hands
+again the blocks after a surviving block, and the first of them starts where the dropped one did.
+A block whose only parcel is skipped holds no instruction (see `FTQ obligations`_).
+
+Pipeline and timing
+-------------------
+
+======= ===============================================================================
+stage   work in the cycle (2.5 ns)
+======= ===============================================================================
+F0      FTQ handshake into the FBQ (or bypass), sequencer: next access of the block at the
+        issue pointer, its window size, into the F1 register
+F1      F1 register to the RAM address and bank enables: tag read (demand copy) and data
+        read of the window's banks in every way, valid bits of the set sampled; ITLB
+        (Bare: PA = VA[55:0], fault check), registered into F2
+F2      tag compare of every way with PA[55:TAG_LSB], way select per bank, parcel rotation
+        into the window; on a miss: MSHR match, allocation or wait, and replay
+F3      alignment: skip and pending half, boundary chain, RVC expansion and pre-decode per
+        parcel, resteer candidate, slot compaction, write into the instruction buffer
+F4      resteer: one 64-bit add (candidate PC + immediate) and one incrementer (PC + 2 or
+        4), target compare, the resteer register; kill of the younger accesses
+======= ===============================================================================
+
+A block accepted at the end of cycle *t* is read in *t+1*, its instructions are in the
+instruction buffer from *t+4* and in the decoder register (D1) from *t+5* at the earliest. A
+resteer found at F3 in *r* leaves the fetch unit as a register in *r+2* (``ifu_ftq_resteer_o``).
+Throughput: one access per cycle while the instruction buffer has room, that is up to eight
+parcels per cycle.
+
+Estimated paths at the slow corner (about 1.1 ns for a 32-bit add):
+
+* F2 (about 1.6 ns): RAM output, 44-bit tag compare per way, one-hot way AND-OR per bank,
+  32:1 parcel mux per window position (selects from registers, data late), F3 register. The
+  miss path (compare, MSHR line compare, free select) sets the replay and MSHR registers.
+* F3 (about 2.1 ns, the critical stage): parcel length bits, an eight-step boundary chain
+  (``start[i] = !start[i-1] | is16[i-1]``), rank prefix count, compaction select into the
+  instruction buffer write mux (the per-entry select comes from the tail register early). In
+  parallel: RVC expansion per parcel (about 0.6 ns) and pre-decode, candidate priority and the
+  candidate's immediate mux, into the F4 register.
+* F4 (about 2.0 ns): 64-bit add, 64-bit equality compare, resteer valid, kill of the F1 to F3
+  valid bits and FBQ pointers (the instruction buffer write of that cycle is gated by it).
+* F0/F1 (about 1.2 ns): FBQ 4:1 head select or bypass, window arithmetic (4-bit), 58-bit
+  incrementer for the line-end address, F1 register; F1 drives the RAM pins from registers.
+* Stall path: ``ibuf_free`` (register) against the F3 bound (register) gives the F3, F2 and F1
+  advance enables; the F1 read does not depend on the F2 hit.
+
+Ports of wk_ifu
+---------------
+
+Parameters: ``ICACHE_BYTES``, ``ICACHE_WAYS``, ``ICACHE_MSHRS``, ``IBUF_ENTRIES``,
+``DECODE_W``, ``FTQ_ENTRIES`` (default from ``wk_cfg_pkg``). Checked: the set count
+``ICACHE_BYTES / (64 * ICACHE_WAYS)`` a power of two and at least 2, ways a power of two from 2 to
+8, MSHRs from 1 to 4, ``IBUF_ENTRIES`` at least 9 (one access) and at least ``DECODE_W``,
+``FTQ_ENTRIES`` a power of two.
+
+=============================== ===== ========================================================
+port                            dir   meaning
+=============================== ===== ========================================================
+``clk_i``, ``rst_ni``           in    clock, asynchronous active-low reset
+``csr_state_i``                 in    ``wk_csr_state_t``: ``priv`` for AxPROT, ``wkctrl``
+                                      fetch-prefetch enable (translation later)
+``ftq_ifu_req_valid_i``         in    fetch request ``ftq_ifu_req_i`` (``wk_fetch_req_t``)
+``ifu_ftq_req_ready_o``         out   the request is taken at this edge
+``ftq_ifu_pf_valid_i``          in    prefetch probe ``ftq_ifu_pf_i`` (``wk_prefetch_req_t``)
+``ifu_ftq_pf_ready_o``          out   the probe is taken at this edge
+``ftq_ifu_squash_valid_i``      in    squash: drop block ``ftq_ifu_squash_idx_i`` and every
+                                      younger block held by fetch (see below)
+``ifu_ftq_resteer_o``           out   ``wk_resteer_t``, registered, valid one cycle
+``ifu_ftq_resteer_rvc_o``       out   with it: the corrected branch is a 16-bit instruction
+``rob_flush_i``                 in    ``wk_flush_t``; kind ``FLUSH_FENCE_I`` also invalidates
+``exu_br_update_i``             in    ``wk_br_update_t``; a mispredict kills everything
+``ifu_dec_valid_o[DECODE_W]``   out   decode group slots valid, from slot 0 without gaps
+``ifu_dec_insn_o[DECODE_W]``    out   ``wk_fetch_insn_t`` per slot, slot 0 oldest
+``dec_ifu_ready_i``             in    decode takes the whole group at this edge
+``ifu_dec_ftq_next_o``          out   index of the next block fetch expects (age reference)
+``rob_ic_inval_req_i``          in    invalidate the I-cache (level, drop on done)
+``ic_rob_inval_done_o``         out   the invalidation of the previous cycle is complete
+``ic_biu_rd_valid_o``           out   line read ``ic_biu_rd_req_o`` (``wk_line_rd_req_t``)
+``biu_ic_rd_ready_i``           in    the line read is taken at this edge
+``biu_ic_rd_valid_i``           in    fill beat ``biu_ic_rd_beat_i`` (``wk_line_rd_beat_t``)
+``ifu_evt_o``                   out   ``wk_events_t``, registered: ``EVT_ICACHE_MISS``,
+                                      ``EVT_RESTEER``
+``ifu_pmu_idle_o``              out   no MSHR busy and no line read held
+=============================== ===== ========================================================
+
+Handshakes and redirects:
+
+* Fetch request, prefetch probe, line read, decode group: valid/ready as in the interfaces
+  section. ``ifu_ftq_req_ready_o`` is low while the FBQ is full, after a fetch fault (until a
+  redirect), in the cycle after a resteer (``ifu_ftq_resteer_o.valid``) and in any cycle with a
+  flush, a mispredict or a squash (a combinational path from those inputs).
+  ``ifu_ftq_pf_ready_o`` is low only in an install cycle (registered). The decode group is
+  the head of the instruction buffer; in a cycle with a flush or mispredict no slot is valid,
+  and in a squash cycle the slots of dropped blocks are not valid.
+* Flush or mispredict in cycle *t*: at the end of *t* every access, the FBQ, the aligner
+  state, the ``skip`` records, the instruction buffer and a pending resteer are cleared; no
+  resteer leaves in *t+1*. The MSHRs keep filling and install their lines.
+* Squash in *t* with index *c*: every item of block *c* or younger is dropped at the end of
+  *t* (FBQ entries, F1 to F4, the pending half, instruction buffer entries, the decode slots of
+  that cycle). Age: with *n* = ``ifu_dec_ftq_next_o`` (the index after the youngest block
+  taken), ``d(x) = (n - x) mod FTQ_ENTRIES`` with 0 read as ``FTQ_ENTRIES``; *x* is dropped
+  when ``d(x) <= d(c)``. *c* must be a block already taken by fetch (otherwise the compare
+  is meaningless); ``n`` becomes *c*.
+* Resteer (F4 in *r*): the F1 to F3 accesses, the FBQ and the pending half are cleared at the
+  end of *r*; the candidate's block is the last one kept, and ``n`` becomes its index + 1.
+
+FTQ obligations
+~~~~~~~~~~~~~~~
+
+* Blocks are handed in FTQ order with consecutive indices, and a block not predicted taken is
+  followed by the block at the next 32-byte boundary (the prediction unit's fall-through).
+* A corrected block that fetch already holds is squashed and handed again: the squash names
+  the corrected block itself (``c``), which fetch then drops. A squash names only blocks taken
+  after the last resteer, flush or mispredict (the prediction unit corrects only predictions
+  it made after the redirect).
+* A block can have no instruction: when its only parcel is the upper half of the previous
+  block's last instruction, or after an empty-block alias resteer. Its entry is never named by
+  a committing op, so the FTQ frees every block older than the one of the youngest committed op
+  (``ftq_idx`` of ``wk_ftq_commit_t``), not only blocks whose last op committed.
+
+Fetch faults
+~~~~~~~~~~~~
+
+An access faults when the ITLB reports a fault (Bare: ``pc[63:56]`` not zero, or the physical
+line outside the cacheable regions of the PMA table: fetch from device memory is an access
+fault) or when its line's fill ended with an error on any beat. The first instruction that
+uses a parcel of a faulting access is delivered with ``exc_valid`` and ``EXC_INSN_ACCESS``, with
+``exc_upper`` when only its upper half came from that access; it is the last instruction of its
+block, and fetch then stops (``ifu_ftq_req_ready_o`` low, nothing further into the buffer) until
+a flush or mispredict, or a squash or resteer that drops the faulting block.
+
+I-cache (wk_icache, wk_icache_mshr)
+-----------------------------------
+
+=============== ============================== ============================================
+item            edge-application               sensor-gateway
+=============== ============================== ============================================
+size, ways      32 KiB, 4 ways, 128 sets       4 KiB, 2 ways, 32 sets
+index           VA[12:6] (bit 12 above the     VA[10:6] (inside the page offset)
+                page offset, see below)
+tag             PA[55:12], 44 bits             PA[55:11], 45 bits
+data            8 banks x 4 ways,              8 banks x 2 ways, ``wk_ram_1p`` 32 x 64
+                ``wk_ram_1p`` 128 x 64 each    each (flops)
+tags            demand copy and probe copy,    the same, 32 x 45 per way
+                ``wk_ram_1p`` 128 x 44 per
+                way each
+valid           flops, sets x ways             flops
+replacement     tree pseudo-LRU, 3 bits/set    1 bit/set
+MSHRs           2 (AXI read IDs 4 and 5)       1 (ID 4)
+=============== ============================== ============================================
+
+Index and synonyms: the edge-application way is 8 KiB, so index bit 12 is a virtual address
+bit above the 4 KiB page offset and a physical line may sit at two sets (a synonym). The
+I-cache is never written by stores and ``fence.i`` invalidates all of it, so two copies of a
+line always hold the same bytes; the tag covers ``PA[55:12]``, so a hit is always the right
+physical line. The tag's low bit is ``min(index MSB + 1, 12)`` in both configurations.
+
+Lookup: F1 reads the demand tag copy of every way, the window's banks of every way, and
+samples the set's valid bits; F2 compares and selects. The valid sample keeps F2 consistent
+with the RAM outputs while F2 waits for F3 (the RAMs hold their read data through idle and
+write cycles); an invalidation also clears the sample.
+
+Miss and replay: an F2 access that misses (no fault) looks for a busy MSHR with the same line
+(not marked drop). If one is found the access waits on it; else it allocates the lowest free
+MSHR (``EVT_ICACHE_MISS`` in both cases); else it waits for any MSHR to finish. In every case
+the access is replayed: the F1 access is killed, the sequencer goes back to the F2 access and
+issues it again when the awaited MSHR has finished (installed: the access hits; fill error: the
+access is issued with a forced fault). The miss latency is the fill latency plus four cycles
+(install, F1, F2, F3).
+
+MSHR (per entry): state ``IDLE``, ``REQ`` (line read not yet taken), ``FILL``, ``INST``
+(waiting for the install cycle); the physical line, the set index (from the virtual address),
+the address of the first byte needed (the critical beat comes first), a 64-byte buffer, the
+error and drop flags. Line reads leave through a one-entry output register loaded from the
+lowest ``REQ`` entry, so the payload is stable until taken; ``mshr`` = the entry index,
+``instr`` = 1, ``priv`` = privilege not U. Beats are written into the buffer by their ``beat``
+index; at ``last`` an entry with an error or drop flag becomes ``IDLE`` (installs nothing),
+otherwise ``INST``.
+
+Install: one cycle for the whole line: all eight data banks and both tag copies of the victim
+way (the first invalid way, else the pseudo-LRU way), valid bit set, pseudo-LRU updated. The
+install has priority over the F1 read and the probe read of that cycle; it stalls the F1 read
+for that cycle. An MSHR is matched by lookups up to and including its install cycle, so an
+F2 access that read the tags before the install never allocates a second MSHR for the line.
+
+Fetch-directed prefetch: a probe taken from the FTQ reads the probe tag copy in the handshake
+cycle (PF1, with the valid sample and the second ITLB port); in PF2 a miss with no matching
+MSHR, a free MSHR, no fault, no demand allocation in the same cycle and
+``wkctrl[WKCTRL_FETCH_PREFETCH_BIT]`` set allocates an MSHR for the line. A probe that cannot
+allocate is dropped. Demand fetch never loses a cycle to a probe.
+
+Invalidate-all: a flush of kind ``FLUSH_FENCE_I`` or ``rob_ic_inval_req_i`` clears every valid
+bit and both valid samples at the end of the cycle and marks every busy MSHR drop (its fill may
+hold bytes from before the D-cache clean); ``ic_rob_inval_done_o`` is high in the next cycle. A
+dropped MSHR is no longer matched; a new miss to its line allocates another MSHR.
+
+Alignment and pre-decode (wk_ifu_align, F3)
+-------------------------------------------
+
+The F3 register holds the window ``q[0..8]``, the number of start parcels and of valid
+parcels, the access kind and the block. The aligner state is the pending half (the low half of
+a four-byte instruction whose upper half is the first parcel of the block's next access) and the
+``skip`` records.
+
+1. Position 0 is skipped when ``skip[idx - 1]`` (first access); with a pending half, the
+   first slot ``P`` is ``{q[0], half}`` and position 0 is used by it.
+2. ``start[i] = !start[i-1] | is16[i-1]`` from the first free position; an instruction at a
+   start position is complete when it is 16-bit or the next parcel is valid; a four-byte
+   instruction at the last start position without its upper half becomes the pending half.
+3. Every start position is expanded (``wk_rvc_expand``; an illegal 16-bit encoding expands to
+   zero, which the decoder rejects) and pre-decoded on its 32-bit form: ``jal``, conditional
+   branch, ``jalr`` with the link-register classes of ``wk_br_type_e`` (``x1`` and ``x5`` are
+   link registers; a ``jalr`` with a link ``rd`` is ``BR_ICALL``), and the J or B immediate.
+4. Resteer candidate: the first slot, in program order, that is an **unpredicted direct
+   jump** (a ``jal`` other than the predicted taken branch) or lies at the **predicted taken
+   branch** (at ``br_off``, or a four-byte instruction whose upper half is at ``br_off``).
+   The kinds and actions:
+
+=========================== ====================== ==========================================
+found at the candidate      predicted              resteer
+=========================== ====================== ==========================================
+unpredicted ``jal``         --                     always: write {JUMP or CALL, target},
+                                                   taken, next PC = target
+``jal`` at ``br_off``       same type, taken       if target differs: write, next PC = target
+``jal`` at ``br_off``       other type             always: as unpredicted ``jal``
+branch at ``br_off``        ``BR_COND``, taken     if target differs: write {COND, target},
+                                                   taken, next PC = target
+branch at ``br_off``        other type             always: write {COND, target}, not taken,
+                                                   next PC = fall-through
+``jalr`` at ``br_off``      ``RET``, ``IJUMP``,    none (the branch unit resolves the target)
+                            ``ICALL`` or ``CALL``
+``jalr`` at ``br_off``      ``BR_COND``, ``JUMP``  always: write {its class, predicted target},
+                                                   taken, next PC = predicted target
+other, or ``br_off`` is an  --                     always: invalidate, next PC = fall-through
+upper half                                         of the covering instruction
+``br_off`` is the skipped   --                     always: invalidate, next PC = *S* + 2; the
+parcel                                             block holds no instruction
+=========================== ====================== ==========================================
+
+   Fall-through = PC + 2 or 4. The candidate is the last instruction of its block
+   (``ftq_last``); an "always" candidate drops every later slot of the access already in F3,
+   so no instruction after it enters the buffer. ``pred_taken`` is set on the predicted taken
+   branch and on a candidate whose correction is taken.
+5. ``ftq_last`` is set on the last slot of the block's last access and on a truncating
+   candidate or fault; ``pc``, ``pc_off``, ``ftq_idx``, ``raw``, ``is_rvc`` and the fault fields
+   are filled for every slot.
+6. The access is written into the instruction buffer when it has room for the access's bound
+   (its start parcels, plus one for a completed pending half); else F3 holds and the pipeline
+   behind it stalls.
+
+Resteer (wk_ifu_resteer, F4)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+F4 holds the candidate of the access written in the previous cycle: its block, PC, length,
+immediate, kind, type and the predicted target. It computes ``target = pc + imm`` (one
+64-bit add) and ``fall = pc + len`` (incrementer), compares the target with the predicted one
+where the table asks, and loads ``ifu_ftq_resteer_o`` at the end of the cycle unless a flush,
+mispredict or squash of its block occurs then. ``ifu_ftq_resteer_o`` carries ``ftq_idx`` (the
+candidate's block), ``pc`` (next fetch PC), ``btb_write``/``btb_inval``, ``br_off`` (the
+candidate's parcel), ``br_type``, ``target`` and ``taken``; ``ifu_ftq_resteer_rvc_o`` gives the
+branch's size, which the BTB keeps for return addresses.
+
+Instruction buffer (wk_ifu_ibuf)
+--------------------------------
+
+A ring of ``IBUF_ENTRIES`` ``wk_fetch_insn_t`` in flops, written with up to nine slots per
+cycle at the tail and read from the head as the decode group (up to ``DECODE_W`` slots,
+combinational from the registers). The free count is registered; F3 writes only when the free
+count before this cycle's read is at least its bound. A flush or mispredict empties it; a
+squash truncates it at the first entry of a dropped block.
+
+Error behaviour
+---------------
+
+Fill errors and ITLB faults become precise instruction access faults as above; nothing is
+installed. A fill beat for an ``IDLE`` MSHR, a fetch request while the FBQ is full, or a
+window of a block with ``br_off`` below its start parcel (an FTQ error) are flagged by the
+checkers; the design ignores the beat and treats such a block as not predicted taken. Every
+control register is reset; RAM contents are used only under a valid bit that is reset.
+
+Verification
+------------
+
+Bound checkers in ``dv/assertions/ifu`` (``wk_ifu_bind.sv``, listed in ``wk_ifu_sva.f``):
+``wk_ifu_sva`` (the valid/ready rules of the fetch request, probe and line read, no block taken
+in a redirect cycle, ``br_off`` not below the start parcel, decode group contiguity and
+stability, no group in a flush or mispredict cycle, one-cycle resteer pulses with exactly one
+BTB action) and ``wk_ifu_internal_sva`` (FBQ and instruction-buffer counts within bounds, the
+F1 read never overwriting a waiting F2 access, the buffer written only with room, fill beats
+only for MSHRs in ``FILL``, allocation only of a free MSHR).
+
+``dv/unit/ifu_fetch`` (``tb_ifu_fetch``): ``wk_ifu`` in the configuration ``CFG`` with a
+behavioural FTQ and a line-read memory model. The FTQ walks a 64 KiB random program image
+(16- and 32-bit instructions, direct and indirect jumps, branches, arbitrary parcels, jump
+targets anywhere in the image) the way a prediction unit would, with about one block in ten
+predicted wrongly (an alias at a random parcel, a wrong target, a wrong type, a dropped jump
+prediction), follows the resteers, and injects squashes of recent blocks (handed again with
+another prediction), flushes (to the image, to device memory, to addresses with
+``pc[63:56]`` set, to the end of cacheable memory), mispredicts, fence.i invalidations, and a
+reset under traffic. The memory model answers with random latency and backpressure,
+interleaves the beats of different MSHRs and gives SLVERR on error lines (1.5 % of the image).
+A reference written from this section (``ifu_ref``) gives every instruction's PC, encoding,
+``ftq_idx``, ``pc_off``, ``ftq_last``, ``pred_taken`` and fault fields and every resteer; the
+decode side takes groups with random backpressure and compares them in order. The expanded
+``insn`` of 16-bit instructions is checked by the decoder test, not here. A last phase measures
+the instructions delivered per cycle on straight-line 32-bit code that hits in the cache, with
+no backpressure; the test fails below 0.75 x ``DECODE_W``.
+
+``make test-ifu_fetch`` builds and runs both configurations (seed 3, 100,000 cycles of random
+traffic each, then the rate phase). Measured on the rate phase: edge-application 2.91
+instructions per cycle (``DECODE_W`` 3); sensor-gateway 1.70 (``DECODE_W`` 2). In
+sensor-gateway the instruction buffer (12 entries) is the limit: F3 writes only when its bound
+(up to nine) is free, so the buffer runs between three and seven entries and decode starves in
+some cycles.
+
+The test was also run against faults planted in scratch copies of the design (skip record
+ignored, target compare removed, fill error dropped, line-end access removed, squash ignored
+by the buffer or by F1, exception half wrong, alias cover test removed, skip after a taken
+branch, valid bits ignored on a hit or not cleared by an invalidation, decode kill ignored,
+redirect-cycle transfer allowed, duplicate MSHR line, pending half never formed, resteer not
+cancelled by a squash): each was caught by a checker or the scoreboard. Not caught: an MSHR
+that was dropped while waiting for its install cycle and installs anyway (the two MSHRs must
+finish in the same cycle as a fence.i), and an age reference set one index later after a
+squash (no behaviour depends on it until the next block is taken).

@@ -1,0 +1,43 @@
+// wk_bpu_bind: binds the prediction unit's checkers into every instance of their modules. The
+// bind statements stand at file level, so compiling this file with the design is enough.
+
+bind wk_bpu wk_bpu_sva #(
+    .L1BTB_WAYS(L1BTB_WAYS)
+) u_wk_bpu_sva (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .started_q            (started_q),
+    .pc_p1_q              (pc_p1_q),
+    .l1_hit_way_p1        (l1_hit_way_p1),
+    .upd_we_way           (upd_we_way),
+    .valid_p2_q           (valid_p2_q),
+    .valid_p3_q           (valid_p3_q),
+    .valid_p4_q           (valid_p4_q),
+    .ext                  (ext),
+    .squash_p4            (squash_p4),
+    .hit_p4               (hit_p4),
+    .p4_take              (p4_take),
+    .fire_p1              (fire_p1),
+    .bpu_ftq_enq_valid_o  (bpu_ftq_enq_valid_o),
+    .ftq_bpu_enq_ready_i  (ftq_bpu_enq_ready_i),
+    .bpu_ftq_ovr_o        (bpu_ftq_ovr_o),
+    .ftq_bpu_train_valid_i(ftq_bpu_train_valid_i),
+    .bpu_ftq_train_ready_o(bpu_ftq_train_ready_o),
+    .bpu_evt_o            (bpu_evt_o)
+);
+
+bind wk_bpu_l2btb wk_bpu_l2btb_sva #(
+    .L2BTB_WAYS(L2BTB_WAYS)
+) u_wk_bpu_l2btb_sva (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .sweep_q     (sweep_q),
+    .p2_req_i    (p2_req_i),
+    .p2_grant_o  (p2_grant_o),
+    .do_write    (do_write),
+    .q_full      (q_full),
+    .ram_req     (ram_req),
+    .ram_we      (ram_we),
+    .vict_valid_i(vict_valid_i),
+    .vict_drop_o (vict_drop_o)
+);

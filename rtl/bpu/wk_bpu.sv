@@ -1,0 +1,482 @@
+// wk_bpu: prediction unit. One fetch-block prediction per cycle into the FTQ (P1: L1-BTB,
+// bimodal and return-stack top, next PC), with no bubble on an L1-BTB taken hit. After an
+// L1-BTB miss the L2-BTB is read (P2 request, P3 data, P4 partial-tag compare); a taken P4 hit
+// overrides P1 at the end of P4 (three bubbles) and corrects the FTQ entry; every P4 hit is
+// copied into the L1-BTB. P3 carries the override hook of the TAGE predictor (tied off).
+// Redirects from the FTQ restart P1 at their PC in the next cycle and repair the return stack
+// and history from the block's checkpoint. Training messages and resteer corrections update
+// the BTBs and the bimodal through wk_bpu_upd. doc/bpu.rst gives every rule.
+// Handshakes: bpu_ftq_enq valid/ready (the payload may change while not ready); training
+// valid/ready; override and redirect have no handshake. Outputs do not depend on same-cycle
+// inputs except bpu_ftq_train_ready_o (on ftq_bpu_fix_i and ftq_bpu_redirect_i).
+module wk_bpu
+  import wk_pkg::*;
+  import wk_bpu_pkg::*;
+#(
+    parameter int unsigned L1BTB_ENTRIES = wk_cfg_pkg::L1BTB_ENTRIES,
+    parameter int unsigned L1BTB_WAYS = wk_cfg_pkg::L1BTB_WAYS,
+    parameter int unsigned L2BTB_ENTRIES = wk_cfg_pkg::L2BTB_ENTRIES,
+    parameter int unsigned L2BTB_WAYS = wk_cfg_pkg::L2BTB_WAYS,
+    parameter int unsigned L2BTB_PTAG_W = wk_cfg_pkg::L2BTB_PTAG_W,
+    parameter int unsigned BIMODAL_ENTRIES = wk_cfg_pkg::BIMODAL_ENTRIES,
+    parameter int unsigned RAS_ENTRIES = wk_cfg_pkg::RAS_ENTRIES
+) (
+    input  logic             clk_i,                  // clock
+    input  logic             rst_ni,                 // asynchronous reset, active low
+    input  wk_vaddr_t        boot_pc_i,              // first PC after reset, static
+    // Predicted blocks to the FTQ (P1)
+    output logic             bpu_ftq_enq_valid_o,
+    output wk_bpu_pred_t     bpu_ftq_enq_o,
+    input  logic             ftq_bpu_enq_ready_i,    // not full (registered in the FTQ)
+    input  wk_ftq_idx_t      ftq_bpu_enq_idx_i,      // index the block gets
+    // P4 (or P3) correction of an FTQ entry
+    output wk_bpu_ovr_t      bpu_ftq_ovr_o,
+    // External redirect with repair, and the BTB correction of a resteer
+    input  wk_bpu_redirect_t ftq_bpu_redirect_i,
+    input  wk_bpu_fix_t      ftq_bpu_fix_i,
+    // Training of committed blocks
+    input  logic             ftq_bpu_train_valid_i,
+    input  wk_bpu_train_t    ftq_bpu_train_i,
+    output logic             bpu_ftq_train_ready_o,
+    // Performance events (registered)
+    output wk_events_t       bpu_evt_o
+);
+
+  localparam int unsigned L2WayW = (L2BTB_WAYS > 1) ? $clog2(L2BTB_WAYS) : 1;
+
+  // Block state carried through P2 and P3 (and the fields P4 needs).
+  typedef struct packed {
+    wk_vaddr_t    pc;
+    wk_ftq_idx_t  ftq_idx;
+    logic         l1_hit;   // the L1-BTB had an entry (possibly negative): no L2 lookup
+    wk_bpu_br_t   br;       // P1 prediction
+    logic [1:0]   ctr;
+    wk_bpu_ckpt_t ckpt;
+  } stage_t;
+
+  // Speculative-state change chosen for this cycle (return stack and history).
+  typedef struct packed {
+    logic         restore;
+    wk_bpu_ckpt_t ckpt;
+    logic         apply;
+    wk_br_type_e  br_type;
+    logic         taken;
+    wk_vaddr_t    ret_pc;
+  } spec_upd_t;
+
+  // ==========================================================================================
+  // P1
+  // ==========================================================================================
+  // L1-BTB update port, victim path and bimodal training (driven by wk_bpu_upd below)
+  logic                              upd_valid;
+  wk_bpu_upd_kind_e                  upd_kind;
+  wk_vaddr_t                         upd_pc;
+  wk_bpu_btb_data_t                  upd_data;
+  logic                              upd_hint_valid;
+  logic             [    L2WayW-1:0] upd_hint_way;
+  logic             [L1BTB_WAYS-1:0] upd_we_way;
+  logic                              vict_valid;
+  wk_vaddr_t                         vict_pc;
+  wk_bpu_btb_data_t                  vict_data;
+  logic                              vict_hint_valid;
+  logic             [    L2WayW-1:0] vict_hint_way;
+  logic                              bim_wr_valid;
+  wk_vaddr_t                         bim_wr_pc;
+  logic             [           1:0] bim_wr_ctr;
+  logic                              bim_busy;
+
+  logic                              started_q;
+  wk_vaddr_t                         pc_p1_q;
+  wk_vaddr_t                         pc_p1_d;
+  logic                              pc_p1_en;
+  wk_vaddr_t                         pc_p1_next;
+  wk_bpu_ghist_t                     ghist_q;
+  wk_bpu_ghist_t                     ghist_d;
+
+  logic             [L1BTB_WAYS-1:0] l1_hit_way_p1;
+  logic                              l1_hit_p1;
+  wk_bpu_btb_data_t                  l1_data_p1;
+  logic             [           1:0] ctr_p1;
+  logic             [ RAS_PTR_W-1:0] ras_ptr;
+  logic                              ras_top_valid;
+  wk_bpu_pc_t                        ras_top;
+
+  wk_bpu_pc_hi_t                     hi_p1;
+  wk_bpu_pc_hi_t                     hi_inc_p1;
+  wk_bpu_br_t                        br_p1;
+  wk_vaddr_t                         next_p1;
+  wk_vaddr_t                         ret_p1;
+  wk_bpu_ckpt_t                      ckpt_p1;
+
+  // Fall-through region: an increment of the registered PC, in parallel with the lookup.
+  assign hi_p1     = pc_p1_q[VADDR_W-1:FETCH_BLOCK_OFF_W];
+  assign hi_inc_p1 = hi_p1 + wk_bpu_pc_hi_t'(1);
+
+  always_comb begin
+    br_p1.br_valid = l1_hit_p1 && (l1_data_p1.br_type != BR_NONE);
+    br_p1.br_type = br_p1.br_valid ? l1_data_p1.br_type : BR_NONE;
+    br_p1.br_off = l1_data_p1.br_off;
+    br_p1.br_rvc = l1_data_p1.br_rvc;
+    br_p1.alt = l1_data_p1.alt;
+    br_p1.taken = br_p1.br_valid && ((l1_data_p1.br_type != BR_COND) || ctr_p1[1]);
+    br_p1.target   = ((l1_data_p1.br_type == BR_RET) && ras_top_valid) ? {ras_top, 1'b0} :
+        {l1_data_p1.target, 1'b0};
+  end
+
+  assign next_p1 = br_p1.taken ? br_p1.target : {hi_inc_p1, FETCH_BLOCK_OFF_W'(0)};
+  assign ret_p1 = bpu_ret_pc(hi_p1, hi_inc_p1, l1_data_p1.br_off, l1_data_p1.br_rvc);
+  assign ckpt_p1 = '{
+          ras_ptr: ras_ptr,
+          ras_top_valid: ras_top_valid,
+          ras_top: ras_top,
+          ghist: ghist_q
+      };
+
+  wk_bpu_l1btb #(
+      .L1BTB_ENTRIES(L1BTB_ENTRIES),
+      .L1BTB_WAYS   (L1BTB_WAYS),
+      .L2_WAY_W     (L2WayW)
+  ) u_l1btb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rd_pc_i          (pc_p1_q),
+      .rd_hit_way_o     (l1_hit_way_p1),
+      .rd_hit_o         (l1_hit_p1),
+      .rd_data_o        (l1_data_p1),
+      .upd_valid_i      (upd_valid),
+      .upd_kind_i       (upd_kind),
+      .upd_pc_i         (upd_pc),
+      .upd_data_i       (upd_data),
+      .upd_hint_valid_i (upd_hint_valid),
+      .upd_hint_way_i   (upd_hint_way),
+      .vict_valid_o     (vict_valid),
+      .vict_pc_o        (vict_pc),
+      .vict_data_o      (vict_data),
+      .vict_hint_valid_o(vict_hint_valid),
+      .vict_hint_way_o  (vict_hint_way),
+      .upd_we_way_o     (upd_we_way)
+  );
+
+  wk_bpu_bimodal #(
+      .BIMODAL_ENTRIES(BIMODAL_ENTRIES)
+  ) u_bimodal (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_pc_i     (pc_p1_q),
+      .rd_next_pc_i(pc_p1_next),
+      .ctr_o       (ctr_p1),
+      .wr_valid_i  (bim_wr_valid),
+      .wr_pc_i     (bim_wr_pc),
+      .wr_ctr_i    (bim_wr_ctr),
+      .busy_o      (bim_busy)
+  );
+
+  // ==========================================================================================
+  // P2, P3, P4 pipeline
+  // ==========================================================================================
+  logic                          valid_p2_q;
+  stage_t                        st_p2_q;
+  logic                          valid_p3_q;
+  logic                          looked_p3_q;  // the L2-BTB lookup of the P3 block was made
+  stage_t                        st_p3_q;
+  logic                          valid_p4_q;
+  logic                          looked_p4_q;
+  wk_vaddr_t                     pc_p4_q;
+  wk_ftq_idx_t                   ftq_idx_p4_q;
+  logic                          ctr_taken_p4_q;  // bimodal direction bit of the P4 block
+  wk_bpu_ckpt_t                  ckpt_p4_q;
+
+  logic                          l2_grant_p2;
+  logic                          l2_hit_p4;
+  logic             [L2WayW-1:0] l2_way_p4;
+  wk_bpu_btb_data_t              l2_data_p4;
+  logic                          l2_sweep;
+  logic                          l2_vict_drop;
+
+  wk_bpu_l2btb #(
+      .L2BTB_ENTRIES(L2BTB_ENTRIES),
+      .L2BTB_WAYS   (L2BTB_WAYS),
+      .L2BTB_PTAG_W (L2BTB_PTAG_W)
+  ) u_l2btb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .p2_req_i         (valid_p2_q && !st_p2_q.l1_hit),
+      .p2_pc_i          (st_p2_q.pc),
+      .p2_grant_o       (l2_grant_p2),
+      .p3_capture_i     (valid_p3_q && looked_p3_q),
+      .p4_pc_i          (pc_p4_q),
+      .p4_hit_o         (l2_hit_p4),
+      .p4_way_o         (l2_way_p4),
+      .p4_data_o        (l2_data_p4),
+      .vict_valid_i     (vict_valid),
+      .vict_pc_i        (vict_pc),
+      .vict_data_i      (vict_data),
+      .vict_hint_valid_i(vict_hint_valid),
+      .vict_hint_way_i  (vict_hint_way),
+      .sweep_o          (l2_sweep),
+      .vict_drop_o      (l2_vict_drop)
+  );
+
+  // ---- P4: corrected branch of an L2-BTB hit
+  logic          hit_p4;  // a P4 block hit the L2-BTB (correction)
+  logic          squash_p4;  // ... and predicts taken (override)
+  wk_bpu_pc_hi_t hi_p4;
+  wk_bpu_pc_hi_t hi_inc_p4;
+  wk_bpu_br_t    br_p4;
+  wk_vaddr_t     ret_p4;
+
+  assign hi_p4     = pc_p4_q[VADDR_W-1:FETCH_BLOCK_OFF_W];
+  assign hi_inc_p4 = hi_p4 + wk_bpu_pc_hi_t'(1);
+  assign hit_p4    = valid_p4_q && looked_p4_q && l2_hit_p4;
+
+  always_comb begin
+    br_p4.br_valid = 1'b1;
+    br_p4.br_type = l2_data_p4.br_type;
+    br_p4.br_off = l2_data_p4.br_off;
+    br_p4.br_rvc = l2_data_p4.br_rvc;
+    br_p4.alt = l2_data_p4.alt;
+    br_p4.taken = (l2_data_p4.br_type != BR_COND) || ctr_taken_p4_q;
+    br_p4.target   = ((l2_data_p4.br_type == BR_RET) && ckpt_p4_q.ras_top_valid) ?
+        {ckpt_p4_q.ras_top, 1'b0} : {l2_data_p4.target, 1'b0};
+  end
+
+  assign squash_p4 = hit_p4 && br_p4.taken;
+  assign ret_p4    = bpu_ret_pc(hi_p4, hi_inc_p4, l2_data_p4.br_off, l2_data_p4.br_rvc);
+
+  // ---- P3 override hook. The TAGE predictor will drive tage_ovr_p3 (a disagreement with the
+  // bimodal on a conditional that hit the L1-BTB) and tage_taken_p3. Not built yet: no
+  // override. The rest of the path (correction, squash, next PC, repair) is in place.
+  logic          tage_ovr_p3;
+  logic          tage_taken_p3;
+  logic          hook_p3;
+  wk_bpu_br_t    br_p3;
+  wk_bpu_pc_hi_t hi_inc_p3;
+  wk_vaddr_t     next_p3;
+
+  assign tage_ovr_p3 = 1'b0;
+  assign tage_taken_p3 = st_p3_q.br.taken;
+
+  assign hook_p3 = valid_p3_q && tage_ovr_p3 && st_p3_q.l1_hit && st_p3_q.br.br_valid &&
+      (st_p3_q.br.br_type == BR_COND) && !hit_p4;
+
+  always_comb begin
+    br_p3       = st_p3_q.br;
+    br_p3.taken = tage_taken_p3;
+  end
+
+  assign hi_inc_p3 = st_p3_q.pc[VADDR_W-1:FETCH_BLOCK_OFF_W] + wk_bpu_pc_hi_t'(1);
+  assign next_p3   = br_p3.taken ? br_p3.target : {hi_inc_p3, FETCH_BLOCK_OFF_W'(0)};
+
+  // ==========================================================================================
+  // Redirect priority: external, P4 override, P3 override, P1
+  // ==========================================================================================
+  logic ext;
+  logic p4_take;
+  logic p3_take;
+  logic fire_p1;
+  logic kill_p2;
+  logic kill_p3;
+
+  assign ext                 = ftq_bpu_redirect_i.valid;
+  assign p4_take             = squash_p4 && !ext;
+  assign p3_take             = hook_p3 && !ext;
+  // The enqueue does not wait for the redirect input: the FTQ drops it in a redirect cycle.
+  assign bpu_ftq_enq_valid_o = started_q && !squash_p4 && !hook_p3;
+  assign fire_p1             = bpu_ftq_enq_valid_o && ftq_bpu_enq_ready_i && !ext;
+  assign kill_p2             = ext || squash_p4 || hook_p3;
+  assign kill_p3             = ext || squash_p4;
+
+  always_comb begin
+    pc_p1_en = 1'b1;
+    pc_p1_d  = next_p1;
+    if (!started_q) pc_p1_d = ext ? ftq_bpu_redirect_i.pc : boot_pc_i;
+    else if (ext) pc_p1_d = ftq_bpu_redirect_i.pc;
+    else if (p4_take) pc_p1_d = br_p4.target;
+    else if (p3_take) pc_p1_d = next_p3;
+    else if (!fire_p1) pc_p1_en = 1'b0;
+  end
+
+  assign pc_p1_next = pc_p1_en ? pc_p1_d : pc_p1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pc_p1_en) pc_p1_q <= pc_p1_d;
+  end
+
+  // ---- Return stack and history: restore from a checkpoint, then the block's effect
+  spec_upd_t     spec;
+  wk_vaddr_t     ret_ext;
+  logic          spec_push;
+  logic          spec_pop;
+  logic          spec_shift;
+  wk_bpu_ghist_t ghist_base;
+
+  assign ret_ext = bpu_ret_pc(
+      ftq_bpu_redirect_i.br_pc[VADDR_W-1:FETCH_BLOCK_OFF_W],
+      ftq_bpu_redirect_i.br_pc[VADDR_W-1:FETCH_BLOCK_OFF_W] + wk_bpu_pc_hi_t'(1),
+      ftq_bpu_redirect_i.br_pc[FETCH_BLOCK_OFF_W-1:1],
+      ftq_bpu_redirect_i.br_rvc
+  );
+
+  always_comb begin
+    spec = '{
+        restore: 1'b0,
+        ckpt: ftq_bpu_redirect_i.ckpt,
+        apply: 1'b0,
+        br_type: br_p1.br_type,
+        taken: br_p1.taken,
+        ret_pc: ret_p1
+    };
+    if (ext) begin
+      spec.restore = ftq_bpu_redirect_i.ckpt_valid;
+      spec.apply   = ftq_bpu_redirect_i.apply;
+      spec.br_type = ftq_bpu_redirect_i.br_type;
+      spec.taken   = ftq_bpu_redirect_i.taken;
+      spec.ret_pc  = ret_ext;
+    end else if (p4_take) begin
+      spec.restore = 1'b1;
+      spec.ckpt    = ckpt_p4_q;
+      spec.apply   = 1'b1;
+      spec.br_type = br_p4.br_type;
+      spec.taken   = br_p4.taken;
+      spec.ret_pc  = ret_p4;
+    end else if (p3_take) begin
+      spec.restore = 1'b1;
+      spec.ckpt    = st_p3_q.ckpt;
+      spec.apply   = 1'b1;
+      spec.br_type = br_p3.br_type;
+      spec.taken   = br_p3.taken;
+    end else if (fire_p1) begin
+      spec.apply = br_p1.br_valid;
+    end
+  end
+
+  assign spec_push  = spec.apply && spec.taken && bpu_is_push(spec.br_type);
+  assign spec_pop   = spec.apply && spec.taken && (spec.br_type == BR_RET);
+  assign spec_shift = spec.apply && (spec.br_type == BR_COND);
+  assign ghist_base = spec.restore ? spec.ckpt.ghist : ghist_q;
+  assign ghist_d    = spec_shift ? {ghist_base[GHIST_W-2:0], spec.taken} : ghist_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ghist_q <= '0;
+    else ghist_q <= ghist_d;
+  end
+
+  wk_bpu_ras #(
+      .RAS_ENTRIES(RAS_ENTRIES)
+  ) u_ras (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .top_ptr_o          (ras_ptr),
+      .top_valid_o        (ras_top_valid),
+      .top_o              (ras_top),
+      .restore_i          (spec.restore),
+      .restore_ptr_i      (spec.ckpt.ras_ptr),
+      .restore_top_valid_i(spec.ckpt.ras_top_valid),
+      .restore_top_i      (spec.ckpt.ras_top),
+      .push_i             (spec_push),
+      .push_pc_i          (spec.ret_pc[VADDR_W-1:1]),
+      .pop_i              (spec_pop)
+  );
+
+  // ---- FTQ enqueue and correction
+  assign bpu_ftq_enq_o = '{start_pc: pc_p1_q, br: br_p1, ctr: ctr_p1, ckpt: ckpt_p1};
+
+  always_comb begin
+    bpu_ftq_ovr_o = '0;
+    if (hit_p4) begin
+      bpu_ftq_ovr_o = '{valid: 1'b1, squash: br_p4.taken, ftq_idx: ftq_idx_p4_q, br: br_p4};
+    end else if (hook_p3) begin
+      bpu_ftq_ovr_o = '{valid: 1'b1, squash: 1'b1, ftq_idx: st_p3_q.ftq_idx, br: br_p3};
+    end
+  end
+
+  // ---- Pipeline registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_p2_q <= 1'b0;
+      valid_p3_q <= 1'b0;
+      valid_p4_q <= 1'b0;
+    end else begin
+      valid_p2_q <= fire_p1;
+      valid_p3_q <= valid_p2_q && !kill_p2;
+      valid_p4_q <= valid_p3_q && !kill_p3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire_p1) begin
+      st_p2_q <= '{
+          pc: pc_p1_q,
+          ftq_idx: ftq_bpu_enq_idx_i,
+          l1_hit: l1_hit_p1,
+          br: br_p1,
+          ctr: ctr_p1,
+          ckpt: ckpt_p1
+      };
+    end
+    if (valid_p2_q) begin
+      st_p3_q     <= st_p2_q;
+      looked_p3_q <= l2_grant_p2;
+    end
+    if (valid_p3_q) begin
+      pc_p4_q        <= st_p3_q.pc;
+      ftq_idx_p4_q   <= st_p3_q.ftq_idx;
+      ctr_taken_p4_q <= st_p3_q.ctr[1];
+      ckpt_p4_q      <= st_p3_q.ckpt;
+      looked_p4_q    <= looked_p3_q;
+    end
+  end
+
+  // ==========================================================================================
+  // L1-BTB updates and bimodal training
+  // ==========================================================================================
+
+  wk_bpu_upd #(
+      .L2_WAY_W(L2WayW)
+  ) u_upd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fix_i           (ftq_bpu_fix_i),
+      .promo_valid_i   (hit_p4 && !ext),
+      .promo_pc_i      (pc_p4_q),
+      .promo_data_i    (l2_data_p4),
+      .promo_way_i     (l2_way_p4),
+      .train_valid_i   (ftq_bpu_train_valid_i),
+      .train_i         (ftq_bpu_train_i),
+      .train_ready_o   (bpu_ftq_train_ready_o),
+      .upd_valid_o     (upd_valid),
+      .upd_kind_o      (upd_kind),
+      .upd_pc_o        (upd_pc),
+      .upd_data_o      (upd_data),
+      .upd_hint_valid_o(upd_hint_valid),
+      .upd_hint_way_o  (upd_hint_way),
+      .bim_wr_valid_o  (bim_wr_valid),
+      .bim_wr_pc_o     (bim_wr_pc),
+      .bim_wr_ctr_o    (bim_wr_ctr),
+      .bim_busy_i      (bim_busy)
+  );
+
+  // ---- Performance events
+  wk_events_t evt_d;
+  wk_events_t evt_q;
+
+  assign evt_d = (wk_events_t'(hit_p4 && !ext) << EVT_L1BTB_DEMAND_MISS) |
+      (wk_events_t'(p4_take) << EVT_L2BTB_OVERRIDE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) evt_q <= '0;
+    else evt_q <= evt_d;
+  end
+
+  assign bpu_evt_o = evt_q;
+
+  // Observed by the bound checker only.
+  logic unused_status;
+  assign unused_status = ^{l1_hit_way_p1, upd_we_way, l2_sweep, l2_vict_drop};
+
+endmodule

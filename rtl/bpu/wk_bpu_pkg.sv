@@ -1,0 +1,145 @@
+// wk_bpu_pkg: types and functions of the prediction unit, shared by wk_bpu and wk_ftq.
+// The messages between the prediction unit and the FTQ (predicted block, override, redirect
+// with checkpoint repair, BTB correction, training), the BTB entry data and the index and tag
+// functions of the L1-BTB, L2-BTB and bimodal tables. doc/bpu.rst describes every field.
+// No logic: constants, types and constant-size functions.
+package wk_bpu_pkg;
+
+  import wk_pkg::*;
+
+  // Speculative history length (one bit per predicted block that ends at a conditional).
+  localparam int unsigned GHIST_W = 32;
+  // Return-stack pointer width in a checkpoint: sized for the configuration's return stack.
+  localparam int unsigned RAS_PTR_W = (wk_cfg_pkg::RAS_ENTRIES > 1) ? $clog2(
+      wk_cfg_pkg::RAS_ENTRIES
+  ) : 1;
+  // Width of PC[63:5], the 32-byte region number of a fetch block.
+  localparam int unsigned PC_HI_W = VADDR_W - FETCH_BLOCK_OFF_W;
+  // Width of PC[63:1], as the BTBs and the return stack store addresses.
+  localparam int unsigned PC_W = VADDR_W - 1;
+  // Bits of the block start PC folded into every table index (PC[4:1]).
+  localparam int unsigned FOLD_W = FETCH_OFF_W;
+
+  typedef logic [PC_W-1:0] wk_bpu_pc_t;  // PC[63:1]
+  typedef logic [PC_HI_W-1:0] wk_bpu_pc_hi_t;  // PC[63:5]
+  typedef logic [GHIST_W-1:0] wk_bpu_ghist_t;
+
+  // 2-bit saturating counter: predict taken when bit 1 is set.
+  localparam logic [1:0] CTR_WEAK_NT = 2'b01;
+
+  // What both BTBs store for a block (72 bits).
+  typedef struct packed {
+    wk_br_type_e   br_type;  // BR_NONE in the L1-BTB: negative entry (no predicted branch)
+    wk_fetch_off_t br_off;   // the branch's PC[4:1]
+    logic          br_rvc;   // 16-bit branch: the return address of a call is PC + 2
+    wk_bpu_pc_t    target;   // PC[63:1] of the taken target
+    logic          alt;      // alternate-direction bit: the conditional was seen both ways
+  } wk_bpu_btb_data_t;
+
+  // The predicted (or corrected) branch of a block.
+  typedef struct packed {
+    logic          br_valid;  // the block has a predicted branch at br_off
+    wk_br_type_e   br_type;
+    wk_fetch_off_t br_off;
+    logic          br_rvc;
+    logic          alt;
+    logic          taken;     // the block ends at the branch; else it runs to the region end
+    wk_vaddr_t     target;    // next PC when taken
+  } wk_bpu_br_t;
+
+  // Speculative state before a block: return-stack pointer and top word, history.
+  typedef struct packed {
+    logic [RAS_PTR_W-1:0] ras_ptr;
+    logic                 ras_top_valid;
+    wk_bpu_pc_t           ras_top;
+    wk_bpu_ghist_t        ghist;
+  } wk_bpu_ckpt_t;
+
+  // P1 prediction, enqueued into the FTQ.
+  typedef struct packed {
+    wk_vaddr_t    start_pc;
+    wk_bpu_br_t   br;
+    logic [1:0]   ctr;   // bimodal counter read for the block
+    wk_bpu_ckpt_t ckpt;
+  } wk_bpu_pred_t;
+
+  // P4 (or P3) correction of an FTQ entry.
+  typedef struct packed {
+    logic        valid;
+    logic        squash;   // the next block changed: younger entries are squashed
+    wk_ftq_idx_t ftq_idx;
+    wk_bpu_br_t  br;       // corrected branch of the entry
+  } wk_bpu_ovr_t;
+
+  // External redirect (flush, mispredict, resteer) from the FTQ, with the repair to apply.
+  typedef struct packed {
+    logic         valid;
+    wk_vaddr_t    pc;          // P1 restarts here in the next cycle
+    logic         ckpt_valid;  // restore the return stack and history from ckpt
+    wk_bpu_ckpt_t ckpt;
+    logic         apply;       // then apply the effect of the branch below
+    wk_br_type_e  br_type;
+    logic         taken;
+    wk_vaddr_t    br_pc;
+    logic         br_rvc;
+  } wk_bpu_redirect_t;
+
+  // BTB correction of a decode-time resteer, with the block's start PC.
+  typedef struct packed {
+    logic          valid;
+    wk_vaddr_t     start_pc;
+    logic          write;     // write the branch below
+    logic          inval;     // the block has no branch: make it a negative entry
+    wk_br_type_e   br_type;
+    wk_fetch_off_t br_off;
+    logic          br_rvc;
+    wk_vaddr_t     target;
+  } wk_bpu_fix_t;
+
+  // Training message of a committed block.
+  typedef struct packed {
+    wk_vaddr_t  start_pc;
+    wk_bpu_br_t br;         // final branch after every correction
+    logic       dir_valid;  // br is a conditional whose direction resolved to br.taken
+    logic       corrected;  // br was changed by a mispredict or a resteer
+    logic [1:0] ctr;        // bimodal counter read at prediction
+  } wk_bpu_train_t;
+
+  // L1-BTB update request kinds (U stage).
+  typedef enum logic [1:0] {
+    UPD_WRITE = 2'd0,  // write or rewrite the block's entry
+    UPD_ALT   = 2'd1,  // set the alternate-direction bit of a matching conditional
+    UPD_NONE  = 2'd2   // make the block a negative entry
+  } wk_bpu_upd_kind_e;
+
+  // Table index fold: bit i is PC[5+i] ^ PC[1+i] for i < 4, PC[5+i] above. The result is
+  // returned in the low W bits of a 32-bit word; the caller takes its width.
+  function automatic logic [31:0] bpu_fold(wk_vaddr_t pc, int unsigned w);
+    logic [31:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      if (i < w) idx[i] = pc[FETCH_BLOCK_OFF_W+i] ^ ((i < FOLD_W) ? pc[1+i] : 1'b0);
+    end
+    return idx;
+  endfunction
+
+  // Return address of a call at {hi, off, 0}: plus 2 or 4 bytes, into the next region when the
+  // 5-bit offset add carries (hi_inc is hi + 1, computed by the caller off the critical path).
+  function automatic wk_vaddr_t bpu_ret_pc(wk_bpu_pc_hi_t hi, wk_bpu_pc_hi_t hi_inc,
+                                           wk_fetch_off_t off, logic rvc);
+    logic [FETCH_BLOCK_OFF_W:0] low;
+    low = {1'b0, off, 1'b0} + (rvc ? (FETCH_BLOCK_OFF_W + 1)'(2) : (FETCH_BLOCK_OFF_W + 1)'(4));
+    return low[FETCH_BLOCK_OFF_W] ? {hi_inc, low[FETCH_BLOCK_OFF_W-1:0]} :
+        {hi, low[FETCH_BLOCK_OFF_W-1:0]};
+  endfunction
+
+  function automatic logic bpu_is_push(wk_br_type_e t);
+    return (t == BR_CALL) || (t == BR_ICALL);
+  endfunction
+
+  function automatic logic [1:0] bpu_ctr_update(logic [1:0] ctr, logic taken);
+    if (taken) return (ctr == 2'b11) ? 2'b11 : ctr + 2'b01;
+    return (ctr == 2'b00) ? 2'b00 : ctr - 2'b01;
+  endfunction
+
+endpackage

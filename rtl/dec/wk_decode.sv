@@ -1,0 +1,126 @@
+// wk_decode: decode stage D1. DECODE_W decoders (wk_decoder) between the fetch unit's
+// instruction group and the D1 output register.
+// Handshakes: the fetch group moves when ifu_dec_valid_i[0] and dec_ifu_ready_o are high;
+// dec_ifu_ready_o = register empty or rename takes it now. The register holds the group for
+// rename until ren_dec_ready_i. Latency: a group taken in cycle t is offered to rename in t+1.
+// Kill: a flush or mispredict clears the register (nothing is loaded in that cycle); a squash
+// from the FTQ removes the slots of block c and younger, in the register and from the
+// dec_ren_valid_o of the same cycle (age rule of doc/ifu.rst).
+module wk_decode
+  import wk_pkg::*;
+#(
+    parameter int unsigned DECODE_W = wk_cfg_pkg::DECODE_W,
+    parameter int unsigned FTQ_ENTRIES = wk_cfg_pkg::FTQ_ENTRIES,
+    parameter bit FPU_PRESENT = 1'b0
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Instruction group from the fetch unit
+    input  logic           [DECODE_W-1:0] ifu_dec_valid_i,         // slots valid, from slot 0
+    input  wk_fetch_insn_t [DECODE_W-1:0] ifu_dec_insn_i,          // instructions, slot 0 oldest
+    output logic                          dec_ifu_ready_o,         // the group is taken now
+    // Squash of fetched blocks (FTQ) with the fetch unit's age reference
+    input  wk_ftq_idx_t                   ifu_dec_ftq_next_i,      // index after the youngest block
+    input  logic                          ftq_ifu_squash_valid_i,
+    input  wk_ftq_idx_t                   ftq_ifu_squash_idx_i,    // oldest dropped block
+    // Architectural state, redirects
+    input  wk_csr_state_t                 csr_state_i,             // mstatus.FS
+    input  wk_flush_t                     rob_flush_i,
+    input  wk_br_update_t                 exu_br_update_i,
+    // Decoded group to rename (D1 register)
+    output logic           [DECODE_W-1:0] dec_ren_valid_o,         // slots valid, from slot 0
+    output wk_uop_t        [DECODE_W-1:0] dec_ren_uop_o,           // micro-ops, slot 0 oldest
+    input  logic                          ren_dec_ready_i          // rename takes the whole group
+);
+
+  if (DECODE_W < 1 || DECODE_W > 8) begin : g_bad_width
+    $error("wk_decode: DECODE_W must be 1 to 8");
+  end
+  if ((FTQ_ENTRIES & (FTQ_ENTRIES - 1)) != 0 || FTQ_ENTRIES < 2) begin : g_bad_ftq
+    $error("wk_decode: FTQ_ENTRIES must be a power of two, at least 2");
+  end
+
+  localparam int unsigned AgeW = FTQ_IDX_W + 1;
+
+  // ---------------------------------------------------------------------------------------
+  // Kill conditions
+  // ---------------------------------------------------------------------------------------
+  logic kill_all;  // flush or mispredict: every op here is younger
+  assign kill_all = rob_flush_i.valid || (exu_br_update_i.valid && exu_br_update_i.mispredict);
+
+  // Distance of a block from the fetch pointer, 1 to FTQ_ENTRIES (0 reads as FTQ_ENTRIES).
+  function automatic logic [AgeW-1:0] ftq_dist(wk_ftq_idx_t nxt, wk_ftq_idx_t idx);
+    logic [FTQ_IDX_W-1:0] diff;
+    diff = nxt - idx;
+    return (diff == '0) ? AgeW'(FTQ_ENTRIES) : {1'b0, diff};
+  endfunction
+
+  logic [AgeW-1:0] squash_dist;
+  assign squash_dist = ftq_dist(ifu_dec_ftq_next_i, ftq_ifu_squash_idx_i);
+
+  // ---------------------------------------------------------------------------------------
+  // Decoders
+  // ---------------------------------------------------------------------------------------
+  wk_uop_t [DECODE_W-1:0] uop_d1;
+  logic fp_on;
+  assign fp_on = (csr_state_i.fs != 2'b00);
+
+  for (genvar k = 0; k < DECODE_W; k++) begin : g_dec
+    wk_decoder #(
+        .FPU_PRESENT(FPU_PRESENT)
+    ) u_decoder (
+        .fetch_i(ifu_dec_insn_i[k]),
+        .fp_on_i(fp_on),
+        .uop_o  (uop_d1[k])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // D1 register
+  // ---------------------------------------------------------------------------------------
+  logic [DECODE_W-1:0] valid_q;
+  wk_uop_t [DECODE_W-1:0] uop_q;
+  logic [DECODE_W-1:0] squashed_d1;  // register slots dropped by a squash this cycle
+  logic load_d1;
+
+  for (genvar k = 0; k < DECODE_W; k++) begin : g_age
+    assign squashed_d1[k] = ftq_ifu_squash_valid_i && (ftq_dist(
+        ifu_dec_ftq_next_i, uop_q[k].ftq_idx
+    ) <= squash_dist);
+  end
+
+  assign dec_ifu_ready_o = !valid_q[0] || ren_dec_ready_i;
+  assign load_d1 = dec_ifu_ready_o && ifu_dec_valid_i[0] && !kill_all;
+  assign dec_ren_valid_o = valid_q & ~squashed_d1;
+  assign dec_ren_uop_o = uop_q;
+
+  // The fetch unit already removes dropped blocks from the group of a squash cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (kill_all) begin
+      valid_q <= '0;
+    end else if (load_d1) begin
+      valid_q <= ifu_dec_valid_i;
+    end else if (ren_dec_ready_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_q & ~squashed_d1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_d1) uop_q <= uop_d1;
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{rob_flush_i.kind, rob_flush_i.pc, exu_br_update_i.br_tag,
+                           exu_br_update_i.rob_ptr, exu_br_update_i.lq_ptr,
+                           exu_br_update_i.sq_ptr, exu_br_update_i.ftq_idx,
+                           exu_br_update_i.pc_off, exu_br_update_i.br_type,
+                           exu_br_update_i.taken, exu_br_update_i.target,
+                           csr_state_i.priv, csr_state_i.ld_st_priv, csr_state_i.sum,
+                           csr_state_i.mxr, csr_state_i.satp_mode, csr_state_i.satp_asid,
+                           csr_state_i.satp_ppn, csr_state_i.frm, csr_state_i.wkctrl};
+
+endmodule
