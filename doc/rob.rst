@@ -1,0 +1,507 @@
+ROB, commit, traps and interrupts
+=================================
+
+The commit unit (``rtl/rob``) holds every dispatched op in program order until it retires. It
+commits up to ``COMMIT_W`` ops per cycle, makes every exception precise, takes interrupts at
+the commit boundary, performs the ops that act at the head of the ROB (CSR writes, ``mret``,
+``sret``, ``wfi``, ``fence``, ``fence.i``, ``sfence.vma``) and sends the one flush that kills
+every uncommitted op. It also holds the CSR file (``registers.rst`` lists every CSR) and the
+performance counters, and produces the retire trace that the testbench compares with the
+reference model. All of it runs on ``clk_i`` with the asynchronous active-low reset ``rst_ni``,
+except the interrupt synchronizers, which run on the free-running ``clk_irq_i``.
+
+.. contents::
+   :local:
+
+Structure
+---------
+
+============================ ================================================================
+module                       function
+============================ ================================================================
+``wk_rob``                   unit top: wiring of the modules below, the ports of the unit
+``wk_rob_pkg``               the messages between the modules of the unit
+``wk_rob_entries``           entry storage, allocation, completion, head/tail pointers, count,
+                             mispredict truncation, FTQ read-port indices
+``wk_rob_event``             the oldest-event register (exception or replay of the oldest
+                             flagged entry) with its cause and ``tval``
+``wk_rob_commit``            commit selection, the head state machine, flush generation,
+                             commit, LSU and trace output registers
+``wk_csr``                   CSR file: read and legality, held write, trap entry, ``mret`` and
+                             ``sret``, custom CSRs, broadcast state
+``wk_csr_irq``               interrupt synchronizers, ``mip``, pending-and-enabled, priority
+``wk_csr_counters``          ``mcycle``, ``minstret``, ``mhpmcounter3`` upward and their events
+``wk_csr_pmp``               ``pmpcfg`` and ``pmpaddr`` storage with the lock and WARL rules
+============================ ================================================================
+
+Parameters of ``wk_rob`` (checked at elaboration):
+
+=================== ====================== ==================================================
+parameter           default                rule
+=================== ====================== ==================================================
+``ENTRIES``         ``ROB_ENTRIES``        at least 4; ``$clog2(ENTRIES)`` equals the index
+                                           width of ``wk_rob_ptr_t``; any value, not only a
+                                           power of two (64 edge-application, 24
+                                           sensor-gateway)
+``DISPATCH_W``      ``DECODE_W``           1 to 4, at most ``ENTRIES``
+``RETIRE_W``        ``COMMIT_W``           1 to 4, less than ``ENTRIES``
+``FPU_PRESENT``     0                      0 or 1: F and D in ``misa``, ``fflags``/``frm``/
+                                           ``fcsr`` exist
+``PMP_ENTRIES``     ``PMP_REGIONS``        1 to 16
+``HPM_N``           ``HPM_COUNTERS``       0 to 29 counting ``mhpmcounter`` registers
+=================== ====================== ==================================================
+
+Entry storage
+-------------
+
+An entry is a set of flop arrays indexed by the ROB index. The pointers are ``wk_rob_ptr_t``
+(index and wrap bit): an increment past ``ENTRIES-1`` returns to 0 and flips the wrap bit, by
+comparison, so a ring of 24 costs no divider. ``ROB`` fields per entry:
+
+========================= ====== ==============================================================
+field                     bits   use
+========================= ====== ==============================================================
+``complete``              1      the op has finished executing; set at allocation for
+                                 ``FU_NONE`` ops and decode exceptions, else by a completion
+``rd_we``, ``rd_fp``      2      commit to rename
+``ldst``                  5      commit to rename, trace ``rd``
+``pdst``, ``old_pdst``    2 x 7  commit to rename
+``is_load``, ``is_store`` 2      commit to rename and LSU counts (``OP_LOAD``, ``OP_LOADU``,
+                                 ``OP_LR`` are loads; ``OP_STORE``, ``OP_SC`` and the AMOs
+                                 are stores, as for LQ/SQ allocation)
+``br_alloc``, ``br_tag``  1 + 3  commit to rename
+``ftq_idx``, ``pc_off``   4 + 4  the PC: ``{start[63:5], pc_off, 1'b0}`` from the FTQ block
+``ftq_last``              1      FTQ commit ``block_end``
+``kind``                  3      ``NONE``, ``CSR``, ``FENCE``, ``FENCE_I``, ``SFENCE``,
+                                 ``MRET``, ``SRET``, ``WFI`` (ops with a head action)
+``csr_write``             1      a CSR op that writes (``CSRRW``, or ``CSRRS``/``CSRRC`` with
+                                 a non-zero ``rs1`` field or ``zimm``): refetch after it
+``lsu``                   1      ``fu`` is ``FU_LSU``: no interrupt is taken before it
+========================= ====== ==============================================================
+
+About 45 bits per entry, 64 entries in edge-application. The exception cause and ``tval`` are
+not stored per entry: only the oldest flagged entry can trap, so one register holds its event
+(next section).
+
+**Trace-only state.** The retire trace needs, beyond what commit needs, per entry: the
+encoding ``insn`` (32 bits, from the uop), the destination value (64), ``mem_valid``,
+``mem_we``, ``mem_addr`` (64), ``mem_wdata`` (64) from the completion and ``mem_size`` (2) from
+the uop: 228 bits. These arrays are written at allocation and completion and read only by
+``trace_o``. Nothing in ``wk_core`` reads ``trace_o``, so synthesis removes them together with
+the trace registers; they cost nothing in the netlist. The architectural ``tval`` of an illegal
+instruction does not come from this array (see below), so no architectural path depends on it.
+
+Allocation (S1)
+~~~~~~~~~~~~~~~
+
+``dis_rob_valid_i[k]`` (contiguous from slot 0) writes entry ``tail + k`` at the end of the
+cycle. The ROB uses its own registered copies of ``tail + k`` (the same values dispatch puts in
+``uop.rob_ptr``; the checker compares them). Outputs to dispatch, all registered and
+accounting for every allocation of earlier cycles: ``rob_dis_tail_o``, ``rob_dis_free_o``
+(``ENTRIES`` minus the count, ``$clog2(ENTRIES+1)`` bits) and ``rob_dis_empty_o``. Commits
+free entries at the end of their cycle, so a freed entry is offered from the next cycle.
+Nothing is allocated in a flush or mispredict cycle.
+
+At allocation the ROB raises these events (oldest slot first, see `Events`_):
+
+* ``uop.exc_valid`` (decode: fetch fault, illegal instruction, ``ecall``, ``ebreak``) with
+  ``uop.exc_cause``; ``OP_ECALL`` and ``OP_EBREAK`` raise ``EXC_ECALL_U`` and
+  ``EXC_BREAKPOINT`` even without ``exc_valid``;
+* illegal instruction for ``mret`` outside M; ``sret`` in U, or in S with ``mstatus.TSR``;
+  ``wfi`` outside M when ``mstatus.TW`` is set, and always in U (S mode is implemented, as in
+  the reference model); ``sfence.vma`` in U, or in S with ``mstatus.TVM``.
+
+These checks use the privilege and ``mstatus`` of the allocation cycle. That equals the state
+at commit: privilege and ``mstatus`` change only at a trap, an ``mret``/``sret`` or a CSR
+write, and each of them is followed by a flush that kills every op allocated up to and
+including the flush cycle (the state changes at least one cycle before the flush).
+
+Completion
+~~~~~~~~~~
+
+Six ports of ``wk_complete_t``: 0 ALU0/CSR, 1 ALU1/MUL/DIV, 2 branch unit
+(``exu_rob_complete_i[0..2]``), 3 LSU pipeline, 4 LSU late completion
+(``lsu_rob_complete_i[0..1]``), 5 FPU (``fpu_rob_complete_i``). A valid completion sets the
+entry's ``complete`` at the end of the cycle (commit sees it in the next cycle), writes the
+trace fields and, with ``exc_valid``, raises an event. Each op completes once (the LSU sends a
+store's completion when both its address and its data are known). Completions are ignored in a
+flush cycle, and in a mispredict cycle for ops younger than the branch. ``FU_NONE`` ops never
+complete on a port.
+
+Mispredict
+~~~~~~~~~~
+
+``exu_br_update_i`` with ``valid`` and ``mispredict`` sets the tail to the branch's
+``rob_ptr`` plus one and the count to the distance from the head to the branch plus one, minus
+the commits of the same cycle (which are all older than the branch: a branch commits at the
+earliest in the cycle after its completion). The oldest-event register is cleared if its op is
+younger than the branch. A flush in the same cycle wins.
+
+Events
+------
+
+``wk_rob_event`` keeps the event of the oldest flagged entry: ``valid``, ``rob_ptr``,
+``replay`` (an LSU replay rather than an exception), ``cause`` and ``tval`` with a source
+(the value, the op's PC, or the PC plus two for the upper half of a straddling instruction).
+Each cycle the candidates are the register, the six completions with ``exc_valid``, the LSU
+replay request (``lsu_rob_replay_valid_i`` with ``lsu_rob_replay_ptr_i``) and the oldest
+allocation event; the oldest by ``rob_older`` wins, ties keep the earlier source in that
+order. The register is cleared by a flush and by a mispredict older than its op.
+
+Invariant: the register holds the oldest flagged live entry. An entry younger than the
+register's may also be flagged and is forgotten, but it can only reach the head after the
+register's op has left, which happens only by a flush (it traps or replays) or by a mispredict
+that removes it and every younger entry too. Commit therefore compares each head slot's
+pointer with the register instead of keeping a flag per entry.
+
+``tval`` as the reference model sets it:
+
+================================== ============================================================
+cause                              ``tval``
+================================== ============================================================
+illegal instruction (decode or     the encoding, a 16-bit one zero-extended (from the uop at
+allocation check)                  allocation)
+illegal instruction (CSR access,   the encoding of the CSR op, kept in a one-entry register
+completion port 0)                 at its allocation: CSR ops are serializing, so the ROB holds
+                                   at most one, and it is at the head
+breakpoint                         the PC of the ``ebreak``
+instruction access or page fault   the PC (the parcel address plus two for a fault on the upper
+                                   half of a straddling instruction, once the uop carries it)
+``ecall``                          zero
+load, store or AMO faults          the completion's ``tval`` (the virtual address)
+interrupts                         zero
+================================== ============================================================
+
+The cause of ``ecall`` is ``EXC_ECALL_U`` plus the privilege at the trap (8, 9 or 11).
+
+Commit
+------
+
+The head slots ``head + k`` (k < ``RETIRE_W``) are read from registered copies of the head
+pointer plus k, so the read path is one mux per field. In the ``RUN`` state, slot k commits
+when every older slot commits and it is valid, ``complete``, not the event register's entry,
+not named by an LSU replay request in the same cycle, and of kind ``NONE``. Commit stops at the
+first incomplete op, at the flagged op and at an op with a head action. A replay request thus
+always wins over the commit of its op: the request reaches the event register at the end of the
+cycle and the op replays from there. The head advances by the number committed at the end of
+the cycle.
+
+Every commit output is registered: what commits in cycle *c* appears in *c+1*:
+
+* ``rob_ren_commit_o[RETIRE_W]`` (``wk_commit_t``, contiguous from slot 0);
+* ``rob_ftq_commit_o``: ``ftq_idx`` of the youngest committed op and its ``ftq_last`` as
+  ``block_end`` (blocks older than ``ftq_idx`` are complete);
+* ``rob_lsu_commit_loads_o`` and ``rob_lsu_commit_stores_o`` (counts of ``is_load`` and
+  ``is_store`` ops), consistent with ``rob_lsu_head_o`` of the same cycle;
+* the retire count, the CSR commit and the ``mret``/``sret`` request to the CSR file;
+* ``trace_o``.
+
+The FTQ read ports ``rob_ftq_rd_idx_o[k]`` carry the ``ftq_idx`` of head slot k in every cycle;
+``ftq_rob_rd_pc_i[k]`` returns the block's start PC in the same cycle and the slot's PC is
+registered into the trace and, for the head, into the head registers.
+
+``rob_lsu_head_o`` is the head pointer; ``rob_lsu_head_valid_o`` is high when the ROB is not
+empty and in ``RUN``. The LSU performs device accesses, SC and AMOs only for the head op while
+it is valid. It is low from the cycle after a trap or head action is decided until the flush,
+so an op behind an ``mret`` or a CSR write is never performed before the flush kills it.
+
+Throughput: ``RETIRE_W`` ops per cycle while the head ops are complete and have no head
+action.
+
+Head state machine
+------------------
+
+========== ================================================================================
+state      behaviour
+========== ================================================================================
+``RUN``    normal commit; decides the next action for the head op (below)
+``WAIT``   a head op with an action waits for its condition, then commits alone
+``TRAP``   the trap: request to the CSR file, flush and trace registers loaded
+``PRE``    after a committed op that refetches: flush PC computed and registered
+``FLUSH``  ``rob_flush_o`` valid for this one cycle; the ROB empties (tail to head, count 0,
+           event cleared); completions, allocations and mispredicts are ignored
+========== ================================================================================
+
+In ``RUN``, in priority order, for the head (slot 0) in cycle *c*:
+
+1. **Interrupt.** The CSR file's registered interrupt request is valid, the head is valid and
+   not an ``FU_LSU`` op: the interrupt is taken before the head op. No op commits in *c*; the
+   head's PC and encoding are latched; ``TRAP`` follows.
+2. **Event.** The head is the event register's entry: ``TRAP`` follows (a replay too), also
+   when the op is not complete.
+3. **Head action.** The head op is complete and of a kind other than ``NONE``: its PC is
+   latched. If its condition holds already, it commits in *c*, else ``WAIT`` follows.
+4. Otherwise normal commit.
+
+An interrupt is not taken before an ``FU_LSU`` op, complete or not, because device loads, SC and
+AMOs are performed at the head and cannot be performed twice; nor while the head state machine
+is outside ``RUN`` (a ``fence.i`` clean in progress, a ``fence`` drain). A CSR op that has
+executed but not committed can be interrupted: its held write is dropped by the flush and its
+read has no side effect.
+
+Conditions and actions of the head ops (the op commits alone, with its commit record):
+
+============== ======================================== ======================================
+kind           condition to commit                      after the commit
+============== ======================================== ======================================
+``CSR``        complete (it executed at the head)       held write applied; if ``csr_write``:
+                                                        ``FLUSH_REFETCH`` to the next PC
+                                                        (the PC plus 4: every op that
+                                                        refetches is a 32-bit instruction)
+``FENCE``      ``lsu_rob_sq_empty_i``: no committed     none
+               store left in the SQ (all older stores
+               are committed, so this orders them)
+``FENCE_I``    first ``lsu_rob_sq_empty_i``, then the   ``FLUSH_FENCE_I`` to the next PC (the
+               D-cache clean: ``rob_lsu_dclean_req_o``  I-cache invalidate, the FTQ and BTB
+               high until ``lsu_rob_dclean_done_i``     prefetcher flush ride on that kind)
+``SFENCE``     complete (the LSU executes it)           ``FLUSH_REFETCH`` to the next PC
+``MRET``       none                                     ``mret`` applied; ``FLUSH_XRET`` to
+                                                        ``mepc``
+``SRET``       none                                     ``sret`` applied; ``FLUSH_XRET`` to
+                                                        ``sepc``
+``WFI``        an interrupt pending and enabled in      none
+               ``mie`` (``mip & mie`` non-zero),
+               regardless of ``mstatus.MIE``/``SIE``
+               and delegation
+============== ======================================== ======================================
+
+``rob_pmu_wfi_idle_o`` is high while a ``wfi`` waits. When the wake condition comes, the
+``wfi`` retires, and if the interrupt is enabled it is taken before the next op (``mepc`` is
+the PC after the ``wfi``), as the privileged specification describes. A ``wfi`` that reaches the
+head while an enabled interrupt is already requested is interrupted before it (rule 1).
+
+Timing of a trap detected in cycle *c*: ``TRAP`` in *c+1* (the CSR file updates its state at
+the end of *c+1*), ``FLUSH`` with the trap record on ``trace_o`` in *c+2*; fetch restarts at the
+vector. Timing of a head op that refetches, committed in *y*: commit outputs in *y+1*
+(``PRE``, where the CSR file applies the write, ``mret`` or ``sret``), ``FLUSH`` in *y+2*.
+Hence:
+
+* no commit output is ever valid in a flush cycle, and there is one flush at a time;
+* a flush kills every op allocated up to and including its cycle, and the CSR state that an
+  op allocated after the flush sees is already updated.
+
+A replay (``FLUSH_REPLAY``) goes ``RUN``, ``TRAP``, ``FLUSH`` to the op's own PC, with no CSR
+update and no trace record (the op did not retire).
+
+Traps
+-----
+
+The trap request to the CSR file carries the interrupt flag, the code, ``tval`` and the PC of
+the head (``xepc``). The CSR file, in the same cycle (``TRAP``):
+
+* delegates to S when the privilege is S or U and the ``medeleg`` (exceptions) or ``mideleg``
+  (interrupts) bit of the code is set, else traps to M;
+* computes the vector: ``{xtvec[63:2], 2'b00}``, plus four times the code for an interrupt
+  when ``xtvec.MODE`` is vectored; this is the flush PC;
+* at the end of the cycle writes ``xepc``, ``xcause`` (interrupt bit 63 and the code),
+  ``xtval``; ``xPIE`` = ``xIE``, ``xIE`` = 0, ``xPP`` = the privilege; privilege = M or S.
+
+``mret``: privilege = ``MPP``, ``MIE`` = ``MPIE``, ``MPIE`` = 1, ``MPP`` = U, ``MPRV`` = 0 if
+``MPP`` was not M. ``sret``: privilege = ``SPP``, ``SIE`` = ``SPIE``, ``SPIE`` = 1, ``SPP`` =
+U, ``MPRV`` = 0 (``SPP`` is never M).
+
+Interrupts
+----------
+
+``wk_csr_irq`` passes ``irq_m_ext_i``, ``irq_s_ext_i``, ``irq_m_timer_i`` and ``irq_m_soft_i``
+through a two-stage ``wk_sync`` on ``clk_irq_i``, which the power controller never gates. The
+pending bits are ``mip`` = {MEIP line, MTIP line, MSIP line, SEIP = software bit OR line,
+STIP and SSIP software bits}. With ``p = mip & mie``:
+
+* M-level candidates ``p & ~mideleg``, enabled when the privilege is below M or
+  ``mstatus.MIE`` is set;
+* S-level candidates ``p & mideleg``, enabled when the privilege is U, or S with
+  ``mstatus.SIE``;
+* the M-level set, if non-empty, else the S-level set, is reduced by priority MEI, MSI, MTI,
+  SEI, SSI, STI; the code and a valid bit are registered and go to the head state machine.
+
+``csr_pmu_wake_o`` is ``|(mip & mie)`` from the synchronizer outputs and the ``mie`` and
+software-pending flops, without a register, for the power controller (wake from light idle and
+Q-Channel deny); the ``wfi`` condition uses the same value registered. Latency from a line to
+the interrupt request: two ``clk_irq_i`` edges in the synchronizer and one register.
+
+Counters
+--------
+
+``mcycle`` counts every ``clk_i`` cycle (not while the clock is gated in light idle),
+``minstret`` the ops retired (a trap retires nothing), each ``mhpmcounter3+n`` (n <
+``HPM_N``) the cycles in which the event selected by ``mhpmevent3+n`` is set in
+``evt_csr_events_i`` (``wk_events_t``: every unit drives its own bits; bits of a unit not yet
+built are zero). ``mcountinhibit`` stops each counter. A CSR write to a counter takes
+precedence over its increment in the same cycle; the write of a CSR op is applied in the cycle
+after its commit, together with its retire count, so the writing op does not count itself
+into ``minstret``. The counters are 64-bit incrementers from registers.
+
+CSR access
+----------
+
+CSR ops are serializing: dispatch puts one into an empty ROB and nothing behind it, so it is
+the head when it executes. ALU0 sends ``wk_csr_req_t`` in EX1; ``wk_csr`` answers with
+``wk_csr_rsp_t`` combinationally: ``rdata`` and ``illegal`` (privilege below the address's
+level, a write to a read-only address, an unimplemented address, a counter disabled by
+``mcounteren``/``scounteren``, ``satp`` in S with ``TVM``, the FP CSRs without the FPU or with
+``FS`` Off). ALU0 completes the op with ``EXC_ILLEGAL`` when ``illegal``. A legal write is
+computed at once (``CSRRW``: the operand; ``CSRRS``: old OR operand; ``CSRRC``: old AND NOT
+operand, where the old value of ``mip.SEIP`` is its software bit only) and held with its
+address; it is applied at commit with the CSR's WARL rules, and dropped by a flush. The held
+value is computed from the state in EX1; only counters, ``mip`` line bits and the bus-error
+status can change before commit, and for them this is the value the op read.
+
+``csr_state_o`` (``wk_csr_state_t``) is registered state: privilege, the effective load/store
+privilege (``MPP`` when ``MPRV``, else the privilege), ``SUM``, ``MXR``, ``satp``, ``FS``,
+``frm`` and the ``wkctrl`` enables. ``csr_mmu_pmp_cfg_o`` and ``csr_mmu_pmp_addr_o`` carry the
+PMP registers for the MMU.
+
+Timing at 2.5 ns
+----------------
+
+Estimated paths at the slow corner (a 32-bit add is about 1.1 ns):
+
+* Commit selection: head slot fields (64:1 mux, about 0.35 ns), complete and event compare,
+  prefix AND over three slots, the head-pointer add by the count (small) into the pointer
+  registers and the enables of the commit output registers: about 1.2 ns.
+* Trace PC: head slot ``ftq_idx`` mux, FTQ read (16:1 mux of 59 bits) in the FTQ, PC
+  concatenation into a register: about 1.0 ns plus the FTQ's share.
+* Event: seven candidate pointers reduced by three levels of 7-bit age compares with 2:1
+  muxes of about 80 bits: about 1.3 ns.
+* Trap vector (``TRAP`` state, all inputs registered): delegation bit select, ``xtvec``
+  select, 64-bit add of four times the code, flush-PC mux into a register: about 1.6 ns.
+* CSR read for ALU0: address decode and an AND-OR mux of about 130 sources: about 0.8 ns of the
+  EX1 cycle.
+* Counters: 64-bit increment from registers: about 1.3 ns.
+* Allocation: per-entry write enable from the registered ``tail + k`` compare: about 0.4 ns.
+
+``rob_flush_o``, the commit outputs, ``trace_o``, ``rob_dis_*``, ``rob_lsu_head_*`` and
+``csr_state_o`` are registers. Combinational paths from inputs to outputs: ``exu_csr_req_i``
+to ``csr_exu_rsp_o``, ``ftq_rob_rd_pc_i`` to nothing (it is registered), the interrupt
+synchronizer outputs to ``csr_pmu_wake_o``; ``rob_ftq_rd_idx_o`` is a mux of registers.
+
+Ports of wk_rob
+---------------
+
+=============================== ===== ==========================================================
+port                            dir   meaning
+=============================== ===== ==========================================================
+``clk_i``, ``rst_ni``           in    clock (gated in light idle), asynchronous active-low reset
+``clk_irq_i``                   in    free-running core clock of the interrupt synchronizers
+``hart_id_i[63:0]``             in    ``mhartid``
+``time_i[63:0]``                in    ``time`` CSR value
+``irq_<line>_i`` (four)         in    ``m_ext``, ``s_ext``, ``m_timer``, ``m_soft``: asynchronous
+``dis_rob_valid_i[DECODE_W]``   in    allocate one entry per slot, contiguous from slot 0
+``dis_rob_uop_i[DECODE_W]``     in    ``wk_uop_t``
+``rob_dis_tail_o``              out   ``wk_rob_ptr_t``: next entry to allocate
+``rob_dis_free_o``              out   free entries, ``$clog2(ENTRIES+1)`` bits
+``rob_dis_empty_o``             out   the ROB holds no op
+``exu_rob_complete_i[3]``       in    ``wk_complete_t``: 0 ALU0/CSR, 1 ALU1/MUL/DIV, 2 BRU
+``lsu_rob_complete_i[2]``       in    ``wk_complete_t``: 0 LSU pipeline, 1 LSU late
+``fpu_rob_complete_i``          in    ``wk_complete_t``: FPU
+``exu_br_update_i``             in    ``wk_br_update_t``
+``lsu_rob_replay_valid_i``      in    replay the op at ``lsu_rob_replay_ptr_i`` from its PC
+``lsu_rob_replay_ptr_i``        in    ``wk_rob_ptr_t``
+``lsu_rob_sq_empty_i``          in    no committed store is left in the SQ
+``rob_lsu_dclean_req_o``        out   ``fence.i``: clean the D-cache, high until done
+``lsu_rob_dclean_done_i``       in    the clean is finished (one-cycle pulse while requested)
+``rob_lsu_commit_loads_o``      out   loads committed, ``$clog2(COMMIT_W+1)`` bits
+``rob_lsu_commit_stores_o``     out   stores (SC, AMO) committed
+``rob_lsu_head_o``              out   ``wk_rob_ptr_t`` of the head op
+``rob_lsu_head_valid_o``        out   the head op exists and may be performed
+``rob_ren_commit_o[COMMIT_W]``  out   ``wk_commit_t``, slot 0 oldest
+``rob_ftq_commit_o``            out   ``wk_ftq_commit_t``
+``rob_ftq_rd_idx_o[COMMIT_W]``  out   FTQ read ports: block of head slot k
+``ftq_rob_rd_pc_i[COMMIT_W]``   in    start PC of that block, same cycle
+``rob_flush_o``                 out   ``wk_flush_t``
+``exu_csr_req_i``               in    ``wk_csr_req_t`` from ALU0 (EX1)
+``csr_exu_rsp_o``               out   ``wk_csr_rsp_t``, same cycle
+``csr_state_o``                 out   ``wk_csr_state_t``
+``csr_mmu_pmp_cfg_o``           out   ``[PMP_ENTRIES][7:0]`` ``pmpcfg`` bytes
+``csr_mmu_pmp_addr_o``          out   ``[PMP_ENTRIES][53:0]`` ``pmpaddr``
+``evt_csr_events_i``            in    ``wk_events_t`` performance events of this cycle
+``biu_csr_buserr_valid_i``      in    write-back error: ``_resp_i[1:0]``, ``_id_i[3:0]``,
+                                      ``_addr_i`` (``wk_paddr_t``, line address)
+``bus_error_irq_o``             out   ``wkbuserr.PENDING`` (register)
+``rob_pmu_wfi_idle_o``          out   a ``wfi`` waits at the head
+``csr_pmu_wake_o``              out   an interrupt is pending and enabled in ``mie``
+``trace_o[COMMIT_W]``           out   ``wk_retire_t`` retire trace
+=============================== ===== ==========================================================
+
+Retire trace
+------------
+
+``trace_o`` has one record per retired op or taken trap, contiguous from slot 0, each valid
+for one cycle, in program order across cycles. A retired op's record: PC, ``insn``, the
+privilege it executed in, ``rd_we`` (integer, never x0) or ``frd_we``, ``rd`` and the
+completion's ``data``, and the completion's memory fields with the uop's ``mem_size``. A trap
+record (``trap`` = 1) has the PC of the excepting op (or, for an interrupt, of the head op that
+did not retire), its ``insn``, the privilege before the trap, ``interrupt``, ``cause`` and
+``tval`` as written to ``xcause`` and ``xtval``, and ``rd_we`` = 0. A replay has no record.
+The retire monitor binds into ``wk_rob`` on ``trace_o``.
+
+Assertions
+----------
+
+Bound checkers in ``dv/assertions/rob`` (``wk_rob_bind.sv``):
+
+* ``wk_rob_entries_sva``: the count equals the distance from head to tail and stays within 0 to
+  ``ENTRIES``; ``rob_dis_free_o`` and ``rob_dis_empty_o`` agree with it; the registered
+  ``head + k`` and ``tail + k`` copies equal the pointer plus k; allocations are contiguous,
+  within the free count, with ``uop.rob_ptr`` equal to ``tail + k``, none in a flush or
+  mispredict cycle; a CSR op is allocated alone into an empty ROB; completions, replays and
+  mispredicts name live entries; the oldest-event register names a live entry; an op completes
+  once; the head moves only by commits and the tail only by allocations, a mispredict or a
+  flush.
+* ``wk_rob_commit_sva``: commit slots contiguous; each committed op was valid, complete, not
+  flagged and of kind ``NONE`` (or the head op of a head action that committed alone);
+  committed pointers consecutive from the previous head (in-order commit); a flush lasts one
+  cycle, never in two consecutive cycles, never with a commit output; the flush kinds match the
+  head action; ``rob_lsu_head_valid_o`` low outside ``RUN``; ``rob_lsu_dclean_req_o`` held until
+  done; the trace slots contiguous.
+* ``wk_csr_sva``: privilege never 2; a trap and a CSR write or ``xret`` never in the same
+  cycle; ``mepc``/``sepc`` bit 0 zero; ``bus_error_irq_o`` equals the pending bit.
+
+Unit test (csr)
+---------------
+
+``dv/unit/csr`` (``make test-csr``, configuration from ``CFG``) runs ``wk_rob`` with its bound
+checkers, from random initial state, on a fixed seed, for one million cycles with a reset in the
+middle. The environment plays the units around the ROB:
+
+* a random program, created at each PC on first fetch and replaced now and then (ALU, loads and
+  stores, branches, CSR ops on every implemented and some unimplemented addresses, ``ecall``,
+  ``ebreak``, decode illegal instructions and fetch faults, ``mret``, ``sret``, ``wfi``,
+  ``fence``, ``fence.i``, ``sfence.vma``); control flow follows random trap vectors and return
+  addresses;
+* a front end with an FTQ model (start PCs, block ends, 16 blocks), branch prediction with
+  random mispredicts, dispatch by the dispatch rules (free entries, a CSR op alone into an empty
+  ROB);
+* execution with random latencies on every port, LSU faults with their ``tval``, LSU replays
+  (also of an op in the cycle it would commit), the CSR request at the head two or more cycles
+  after dispatch, a store queue that drains, the D-cache clean handshake, random interrupt lines
+  held for at least 64 cycles, random performance events, and write-back errors reported at
+  random times by a model bus interface.
+
+Every retire record is compared with ``wk_csr_ref_model``, an instruction-level model of the
+privilege modes, CSR file and traps written from the privileged specification and
+``registers.rst``: program order and PC, encoding, privilege, CSR read values (except cycle,
+time, counting event counters and the interrupt line bits of ``mip``), legality of every CSR
+access and head op, cause and ``tval``, delegation, vectors, ``mret``/``sret`` state,
+``minstret``, and every flush PC. An interrupt is checked to be pending and enabled, with no
+higher-priority one stably pending. It also checks that a ``fence`` and a ``fence.i`` commit only
+with no committed store in the SQ, a ``fence.i`` only after the clean, and a ``wfi`` only with an
+interrupt pending in ``mip & mie``. A model of the bus-error status (first error since the last
+clear, overflow, clear by a committed write) gives the value every read of ``wkbuserr`` and
+``wkbuserraddr`` must return and the level of ``bus_error_irq_o`` in every cycle. The run fails
+unless every illegal-instruction rule, a vectored interrupt, a trap to S, a replay at a complete
+head op, a ``fence.i``, a mispredict and a write of the bus-error status were seen.
+
+Verification status
+-------------------
+
+Run on both configurations: Verilator ``-Wall`` and slang (project flags) on ``wk_rob`` with its
+checkers, the Verible format check, the Yosys elaboration check of ``lint/elab.tcl`` with
+``wk_rob`` as top (no latch, loop, undriven or multiply driven net), and the unit test above
+(also on three more seeds). Nineteen faults planted by hand in scratch copies of the RTL were
+run against the unit test: eighteen were caught, by the model or a bound checker; the one that
+survived (the next PC of a refetching 16-bit op) was equivalent, because no refetching op has a
+16-bit form, and its code was removed. Not run: the top-level trap tests against the reference
+model (they need the rest of the core), synthesis and timing; the path estimates above are not
+measured.

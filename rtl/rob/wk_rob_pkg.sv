@@ -1,0 +1,117 @@
+// wk_rob_pkg: messages between the modules of the commit unit (ROB entries, oldest-event
+// register, commit and head state machine, CSR file). Internal to wk_rob: no other unit uses
+// them. doc/rob.rst describes the fields.
+package wk_rob_pkg;
+
+  import wk_pkg::*;
+
+  // Number of completion ports: 0 ALU0/CSR, 1 ALU1/MUL/DIV, 2 BRU, 3 LSU pipe, 4 LSU late, 5 FPU.
+  localparam int unsigned CPL_PORTS = 6;
+  localparam int unsigned CPL_CSR_PORT = 0;  // its illegal-instruction tval is the CSR op's
+
+  // Width of the per-cycle retire count (RETIRE_W is at most 4).
+  localparam int unsigned RETIRE_CNT_W = 3;
+
+  // PMP registers as the MMU receives them: a pmpcfg byte and pmpaddr (address bits [55:2]).
+  typedef logic [7:0] wk_pmp_cfg_t;
+  typedef logic [PADDR_W-3:0] wk_pmp_addr_t;
+
+  // Ops with an action at the head of the ROB.
+  typedef enum logic [2:0] {
+    RK_NONE    = 3'd0,
+    RK_CSR     = 3'd1,
+    RK_FENCE   = 3'd2,
+    RK_FENCE_I = 3'd3,
+    RK_SFENCE  = 3'd4,
+    RK_MRET    = 3'd5,
+    RK_SRET    = 3'd6,
+    RK_WFI     = 3'd7
+  } wk_rob_kind_e;
+
+  // Per-entry fields that commit needs.
+  typedef struct packed {
+    logic          rd_we;
+    logic          rd_fp;
+    logic [4:0]    ldst;
+    wk_preg_t      pdst;
+    wk_preg_t      old_pdst;
+    logic          is_load;
+    logic          is_store;
+    logic          br_alloc;
+    wk_br_tag_t    br_tag;
+    wk_ftq_idx_t   ftq_idx;
+    wk_fetch_off_t pc_off;
+    logic          ftq_last;
+    wk_rob_kind_e  kind;
+    logic          csr_write;  // a CSR op that writes: refetch after it
+    logic          lsu;        // FU_LSU: no interrupt is taken before it at the head
+  } wk_rob_cmt_t;
+
+  // Per-entry fields read only by the retire trace.
+  typedef struct packed {
+    logic [31:0] insn;
+    logic [1:0]  mem_size;
+    wk_xlen_t    data;
+    logic        mem_valid;
+    logic        mem_we;
+    wk_vaddr_t   mem_addr;
+    wk_xlen_t    mem_wdata;
+  } wk_rob_trc_t;
+
+  // One head slot as the entries present it to commit.
+  typedef struct packed {
+    logic        valid;     // the slot holds a live op
+    wk_rob_ptr_t ptr;
+    logic        complete;
+    wk_rob_cmt_t cmt;
+  } wk_rob_slot_t;
+
+  // Where the tval of an event comes from.
+  typedef enum logic [1:0] {
+    TV_VALUE    = 2'd0,  // the value in the event register
+    TV_PC       = 2'd1,  // the op's PC
+    TV_PC_PLUS2 = 2'd2   // the op's PC plus two (upper half of a straddling instruction)
+  } wk_rob_tval_src_e;
+
+  // The oldest-event register: the exception or replay of the oldest flagged entry.
+  typedef struct packed {
+    logic             valid;
+    wk_rob_ptr_t      rob_ptr;
+    logic             replay;    // LSU replay: refetch the op, no trap
+    wk_exc_cause_e    cause;
+    wk_rob_tval_src_e tval_src;
+    wk_xlen_t         tval;
+  } wk_rob_event_t;
+
+  // Trap request from commit to the CSR file (registered in commit).
+  typedef struct packed {
+    logic       valid;
+    logic       irq;    // an interrupt (else an exception)
+    logic [4:0] code;   // exception or interrupt code (ecall already adjusted)
+    wk_xlen_t   tval;
+    wk_vaddr_t  epc;
+  } wk_rob_trap_t;
+
+  // Commit actions to the CSR file, one cycle after the commit decision.
+  typedef struct packed {
+    logic [RETIRE_CNT_W-1:0] retired;     // ops retired (minstret)
+    logic                    csr_commit;  // the CSR op with the held write retired
+    logic                    mret;
+    logic                    sret;
+    logic                    fp_dirty;    // an op that writes an FP register retired
+  } wk_rob_csr_cmt_t;
+
+  // CSR file state that commit and allocation need (every field from flops).
+  typedef struct packed {
+    wk_priv_e   priv;
+    logic       tw;
+    logic       tsr;
+    logic       tvm;
+    logic       irq_valid;  // registered: an interrupt is to be taken
+    logic [4:0] irq_code;
+    logic       wake;       // registered: mip & mie is non-zero (wfi)
+    wk_vaddr_t  mepc;
+    wk_vaddr_t  sepc;
+  } wk_csr_rob_t;
+
+endpackage
