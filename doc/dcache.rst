@@ -1,0 +1,341 @@
+L1 data cache
+=============
+
+The L1 data cache (``rtl/dcache``, top ``wk_dcache``) serves the load-store unit: one access
+per cycle in the memory pipeline (M2 array read, M3 compare), line fills from the bus
+interface, write-backs, and a clean engine. It runs on ``clk_i`` with the synchronized
+active-low reset ``rst_ni``. Sizes are parameters that default from ``wk_cfg_pkg`` and are
+checked at elaboration. The LSU side of every interface is described in the load-store unit
+section; this section gives the cache's own rules, enough to write a reference model of it.
+
+.. contents::
+   :local:
+
+Organisation
+------------
+
+================== ========================== ==========================================
+item               edge-application           sensor-gateway
+================== ========================== ==========================================
+size, ways         32 KiB, 4 ways             4 KiB, 2 ways
+sets               128 (index VA[12:6])       32 (index VA[10:6])
+synonym bits       1 (VA[12])                 none
+tag                PA[55:12], 44 bits         PA[55:11], 45 bits
+data               8 banks of 512 x 64 bits   8 banks of 64 x 64 bits (flops)
+tag array          4 x (128 x 44)             2 x (32 x 45) (flops)
+MSHRs              4                          1
+write-back buffer  2 lines                    2 lines
+================== ========================== ==========================================
+
+Lines are 64 bytes, write-back, write-allocate, tree pseudo-LRU. Parameters: ``BYTES``
+(``DCACHE_BYTES``), ``WAYS`` (``DCACHE_WAYS``), ``MSHRS`` (``DCACHE_MSHRS``), ``WBB``
+(``WBB_ENTRIES``). Elaboration checks: ``BYTES`` and ``WAYS`` powers of two, ``WAYS`` from 2 to
+8, at most one synonym bit (``BYTES / WAYS`` at most 8 KiB), ``MSHRS`` from 1 to
+``min(WAYS, 4)`` (the read ID space has four D-cache IDs, and every MSHR of one set must find
+its own victim way), ``WBB`` from 1 to 2, and every value equal to the ``wk_cfg_pkg`` value
+that sizes the shared types.
+
+VIPT. The set index is taken from the virtual address. Index bits above the page offset
+(edge: VA[12]) are *synonym bits*: one physical line could sit in two sets. The tag holds every
+physical address bit from bit 12 (or from the top index bit, if lower) upward, so a tag
+compare against the physical address is exact whichever set the line sits in. A fill probes
+the other synonym set and evicts a copy of the same physical line (alias probe), so a physical
+line is cached at most once.
+
+Arrays
+~~~~~~
+
+* **Tags in RAM**: one ``wk_ram_1p`` per way (``SETS`` x tag bits). RAM rather than flops
+  because the edge tag array is 22.5 Kbit, about five times the area as flops, and every tag
+  access already goes through one pipeline slot per cycle (M2), so a single port suffices;
+  the sensor-gateway arrays are small enough that the wrapper builds them from flops anyway.
+* **Valid, dirty and pseudo-LRU bits in flops** (``SETS`` x ``WAYS`` each, ``WAYS-1`` tree bits
+  per set), read at M3 with the current state, so a change at the end of one cycle is seen by
+  the access in M3 in the next.
+* **Data**: eight ``wk_ram_1p`` banks of 64-bit words without write mask (edge-application:
+  each 512 x 64 as two ``fakeram_256x64`` macros). Word *k* (address
+  bits [5:3]) of way *w* lives in bank *k* XOR *w*, at bank address {set, *w*}. A load reads
+  word *k* of every way at once (banks *k* XOR *w*, one per way, all different); a whole line
+  of one way is read or written in one cycle (its eight words are in eight banks); a fill beat
+  (two words) uses two banks; a store one.
+
+Pipeline
+--------
+
+============ ==============================================================================
+stage        work in the cycle
+============ ==============================================================================
+M1           slot arbitration: one access is granted the M2 slot (internal ops first, then
+             the LSU request); the request is registered into M2
+M2           tag RAM read of every way (or the tag write of an install); data bank reads;
+             per-bank arbitration against the write buffer and the fill writes; the LSU
+             drives the physical address and the kill for its access
+M3           tag compare with the M2 physical address, valid bits, hit way; way select of the
+             data (one AND-OR over the banks, select = hit way rotated by the word index);
+             MSHR match; outcome; MSHR allocation and victim choice; valid, dirty and
+             pseudo-LRU updates; store merge into the write buffer; AMO operands registered
+M4           AMO only: the AMO ALU computes the new value into the write buffer
+write buffer one entry (set, way, word, 64-bit word): written into its bank in the first
+             cycle its bank is free of the M2 read, or when it waited a cycle (then it wins)
+============ ==============================================================================
+
+Slot arbitration (M1, fixed priority): install, alias probe, eviction, clean read, LSU. The
+grant to the LSU, ``lsu_dc_req_gnt_o``, depends only on the cache's registered state, not on
+the request. Eviction and clean reads are granted only when no store write or AMO is in M2,
+M3, M4 or the write buffer (the line read must include every accepted write), when no other
+eviction or clean read is in M2 or M3, and when the write-back buffer has a free entry.
+
+Bank arbitration (M2): the M2 access reads its banks (a load, store write or AMO: the four
+words *k* of the set; an eviction or clean read: the eight words of one way; a store probe, a
+probe or an install: none). The write buffer and the selected fill write (one beat, two banks)
+write their banks when free. A write that finds its bank taken waits a cycle and is then
+*aged*: an aged write wins over the M2 read, which is then preempted (its outcome is
+``DC_RETRY``); the write buffer wins over a fill write. Eviction and clean reads are never
+preempted. So a load and a store or fill to different banks proceed in the same cycle, and
+no write waits more than one cycle behind loads.
+
+Timing at 2.5 ns. The LSU with its cache (edge-application) was synthesized with the
+project's flow settings (slang front end, no ABC) and timed with OpenSTA on the ASAP7 RVT
+slow-corner libraries and the macros' liberty views, ideal clock, no wire load, 500 ps on every
+port: 84,700 cells (11,600 flops, 20 RAM macros), worst register-to-register arrival 1.22 ns
+(slack 1.25 ns), worst port path 1.41 ns. Paths of this unit, arrival times:
+
+* M3 tag path: tag RAM output (218 ps), 44-bit compare, AND with the valid bit, hit vector,
+  pseudo-LRU update or miss decision and MSHR allocation: 1.22 ns (the worst internal path).
+  The same hit vector, rotated by the word index into eight bank selects, drives the eight-way
+  AND-OR of the bank words (``dc_lsu_rdata_m3_o``) into the LSU's result register.
+* M3 load result in the LSU (forwarding select, alignment, extension): 1.07 ns (see the
+  load-store unit section); the forwarding selection is decided in M2, M3 only multiplexes.
+* Bank output to the write-back buffer: 0.51 ns; store merge into the write buffer is shorter
+  than the tag path.
+* M2: bank arbitration and RAM address multiplexers from registers, about 0.5 ns.
+
+Placement and wires will lengthen these; the slack of about half the cycle leaves room for
+them. No stage needed to be split.
+
+LSU access interface
+--------------------
+
+Request in M1: ``lsu_dc_req_valid_i`` with ``lsu_dc_req_i`` (``wk_dc_req_t``). This is an
+offer for one cycle, not a valid/ready handshake: the access enters M2 at the edge where
+``lsu_dc_req_valid_i`` and ``lsu_dc_req_gnt_o`` are both high; an offer that is not granted is
+withdrawn or changed freely. Fields:
+
+============ ===============================================================================
+field        meaning
+============ ===============================================================================
+``kind``     ``DC_LOAD`` (load, LR), ``DC_STPROBE`` (store address: is the line present),
+             ``DC_STWRITE`` (committed store or SC: write bytes), ``DC_AMO``
+``vidx``     virtual address bits [``VIDX_W``-1:0] (set, word and byte offset)
+``size``     log2 bytes (AMO: 2 or 3)
+``be``       byte enables within the 64-bit word (``DC_STWRITE``)
+``wdata``    ``DC_STWRITE``: data in its byte lanes; ``DC_AMO``: operand in the low bytes
+``amo_op``   ``wk_op_e`` of the AMO
+``priv``     privileged access, for ``AxPROT[0]`` of a fill
+``atomic``   ``DC_STWRITE`` of an SC (reported with the done pulse)
+``sq_idx``   ``DC_STWRITE``: the store-queue entry, reported with the done pulse
+============ ===============================================================================
+
+M2 (the cycle after the grant): ``lsu_dc_paddr_m2_i`` is the physical address of the access;
+``lsu_dc_kill_m2_i`` high drops it (no response, no state change).
+
+M3 (two cycles after the grant): ``dc_lsu_rsp_m3_o`` (``wk_dc_rsp_t``: ``valid``, ``outcome``,
+``mshr``), ``dc_lsu_rdata_m3_o`` (the 64-bit word of the hit way), ``dc_lsu_fbdata_m3_o`` (the
+64-bit word from a fill buffer). ``valid`` is high exactly for a granted, not killed access.
+
+Outcomes, by kind (``L`` is the line of the physical address, ``m`` the MSHR that holds it):
+
+============ ================================================================================
+kind         outcome
+============ ================================================================================
+any          ``DC_RETRY`` when the M2 read was preempted, or (``DC_STWRITE``) when the write
+             cannot be accepted (below). Nothing changes; the LSU offers the access again.
+DC_LOAD      ``DC_HIT``: ``rdata`` is the word. Else ``m`` exists: its beat holding the word
+             has arrived without error: ``DC_FILLBUF``, ``fbdata`` is the word; arrived with
+             error: ``DC_FAULT``; not arrived: ``DC_MISS`` with ``m`` (the word comes with the
+             fill event of that beat). Else a free MSHR is allocated: ``DC_MISS`` with the new
+             ``m``; none free: ``DC_FULL``.
+DC_STPROBE   ``DC_HIT``: present, or ``m`` exists and all four beats arrived without error.
+             Else ``DC_MISS`` with ``m`` (existing or allocated): wait for its free event,
+             which carries the error flag. ``DC_FULL`` as for loads.
+DC_STWRITE   ``DC_HIT``: accepted into the write buffer; it is written later and reported by
+             ``dc_lsu_done_o``. Accepted only if the write buffer is empty or is written in
+             this cycle and no AMO is in M4. A ``DC_STWRITE`` that is in M2, or is granted,
+             in a cycle where a ``DC_STWRITE`` in M3 is not accepted is answered ``DC_RETRY``
+             (and so refuses the next one in turn): store writes are accepted in request
+             order. The requester offers a refused write again only after all its granted
+             writes have been answered.
+             Miss: ``DC_MISS`` with ``m`` (existing or allocated; wait for its free event, then
+             offer again) or ``DC_FULL``.
+DC_AMO       ``DC_HIT``: ``rdata`` is the old word; M4 computes and writes the new word, done
+             pulse with ``atomic`` and the new word. Accepted only with the write buffer
+             empty or written in this cycle, else ``DC_RETRY``. Miss as for ``DC_STWRITE``.
+============ ================================================================================
+
+A hit updates the pseudo-LRU bits of the set (the hit way becomes most recent). An accepted
+store write or AMO sets the line's dirty bit at M3. Data visibility: a ``DC_LOAD`` sees every
+write whose done pulse came in a cycle before the load's M2 cycle and no write whose done pulse
+comes in or after it; a ``DC_STWRITE`` or ``DC_AMO`` merges over the write buffer's word when it
+holds the same word, so writes to one word apply in acceptance order.
+
+Store-write completion: ``dc_lsu_done_o`` (``wk_dc_done_t``: ``valid``, ``atomic``, ``sq_idx``,
+``wdata``) pulses in the cycle the write buffer writes its bank, in acceptance order; ``wdata``
+is the whole new 64-bit word.
+
+Fill events and MSHR status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``dc_lsu_fill_o`` (``wk_dc_fill_t``: ``valid``, ``mshr``, ``beat``, ``data`` 128 bits,
+  ``err``): one beat of the line of MSHR ``mshr`` arrived this cycle (from the bus interface, or
+  copied from the write-back buffer). Every beat of every MSHR is reported exactly once, in the
+  cycle it arrives or, for a line served from the write-back buffer, in a later cycle without a
+  bus beat.
+* ``dc_lsu_mshr_free_o[m]`` pulses when MSHR *m* is freed: the line is installed, or
+  (``dc_lsu_mshr_err_o[m]`` high in the same cycle) a beat had an error and nothing is
+  installed. A freed MSHR may be allocated again from the next cycle.
+* ``dc_lsu_mshr_avail_o``: at least one MSHR is free (registered state).
+
+Miss handling
+-------------
+
+MSHR state: line address, critical address (the physical address of the access that
+allocated it), set (with its synonym bits), victim way, privilege, the steps below, and a
+64-byte line buffer with per-beat arrived, error and written flags. One MSHR per line: a miss
+to a line that an MSHR holds is a secondary miss and only waits (loads in the LQ, stores in the
+SQ); MSHRs merge without limit.
+
+Allocation (M3 of the miss): the lowest free MSHR. Victim: the first invalid way of the set
+not reserved by another MSHR of the same set, else the pseudo-LRU way, else (reserved) the
+first way not reserved. An invalid victim needs no eviction. ``EVT_DCACHE_MISS`` pulses on
+``dc_csr_events_o`` for each allocation.
+
+Steps of an MSHR, each an op through the M2 slot where it needs the arrays:
+
+1. **Alias probe** (synonym bits only): read the tags of the other synonym set and compare
+   with the line. If a valid way matches, 2. evicts it (the *alias eviction*).
+2. **Eviction** of a given set and way: read the tag and the whole line (eight banks) in M2;
+   at M3, if the way is valid (for an alias eviction: and still holds the MSHR's line): a dirty
+   line goes to the write-back buffer, and the way is invalidated. If the write-back buffer already holds that line (a previous write-back still
+   on the bus), the eviction is answered retry and done again later, so the buffer never holds
+   two copies of a line.
+3. **Write-back buffer check** (after 1 and 2): if the write-back buffer holds the line, its
+   data is copied into the line buffer (all beats arrived, no error; reported as fill events)
+   and no bus read is made.
+4. **Line read**: ``dc_biu_rd_valid_o`` with ``wk_line_rd_req_t`` (``paddr`` the critical
+   address, ``mshr`` the MSHR index, ``instr`` 0, ``priv``); valid/ready, the payload held until
+   accepted. Beats arrive on ``biu_dc_rd_valid_i``/``biu_dc_rd_beat_i`` (no ready; at most one
+   every two cycles; critical beat first, then wrapping).
+5. **Victim eviction** (step 2 for the victim), any time after allocation; one op of an MSHR
+   is in flight at a time, 1 to 3 before 5.
+6. **Fill writes**: each arrived beat is written into the victim way (two banks) once the
+   victim is evicted and no beat of the line had an error; one beat per cycle over all MSHRs.
+7. **Install** when all four beats are written and reported: an M2 op writes the tag, sets
+   valid, makes the way most recent, and frees the MSHR (free pulse) in that cycle (the way
+   was invalid, so its dirty bit is clear). A line
+   with an error beat is never written or installed: the MSHR is freed (free pulse with
+   error) once all four beats have arrived and no op of it is in flight.
+
+The alias eviction precedes the write-back buffer check, and only an MSHR for a line
+installs that line, so the check sees every dirty copy: a fill never reads stale data from
+memory.
+
+Errors: ``err`` on a beat is passed on with its fill event; a load waiting for that beat takes
+an access fault (the LSU), a load whose beat arrived without error gets its data, stores and
+AMOs waiting on the MSHR see the free pulse with error. Nothing of the line is installed. A
+write-back error (``biu_dc_wr_rsp_i.err``) is recorded by the bus interface; the cache frees
+the entry as for a good response.
+
+Write-back buffer
+-----------------
+
+``WBB`` entries, each a line address and 512 bits of data. An eviction or clean read pushes a
+dirty line at its M3. The oldest entry not yet sent is presented on ``dc_biu_wr_valid_o`` with
+``wk_line_wr_req_t`` (``paddr`` the line address, ``wbb`` the entry index, ``data``) and held
+until ``dc_biu_wr_ready_i``; the entry stays until its response ``biu_dc_wr_valid_i`` with
+``biu_dc_wr_rsp_i.wbb``. Lines of entries are all different. A miss to a line in the buffer
+is served from it (step 3).
+
+Clean engine
+------------
+
+``lsu_dc_clean_req_i`` (level, held until done) starts a clean: the engine finds the first set
+with a dirty way (a priority encoder over the per-set OR of the dirty bits, so clean sets are
+skipped) and its first dirty way, and issues a clean read through the M2 slot: at M3 the line
+goes to the write-back buffer and its dirty bit is cleared (it stays valid). One clean read is
+in flight at a time. When no dirty bit is set, no clean read is in flight and the write-back
+buffer is empty, ``dc_lsu_clean_done_o`` pulses for one cycle; the requester then lowers the
+request. Stores must not be written during a clean (the LSU drains the SQ first), else the
+clean lasts until they stop.
+
+AMO ALU
+-------
+
+M4 computes, on the 32-bit lane (``size`` 2, selected by address bit 2) or the whole word: swap,
+add, xor, and, or, signed and unsigned min and max of the old value and the operand, and merges
+the result into the word for the write buffer. The old word goes to the LSU at M3.
+
+Ports of wk_dcache
+------------------
+
+=============================== ===== ===================================================
+port                            dir   meaning
+=============================== ===== ===================================================
+``clk_i``, ``rst_ni``           in    clock, asynchronous active-low reset
+``lsu_dc_req_valid_i``          in    M1 access offer ``lsu_dc_req_i`` (``wk_dc_req_t``)
+``lsu_dc_req_gnt_o``            out   the offer enters M2 at this edge
+``lsu_dc_paddr_m2_i``           in    ``wk_paddr_t`` of the access in M2
+``lsu_dc_kill_m2_i``            in    drop the access in M2
+``dc_lsu_rsp_m3_o``             out   ``wk_dc_rsp_t`` of the access in M3
+``dc_lsu_rdata_m3_o``           out   hit word (64 bits)
+``dc_lsu_fbdata_m3_o``          out   fill-buffer word (64 bits)
+``dc_lsu_done_o``               out   ``wk_dc_done_t``: a store write or AMO reached its bank
+``dc_lsu_fill_o``               out   ``wk_dc_fill_t``: fill beat event
+``dc_lsu_mshr_free_o[MSHRS]``   out   MSHR freed
+``dc_lsu_mshr_err_o[MSHRS]``    out   with the free: the fill had an error
+``dc_lsu_mshr_avail_o``         out   an MSHR is free
+``lsu_dc_clean_req_i``          in    clean every dirty line, held until done
+``dc_lsu_clean_done_o``         out   clean finished (one-cycle pulse)
+``dc_biu_rd_valid_o``           out   line read ``dc_biu_rd_req_o`` (``wk_line_rd_req_t``)
+``dc_biu_rd_ready_i``           in    line read accepted
+``biu_dc_rd_valid_i``           in    fill beat ``biu_dc_rd_beat_i`` (``wk_line_rd_beat_t``)
+``dc_biu_wr_valid_o``           out   write-back ``dc_biu_wr_req_o`` (``wk_line_wr_req_t``)
+``dc_biu_wr_ready_i``           in    write-back accepted
+``biu_dc_wr_valid_i``           in    write-back response ``biu_dc_wr_rsp_i``
+``dc_csr_events_o``             out   ``wk_events_t``: ``EVT_DCACHE_MISS``
+``dc_pmu_busy_o``               out   an MSHR, write-back entry or clean is active
+=============================== ===== ===================================================
+
+The request, response and event types are in ``wk_dc_pkg`` (``rtl/dcache/wk_dc_pkg.sv``).
+Combinational paths from inputs to outputs: ``lsu_dc_kill_m2_i`` and ``lsu_dc_paddr_m2_i`` only
+into M3 registers; ``biu_dc_rd_beat_i`` to ``dc_lsu_fill_o`` (the beat is reported in its
+arrival cycle); none other.
+
+Reset: every valid, dirty, pseudo-LRU, MSHR, write-back and pipeline valid bit is cleared;
+tags, data and line buffers are not reset.
+
+Assertions
+----------
+
+Bound checkers in ``dv/assertions/dcache`` (``wk_dcache_bind.sv``):
+
+* ``wk_dc_mshr_sva``: no two valid MSHRs hold the same line; an allocation takes a free MSHR
+  for a line no MSHR holds; a fill beat only for an MSHR that sent its read, each beat once;
+  the line read request holds its payload until accepted; one internal op granted at a time.
+* ``wk_dc_wbb_sva``: no two write-back entries hold the same line; a push only into a free
+  buffer without a copy of its line; the write-back request holds its payload until accepted;
+  a response only for an entry that was sent.
+* ``wk_dcache_sva``: ``dc_lsu_rsp_m3_o.valid`` exactly two cycles after a grant that was not
+  killed in M2; the write buffer and a fill write never write the same bank in a cycle; clean
+  done only while requested; control outputs never unknown.
+
+Known limitations
+-----------------
+
+* The alias probe and alias eviction are built but cannot be exercised through the LSU until
+  translation exists: in Bare mode the virtual index bit equals the physical one, so a line
+  never sits in its other synonym set. A test of the cache alone can drive ``vidx`` and the
+  physical address independently.
+* The stream prefetcher of the architecture is not built, nor the page-table walker's probe
+  port (``mmu_dc_probe_*``).
+* A committed store whose line is refetched at drain time and whose fill then fails keeps
+  retrying: the store is never dropped, but a line whose fills fail forever blocks the SQ.

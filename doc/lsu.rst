@@ -1,0 +1,420 @@
+Load-store unit
+===============
+
+The load-store unit (``rtl/lsu``, top ``wk_lsu``) executes every memory micro-op: loads,
+store addresses and store data, LR/SC, AMOs and ``sfence.vma``. It holds the load queue (LQ)
+and store queue (SQ), forwards store data to loads, drains committed stores into the L1 data
+cache (``wk_dcache``, see the data cache section), performs device accesses at the ROB head
+and sequences the atomics. It runs on ``clk_i`` with the synchronized active-low reset
+``rst_ni``. Sizes are parameters that default from ``wk_cfg_pkg`` (``LQ_ENTRIES``,
+``SQ_ENTRIES``, ``DECODE_W``, ``COMMIT_W``, ``DCACHE_MSHRS``) and are checked at elaboration:
+LQ and SQ at least 2 entries and equal to the ``wk_cfg_pkg`` values that size
+``wk_lq_ptr_t``/``wk_sq_ptr_t``, and the MSHR count equal to the cache's.
+
+Status: memory-ordering violation replay and the load-wait predictor are not built. Until
+they are, a load waits for every older store whose address is unknown (a performance limit,
+never a correctness one), ``lsu_rob_replay_valid_o`` is held low and
+``lsu_rob_replay_ptr_o`` at zero. Translation is Bare (M mode only) until the MMU lands.
+
+.. contents::
+   :local:
+
+Pipeline and timing
+-------------------
+
+======= ===================================================================================
+stage   work in the cycle (2.5 ns)
+======= ===================================================================================
+M1      ``isu_lsu_req_i`` arrives; address add ``rs1`` + sign-extended ``imm`` (64 bits);
+        selection of the op of the pipeline (the issued op, else a replay) and of the cache
+        access (below); the cache access is offered to the D-cache
+M2      DTLB (Bare: physical = VA[55:0]; VA[63:56] non-zero is an access fault); misaligned
+        check; PMA check (``pma_cacheable``); D-cache tag and data read; SQ search of a load
+        (address compares, age, youngest match, result registered); a store's address
+        written into its SQ entry
+M3      D-cache tag compare and way select; forwarding multiplexer (select registered at M2),
+        byte alignment and sign extension; outcome; ``lsu_isu_load_spec_o``; LQ, SQ and
+        atomic-sequencer updates; MSHR allocation in the cache
+W       registered result on result bus 3 (``lsu_isu_wb_o``) and completion on
+        ``lsu_rob_complete_o[0]``
+======= ===================================================================================
+
+A load issued in M1 in cycle *t* that hits (in the cache or by forwarding) has its value on
+bus 3 in *t+3*: load-to-use three cycles (requirement). The isu wakes its dependents for that
+cycle itself; the LSU reports ``wk_load_spec_t`` in *t+2* (M3): ``hit`` means the value is on
+bus 3 in *t+3*. Every other result (a miss, a replay, a held load, a device load, LR, SC,
+AMOs) goes through the **late path**:
+
+======= ===================================================================================
+stage   work
+======= ===================================================================================
+S       selection of one LQ entry with data or a fault, or of the atomic sequencer's result;
+        a result with data claims bus 3 three cycles later
+P1      registered: ``lsu_isu_wakeup_o`` (bus cycle two cycles later); LQ data read
+P2      byte alignment and extension
+W       bus 3 and ``lsu_rob_complete_o[1]``
+======= ===================================================================================
+
+The wakeup comes from a register, is firm (the data follows two cycles later unless the op is
+killed) and is never sent for an op killed before P1. Bus 3 conflicts: a result selected in S
+with data uses bus 3 in S+3, as would a load issued in M1 in S. The late path yields to that
+load unless it yielded in the previous cycle; when it takes the bus, the load is marked *bus
+lost*: at M3 it reports ``hit`` low and its data goes to its LQ entry instead.
+
+Cache access selection (M1), one per cycle, granted by the cache (``lsu_dc_req_gnt_i``):
+
+1. When the SQ is full and a committed store waits to drain: the drain.
+2. Else the issued op if it is a load or a store (store probe).
+3. Else, with no issued op needing the cache: the atomic sequencer, then the drain, then the
+   oldest LQ replay, then the oldest SQ probe replay.
+
+The pipeline op is the issued op, or, without one, the chosen atomic, LQ or SQ replay. An
+issued load or store that does not get the cache in M1 (not chosen, or not granted) goes on
+through M2 and M3 without the cache access and is replayed (outcome retry).
+
+Timing at 2.5 ns, measured after synthesis with the project's flow settings on the ASAP7 RVT
+slow corner (OpenSTA, ideal clock, no wires, 500 ps on every port; the run and its limits are
+in the data cache section). Arrival times at the stage registers:
+
+* **M2**, SQ search into its result register: 1.15 ns. The search of 12 entries (53-bit
+  address compares, byte-mask overlap, age against the load's ``sq_ptr``, youngest older match
+  by two priority encoders, cover and data-valid check of the winner) ends in a registered
+  index and kind; the forwarding selection is thus decided in M2.
+* **M3**, result register of a first-pass hit: 1.07 ns. The longest branch is the registered
+  forwarding index fanning out to the 12:1 select of 64-bit store data, then the shift by the
+  store's byte offset, the 2:1 multiplexer with the cache word, the load alignment and the
+  extension; the cache word (tag compare, way select) arrives earlier.
+* Late path P1 (read of the LQ word, alignment, extension): 0.70 ns. Port paths (for example
+  ``rob_lsu_head_i`` into the device-load selection): 1.41 ns including the 500 ps input delay.
+
+Every stage has more than a third of the cycle spare before placement; no split was needed.
+
+Ports of wk_lsu
+---------------
+
+==================================== ===== ==================================================
+port                                 dir   meaning
+==================================== ===== ==================================================
+``clk_i``, ``rst_ni``                in    clock, asynchronous active-low reset
+``dis_lsu_valid_i[DECODE_W]``        in    slot takes an LQ or SQ entry (dispatch S1)
+``dis_lsu_uop_i[DECODE_W]``          in    ``wk_uop_t`` with ``lq_ptr``/``sq_ptr``
+``lsu_dis_lq_tail_o``                out   ``wk_lq_ptr_t``: next LQ entry (register)
+``lsu_dis_sq_tail_o``                out   ``wk_sq_ptr_t``: next SQ entry (register)
+``lsu_dis_lq_free_o``                out   free LQ entries, ``$clog2(LQ_ENTRIES+1)`` bits
+``lsu_dis_sq_free_o``                out   free SQ entries, ``$clog2(SQ_ENTRIES+1)`` bits
+``isu_lsu_req_i``                    in    ``wk_exec_req_t`` memory port at M1
+``isu_lsu_std_i``                    in    ``wk_std_t`` store data
+``lsu_isu_wb_o``                     out   ``wk_wb_t`` result bus 3 (register)
+``lsu_isu_load_spec_o``              out   ``wk_load_spec_t`` at M3
+``lsu_isu_wakeup_o``                 out   ``wk_wakeup_t`` of a late result (register)
+``lsu_rob_complete_o[2]``            out   ``wk_complete_t``: 0 pipeline (ROB port 3), 1 late
+                                           (ROB port 4); registers
+``rob_lsu_commit_loads_i``           in    LQ-taking ops committed, ``$clog2(COMMIT_W+1)``
+``rob_lsu_commit_stores_i``          in    SQ-taking ops committed
+``rob_lsu_head_i``                   in    ``wk_rob_ptr_t`` of the ROB head op
+``rob_lsu_head_valid_i``             in    the head op exists and may be performed
+``lsu_rob_sq_empty_o``               out   no committed store is left in the SQ
+``rob_lsu_dclean_req_i``             in    ``fence.i``: clean the D-cache, held until done
+``lsu_rob_dclean_done_o``            out   clean finished (one-cycle pulse)
+``lsu_rob_replay_valid_o``           out   ordering replay request (held low, not built)
+``lsu_rob_replay_ptr_o``             out   ``wk_rob_ptr_t`` of the replay (zero)
+``exu_br_update_i``                  in    ``wk_br_update_t``
+``rob_flush_i``                      in    ``wk_flush_t``
+``csr_lsu_state_i``                  in    ``wk_csr_state_t`` (privilege of accesses)
+``pmu_lsu_dclean_req_i``             in    quiesce: drain the SQ, clean the D-cache
+``lsu_pmu_dclean_done_o``            out   that clean finished (one-cycle pulse)
+``lsu_pmu_busy_o``                   out   an LQ or SQ entry or an op in flight
+``lsu_dc_*``, ``dc_lsu_*``           o/i   D-cache access, events and clean (data cache
+                                           section)
+``dc_biu_dev_valid_o``               out   device access ``dc_biu_dev_req_o``
+                                           (``wk_dev_req_t``)
+``dc_biu_dev_ready_i``               in    device access accepted
+``biu_dc_dev_valid_i``               in    device response ``biu_dc_dev_rsp_i``
+==================================== ===== ==================================================
+
+The device port keeps the ``dc_biu_dev_*`` names of the interface section; the LSU drives it.
+Combinational paths from inputs to outputs: ``exu_br_update_i`` and ``rob_flush_i`` to
+``lsu_isu_wb_o.valid``, ``lsu_rob_complete_o`` valids (a killed op's result is withheld) and
+``lsu_dc_req_valid_o``; ``isu_lsu_req_i`` to ``lsu_dc_req_o``/``lsu_dc_req_valid_o`` (M1 offer);
+``dc_lsu_rsp_m3_i`` and ``dc_lsu_rdata_m3_i`` to ``lsu_isu_load_spec_o``; ``lsu_dc_req_gnt_i``
+to nothing outside the LSU. ``lsu_dis_*``, the wakeup, bus 3 and the completions are registers.
+
+Queues
+------
+
+Pointers are ``wk_lq_ptr_t``/``wk_sq_ptr_t`` (index and wrap bit). Adding *k* to a pointer adds
+to the index and, at or past the ring size, subtracts the size and inverts the wrap bit.
+Entries in [head, tail) are allocated.
+
+Allocation (dispatch, S1). Each valid slot of ``dis_lsu_valid_i`` takes an LQ entry
+(``OP_LOAD``, ``OP_LOADU``, ``OP_LR``) or an SQ entry (``OP_STORE``, ``OP_SC``, the AMOs) at the
+uop's own ``lq_ptr``/``sq_ptr``; the tails advance by the counts. A dispatch in a flush or
+mispredict cycle is ignored. Tails and free counts are registers and count the allocations of
+the previous edge.
+
+LQ entry: ``rob_ptr``, ``sq_ptr`` (first younger SQ entry), ``br_mask``, ``pdst``, ``rd_we``,
+``rd_fp``, unsigned flag, size, VA, PA, a 64-bit data word (the aligned double-word image of the
+access), the wait reason and the state:
+
+============== ==============================================================================
+state          meaning
+============== ==============================================================================
+``ALLOC``      dispatched, not yet executed
+``BUSY``       in the pipeline (a replay) or in the late path
+``REPLAY``     ready to enter the pipeline again
+``WAIT_ST``    waiting for older store *k* (SQ pointer kept): its address (``ADDR``), its
+               data (``DATA``), or its leaving the SQ (``LEAVE``, after its cache write)
+``WAIT_FILL``  waiting for beat *b* of MSHR *m*
+``WAIT_MSHR``  every MSHR was busy: replays when ``dc_lsu_mshr_avail_i`` is high
+``DEV_WAIT``   device load: waits to be at the ROB head with no older store in the SQ
+``DEV_BUSY``   device access in flight
+``DATA``       the data word is in the entry; waits for the late path
+``FAULT``      an access fault is pending; waits for the late path
+``DONE``       completed; freed when it commits
+``ATOM``       LR: the atomic sequencer owns it
+============== ==============================================================================
+
+Wait conditions are evaluated every cycle from the current SQ, MSHR and fill state (level,
+not event), and an event in the same cycle as the M3 write of an entry applies to it, so no
+event is missed between the search and the wait.
+
+SQ entry: ``rob_ptr``, VA, PA, size, byte mask, raw data (``wk_std_t.data``, low bytes) and
+flags: address valid, data valid, *no match* (address exception or atomic: never forwards or
+blocks), device, atomic, line state (``NONE``, ``WAIT`` *m*, ``RETRY``, ``WAIT_AVAIL``, ``OK``,
+``ERR``), completed, accepted by the cache, written. Pointers: head (oldest), commit (first
+uncommitted), drain (next committed store to offer to the cache), tail. Invariant:
+head <= drain <= commit <= tail.
+
+Commit: ``rob_lsu_commit_loads_i`` advances the LQ head (the entries are ``DONE`` or ``ATOM``
+done); ``rob_lsu_commit_stores_i`` advances the SQ commit pointer. The SQ head advances past
+one committed and written entry per cycle.
+
+Free counts: LQ_ENTRIES minus the LQ occupancy; SQ_ENTRIES minus the SQ occupancy (committed
+entries that have not yet been written count as occupied).
+
+Loads
+-----
+
+M2 exceptions, in priority order: address misaligned (``EXC_LOAD_MISALIGNED``), then VA[63:56]
+non-zero (``EXC_LOAD_ACCESS``); ``tval`` is the virtual address. Otherwise a physical address
+outside ``pma_cacheable()`` makes the load a device load.
+
+SQ search (M2), over the older stores: SQ entries in [SQ head, the load's ``sq_ptr``), whether
+committed or not:
+
+1. If an older store has no address yet: wait (``WAIT_ST ADDR`` on the youngest such store).
+2. Else take the youngest older store whose address is valid, not *no match*, in the same
+   double word (PA[55:3]) and with an overlapping byte mask. If it covers every byte of the
+   load: forward its data if valid, else ``WAIT_ST DATA`` on it. If it overlaps only partly:
+   ``WAIT_ST LEAVE`` on it (until it has been written into the cache and left the SQ).
+3. No match: the value comes from the cache.
+
+Forwarded value: the store's raw data shifted to its byte offset, then extracted at the
+load's offset. Load value: the bytes of the access, sign-extended (``OP_LOAD``, ``OP_LR``) or
+zero-extended (``OP_LOADU``); an FP load of 4 bytes (``rd_fp``) is NaN-boxed (upper 32 bits
+ones).
+
+Outcome at M3, first match wins (*first pass*: the issued op; a replay otherwise):
+
+=========================== ==================================================================
+condition                   result
+=========================== ==================================================================
+killed                      nothing
+exception                   completion with the exception (port 0); LQ entry ``DONE``
+device                      ``DEV_WAIT``
+search: wait                ``WAIT_ST`` with its reason
+search: forward             value available: as a cache hit below
+no cache access             ``REPLAY``
+cache ``DC_HIT``            first pass without bus lost: bus 3 at W, completion (port 0),
+                            ``DONE``; otherwise the word goes to the entry: ``DATA``
+cache ``DC_FILLBUF``        word to the entry: ``DATA``
+cache ``DC_MISS``           ``WAIT_FILL`` on (``mshr``, PA[5:4]); a fill event of that beat in
+                            the same cycle is taken at once
+cache ``DC_FULL``           ``WAIT_MSHR``
+cache ``DC_RETRY``          ``REPLAY``
+cache ``DC_FAULT``          completion with ``EXC_LOAD_ACCESS`` (port 0), ``DONE``
+=========================== ==================================================================
+
+``lsu_isu_load_spec_o`` is valid in the M3 cycle of every first-pass ``OP_LOAD``/``OP_LOADU``
+with ``rd_we`` that was not killed before M3 (a kill in M3 itself does not remove it); ``hit``
+is high exactly when bus 3 carries its value in the next cycle.
+
+A ``WAIT_FILL`` entry takes the word (PA[3] of the beat) from the fill event of its beat and
+becomes ``DATA``, or ``FAULT`` if the beat has ``err``. A ``DATA`` or ``FAULT`` entry is taken by
+the late path (oldest first from the LQ head) and becomes ``DONE``; a fault completes with
+``EXC_LOAD_ACCESS`` and ``tval`` the virtual address, without a bus write or a wakeup.
+
+Stores
+------
+
+Address (first pass, M2): the same exception checks (``EXC_STORE_MISALIGNED``,
+``EXC_STORE_ACCESS``); the entry's address, mask, exception (*no match*) and device flags are
+written at M2, so a load in M2 in the next cycle sees them. At M3 a cacheable store probes the
+cache: ``DC_HIT`` sets the line ``OK``; ``DC_MISS`` waits for the free event of that MSHR (``OK``,
+or ``ERR`` with the error flag); ``DC_FULL`` waits for ``dc_lsu_mshr_avail_i``, then replays the
+probe; no access or ``DC_RETRY`` replays it. The line is fetched (write-allocate) before the
+store completes, so a fill error is a precise ``EXC_STORE_ACCESS`` of the store.
+
+Data: ``isu_lsu_std_i`` writes the raw data and sets data valid (ignored when killed in that
+cycle).
+
+Completion, once: with an exception at M3 (port 0); else when the address is valid, the data
+valid and the line ``OK``: at M3 when all hold then (port 0), else later through port 1 (the
+oldest pending entry from the SQ head, in a cycle where the late path does not use port 1, not
+taken in a cycle that kills it, and withheld at W if killed then). A line ``ERR`` completes
+with ``EXC_STORE_ACCESS``. Device stores complete after their bus response. ``mem_wdata`` is
+the data masked to the size.
+
+Drain: the drain pointer offers the committed stores in order to the cache as ``DC_STWRITE``
+(data shifted into its byte lanes, byte enables, ``sq_idx``). ``DC_HIT`` marks the entry
+accepted and the drain pointer moves on; any other outcome moves the drain pointer back to
+that entry (if it is older than the pointer) and waits: ``DC_RETRY`` one cycle, ``DC_FULL`` for
+``dc_lsu_mshr_avail_i``, ``DC_MISS`` for that MSHR's free event (then offers again, which hits).
+``dc_lsu_done_o`` marks the entry written. After a refusal the drain offers again only once every
+offer in flight (M2, M3) has been answered, since the cache refuses a store write granted while
+an older one is refused. Device stores and atomics are written when they are performed; the
+pointer steps over them. The entry leaves the SQ after it is written, so a load
+whose M2 read of the cache could miss a write still sees the store in the search.
+``lsu_rob_sq_empty_o`` is high when the SQ holds no committed entry.
+
+Device accesses
+---------------
+
+A device load (``DEV_WAIT``) or device store (address and data valid) is performed when it is
+the ROB head (``rob_lsu_head_i`` equals its ``rob_ptr`` and ``rob_lsu_head_valid_i``) and no older
+store is in the SQ (the store is the SQ head; the load's ``sq_ptr`` is the SQ head). One access
+at a time: ``wk_dev_req_t`` (``we``, PA, size, data in the low bytes, ``priv``) held on
+``dc_biu_dev_valid_o`` until ``dc_biu_dev_ready_i``, then the response ``biu_dc_dev_valid_i``.
+``err`` gives ``EXC_LOAD_ACCESS`` or ``EXC_STORE_ACCESS``. A load's data goes to its LQ entry
+(``DATA``) and out through the late path; a store completes through port 1 and is written. The
+ROB takes no interrupt before an ``FU_LSU`` head op, so a device access is never performed
+twice; a flush before the request is accepted withdraws it, and a response for a flushed op is
+dropped.
+
+Atomics
+-------
+
+LR, SC and the AMOs are serializing: each dispatches alone into an empty ROB. At M2 they are
+checked like loads (LR) or stores (SC, AMOs): misaligned, VA fault, and a device address is an
+access fault (``EXC_LOAD_ACCESS`` for LR, ``EXC_STORE_ACCESS`` for SC and AMOs); a fault
+completes at M3. Otherwise the atomic sequencer takes the op (its LQ entry becomes ``ATOM``, its
+SQ entry *no match*) and, once it is the valid ROB head, no older store is in the SQ and (SC,
+AMO) its data (the ``rs2`` value from ``isu_lsu_std_i``) is valid, offers it to the cache:
+
+* LR: ``DC_LOAD``. A miss waits for the fill event of its own beat, as a load does (an error
+  on another beat of the line is not its fault). The value is sign-extended; the reservation is
+  set to the line.
+* SC: if the reservation is not valid or not on the line, ``rd`` = 1 and no access; else
+  ``DC_STWRITE`` with ``atomic``; after its done pulse ``rd`` = 0. Every SC clears the
+  reservation. The reservation is not cleared by traps or other stores (as the reference
+  model); it covers the line, so an SC to another address in the reserved line succeeds.
+* AMO: ``DC_AMO``; the old value (sign-extended for ``.W``) is ``rd``, returned after the done
+  pulse, whose word gives ``mem_wdata``.
+
+A miss waits for the MSHR's free event and offers again (an error flag gives the access fault);
+``DC_FULL`` waits for ``dc_lsu_mshr_avail_i``; ``DC_RETRY`` offers again. The result goes out
+through the late path; the atomic's SQ entry is marked written and the LQ entry ``DONE``.
+
+``sfence.vma`` completes at M3 (port 0); no TLB exists yet.
+
+Kill, flush and clean
+---------------------
+
+* ``exu_br_update_i.valid``: the bit ``br_tag`` is cleared in every mask the LSU holds (LQ
+  entries, pipeline stages, late path, atomic sequencer).
+* With ``mispredict``: every op in M1 to W, the late path and the atomic sequencer whose mask has
+  the bit is killed; the LQ tail is set to ``lq_ptr`` and the SQ tail to ``sq_ptr``. Killed
+  entries lose nothing else: they are outside [head, tail).
+* ``rob_flush_i.valid`` (wins over a mispredict): every uncommitted op is killed: LQ tail to the
+  LQ head (after the commits of the cycle), SQ tail to the commit pointer (after the commits of
+  the cycle); committed stores stay and drain; the pipeline, late path and atomic sequencer are
+  emptied; a device response in flight is dropped. The D-cache is not flushed (fills of killed
+  loads complete and install).
+* ``rob_lsu_dclean_req_i`` or ``pmu_lsu_dclean_req_i``: once the SQ holds no committed store,
+  the LSU raises ``lsu_dc_clean_req_o``; the cache's done pulse is passed to every requester that
+  was waiting, as ``lsu_rob_dclean_done_o``/``lsu_pmu_dclean_done_o``.
+
+Completions
+-----------
+
+``lsu_rob_complete_o[0]`` (pipeline) and ``[1]`` (late) carry ``rob_ptr``, the exception and
+``tval`` (the virtual address), ``data`` (the destination value), ``mem_valid`` (every memory
+access), ``mem_we`` (store, successful SC, AMO), ``mem_addr`` (the virtual address) and
+``mem_wdata``. A load completes in the cycle its value is on bus 3, never before. A result is
+withheld (valid low) in a cycle where its op is killed.
+
+Reference-model rules
+---------------------
+
+A transaction-level model of the LSU with its cache sees, per op in program order:
+
+* a load returns the bytes of memory as written by every older store in program order (the
+  cache and forwarding are invisible), sign- or zero-extended, NaN-boxed for a 4-byte FP load;
+* a store writes memory after it commits, in program order; an SC writes only with a valid
+  reservation on the line of its address; an AMO reads and writes atomically at the head;
+* exceptions as above, with ``tval`` the virtual address; a fill error is an access fault of
+  every load whose data was in an erroring beat and of every store, SC or AMO that needed the
+  line;
+* device accesses happen once each, in program order, after every older store;
+* observable timing: a first-pass load that hits has its value on bus 3 three cycles after M1;
+  ``hit`` at M3 exactly then; every other value is preceded by a wakeup two cycles before it.
+
+Assertions
+----------
+
+Bound checkers in ``dv/assertions/lsu`` (``wk_lsu_bind.sv``):
+
+* ``wk_lsu_lq_sva``: occupancy within the size, free count, allocations exactly at the tail in
+  slot order and never beyond the free count, commits only of ``DONE`` entries, mispredict
+  pointer within the allocated range, every state legal.
+* ``wk_lsu_sq_sva``: head <= drain <= commit <= tail, free count, allocations at the tail,
+  commits only of completed entries, pops only of committed and written entries, store writes
+  reach the cache in program order, mispredict pointer in [commit, tail].
+* ``wk_lsu_sva``: the device request held until accepted (unless a flush withdraws it) and one
+  device access outstanding; a wakeup followed two cycles later by the bus 3 write of its
+  register and a ``load_spec`` hit one cycle later, unless a flush or mispredict intervenes;
+  at most one cache-access source taken per cycle; control outputs never unknown.
+
+Unit test
+---------
+
+``dv/unit/lsu_smoke`` (bring-up test; ``lsu_smoke_edge`` and ``lsu_smoke_sensor``, fixed seeds,
+random initial state, every checker bound): ``wk_lsu`` and ``wk_dcache`` with a model of the
+core around them and a memory model.
+
+* Core model: dispatch by the LSU's tails and free counts (bubbles, up to DECODE_W per cycle),
+  loads of every size and sign (FP included), stores, LR/SC pairs, AMOs, fences, ``sfence.vma``
+  and branches; issue of address and data halves in random order and delay; branch resolution
+  in any order with mispredicts; a ROB that commits in order, traps on faults and takes random
+  interrupt flushes before non-LSU head ops. Addresses mix a few heavily shared sets (forwarding,
+  partial overlap, evictions), a 64 KiB region, an error range, a line with one erroring beat,
+  device registers with an error range, misaligned addresses and addresses with bits above 55.
+* Memory model: line reads with random ready and latency, WRAP beats critical first, at most
+  one beat every two cycles, MSHRs answered out of order; write-backs with random ready and
+  response delay; device accesses with random latency; it checks the valid/ready rules and
+  the ID use.
+* Checks, from a flat reference memory updated by committed stores, SCs and AMOs in program
+  order: every committed load's value (completion and bus 3), every exception and ``tval``, the
+  trace fields, each op completed exactly once and only while live, every bus 3 write announced
+  by a ``load_spec`` hit or a wakeup, the tails and the LQ free count against the model, the
+  number of device accesses, the miss events against the line reads, and at the end (after a
+  clean) the line memory against the reference. It fails if a mechanism was not exercised
+  (forwarding, each wait reason, fill-buffer data, fill errors, preemption, AMO, SC, clean).
+* It prints the measured load-to-use of a hit (bus 3 cycle minus M1 cycle): 3 cycles.
+
+Results (60,000 generated ops per configuration): edge-application seed 1 passes (17,000
+commits, 3,600 write-backs, 530 device accesses, 4,800 first-pass hits at three cycles);
+sensor-gateway seed 2 passes; seeds 1 to 16 pass in both. Eight planted one-line faults
+(forwarding cover check, store merge bypass, SQ pop condition, fill word select, eviction
+write-back, bank rotation, AMO min, unknown-address wait) were each caught.
+
+Known limitations
+-----------------
+
+* No memory-ordering violation replay and no load-wait predictor: a load waits for every older
+  store whose address is unknown. ``lsu_rob_replay_valid_o`` is held low.
+* Bare translation only (M mode); no PMP check; ``sfence.vma`` only completes.
+* A store completes only after its line is present (write-allocate at the address), which
+  makes a store miss hold the ROB head like a load miss.
+* The reservation covers the line: an SC to another address in the reserved line succeeds,
+  where the reference model compares the exact address.

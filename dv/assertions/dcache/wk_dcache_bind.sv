@@ -1,0 +1,59 @@
+// wk_dcache_bind: binds the L1 data cache checkers into every instance of their modules. The
+// bind statements stand at file level, so compiling this file with the design is enough.
+
+bind wk_dcache wk_dcache_sva u_wk_dcache_sva (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .lsu_dc_req_valid_i (lsu_dc_req_valid_i),
+    .lsu_dc_req_gnt_o   (lsu_dc_req_gnt_o),
+    .lsu_dc_kill_m2_i   (lsu_dc_kill_m2_i),
+    .dc_lsu_rsp_m3_o    (dc_lsu_rsp_m3_o),
+    .lsu_dc_clean_req_i (lsu_dc_clean_req_i),
+    .dc_lsu_clean_done_o(dc_lsu_clean_done_o),
+    .wb_go              (wb_go),
+    .fill_go            (fill_go),
+    .wb_bank            (u_data.wb_bank),
+    .fill_bank          (u_data.fill_bank),
+    .dc_lsu_done_o      (dc_lsu_done_o)
+);
+
+bind wk_dc_mshr wk_dc_mshr_sva #(
+    .MSHRS(MSHRS)
+) u_wk_dc_mshr_sva (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .valid_q          (valid_q),
+    .line_q           (line_q),
+    .arrived_q        (arrived_q),
+    .phase_q          (phase_q),
+    .alloc_i          (alloc_i),
+    .free_idx_o       (free_idx_o),
+    .m3_line_i        (m3_line_i),
+    .m3_match_o       (m3_match_o),
+    .dc_biu_rd_valid_o(dc_biu_rd_valid_o),
+    .dc_biu_rd_ready_i(dc_biu_rd_ready_i),
+    .dc_biu_rd_req_o  (dc_biu_rd_req_o),
+    .biu_dc_rd_valid_i(biu_dc_rd_valid_i),
+    .biu_dc_rd_beat_i (biu_dc_rd_beat_i),
+    .inst_gnt_i       (inst_gnt_i),
+    .probe_gnt_i      (probe_gnt_i),
+    .evict_gnt_i      (evict_gnt_i)
+);
+
+bind wk_dc_wbb wk_dc_wbb_sva #(
+    .ENTRIES(ENTRIES)
+) u_wk_dc_wbb_sva (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .valid_q          (valid_q),
+    .sent_q           (sent_q),
+    .line_q           (line_q),
+    .push_i           (push_i),
+    .push_line_i      (push_line_i),
+    .free_o           (free_o),
+    .dc_biu_wr_valid_o(dc_biu_wr_valid_o),
+    .dc_biu_wr_ready_i(dc_biu_wr_ready_i),
+    .dc_biu_wr_req_o  (dc_biu_wr_req_o),
+    .biu_dc_wr_valid_i(biu_dc_wr_valid_i),
+    .biu_dc_wr_rsp_i  (biu_dc_wr_rsp_i)
+);

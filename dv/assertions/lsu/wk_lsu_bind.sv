@@ -1,0 +1,61 @@
+// wk_lsu_bind: binds the load-store unit checkers into every instance of their modules. The
+// bind statements stand at file level, so compiling this file with the design is enough.
+
+bind wk_lsu wk_lsu_sva u_wk_lsu_sva (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .dc_biu_dev_valid_o (dc_biu_dev_valid_o),
+    .dc_biu_dev_ready_i (dc_biu_dev_ready_i),
+    .dc_biu_dev_req_o   (dc_biu_dev_req_o),
+    .biu_dc_dev_valid_i (biu_dc_dev_valid_i),
+    .lsu_isu_wb_o       (lsu_isu_wb_o),
+    .lsu_isu_wakeup_o   (lsu_isu_wakeup_o),
+    .lsu_isu_load_spec_o(lsu_isu_load_spec_o),
+    .lsu_rob_complete_o (lsu_rob_complete_o),
+    .exu_br_update_i    (exu_br_update_i),
+    .rob_flush_i        (rob_flush_i),
+    .lq_rp_take         (lq_rp_take),
+    .sq_pr_take         (sq_pr_take),
+    .dr_take            (dr_take),
+    .at_take            (at_take)
+);
+
+bind wk_lsu_lq wk_lsu_lq_sva #(
+    .ENTRIES   (ENTRIES),
+    .DISPATCH_W(DISPATCH_W)
+) u_wk_lsu_lq_sva (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .head_q    (head_q),
+    .tail_q    (tail_q),
+    .free_q    (free_q),
+    .slot_alloc(slot_alloc),
+    .dis_uop_i (dis_uop_i),
+    .commit_i  (commit_i),
+    .br_i      (br_i),
+    .flush_i   (flush_i),
+    .state_q   (state_q)
+);
+
+bind wk_lsu_sq wk_lsu_sq_sva #(
+    .ENTRIES   (ENTRIES),
+    .DISPATCH_W(DISPATCH_W)
+) u_wk_lsu_sq_sva (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .head_q     (head_q),
+    .drain_q    (drain_q),
+    .commit_q   (commit_q),
+    .tail_q     (tail_q),
+    .free_q     (free_q),
+    .slot_alloc (slot_alloc),
+    .dis_uop_i  (dis_uop_i),
+    .commit_i   (commit_i),
+    .br_i       (br_i),
+    .flush_i    (flush_i),
+    .completed_q(completed_q),
+    .written_q  (written_q),
+    .pop        (pop),
+    .done_valid (done_i.valid && !done_i.atomic),
+    .done_idx   (done_i.sq_idx)
+);

@@ -1,0 +1,443 @@
+// wk_dc_mshr: miss status holding registers of the L1 data cache, with their line buffers.
+// Each MSHR: alias probe (synonym bits only), alias eviction, write-back-buffer check, line
+// read, victim eviction, fill writes of arrived beats, install; ops that need the arrays are
+// requested from the M2 slot arbiter (one op of an MSHR in flight at a time). Allocation and
+// the line match are for the access in M3 (combinational from the MSHR state). Fill beats
+// (no ready) are captured and reported in their arrival cycle; beats copied from the
+// write-back buffer are reported in later cycles without a bus beat. Line read requests are
+// valid/ready with the payload locked until accepted.
+module wk_dc_mshr
+  import wk_pkg::*;
+  import wk_dc_pkg::*;
+#(
+    parameter  int unsigned MSHRS  = wk_cfg_pkg::DCACHE_MSHRS,
+    parameter  int unsigned SETS   = DC_SETS,
+    parameter  int unsigned WAYS   = wk_cfg_pkg::DCACHE_WAYS,
+    parameter  int unsigned TAG_W  = 44,
+    parameter  int unsigned SYN_W  = 1,
+    localparam int unsigned IdxW   = (MSHRS > 1) ? $clog2(MSHRS) : 1,
+    localparam int unsigned SetW   = (SETS > 1) ? $clog2(SETS) : 1,
+    localparam int unsigned WayW   = (WAYS > 1) ? $clog2(WAYS) : 1,
+    localparam int unsigned LineAW = PADDR_W - LINE_OFF_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Access in M3: match and allocation
+    input logic [LineAW-1:0] m3_line_i,
+    input logic [SetW-1:0] m3_set_i,
+    input logic [1:0] m3_beat_i,
+    input logic m3_word_i,  // paddr[3]
+    output logic [MSHRS-1:0] m3_match_o,
+    output logic [IdxW-1:0] m3_match_idx_o,
+    output logic m3_beat_arrived_o,  // of the matching MSHR
+    output logic m3_beat_err_o,
+    output logic m3_line_ok_o,  // all beats arrived, none in error
+    output logic [63:0] m3_fb_word_o,
+    output logic [WAYS-1:0] m3_reserved_o,  // victim ways of MSHRs of m3_set_i
+    output logic free_o,  // an MSHR is free
+    output logic [IdxW-1:0] free_idx_o,
+    input logic alloc_i,  // allocate free_idx_o
+    input logic [5:0] alloc_crit_i,  // paddr[5:0] of the miss
+    input logic [WayW-1:0] alloc_way_i,  // victim way
+    input logic alloc_vneed_i,  // the victim way holds a line
+    input logic alloc_priv_i,
+    // Install op (M2 slot)
+    output logic inst_req_o,
+    output logic [IdxW-1:0] inst_idx_o,
+    output logic [SetW-1:0] inst_set_o,
+    output logic [WayW-1:0] inst_way_o,
+    output logic [TAG_W-1:0] inst_tag_o,
+    input logic inst_gnt_i,
+    input logic inst_m2_i,  // the install of inst_m2_idx_i is in M2
+    input logic [IdxW-1:0] inst_m2_idx_i,
+    // Alias probe op
+    output logic probe_req_o,
+    output logic [IdxW-1:0] probe_idx_o,
+    output logic [SetW-1:0] probe_set_o,
+    output logic [TAG_W-1:0] probe_tag_o,
+    input logic probe_gnt_i,
+    input logic probe_done_i,  // M3 result
+    input logic [IdxW-1:0] probe_done_idx_i,
+    input logic probe_found_i,
+    input logic [WayW-1:0] probe_way_i,
+    // Eviction op (alias copy or victim)
+    output logic evict_req_o,
+    output logic [IdxW-1:0] evict_idx_o,
+    output logic [SetW-1:0] evict_set_o,
+    output logic [WayW-1:0] evict_way_o,
+    output logic evict_check_o,  // evict only if the tag matches
+    output logic [TAG_W-1:0] evict_tag_o,
+    input logic evict_gnt_i,
+    input logic evict_done_i,  // M3 result
+    input logic [IdxW-1:0] evict_done_idx_i,
+    input logic evict_retry_i,
+    // Write-back-buffer check
+    output logic [LineAW-1:0] wbb_look_line_o,
+    input logic wbb_look_hit_i,
+    input logic [LINE_W-1:0] wbb_look_data_i,
+    // Line reads and fill beats
+    output logic dc_biu_rd_valid_o,
+    input logic dc_biu_rd_ready_i,
+    output wk_line_rd_req_t dc_biu_rd_req_o,
+    input logic biu_dc_rd_valid_i,
+    input wk_line_rd_beat_t biu_dc_rd_beat_i,
+    // Fill writes into the data array
+    output logic fill_valid_o,
+    output logic [SetW-1:0] fill_set_o,
+    output logic [WayW-1:0] fill_way_o,
+    output logic [1:0] fill_beat_o,
+    output logic [127:0] fill_data_o,
+    input logic fill_go_i,
+    // Events
+    output wk_dc_fill_t fill_evt_o,
+    output logic [MSHRS-1:0] mshr_free_o,
+    output logic [MSHRS-1:0] mshr_err_o,
+    output logic busy_o
+);
+
+  // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
+  localparam int unsigned SynBit = (SYN_W > 0) ? (PAGE_OFF_W - LINE_OFF_W) : 0;
+
+  if (MSHRS < 1 || MSHRS > 4 || MSHRS > WAYS) begin : g_bad_mshrs
+    $error("wk_dc_mshr: MSHRS must be 1 to 4 and at most WAYS");
+  end
+  if (SYN_W > 1) begin : g_bad_syn
+    $error("wk_dc_mshr: at most one synonym bit is supported");
+  end
+
+  typedef enum logic [2:0] {
+    PH_PROBE = 3'd0,  // alias probe to do
+    PH_ALIAS = 3'd1,  // alias copy found: evict it
+    PH_WBB   = 3'd2,  // check the write-back buffer
+    PH_REQ   = 3'd3,  // line read to send
+    PH_FILL  = 3'd4   // read sent or line copied: beats, fill writes, install
+  } mshr_phase_e;
+
+  // ---- State
+  logic        [MSHRS-1:0]                    valid_q;
+  mshr_phase_e [MSHRS-1:0]                    phase_q;
+  logic        [MSHRS-1:0][LineAW-1:0]        line_q;
+  logic        [MSHRS-1:0][       5:0]        crit_q;
+  logic        [MSHRS-1:0][  SetW-1:0]        set_q;
+  logic        [MSHRS-1:0][  WayW-1:0]        way_q;
+  logic        [MSHRS-1:0][  WayW-1:0]        alias_way_q;
+  logic        [MSHRS-1:0]                    vneed_q;
+  logic        [MSHRS-1:0]                    priv_q;
+  logic        [MSHRS-1:0]                    inflight_q;
+  logic        [MSHRS-1:0][       3:0]        arrived_q;
+  logic        [MSHRS-1:0][       3:0]        err_q;
+  logic        [MSHRS-1:0][       3:0]        written_q;
+  logic        [MSHRS-1:0][       3:0]        emit_q;
+  logic        [MSHRS-1:0][       3:0][127:0] buf_q;
+
+  // ---- Lookup of the access in M3
+  always_comb begin
+    m3_match_o = '0;
+    m3_reserved_o = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      m3_match_o[m] = valid_q[m] && (line_q[m] == m3_line_i);
+      if (valid_q[m] && set_q[m] == m3_set_i) m3_reserved_o[way_q[m]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    m3_match_idx_o = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (m3_match_o[m]) m3_match_idx_o = IdxW'(m);
+    end
+  end
+
+  assign m3_beat_arrived_o = arrived_q[m3_match_idx_o][m3_beat_i];
+  assign m3_beat_err_o = err_q[m3_match_idx_o][m3_beat_i];
+  assign m3_line_ok_o = (arrived_q[m3_match_idx_o] == 4'hF) && (err_q[m3_match_idx_o] == 4'h0);
+  assign m3_fb_word_o = m3_word_i ? buf_q[m3_match_idx_o][m3_beat_i][127:64]
+                                  : buf_q[m3_match_idx_o][m3_beat_i][63:0];
+
+  always_comb begin
+    free_o = 1'b0;
+    free_idx_o = '0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      if (!valid_q[m-1]) begin
+        free_o = 1'b1;
+        free_idx_o = IdxW'(m - 1);
+      end
+    end
+  end
+
+  // ---- Op requests, lowest MSHR first within each kind
+  logic [MSHRS-1:0] inst_cand;
+  logic [MSHRS-1:0] probe_cand;
+  logic [MSHRS-1:0] alias_cand;
+  logic [MSHRS-1:0] victim_cand;
+  logic [MSHRS-1:0] errfree_cand;
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_cand
+    logic idle;
+    assign idle = valid_q[m] && !inflight_q[m];
+    assign inst_cand[m] = idle && (phase_q[m] == PH_FILL) && (written_q[m] == 4'hF)
+        && (emit_q[m] == 4'h0);
+    assign probe_cand[m] = idle && (phase_q[m] == PH_PROBE);
+    assign alias_cand[m] = idle && (phase_q[m] == PH_ALIAS);
+    assign victim_cand[m] = idle && vneed_q[m]
+        && ((phase_q[m] == PH_REQ) || (phase_q[m] == PH_FILL)) && (err_q[m] == 4'h0);
+    assign errfree_cand[m] = idle && (phase_q[m] == PH_FILL) && (arrived_q[m] == 4'hF)
+        && (err_q[m] != 4'h0) && (emit_q[m] == 4'h0);
+  end
+
+  always_comb begin
+    inst_req_o = 1'b0;
+    inst_idx_o = '0;
+    probe_req_o = 1'b0;
+    probe_idx_o = '0;
+    evict_req_o = 1'b0;
+    evict_idx_o = '0;
+    evict_check_o = 1'b0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      if (inst_cand[m-1]) begin
+        inst_req_o = 1'b1;
+        inst_idx_o = IdxW'(m - 1);
+      end
+      if (probe_cand[m-1]) begin
+        probe_req_o = 1'b1;
+        probe_idx_o = IdxW'(m - 1);
+      end
+    end
+    // alias evictions before victim evictions: they are on the path to the line read
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      if (victim_cand[m-1]) begin
+        evict_req_o   = 1'b1;
+        evict_idx_o   = IdxW'(m - 1);
+        evict_check_o = 1'b0;
+      end
+    end
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      if (alias_cand[m-1]) begin
+        evict_req_o   = 1'b1;
+        evict_idx_o   = IdxW'(m - 1);
+        evict_check_o = 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [SetW-1:0] alias_set(logic [SetW-1:0] s);
+    logic [SetW-1:0] r;
+    r = s;
+    if (SYN_W > 0) r[SynBit] = ~s[SynBit];
+    return r;
+  endfunction
+
+  assign inst_set_o  = set_q[inst_idx_o];
+  assign inst_way_o  = way_q[inst_idx_o];
+  assign inst_tag_o  = line_q[inst_idx_o][LineAW-1-:TAG_W];
+  assign probe_set_o = alias_set(set_q[probe_idx_o]);
+  assign probe_tag_o = line_q[probe_idx_o][LineAW-1-:TAG_W];
+  assign evict_set_o = evict_check_o ? alias_set(set_q[evict_idx_o]) : set_q[evict_idx_o];
+  assign evict_way_o = evict_check_o ? alias_way_q[evict_idx_o] : way_q[evict_idx_o];
+  assign evict_tag_o = line_q[evict_idx_o][LineAW-1-:TAG_W];
+
+  // ---- Write-back-buffer check: the lowest MSHR in PH_WBB, one per cycle
+  logic            wbb_chk;
+  logic [IdxW-1:0] wbb_idx;
+
+  always_comb begin
+    wbb_chk = 1'b0;
+    wbb_idx = '0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      if (valid_q[m-1] && phase_q[m-1] == PH_WBB) begin
+        wbb_chk = 1'b1;
+        wbb_idx = IdxW'(m - 1);
+      end
+    end
+  end
+
+  assign wbb_look_line_o = line_q[wbb_idx];
+
+  // ---- Line read request, locked until accepted
+  logic            rd_pres_q;
+  logic [IdxW-1:0] rd_idx_q;
+  logic            rd_next;
+  logic [IdxW-1:0] rd_next_idx;
+  logic            rd_taken;
+
+  always_comb begin
+    rd_next = 1'b0;
+    rd_next_idx = '0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      if (valid_q[m-1] && phase_q[m-1] == PH_REQ && !(rd_pres_q && rd_idx_q == IdxW'(m - 1))) begin
+        rd_next = 1'b1;
+        rd_next_idx = IdxW'(m - 1);
+      end
+    end
+  end
+
+  assign rd_taken = rd_pres_q && dc_biu_rd_ready_i;
+  assign dc_biu_rd_valid_o = rd_pres_q;
+  assign dc_biu_rd_req_o.paddr = {line_q[rd_idx_q], crit_q[rd_idx_q]};
+  assign dc_biu_rd_req_o.mshr = 2'(rd_idx_q);
+  assign dc_biu_rd_req_o.instr = 1'b0;
+  assign dc_biu_rd_req_o.priv = priv_q[rd_idx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pres_q <= 1'b0;
+      rd_idx_q  <= '0;
+    end else if (!rd_pres_q || dc_biu_rd_ready_i) begin
+      rd_pres_q <= rd_next;
+      rd_idx_q  <= rd_next_idx;
+    end
+  end
+
+  // ---- Fill writes: the lowest arrived, unwritten beat of an MSHR whose victim is evicted
+  logic            fw_valid;
+  logic [IdxW-1:0] fw_idx;
+  logic [     1:0] fw_beat;
+
+  always_comb begin
+    fw_valid = 1'b0;
+    fw_idx   = '0;
+    fw_beat  = '0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      for (int unsigned j = 4; j > 0; j--) begin
+        if (valid_q[m-1] && phase_q[m-1] == PH_FILL && !vneed_q[m-1] && err_q[m-1] == 4'h0
+            && arrived_q[m-1][j-1] && !written_q[m-1][j-1]) begin
+          fw_valid = 1'b1;
+          fw_idx   = IdxW'(m - 1);
+          fw_beat  = 2'(j - 1);
+        end
+      end
+    end
+  end
+
+  assign fill_valid_o = fw_valid;
+  assign fill_set_o   = set_q[fw_idx];
+  assign fill_way_o   = way_q[fw_idx];
+  assign fill_beat_o  = fw_beat;
+  assign fill_data_o  = buf_q[fw_idx][fw_beat];
+
+  // ---- Fill events: the bus beat, else one beat copied from the write-back buffer
+  logic            bus_beat;
+  logic            em_valid;
+  logic [IdxW-1:0] em_idx;
+  logic [     1:0] em_beat;
+
+  assign bus_beat = biu_dc_rd_valid_i;
+
+  always_comb begin
+    em_valid = 1'b0;
+    em_idx   = '0;
+    em_beat  = '0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      for (int unsigned j = 4; j > 0; j--) begin
+        if (valid_q[m-1] && emit_q[m-1][j-1]) begin
+          em_valid = 1'b1;
+          em_idx   = IdxW'(m - 1);
+          em_beat  = 2'(j - 1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fill_evt_o.valid = bus_beat || em_valid;
+    fill_evt_o.mshr  = bus_beat ? IdxW'(biu_dc_rd_beat_i.mshr) : em_idx;
+    fill_evt_o.beat  = bus_beat ? biu_dc_rd_beat_i.beat : em_beat;
+    fill_evt_o.data  = bus_beat ? biu_dc_rd_beat_i.data : buf_q[em_idx][em_beat];
+    fill_evt_o.err   = bus_beat && biu_dc_rd_beat_i.err;
+  end
+
+  // ---- Per-MSHR next state
+  for (genvar m = 0; m < MSHRS; m++) begin : g_mshr
+    logic alloc_here;
+    logic inst_free;
+    logic err_free;
+    logic beat_here;
+    logic wbb_here;
+    logic gnt_here;
+    logic probe_here;
+    logic evict_here;
+
+    assign alloc_here = alloc_i && (free_idx_o == IdxW'(m));
+    assign inst_free = inst_m2_i && (inst_m2_idx_i == IdxW'(m));
+    assign err_free = errfree_cand[m];
+    assign beat_here = bus_beat && (IdxW'(biu_dc_rd_beat_i.mshr) == IdxW'(m));
+    assign wbb_here = wbb_chk && (wbb_idx == IdxW'(m));
+    assign gnt_here = (inst_gnt_i && inst_idx_o == IdxW'(m))
+        || (probe_gnt_i && probe_idx_o == IdxW'(m))
+        || (evict_gnt_i && evict_idx_o == IdxW'(m));
+    assign probe_here = probe_done_i && (probe_done_idx_i == IdxW'(m));
+    assign evict_here = evict_done_i && (evict_done_idx_i == IdxW'(m));
+
+    assign mshr_free_o[m] = valid_q[m] && (inst_free || err_free);
+    assign mshr_err_o[m] = valid_q[m] && err_free;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[m] <= 1'b0;
+        phase_q[m] <= PH_WBB;
+        vneed_q[m] <= 1'b0;
+        inflight_q[m] <= 1'b0;
+        arrived_q[m] <= '0;
+        err_q[m] <= '0;
+        written_q[m] <= '0;
+        emit_q[m] <= '0;
+      end else if (alloc_here) begin
+        valid_q[m] <= 1'b1;
+        phase_q[m] <= (SYN_W > 0) ? PH_PROBE : PH_WBB;
+        vneed_q[m] <= alloc_vneed_i;
+        inflight_q[m] <= 1'b0;
+        arrived_q[m] <= '0;
+        err_q[m] <= '0;
+        written_q[m] <= '0;
+        emit_q[m] <= '0;
+      end else begin
+        if (inst_free || err_free) valid_q[m] <= 1'b0;
+        // one op in flight: set at its grant, cleared at its M3 result (an install frees)
+        if (gnt_here) inflight_q[m] <= 1'b1;
+        else if (probe_here || evict_here) inflight_q[m] <= 1'b0;
+        if (probe_here) phase_q[m] <= probe_found_i ? PH_ALIAS : PH_WBB;
+        if (evict_here && !evict_retry_i) begin
+          if (phase_q[m] == PH_ALIAS) phase_q[m] <= PH_WBB;
+          else vneed_q[m] <= 1'b0;
+        end
+        if (wbb_here) begin
+          phase_q[m] <= wbb_look_hit_i ? PH_FILL : PH_REQ;
+          if (wbb_look_hit_i) begin
+            arrived_q[m] <= 4'hF;
+            emit_q[m] <= 4'hF;
+          end
+        end
+        if (rd_taken && rd_idx_q == IdxW'(m)) phase_q[m] <= PH_FILL;
+        if (beat_here) begin
+          arrived_q[m][biu_dc_rd_beat_i.beat] <= 1'b1;
+          err_q[m][biu_dc_rd_beat_i.beat] <= biu_dc_rd_beat_i.err;
+        end
+        if (fill_go_i && fw_idx == IdxW'(m)) written_q[m][fw_beat] <= 1'b1;
+        if (!bus_beat && em_valid && em_idx == IdxW'(m)) emit_q[m][em_beat] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_here) begin
+        line_q[m] <= m3_line_i;
+        crit_q[m] <= alloc_crit_i;
+        set_q[m]  <= m3_set_i;
+        way_q[m]  <= alloc_way_i;
+        priv_q[m] <= alloc_priv_i;
+      end
+      if (probe_here && probe_found_i) alias_way_q[m] <= probe_way_i;
+    end
+
+    for (genvar j = 0; j < 4; j++) begin : g_beat
+      always_ff @(posedge clk_i) begin
+        if (wbb_here && wbb_look_hit_i) buf_q[m][j] <= wbb_look_data_i[128*j+:128];
+        else if (beat_here && biu_dc_rd_beat_i.beat == 2'(j)) buf_q[m][j] <= biu_dc_rd_beat_i.data;
+      end
+    end
+  end
+
+  assign busy_o = |valid_q;
+
+  logic unused_last;
+  assign unused_last = biu_dc_rd_beat_i.last;
+
+endmodule

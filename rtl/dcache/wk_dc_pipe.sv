@@ -1,0 +1,610 @@
+// wk_dc_pipe: access pipeline of the L1 data cache: M2 slot arbitration (M1), the M2 array
+// access, the M3 compare, outcome and state updates, the M4 AMO stage and the write buffer.
+// One access per cycle; fixed priority install, alias probe, eviction, clean read, LSU
+// (lsu_dc_req_gnt_o from registered state only). An LSU access granted in cycle t has its
+// physical address and kill in t+1 (M2) and its response in t+2 (M3). Evictions and clean
+// reads wait until no store write or AMO is in M2 to M4 or the write buffer. The write
+// buffer writes one word when its bank is free (wk_dc_data) and then pulses dc_lsu_done_o.
+module wk_dc_pipe
+  import wk_pkg::*;
+  import wk_dc_pkg::*;
+#(
+    parameter  int unsigned SETS   = DC_SETS,
+    parameter  int unsigned WAYS   = wk_cfg_pkg::DCACHE_WAYS,
+    parameter  int unsigned MSHRS  = wk_cfg_pkg::DCACHE_MSHRS,
+    parameter  int unsigned TAG_W  = 44,
+    localparam int unsigned SetW   = (SETS > 1) ? $clog2(SETS) : 1,
+    localparam int unsigned WayW   = (WAYS > 1) ? $clog2(WAYS) : 1,
+    localparam int unsigned IdxW   = (MSHRS > 1) ? $clog2(MSHRS) : 1,
+    localparam int unsigned LineAW = PADDR_W - LINE_OFF_W
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // LSU access
+    input  logic                                lsu_dc_req_valid_i,
+    input  wk_dc_req_t                          lsu_dc_req_i,
+    output logic                                lsu_dc_req_gnt_o,
+    input  wk_paddr_t                           lsu_dc_paddr_m2_i,
+    input  logic                                lsu_dc_kill_m2_i,
+    output wk_dc_rsp_t                          dc_lsu_rsp_m3_o,
+    output logic        [      63:0]            dc_lsu_rdata_m3_o,
+    output logic        [      63:0]            dc_lsu_fbdata_m3_o,
+    output wk_dc_done_t                         dc_lsu_done_o,
+    output logic                                miss_evt_o,
+    output logic                                busy_o,
+    // Tag array and state (wk_dc_tag)
+    output logic                                tag_req_o,
+    output logic                                tag_we_o,
+    output logic        [  SetW-1:0]            tag_set_o,
+    output logic        [  WayW-1:0]            tag_way_o,
+    output logic        [ TAG_W-1:0]            tag_wdata_o,
+    input  logic        [  WAYS-1:0][TAG_W-1:0] tag_rdata_i,
+    output logic        [  SetW-1:0]            st_set_o,
+    input  logic        [  WAYS-1:0]            st_valid_i,
+    input  logic        [  WAYS-1:0]            st_dirty_i,
+    output logic        [  WAYS-1:0]            victim_reserved_o,
+    input  logic        [  WayW-1:0]            victim_way_i,
+    input  logic                                victim_valid_i,
+    output logic                                valid_set_o,
+    output logic        [  SetW-1:0]            valid_set_set_o,
+    output logic        [  WayW-1:0]            valid_set_way_o,
+    output logic                                valid_clr_o,
+    output logic        [  SetW-1:0]            valid_clr_set_o,
+    output logic        [  WayW-1:0]            valid_clr_way_o,
+    output logic                                dirty_set_o,
+    output logic        [  SetW-1:0]            dirty_set_set_o,
+    output logic        [  WayW-1:0]            dirty_set_way_o,
+    output logic                                dirty_clr_o,
+    output logic        [  SetW-1:0]            dirty_clr_set_o,
+    output logic        [  WayW-1:0]            dirty_clr_way_o,
+    output logic                                touch_a_o,
+    output logic        [  SetW-1:0]            touch_a_set_o,
+    output logic        [  WayW-1:0]            touch_a_way_o,
+    output logic                                touch_b_o,
+    output logic        [  SetW-1:0]            touch_b_set_o,
+    output logic        [  WayW-1:0]            touch_b_way_o,
+    // Data array (wk_dc_data)
+    output logic                                rd_valid_o,
+    output logic                                rd_line_o,
+    output logic        [  SetW-1:0]            rd_set_o,
+    output logic        [       2:0]            rd_word_o,
+    output logic        [  WayW-1:0]            rd_way_o,
+    input  logic                                rd_preempt_i,
+    input  logic        [       7:0][     63:0] bank_rdata_i,
+    output logic                                wb_valid_o,
+    output logic        [  SetW-1:0]            wb_set_o,
+    output logic        [  WayW-1:0]            wb_way_o,
+    output logic        [       2:0]            wb_word_o,
+    output logic        [      63:0]            wb_data_o,
+    input  logic                                wb_go_i,
+    // MSHRs (wk_dc_mshr)
+    output logic        [LineAW-1:0]            m3_line_o,
+    output logic        [  SetW-1:0]            m3_set_o,
+    output logic        [       1:0]            m3_beat_o,
+    output logic                                m3_word_o,
+    input  logic        [ MSHRS-1:0]            m3_match_i,
+    input  logic        [  IdxW-1:0]            m3_match_idx_i,
+    input  logic                                m3_beat_arrived_i,
+    input  logic                                m3_beat_err_i,
+    input  logic                                m3_line_ok_i,
+    input  logic        [      63:0]            m3_fb_word_i,
+    input  logic        [  WAYS-1:0]            m3_reserved_i,
+    input  logic                                mshr_free_i,
+    input  logic        [  IdxW-1:0]            mshr_free_idx_i,
+    output logic                                alloc_o,
+    output logic        [       5:0]            alloc_crit_o,
+    output logic        [  WayW-1:0]            alloc_way_o,
+    output logic                                alloc_vneed_o,
+    output logic                                alloc_priv_o,
+    input  logic                                inst_req_i,
+    input  logic        [  IdxW-1:0]            inst_idx_i,
+    input  logic        [  SetW-1:0]            inst_set_i,
+    input  logic        [  WayW-1:0]            inst_way_i,
+    input  logic        [ TAG_W-1:0]            inst_tag_i,
+    output logic                                inst_gnt_o,
+    output logic                                inst_m2_o,
+    output logic        [  IdxW-1:0]            inst_m2_idx_o,
+    input  logic                                probe_req_i,
+    input  logic        [  IdxW-1:0]            probe_idx_i,
+    input  logic        [  SetW-1:0]            probe_set_i,
+    input  logic        [ TAG_W-1:0]            probe_tag_i,
+    output logic                                probe_gnt_o,
+    output logic                                probe_done_o,
+    output logic        [  IdxW-1:0]            probe_done_idx_o,
+    output logic                                probe_found_o,
+    output logic        [  WayW-1:0]            probe_way_o,
+    input  logic                                evict_req_i,
+    input  logic        [  IdxW-1:0]            evict_idx_i,
+    input  logic        [  SetW-1:0]            evict_set_i,
+    input  logic        [  WayW-1:0]            evict_way_i,
+    input  logic                                evict_check_i,
+    input  logic        [ TAG_W-1:0]            evict_tag_i,
+    output logic                                evict_gnt_o,
+    output logic                                evict_done_o,
+    output logic        [  IdxW-1:0]            evict_done_idx_o,
+    output logic                                evict_retry_o,
+    // Clean engine (wk_dc_clean)
+    input  logic                                clean_req_i,
+    input  logic        [  SetW-1:0]            clean_set_i,
+    input  logic        [  WayW-1:0]            clean_way_i,
+    output logic                                clean_gnt_o,
+    output logic                                clean_done_o,
+    // Write-back buffer (wk_dc_wbb)
+    input  logic                                wbb_free_i,
+    output logic                                wbb_push_o,
+    output logic        [LineAW-1:0]            wbb_push_line_o,
+    output logic        [LINE_W-1:0]            wbb_push_data_o,
+    output logic        [LineAW-1:0]            wbb_dup_line_o,
+    input  logic                                wbb_dup_i
+);
+
+  localparam int unsigned TagLsb = PADDR_W - TAG_W;
+  localparam int unsigned LowW = TagLsb - LINE_OFF_W;  // physical set bits below the tag
+
+  typedef enum logic [2:0] {
+    PO_LSU     = 3'd0,
+    PO_INSTALL = 3'd1,
+    PO_PROBE   = 3'd2,
+    PO_EVICT   = 3'd3,
+    PO_CLEAN   = 3'd4
+  } pipe_op_e;
+
+  // ---- M1: slot arbitration
+  logic m2_valid_q;
+  pipe_op_e m2_op_q;
+  wk_dc_req_t m2_req_q;
+  logic [SetW-1:0] m2_set_q;
+  logic [WayW-1:0] m2_way_q;
+  logic [IdxW-1:0] m2_mshr_q;
+  logic m2_check_q;
+  logic [TAG_W-1:0] m2_tag_q;
+  logic m2_squash_q;
+
+  logic m3_valid_q;
+  pipe_op_e m3_op_q;
+  wk_dc_req_t m3_req_q;
+  logic [SetW-1:0] m3_set_q;
+  logic [WayW-1:0] m3_way_q;
+  logic [IdxW-1:0] m3_mshr_q;
+  logic m3_check_q;
+  logic [TAG_W-1:0] m3_tag_q;
+  wk_paddr_t m3_pa_q;
+  logic m3_preempt_q;
+  logic m3_squash_q;
+
+  logic m4_valid_q;
+  logic [SetW-1:0] m4_set_q;
+  logic [WayW-1:0] m4_way_q;
+  logic [2:0] m4_word_q;
+  wk_xlen_t m4_old_q;
+  wk_xlen_t m4_operand_q;
+  wk_op_e m4_op_q;
+  logic m4_wordop_q;
+  logic m4_hi_q;
+
+  logic wb_valid_q;
+  logic [SetW-1:0] wb_set_q;
+  logic [WayW-1:0] wb_way_q;
+  logic [2:0] wb_word_q;
+  logic [63:0] wb_data_q;
+  logic wb_atomic_q;
+  logic [SQ_IDX_W-1:0] wb_sq_idx_q;
+
+  function automatic logic is_write(pipe_op_e op, wk_dc_kind_e kind);
+    return (op == PO_LSU) && ((kind == DC_STWRITE) || (kind == DC_AMO));
+  endfunction
+
+  logic m3_stwrite_fail;  // a store write in M3 is not accepted
+  logic writes_pending;
+  logic line_op_busy;
+  logic evict_ok;
+  logic gnt_inst;
+  logic gnt_probe;
+  logic gnt_evict;
+  logic gnt_clean;
+  logic gnt_lsu;
+
+  assign writes_pending = (m2_valid_q && is_write(
+      m2_op_q, m2_req_q.kind
+  )) || (m3_valid_q && is_write(
+      m3_op_q, m3_req_q.kind
+  )) || m4_valid_q || wb_valid_q;
+  assign line_op_busy = (m2_valid_q && (m2_op_q == PO_EVICT || m2_op_q == PO_CLEAN))
+      || (m3_valid_q && (m3_op_q == PO_EVICT || m3_op_q == PO_CLEAN));
+  assign evict_ok = !writes_pending && !line_op_busy && wbb_free_i;
+
+  assign gnt_inst = inst_req_i;
+  assign gnt_probe = !gnt_inst && probe_req_i;
+  assign gnt_evict = !gnt_inst && !gnt_probe && evict_req_i && evict_ok;
+  assign gnt_clean = !gnt_inst && !gnt_probe && !(evict_req_i && evict_ok) && clean_req_i
+      && evict_ok;
+  assign lsu_dc_req_gnt_o = !gnt_inst && !gnt_probe && !(evict_req_i && evict_ok)
+      && !(clean_req_i && evict_ok);
+  assign gnt_lsu = lsu_dc_req_gnt_o && lsu_dc_req_valid_i;
+
+  assign inst_gnt_o = gnt_inst;
+  assign probe_gnt_o = gnt_probe;
+  assign evict_gnt_o = gnt_evict;
+  assign clean_gnt_o = gnt_clean;
+
+  // ---- M2 register
+  logic m2_load;
+  assign m2_load = gnt_inst || gnt_probe || gnt_evict || gnt_clean || gnt_lsu;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2_valid_q <= 1'b0;
+      m2_op_q <= PO_LSU;
+      m2_squash_q <= 1'b0;
+    end else begin
+      m2_valid_q  <= m2_load;
+      // a store write granted while an older one is refused at M3 is refused too
+      m2_squash_q <= gnt_lsu && (lsu_dc_req_i.kind == DC_STWRITE) && m3_stwrite_fail;
+      if (gnt_inst) m2_op_q <= PO_INSTALL;
+      else if (gnt_probe) m2_op_q <= PO_PROBE;
+      else if (gnt_evict) m2_op_q <= PO_EVICT;
+      else if (gnt_clean) m2_op_q <= PO_CLEAN;
+      else m2_op_q <= PO_LSU;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m2_load) begin
+      m2_req_q   <= lsu_dc_req_i;
+      m2_check_q <= gnt_evict && evict_check_i;
+      if (gnt_inst) begin
+        m2_set_q  <= inst_set_i;
+        m2_way_q  <= inst_way_i;
+        m2_mshr_q <= inst_idx_i;
+        m2_tag_q  <= inst_tag_i;
+      end else if (gnt_probe) begin
+        m2_set_q  <= probe_set_i;
+        m2_way_q  <= '0;
+        m2_mshr_q <= probe_idx_i;
+        m2_tag_q  <= probe_tag_i;
+      end else if (gnt_evict) begin
+        m2_set_q  <= evict_set_i;
+        m2_way_q  <= evict_way_i;
+        m2_mshr_q <= evict_idx_i;
+        m2_tag_q  <= evict_tag_i;
+      end else if (gnt_clean) begin
+        m2_set_q  <= clean_set_i;
+        m2_way_q  <= clean_way_i;
+        m2_mshr_q <= '0;
+        m2_tag_q  <= '0;
+      end else begin
+        m2_set_q  <= lsu_dc_req_i.vidx[DC_VIDX_W-1:LINE_OFF_W];
+        m2_way_q  <= '0;
+        m2_mshr_q <= '0;
+        m2_tag_q  <= '0;
+      end
+    end
+  end
+
+  // ---- M2: array access
+  logic m2_lsu;
+  logic m2_lsu_reads;
+  logic m2_install;
+  logic m2_line;
+
+  assign m2_lsu = m2_valid_q && (m2_op_q == PO_LSU);
+  assign m2_lsu_reads = m2_lsu && (m2_req_q.kind != DC_STPROBE);
+  assign m2_install = m2_valid_q && (m2_op_q == PO_INSTALL);
+  assign m2_line = m2_valid_q && (m2_op_q == PO_EVICT || m2_op_q == PO_CLEAN);
+
+  assign tag_req_o = m2_valid_q;
+  assign tag_we_o = m2_install;
+  assign tag_set_o = m2_set_q;
+  assign tag_way_o = m2_way_q;
+  assign tag_wdata_o = m2_tag_q;
+
+  assign rd_valid_o = m2_lsu_reads || m2_line;
+  assign rd_line_o = m2_line;
+  assign rd_set_o = m2_set_q;
+  assign rd_word_o = m2_req_q.vidx[5:3];
+  assign rd_way_o = m2_way_q;
+
+  // The install writes the tag, sets valid, makes the way most recent and frees its MSHR, all
+  // at this edge. Its way is invalid, so its dirty bit is already clear.
+  assign valid_set_o = m2_install;
+  assign valid_set_set_o = m2_set_q;
+  assign valid_set_way_o = m2_way_q;
+  assign touch_b_o = m2_install;
+  assign touch_b_set_o = m2_set_q;
+  assign touch_b_way_o = m2_way_q;
+  assign inst_m2_o = m2_install;
+  assign inst_m2_idx_o = m2_mshr_q;
+
+  // ---- M3 register
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m3_valid_q <= 1'b0;
+      m3_op_q <= PO_LSU;
+      m3_preempt_q <= 1'b0;
+      m3_squash_q <= 1'b0;
+    end else begin
+      m3_valid_q <= m2_valid_q && !m2_install && !(m2_lsu && lsu_dc_kill_m2_i);
+      m3_op_q <= m2_op_q;
+      m3_preempt_q <= rd_preempt_i;
+      // a store write behind one that is not accepted is not accepted either
+      m3_squash_q <= m2_lsu && (m2_req_q.kind == DC_STWRITE) && (m3_stwrite_fail || m2_squash_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m2_valid_q) begin
+      m3_req_q <= m2_req_q;
+      m3_set_q <= m2_set_q;
+      m3_way_q <= m2_way_q;
+      m3_mshr_q <= m2_mshr_q;
+      m3_check_q <= m2_check_q;
+      m3_tag_q <= m2_tag_q;
+      m3_pa_q <= lsu_dc_paddr_m2_i;
+    end
+  end
+
+  // ---- M3: compare and way select
+  logic             m3_lsu;
+  logic [TAG_W-1:0] cmp_tag;
+  logic [ WAYS-1:0] tag_eq;
+  logic [ WAYS-1:0] hit_vec;
+  logic             hit;
+  logic [ WayW-1:0] hit_way;
+  logic [      2:0] word;
+  logic [     63:0] rdata;
+
+  assign m3_lsu = m3_valid_q && (m3_op_q == PO_LSU);
+  assign cmp_tag = (m3_op_q == PO_LSU) ? m3_pa_q[PADDR_W-1:TagLsb] : m3_tag_q;
+  assign word = m3_req_q.vidx[5:3];
+  assign st_set_o = m3_set_q;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      tag_eq[w]  = (tag_rdata_i[w] == cmp_tag);
+      hit_vec[w] = st_valid_i[w] && tag_eq[w];
+    end
+  end
+
+  assign hit = |hit_vec;
+
+  always_comb begin
+    hit_way = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (hit_vec[w]) hit_way = WayW'(w);
+    end
+  end
+
+  // Bank b holds word k of way b^k: rotate the hit vector into eight bank selects.
+  always_comb begin
+    rdata = '0;
+    for (int unsigned b = 0; b < 8; b++) begin
+      logic [2:0] rel;
+      rel = 3'(b) ^ word;
+      if ((rel >> WayW) == 3'd0 && hit_vec[rel[WayW-1:0]]) rdata = rdata | bank_rdata_i[b];
+    end
+  end
+
+  assign dc_lsu_rdata_m3_o  = rdata;
+  assign dc_lsu_fbdata_m3_o = m3_fb_word_i;
+
+  // ---- M3: outcome of an LSU access
+  logic                      m3_match;
+  logic                      accept_ok;
+  logic                      alloc;
+  logic                      write_hit;
+  wk_dc_outcome_e            outcome;
+  logic           [IdxW-1:0] rsp_mshr;
+
+  assign m3_line_o = m3_pa_q[PADDR_W-1:LINE_OFF_W];
+  assign m3_set_o = m3_set_q;
+  assign m3_beat_o = m3_pa_q[5:4];
+  assign m3_word_o = m3_pa_q[3];
+  assign m3_match = |m3_match_i;
+  assign victim_reserved_o = m3_reserved_i;
+  assign accept_ok = (!wb_valid_q || wb_go_i) && !m4_valid_q;
+
+  always_comb begin
+    outcome = DC_RETRY;
+    rsp_mshr = m3_match_idx_i;
+    alloc = 1'b0;
+    write_hit = 1'b0;
+    case (m3_req_q.kind)
+      DC_LOAD: begin
+        if (m3_preempt_q) outcome = DC_RETRY;
+        else if (hit) outcome = DC_HIT;
+        else if (m3_match) begin
+          if (!m3_beat_arrived_i) outcome = DC_MISS;
+          else if (m3_beat_err_i) outcome = DC_FAULT;
+          else outcome = DC_FILLBUF;
+        end else if (mshr_free_i) begin
+          outcome = DC_MISS;
+          alloc   = 1'b1;
+        end else outcome = DC_FULL;
+      end
+      DC_STPROBE: begin
+        if (hit || (m3_match && m3_line_ok_i)) outcome = DC_HIT;
+        else if (m3_match) outcome = DC_MISS;
+        else if (mshr_free_i) begin
+          outcome = DC_MISS;
+          alloc   = 1'b1;
+        end else outcome = DC_FULL;
+      end
+      default: begin  // DC_STWRITE, DC_AMO
+        if (m3_preempt_q || m3_squash_q) outcome = DC_RETRY;
+        else if (hit) begin
+          if (accept_ok) begin
+            outcome   = DC_HIT;
+            write_hit = 1'b1;
+          end else outcome = DC_RETRY;
+        end else if (m3_match) outcome = DC_MISS;
+        else if (mshr_free_i) begin
+          outcome = DC_MISS;
+          alloc   = 1'b1;
+        end else outcome = DC_FULL;
+      end
+    endcase
+    if (alloc) rsp_mshr = mshr_free_idx_i;
+  end
+
+  assign dc_lsu_rsp_m3_o.valid = m3_lsu;
+  assign dc_lsu_rsp_m3_o.outcome = outcome;
+  assign dc_lsu_rsp_m3_o.mshr = DCACHE_MSHR_W'(rsp_mshr);
+
+  assign m3_stwrite_fail = m3_lsu && (m3_req_q.kind == DC_STWRITE) && !write_hit;
+
+  assign alloc_o = m3_lsu && alloc;
+  assign alloc_crit_o = m3_pa_q[5:0];
+  assign alloc_way_o = victim_way_i;
+  assign alloc_vneed_o = victim_valid_i;
+  assign alloc_priv_o = m3_req_q.priv;
+  assign miss_evt_o = alloc_o;
+
+  // Pseudo-LRU: an LSU hit makes its way most recent.
+  assign touch_a_o = m3_lsu && hit && (outcome == DC_HIT);
+  assign touch_a_set_o = m3_set_q;
+  assign touch_a_way_o = hit_way;
+
+  // ---- M3: evictions, clean reads and probes
+  logic              m3_evict;
+  logic              m3_clean;
+  logic              line_valid;
+  logic              line_dirty;
+  logic              tag_ok;
+  logic [LINE_W-1:0] line_data;
+  logic [LineAW-1:0] victim_line;
+  logic              push_need;
+
+  assign m3_evict = m3_valid_q && (m3_op_q == PO_EVICT);
+  assign m3_clean = m3_valid_q && (m3_op_q == PO_CLEAN);
+  assign line_valid = st_valid_i[m3_way_q];
+  assign line_dirty = st_dirty_i[m3_way_q];
+  assign tag_ok = !m3_check_q || tag_eq[m3_way_q];
+
+  if (LowW > 0) begin : g_low
+    assign victim_line = {tag_rdata_i[m3_way_q], m3_set_q[LowW-1:0]};
+  end else begin : g_nolow
+    assign victim_line = tag_rdata_i[m3_way_q];
+  end
+
+  // Word j of way w is in bank j^w.
+  always_comb begin
+    for (int unsigned j = 0; j < 8; j++) begin
+      line_data[64*j+:64] = bank_rdata_i[3'(j)^3'(m3_way_q)];
+    end
+  end
+
+  assign push_need = (m3_evict || m3_clean) && line_valid && line_dirty && tag_ok;
+  assign wbb_dup_line_o = victim_line;
+  assign wbb_push_o = push_need && !wbb_dup_i;
+  assign wbb_push_line_o = victim_line;
+  assign wbb_push_data_o = line_data;
+
+  assign valid_clr_o = m3_evict && line_valid && tag_ok && !(line_dirty && wbb_dup_i);
+  assign valid_clr_set_o = m3_set_q;
+  assign valid_clr_way_o = m3_way_q;
+
+  assign evict_done_o = m3_evict;
+  assign evict_done_idx_o = m3_mshr_q;
+  assign evict_retry_o = push_need && wbb_dup_i;
+  assign clean_done_o = m3_clean;
+
+  assign probe_done_o = m3_valid_q && (m3_op_q == PO_PROBE);
+  assign probe_done_idx_o = m3_mshr_q;
+  assign probe_found_o = hit;
+  assign probe_way_o = hit_way;
+
+  // ---- Dirty bits: set by an accepted write, cleared by an eviction or clean read
+  assign dirty_set_o = m3_lsu && write_hit;
+  assign dirty_set_set_o = m3_set_q;
+  assign dirty_set_way_o = hit_way;
+  assign dirty_clr_o = wbb_push_o;
+  assign dirty_clr_set_o = m3_set_q;
+  assign dirty_clr_way_o = m3_way_q;
+
+  // ---- M3: store merge and AMO operands
+  logic        wb_same_word;
+  logic [63:0] base_word;
+  logic [63:0] merged;
+  logic [63:0] be_mask;
+  logic        wb_load_st;
+
+  assign wb_same_word = wb_valid_q && (wb_set_q == m3_set_q) && (wb_way_q == hit_way)
+      && (wb_word_q == word);
+  assign base_word = wb_same_word ? wb_data_q : rdata;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 8; i++) be_mask[8*i+:8] = {8{m3_req_q.be[i]}};
+  end
+
+  assign merged = (base_word & ~be_mask) | (m3_req_q.wdata & be_mask);
+  assign wb_load_st = m3_lsu && write_hit && (m3_req_q.kind == DC_STWRITE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) m4_valid_q <= 1'b0;
+    else m4_valid_q <= m3_lsu && write_hit && (m3_req_q.kind == DC_AMO);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m3_lsu && write_hit && (m3_req_q.kind == DC_AMO)) begin
+      m4_set_q <= m3_set_q;
+      m4_way_q <= hit_way;
+      m4_word_q <= word;
+      m4_old_q <= base_word;
+      m4_operand_q <= m3_req_q.wdata;
+      m4_op_q <= m3_req_q.amo_op;
+      m4_wordop_q <= (m3_req_q.size == 2'd2);
+      m4_hi_q <= m3_req_q.vidx[2];
+    end
+  end
+
+  // ---- M4: AMO ALU
+  wk_xlen_t amo_new;
+
+  wk_dc_amo u_amo (
+      .op_i     (m4_op_q),
+      .word_i   (m4_wordop_q),
+      .hi_i     (m4_hi_q),
+      .old_i    (m4_old_q),
+      .operand_i(m4_operand_q),
+      .new_o    (amo_new)
+  );
+
+  // ---- Write buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wb_valid_q <= 1'b0;
+    else wb_valid_q <= wb_load_st || m4_valid_q || (wb_valid_q && !wb_go_i);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_load_st) begin
+      wb_set_q <= m3_set_q;
+      wb_way_q <= hit_way;
+      wb_word_q <= word;
+      wb_data_q <= merged;
+      wb_atomic_q <= m3_req_q.atomic;
+      wb_sq_idx_q <= m3_req_q.sq_idx;
+    end else if (m4_valid_q) begin
+      wb_set_q <= m4_set_q;
+      wb_way_q <= m4_way_q;
+      wb_word_q <= m4_word_q;
+      wb_data_q <= amo_new;
+      wb_atomic_q <= 1'b1;
+      wb_sq_idx_q <= '0;
+    end
+  end
+
+  assign wb_valid_o = wb_valid_q;
+  assign wb_set_o = wb_set_q;
+  assign wb_way_o = wb_way_q;
+  assign wb_word_o = wb_word_q;
+  assign wb_data_o = wb_data_q;
+
+  assign dc_lsu_done_o.valid = wb_valid_q && wb_go_i;
+  assign dc_lsu_done_o.atomic = wb_atomic_q;
+  assign dc_lsu_done_o.sq_idx = wb_sq_idx_q;
+  assign dc_lsu_done_o.wdata = wb_data_q;
+
+  assign busy_o = m2_valid_q || m3_valid_q || m4_valid_q || wb_valid_q;
+
+endmodule

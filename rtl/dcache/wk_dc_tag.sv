@@ -1,0 +1,177 @@
+// wk_dc_tag: tag array (one wk_ram_1p per way) and the valid, dirty and tree pseudo-LRU flops
+// of the L1 data cache.
+// Tags: one access per cycle in M2 (read every way of a set, or write one way); read data in
+// M3. Valid, dirty and pseudo-LRU bits: combinational reads of the current state (the M3 set
+// and the clean engine's set), updates at the edge. Victim choice for an allocation at M3:
+// the first invalid way not reserved, else the pseudo-LRU way if not reserved, else the first
+// way not reserved.
+module wk_dc_tag #(
+    parameter  int unsigned SETS  = wk_dc_pkg::DC_SETS,
+    parameter  int unsigned WAYS  = wk_cfg_pkg::DCACHE_WAYS,
+    parameter  int unsigned TAG_W = 44,
+    localparam int unsigned SetW  = (SETS > 1) ? $clog2(SETS) : 1,
+    localparam int unsigned WayW  = (WAYS > 1) ? $clog2(WAYS) : 1
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Tag RAM access (M2)
+    input  logic                        tag_req_i,
+    input  logic                        tag_we_i,
+    input  logic [ SetW-1:0]            tag_set_i,
+    input  logic [ WayW-1:0]            tag_way_i,
+    input  logic [TAG_W-1:0]            tag_wdata_i,
+    output logic [ WAYS-1:0][TAG_W-1:0] tag_rdata_o,        // M3
+    // State of one set (M3)
+    input  logic [ SetW-1:0]            rd_set_i,
+    output logic [ WAYS-1:0]            rd_valid_o,
+    output logic [ WAYS-1:0]            rd_dirty_o,
+    // Victim for an allocation in rd_set_i
+    input  logic [ WAYS-1:0]            victim_reserved_i,
+    output logic [ WayW-1:0]            victim_way_o,
+    output logic                        victim_valid_o,     // the victim way holds a line
+    // State of the clean engine's set
+    input  logic [ SetW-1:0]            clean_set_i,
+    output logic [ WAYS-1:0]            clean_dirty_o,
+    output logic [ SETS-1:0]            set_dirty_o,        // per set: some way is dirty
+    // Updates (at the edge)
+    input  logic                        valid_set_i,        // install
+    input  logic [ SetW-1:0]            valid_set_set_i,
+    input  logic [ WayW-1:0]            valid_set_way_i,
+    input  logic                        valid_clr_i,        // eviction
+    input  logic [ SetW-1:0]            valid_clr_set_i,
+    input  logic [ WayW-1:0]            valid_clr_way_i,
+    input  logic                        dirty_set_i,        // accepted store or AMO
+    input  logic [ SetW-1:0]            dirty_set_set_i,
+    input  logic [ WayW-1:0]            dirty_set_way_i,
+    input  logic                        dirty_clr_i,        // eviction or clean read
+    input  logic [ SetW-1:0]            dirty_clr_set_i,
+    input  logic [ WayW-1:0]            dirty_clr_way_i,
+    input  logic                        touch_a_i,          // M3 hit: most recent way
+    input  logic [ SetW-1:0]            touch_a_set_i,
+    input  logic [ WayW-1:0]            touch_a_way_i,
+    input  logic                        touch_b_i,          // install
+    input  logic [ SetW-1:0]            touch_b_set_i,
+    input  logic [ WayW-1:0]            touch_b_way_i
+);
+
+  localparam int unsigned PlruW = WAYS - 1;
+
+  if (WAYS < 2 || (1 << WayW) != WAYS) begin : g_bad_ways
+    $error("wk_dc_tag: WAYS must be a power of two of at least 2");
+  end
+
+  // ---- Tree pseudo-LRU. Node n has children 2n+1 and 2n+2; way w is leaf w+WAYS-1. A node
+  // bit of 0 sends the victim search to the left child.
+  function automatic logic [WayW-1:0] plru_victim(logic [PlruW-1:0] bits);
+    int unsigned n;
+    n = 0;
+    for (int unsigned l = 0; l < WayW; l++) begin
+      n = 2 * n + 1 + int'(bits[n]);
+    end
+    return WayW'(n - (WAYS - 1));
+  endfunction
+
+  function automatic logic [PlruW-1:0] plru_touch(logic [PlruW-1:0] bits, logic [WayW-1:0] way);
+    logic [PlruW-1:0] r;
+    int unsigned n;
+    int unsigned p;
+    r = bits;
+    n = int'(way) + WAYS - 1;
+    for (int unsigned l = 0; l < WayW; l++) begin
+      p = (n - 1) >> 1;
+      // a left child (odd n) points the node to the right, away from this way
+      r[p] = n[0];
+      n = p;
+    end
+    return r;
+  endfunction
+
+  // ---- Tag RAMs
+  for (genvar w = 0; w < WAYS; w++) begin : g_tag
+    logic req;
+    logic we;
+    assign we  = tag_we_i && (tag_way_i == WayW'(w));
+    assign req = tag_req_i && (!tag_we_i || we);
+    wk_ram_1p #(
+        .WIDTH(TAG_W),
+        .DEPTH(SETS)
+    ) u_tag (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (req),
+        .we_i   (we),
+        .addr_i (tag_set_i),
+        .wdata_i(tag_wdata_i),
+        .rdata_o(tag_rdata_o[w])
+    );
+  end
+
+  // ---- Valid, dirty and pseudo-LRU flops
+  logic [SETS-1:0][ WAYS-1:0] valid_q;
+  logic [SETS-1:0][ WAYS-1:0] dirty_q;
+  logic [SETS-1:0][PlruW-1:0] plru_q;
+  logic [SETS-1:0][ WAYS-1:0] valid_d;
+  logic [SETS-1:0][ WAYS-1:0] dirty_d;
+  logic [SETS-1:0][PlruW-1:0] plru_d;
+
+  always_comb begin
+    valid_d = valid_q;
+    if (valid_clr_i) valid_d[valid_clr_set_i][valid_clr_way_i] = 1'b0;
+    if (valid_set_i) valid_d[valid_set_set_i][valid_set_way_i] = 1'b1;
+  end
+
+  always_comb begin
+    dirty_d = dirty_q;
+    if (dirty_clr_i) dirty_d[dirty_clr_set_i][dirty_clr_way_i] = 1'b0;
+    if (dirty_set_i) dirty_d[dirty_set_set_i][dirty_set_way_i] = 1'b1;
+  end
+
+  // Two touches in one set in one cycle: the install's touch applies after the hit's.
+  always_comb begin
+    plru_d = plru_q;
+    if (touch_a_i) plru_d[touch_a_set_i] = plru_touch(plru_q[touch_a_set_i], touch_a_way_i);
+    if (touch_b_i) plru_d[touch_b_set_i] = plru_touch(plru_d[touch_b_set_i], touch_b_way_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      dirty_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      valid_q <= valid_d;
+      dirty_q <= dirty_d;
+      plru_q  <= plru_d;
+    end
+  end
+
+  // ---- Reads
+  assign rd_valid_o = valid_q[rd_set_i];
+  assign rd_dirty_o = dirty_q[rd_set_i];
+  assign clean_dirty_o = dirty_q[clean_set_i];
+
+  for (genvar s = 0; s < SETS; s++) begin : g_set_dirty
+    assign set_dirty_o[s] = |dirty_q[s];
+  end
+
+  always_comb begin
+    logic [WayW-1:0] lru;
+    logic            found;
+    lru = plru_victim(plru_q[rd_set_i]);
+    victim_way_o = lru;
+    found = 1'b0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (!found && !rd_valid_o[w] && !victim_reserved_i[w]) begin
+        victim_way_o = WayW'(w);
+        found = 1'b1;
+      end
+    end
+    if (!found && victim_reserved_i[lru]) begin
+      for (int unsigned w = WAYS; w > 0; w--) begin
+        if (!victim_reserved_i[w-1]) victim_way_o = WayW'(w - 1);
+      end
+    end
+    victim_valid_o = rd_valid_o[victim_way_o];
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+// L1 data cache: package first, then the modules before their users.
+rtl/dcache/wk_dc_pkg.sv
+rtl/dcache/wk_dc_amo.sv
+rtl/dcache/wk_dc_data.sv
+rtl/dcache/wk_dc_tag.sv
+rtl/dcache/wk_dc_wbb.sv
+rtl/dcache/wk_dc_clean.sv
+rtl/dcache/wk_dc_mshr.sv
+rtl/dcache/wk_dc_pipe.sv
+rtl/dcache/wk_dcache.sv

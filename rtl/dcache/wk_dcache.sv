@@ -1,0 +1,525 @@
+// wk_dcache: L1 data cache of Wicklow-CPU: VIPT, write-back, write-allocate, pseudo-LRU, eight
+// banks of 64-bit words, MSHRs with line buffers (hit under miss, miss under miss, secondary
+// misses merged), alias probe on fill, write-back buffer and clean engine.
+// LSU access: offer in M1 (lsu_dc_req_valid_i, granted by lsu_dc_req_gnt_o from registered
+// state), physical address and kill in M2, response in M3; store writes and AMOs report
+// completion with dc_lsu_done_o. Bus interface: line reads and write-backs valid/ready, fill
+// beats and write responses without ready. doc/dcache.rst is the specification.
+module wk_dcache
+  import wk_pkg::*;
+  import wk_dc_pkg::*;
+#(
+    parameter int unsigned BYTES = wk_cfg_pkg::DCACHE_BYTES,
+    parameter int unsigned WAYS  = wk_cfg_pkg::DCACHE_WAYS,
+    parameter int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS,
+    parameter int unsigned WBB   = wk_cfg_pkg::WBB_ENTRIES
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // LSU access
+    input  logic                         lsu_dc_req_valid_i,
+    input  wk_dc_req_t                   lsu_dc_req_i,
+    output logic                         lsu_dc_req_gnt_o,
+    input  wk_paddr_t                    lsu_dc_paddr_m2_i,
+    input  logic                         lsu_dc_kill_m2_i,
+    output wk_dc_rsp_t                   dc_lsu_rsp_m3_o,
+    output logic             [     63:0] dc_lsu_rdata_m3_o,
+    output logic             [     63:0] dc_lsu_fbdata_m3_o,
+    output wk_dc_done_t                  dc_lsu_done_o,
+    // Fill events and MSHR status
+    output wk_dc_fill_t                  dc_lsu_fill_o,
+    output logic             [MSHRS-1:0] dc_lsu_mshr_free_o,
+    output logic             [MSHRS-1:0] dc_lsu_mshr_err_o,
+    output logic                         dc_lsu_mshr_avail_o,
+    // Clean
+    input  logic                         lsu_dc_clean_req_i,
+    output logic                         dc_lsu_clean_done_o,
+    // Line reads
+    output logic                         dc_biu_rd_valid_o,
+    input  logic                         dc_biu_rd_ready_i,
+    output wk_line_rd_req_t              dc_biu_rd_req_o,
+    input  logic                         biu_dc_rd_valid_i,
+    input  wk_line_rd_beat_t             biu_dc_rd_beat_i,
+    // Write-backs
+    output logic                         dc_biu_wr_valid_o,
+    input  logic                         dc_biu_wr_ready_i,
+    output wk_line_wr_req_t              dc_biu_wr_req_o,
+    input  logic                         biu_dc_wr_valid_i,
+    input  wk_line_wr_rsp_t              biu_dc_wr_rsp_i,
+    // Performance events and power controller
+    output wk_events_t                   dc_csr_events_o,
+    output logic                         dc_pmu_busy_o
+);
+
+  localparam int unsigned Sets = BYTES / (LINE_BYTES * WAYS);
+  localparam int unsigned SetW = (Sets > 1) ? $clog2(Sets) : 1;
+  localparam int unsigned WayW = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam int unsigned IdxW = (MSHRS > 1) ? $clog2(MSHRS) : 1;
+  localparam int unsigned IdxBits = LINE_OFF_W + SetW;  // top of the set index
+  localparam int unsigned SynW = (IdxBits > PAGE_OFF_W) ? (IdxBits - PAGE_OFF_W) : 0;
+  localparam int unsigned TagLsb = (IdxBits < PAGE_OFF_W) ? IdxBits : PAGE_OFF_W;
+  localparam int unsigned TagW = PADDR_W - TagLsb;
+  localparam int unsigned LineAW = PADDR_W - LINE_OFF_W;
+
+  // ---- Parameter checks
+  if (BYTES != wk_cfg_pkg::DCACHE_BYTES || WAYS != wk_cfg_pkg::DCACHE_WAYS
+      || MSHRS != wk_cfg_pkg::DCACHE_MSHRS || WBB != wk_cfg_pkg::WBB_ENTRIES) begin : g_bad_cfg
+    $error("wk_dcache: sizes must equal wk_cfg_pkg (they size the wk_dc_pkg and wk_pkg types)");
+  end
+  if ((1 << $clog2(BYTES)) != BYTES || (1 << WayW) != WAYS) begin : g_bad_pow2
+    $error("wk_dcache: BYTES and WAYS must be powers of two");
+  end
+  if (WAYS < 2 || WAYS > 8) begin : g_bad_ways
+    $error("wk_dcache: WAYS must be from 2 to 8");
+  end
+  if (Sets < 2) begin : g_bad_sets
+    $error("wk_dcache: at least two sets are needed");
+  end
+  if (SynW > 1) begin : g_bad_syn
+    $error("wk_dcache: BYTES / WAYS above 8 KiB needs more than one synonym bit");
+  end
+  if (MSHRS < 1 || MSHRS > 4 || MSHRS > WAYS) begin : g_bad_mshrs
+    $error("wk_dcache: MSHRS must be 1 to min(WAYS, 4)");
+  end
+
+  // ---- Tag array and state
+  logic                      tag_req;
+  logic                      tag_we;
+  logic [SetW-1:0]           tag_set;
+  logic [WayW-1:0]           tag_way;
+  logic [TagW-1:0]           tag_wdata;
+  logic [WAYS-1:0][TagW-1:0] tag_rdata;
+  logic [SetW-1:0]           st_set;
+  logic [WAYS-1:0]           st_valid;
+  logic [WAYS-1:0]           st_dirty;
+  logic [WAYS-1:0]           victim_reserved;
+  logic [WayW-1:0]           victim_way;
+  logic                      victim_valid;
+  logic [SetW-1:0]           clean_set_sel;
+  logic [WAYS-1:0]           clean_dirty;
+  logic [Sets-1:0]           set_dirty;
+  logic                      valid_set;
+  logic [SetW-1:0]           valid_set_set;
+  logic [WayW-1:0]           valid_set_way;
+  logic                      valid_clr;
+  logic [SetW-1:0]           valid_clr_set;
+  logic [WayW-1:0]           valid_clr_way;
+  logic                      dirty_set;
+  logic [SetW-1:0]           dirty_set_set;
+  logic [WayW-1:0]           dirty_set_way;
+  logic                      dirty_clr;
+  logic [SetW-1:0]           dirty_clr_set;
+  logic [WayW-1:0]           dirty_clr_way;
+  logic                      touch_a;
+  logic [SetW-1:0]           touch_a_set;
+  logic [WayW-1:0]           touch_a_way;
+  logic                      touch_b;
+  logic [SetW-1:0]           touch_b_set;
+  logic [WayW-1:0]           touch_b_way;
+
+  wk_dc_tag #(
+      .SETS (Sets),
+      .WAYS (WAYS),
+      .TAG_W(TagW)
+  ) u_tag (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tag_req_i        (tag_req),
+      .tag_we_i         (tag_we),
+      .tag_set_i        (tag_set),
+      .tag_way_i        (tag_way),
+      .tag_wdata_i      (tag_wdata),
+      .tag_rdata_o      (tag_rdata),
+      .rd_set_i         (st_set),
+      .rd_valid_o       (st_valid),
+      .rd_dirty_o       (st_dirty),
+      .victim_reserved_i(victim_reserved),
+      .victim_way_o     (victim_way),
+      .victim_valid_o   (victim_valid),
+      .clean_set_i      (clean_set_sel),
+      .clean_dirty_o    (clean_dirty),
+      .set_dirty_o      (set_dirty),
+      .valid_set_i      (valid_set),
+      .valid_set_set_i  (valid_set_set),
+      .valid_set_way_i  (valid_set_way),
+      .valid_clr_i      (valid_clr),
+      .valid_clr_set_i  (valid_clr_set),
+      .valid_clr_way_i  (valid_clr_way),
+      .dirty_set_i      (dirty_set),
+      .dirty_set_set_i  (dirty_set_set),
+      .dirty_set_way_i  (dirty_set_way),
+      .dirty_clr_i      (dirty_clr),
+      .dirty_clr_set_i  (dirty_clr_set),
+      .dirty_clr_way_i  (dirty_clr_way),
+      .touch_a_i        (touch_a),
+      .touch_a_set_i    (touch_a_set),
+      .touch_a_way_i    (touch_a_way),
+      .touch_b_i        (touch_b),
+      .touch_b_set_i    (touch_b_set),
+      .touch_b_way_i    (touch_b_way)
+  );
+
+  // ---- Data array
+  logic                  rd_valid;
+  logic                  rd_line;
+  logic [SetW-1:0]       rd_set;
+  logic [     2:0]       rd_word;
+  logic [WayW-1:0]       rd_way;
+  logic                  rd_preempt;
+  logic [     7:0][63:0] bank_rdata;
+  logic                  wb_valid;
+  logic [SetW-1:0]       wb_set;
+  logic [WayW-1:0]       wb_way;
+  logic [     2:0]       wb_word;
+  logic [    63:0]       wb_data;
+  logic                  wb_go;
+  logic                  fill_valid;
+  logic [SetW-1:0]       fill_set;
+  logic [WayW-1:0]       fill_way;
+  logic [     1:0]       fill_beat;
+  logic [   127:0]       fill_data;
+  logic                  fill_go;
+
+  wk_dc_data #(
+      .SETS(Sets),
+      .WAYS(WAYS)
+  ) u_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_valid_i  (rd_valid),
+      .rd_line_i   (rd_line),
+      .rd_set_i    (rd_set),
+      .rd_word_i   (rd_word),
+      .rd_way_i    (rd_way),
+      .rd_preempt_o(rd_preempt),
+      .bank_rdata_o(bank_rdata),
+      .wb_valid_i  (wb_valid),
+      .wb_set_i    (wb_set),
+      .wb_way_i    (wb_way),
+      .wb_word_i   (wb_word),
+      .wb_data_i   (wb_data),
+      .wb_go_o     (wb_go),
+      .fill_valid_i(fill_valid),
+      .fill_set_i  (fill_set),
+      .fill_way_i  (fill_way),
+      .fill_beat_i (fill_beat),
+      .fill_data_i (fill_data),
+      .fill_go_o   (fill_go)
+  );
+
+  // ---- MSHRs
+  logic [LineAW-1:0] m3_line;
+  logic [  SetW-1:0] m3_set;
+  logic [       1:0] m3_beat;
+  logic              m3_word;
+  logic [ MSHRS-1:0] m3_match;
+  logic [  IdxW-1:0] m3_match_idx;
+  logic              m3_beat_arrived;
+  logic              m3_beat_err;
+  logic              m3_line_ok;
+  logic [      63:0] m3_fb_word;
+  logic [  WAYS-1:0] m3_reserved;
+  logic              mshr_free;
+  logic [  IdxW-1:0] mshr_free_idx;
+  logic              alloc;
+  logic [       5:0] alloc_crit;
+  logic [  WayW-1:0] alloc_way;
+  logic              alloc_vneed;
+  logic              alloc_priv;
+  logic              inst_req;
+  logic [  IdxW-1:0] inst_idx;
+  logic [  SetW-1:0] inst_set;
+  logic [  WayW-1:0] inst_way;
+  logic [  TagW-1:0] inst_tag;
+  logic              inst_gnt;
+  logic              inst_m2;
+  logic [  IdxW-1:0] inst_m2_idx;
+  logic              probe_req;
+  logic [  IdxW-1:0] probe_idx;
+  logic [  SetW-1:0] probe_set;
+  logic [  TagW-1:0] probe_tag;
+  logic              probe_gnt;
+  logic              probe_done;
+  logic [  IdxW-1:0] probe_done_idx;
+  logic              probe_found;
+  logic [  WayW-1:0] probe_way;
+  logic              evict_req;
+  logic [  IdxW-1:0] evict_idx;
+  logic [  SetW-1:0] evict_set;
+  logic [  WayW-1:0] evict_way;
+  logic              evict_check;
+  logic [  TagW-1:0] evict_tag;
+  logic              evict_gnt;
+  logic              evict_done;
+  logic [  IdxW-1:0] evict_done_idx;
+  logic              evict_retry;
+  logic [LineAW-1:0] wbb_look_line;
+  logic              wbb_look_hit;
+  logic [LINE_W-1:0] wbb_look_data;
+  logic              mshr_busy;
+
+  wk_dc_mshr #(
+      .MSHRS(MSHRS),
+      .SETS (Sets),
+      .WAYS (WAYS),
+      .TAG_W(TagW),
+      .SYN_W(SynW)
+  ) u_mshr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .m3_line_i        (m3_line),
+      .m3_set_i         (m3_set),
+      .m3_beat_i        (m3_beat),
+      .m3_word_i        (m3_word),
+      .m3_match_o       (m3_match),
+      .m3_match_idx_o   (m3_match_idx),
+      .m3_beat_arrived_o(m3_beat_arrived),
+      .m3_beat_err_o    (m3_beat_err),
+      .m3_line_ok_o     (m3_line_ok),
+      .m3_fb_word_o     (m3_fb_word),
+      .m3_reserved_o    (m3_reserved),
+      .free_o           (mshr_free),
+      .free_idx_o       (mshr_free_idx),
+      .alloc_i          (alloc),
+      .alloc_crit_i     (alloc_crit),
+      .alloc_way_i      (alloc_way),
+      .alloc_vneed_i    (alloc_vneed),
+      .alloc_priv_i     (alloc_priv),
+      .inst_req_o       (inst_req),
+      .inst_idx_o       (inst_idx),
+      .inst_set_o       (inst_set),
+      .inst_way_o       (inst_way),
+      .inst_tag_o       (inst_tag),
+      .inst_gnt_i       (inst_gnt),
+      .inst_m2_i        (inst_m2),
+      .inst_m2_idx_i    (inst_m2_idx),
+      .probe_req_o      (probe_req),
+      .probe_idx_o      (probe_idx),
+      .probe_set_o      (probe_set),
+      .probe_tag_o      (probe_tag),
+      .probe_gnt_i      (probe_gnt),
+      .probe_done_i     (probe_done),
+      .probe_done_idx_i (probe_done_idx),
+      .probe_found_i    (probe_found),
+      .probe_way_i      (probe_way),
+      .evict_req_o      (evict_req),
+      .evict_idx_o      (evict_idx),
+      .evict_set_o      (evict_set),
+      .evict_way_o      (evict_way),
+      .evict_check_o    (evict_check),
+      .evict_tag_o      (evict_tag),
+      .evict_gnt_i      (evict_gnt),
+      .evict_done_i     (evict_done),
+      .evict_done_idx_i (evict_done_idx),
+      .evict_retry_i    (evict_retry),
+      .wbb_look_line_o  (wbb_look_line),
+      .wbb_look_hit_i   (wbb_look_hit),
+      .wbb_look_data_i  (wbb_look_data),
+      .dc_biu_rd_valid_o(dc_biu_rd_valid_o),
+      .dc_biu_rd_ready_i(dc_biu_rd_ready_i),
+      .dc_biu_rd_req_o  (dc_biu_rd_req_o),
+      .biu_dc_rd_valid_i(biu_dc_rd_valid_i),
+      .biu_dc_rd_beat_i (biu_dc_rd_beat_i),
+      .fill_valid_o     (fill_valid),
+      .fill_set_o       (fill_set),
+      .fill_way_o       (fill_way),
+      .fill_beat_o      (fill_beat),
+      .fill_data_o      (fill_data),
+      .fill_go_i        (fill_go),
+      .fill_evt_o       (dc_lsu_fill_o),
+      .mshr_free_o      (dc_lsu_mshr_free_o),
+      .mshr_err_o       (dc_lsu_mshr_err_o),
+      .busy_o           (mshr_busy)
+  );
+
+  assign dc_lsu_mshr_avail_o = mshr_free;
+
+  // ---- Write-back buffer
+  logic              wbb_free;
+  logic              wbb_empty;
+  logic              wbb_push;
+  logic [LineAW-1:0] wbb_push_line;
+  logic [LINE_W-1:0] wbb_push_data;
+  logic [LineAW-1:0] wbb_dup_line;
+  logic              wbb_dup;
+
+  wk_dc_wbb #(
+      .ENTRIES(WBB)
+  ) u_wbb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (wbb_push),
+      .push_line_i      (wbb_push_line),
+      .push_data_i      (wbb_push_data),
+      .free_o           (wbb_free),
+      .empty_o          (wbb_empty),
+      .dup_line_i       (wbb_dup_line),
+      .dup_o            (wbb_dup),
+      .look_line_i      (wbb_look_line),
+      .look_hit_o       (wbb_look_hit),
+      .look_data_o      (wbb_look_data),
+      .dc_biu_wr_valid_o(dc_biu_wr_valid_o),
+      .dc_biu_wr_ready_i(dc_biu_wr_ready_i),
+      .dc_biu_wr_req_o  (dc_biu_wr_req_o),
+      .biu_dc_wr_valid_i(biu_dc_wr_valid_i),
+      .biu_dc_wr_rsp_i  (biu_dc_wr_rsp_i)
+  );
+
+  // ---- Clean engine
+  logic            clean_req;
+  logic [SetW-1:0] clean_set;
+  logic [WayW-1:0] clean_way;
+  logic            clean_gnt;
+  logic            clean_op_done;
+  logic            clean_busy;
+
+  wk_dc_clean #(
+      .SETS(Sets),
+      .WAYS(WAYS)
+  ) u_clean (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clean_req_i (lsu_dc_clean_req_i),
+      .clean_done_o(dc_lsu_clean_done_o),
+      .busy_o      (clean_busy),
+      .set_dirty_i (set_dirty),
+      .dirty_set_o (clean_set_sel),
+      .way_dirty_i (clean_dirty),
+      .wbb_empty_i (wbb_empty),
+      .op_req_o    (clean_req),
+      .op_set_o    (clean_set),
+      .op_way_o    (clean_way),
+      .op_gnt_i    (clean_gnt),
+      .op_done_i   (clean_op_done)
+  );
+
+  // ---- Access pipeline
+  logic miss_evt;
+  logic pipe_busy;
+
+  wk_dc_pipe #(
+      .SETS (Sets),
+      .WAYS (WAYS),
+      .MSHRS(MSHRS),
+      .TAG_W(TagW)
+  ) u_pipe (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lsu_dc_req_valid_i(lsu_dc_req_valid_i),
+      .lsu_dc_req_i      (lsu_dc_req_i),
+      .lsu_dc_req_gnt_o  (lsu_dc_req_gnt_o),
+      .lsu_dc_paddr_m2_i (lsu_dc_paddr_m2_i),
+      .lsu_dc_kill_m2_i  (lsu_dc_kill_m2_i),
+      .dc_lsu_rsp_m3_o   (dc_lsu_rsp_m3_o),
+      .dc_lsu_rdata_m3_o (dc_lsu_rdata_m3_o),
+      .dc_lsu_fbdata_m3_o(dc_lsu_fbdata_m3_o),
+      .dc_lsu_done_o     (dc_lsu_done_o),
+      .miss_evt_o        (miss_evt),
+      .busy_o            (pipe_busy),
+      .tag_req_o         (tag_req),
+      .tag_we_o          (tag_we),
+      .tag_set_o         (tag_set),
+      .tag_way_o         (tag_way),
+      .tag_wdata_o       (tag_wdata),
+      .tag_rdata_i       (tag_rdata),
+      .st_set_o          (st_set),
+      .st_valid_i        (st_valid),
+      .st_dirty_i        (st_dirty),
+      .victim_reserved_o (victim_reserved),
+      .victim_way_i      (victim_way),
+      .victim_valid_i    (victim_valid),
+      .valid_set_o       (valid_set),
+      .valid_set_set_o   (valid_set_set),
+      .valid_set_way_o   (valid_set_way),
+      .valid_clr_o       (valid_clr),
+      .valid_clr_set_o   (valid_clr_set),
+      .valid_clr_way_o   (valid_clr_way),
+      .dirty_set_o       (dirty_set),
+      .dirty_set_set_o   (dirty_set_set),
+      .dirty_set_way_o   (dirty_set_way),
+      .dirty_clr_o       (dirty_clr),
+      .dirty_clr_set_o   (dirty_clr_set),
+      .dirty_clr_way_o   (dirty_clr_way),
+      .touch_a_o         (touch_a),
+      .touch_a_set_o     (touch_a_set),
+      .touch_a_way_o     (touch_a_way),
+      .touch_b_o         (touch_b),
+      .touch_b_set_o     (touch_b_set),
+      .touch_b_way_o     (touch_b_way),
+      .rd_valid_o        (rd_valid),
+      .rd_line_o         (rd_line),
+      .rd_set_o          (rd_set),
+      .rd_word_o         (rd_word),
+      .rd_way_o          (rd_way),
+      .rd_preempt_i      (rd_preempt),
+      .bank_rdata_i      (bank_rdata),
+      .wb_valid_o        (wb_valid),
+      .wb_set_o          (wb_set),
+      .wb_way_o          (wb_way),
+      .wb_word_o         (wb_word),
+      .wb_data_o         (wb_data),
+      .wb_go_i           (wb_go),
+      .m3_line_o         (m3_line),
+      .m3_set_o          (m3_set),
+      .m3_beat_o         (m3_beat),
+      .m3_word_o         (m3_word),
+      .m3_match_i        (m3_match),
+      .m3_match_idx_i    (m3_match_idx),
+      .m3_beat_arrived_i (m3_beat_arrived),
+      .m3_beat_err_i     (m3_beat_err),
+      .m3_line_ok_i      (m3_line_ok),
+      .m3_fb_word_i      (m3_fb_word),
+      .m3_reserved_i     (m3_reserved),
+      .mshr_free_i       (mshr_free),
+      .mshr_free_idx_i   (mshr_free_idx),
+      .alloc_o           (alloc),
+      .alloc_crit_o      (alloc_crit),
+      .alloc_way_o       (alloc_way),
+      .alloc_vneed_o     (alloc_vneed),
+      .alloc_priv_o      (alloc_priv),
+      .inst_req_i        (inst_req),
+      .inst_idx_i        (inst_idx),
+      .inst_set_i        (inst_set),
+      .inst_way_i        (inst_way),
+      .inst_tag_i        (inst_tag),
+      .inst_gnt_o        (inst_gnt),
+      .inst_m2_o         (inst_m2),
+      .inst_m2_idx_o     (inst_m2_idx),
+      .probe_req_i       (probe_req),
+      .probe_idx_i       (probe_idx),
+      .probe_set_i       (probe_set),
+      .probe_tag_i       (probe_tag),
+      .probe_gnt_o       (probe_gnt),
+      .probe_done_o      (probe_done),
+      .probe_done_idx_o  (probe_done_idx),
+      .probe_found_o     (probe_found),
+      .probe_way_o       (probe_way),
+      .evict_req_i       (evict_req),
+      .evict_idx_i       (evict_idx),
+      .evict_set_i       (evict_set),
+      .evict_way_i       (evict_way),
+      .evict_check_i     (evict_check),
+      .evict_tag_i       (evict_tag),
+      .evict_gnt_o       (evict_gnt),
+      .evict_done_o      (evict_done),
+      .evict_done_idx_o  (evict_done_idx),
+      .evict_retry_o     (evict_retry),
+      .clean_req_i       (clean_req),
+      .clean_set_i       (clean_set),
+      .clean_way_i       (clean_way),
+      .clean_gnt_o       (clean_gnt),
+      .clean_done_o      (clean_op_done),
+      .wbb_free_i        (wbb_free),
+      .wbb_push_o        (wbb_push),
+      .wbb_push_line_o   (wbb_push_line),
+      .wbb_push_data_o   (wbb_push_data),
+      .wbb_dup_line_o    (wbb_dup_line),
+      .wbb_dup_i         (wbb_dup)
+  );
+
+  // ---- Events and status
+  assign dc_csr_events_o = wk_events_t'(miss_evt) << EVT_DCACHE_MISS;
+
+  assign dc_pmu_busy_o   = mshr_busy || !wbb_empty || clean_busy || pipe_busy;
+
+endmodule

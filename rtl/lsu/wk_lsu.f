@@ -1,0 +1,11 @@
+// Load-store unit (after the L1 data cache list, whose package it imports).
+rtl/lsu/wk_lsu_pkg.sv
+rtl/lsu/wk_lsu_dtlb.sv
+rtl/lsu/wk_lsu_sq_search.sv
+rtl/lsu/wk_lsu_lq.sv
+rtl/lsu/wk_lsu_sq.sv
+rtl/lsu/wk_lsu_pipe.sv
+rtl/lsu/wk_lsu_late.sv
+rtl/lsu/wk_lsu_dev.sv
+rtl/lsu/wk_lsu_amo.sv
+rtl/lsu/wk_lsu.sv

@@ -1,0 +1,685 @@
+// wk_lsu: load-store unit of Wicklow-CPU: AGU pipeline (M1 address, M2 DTLB/cache read/SQ
+// search, M3 select and align, W result), load queue, store queue with forwarding and in-order
+// drain, late result path, device accesses at the ROB head, atomic sequencer, D-cache clean
+// sequencing for fence.i and quiesce. Latency: a load hit is on result bus 3 three cycles after
+// M1; later results are preceded by a wakeup two cycles before the bus. The memory port and the
+// store-data port have no ready; dispatch uses the registered tails and free counts.
+// doc/lsu.rst is the specification.
+module wk_lsu
+  import wk_pkg::*;
+  import wk_lsu_pkg::*;
+  import wk_dc_pkg::*;
+#(
+    parameter int unsigned LQ_N = wk_cfg_pkg::LQ_ENTRIES,
+    parameter int unsigned SQ_N = wk_cfg_pkg::SQ_ENTRIES,
+    parameter int unsigned DISPATCH_W = wk_cfg_pkg::DECODE_W,
+    parameter int unsigned RETIRE_W = wk_cfg_pkg::COMMIT_W,
+    parameter int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Dispatch
+    input  logic          [  DISPATCH_W-1:0] dis_lsu_valid_i,
+    input  wk_uop_t       [  DISPATCH_W-1:0] dis_lsu_uop_i,
+    output wk_lq_ptr_t                       lsu_dis_lq_tail_o,
+    output wk_sq_ptr_t                       lsu_dis_sq_tail_o,
+    output logic          [    LQ_CNT_W-1:0] lsu_dis_lq_free_o,
+    output logic          [    SQ_CNT_W-1:0] lsu_dis_sq_free_o,
+    // Issue queues: memory port, store data, result bus 3, load speculation, wakeup
+    input  wk_exec_req_t                     isu_lsu_req_i,
+    input  wk_std_t                          isu_lsu_std_i,
+    output wk_wb_t                           lsu_isu_wb_o,
+    output wk_load_spec_t                    lsu_isu_load_spec_o,
+    output wk_wakeup_t                       lsu_isu_wakeup_o,
+    // ROB
+    output wk_complete_t  [             1:0] lsu_rob_complete_o,
+    input  logic          [COMMIT_CNT_W-1:0] rob_lsu_commit_loads_i,
+    input  logic          [COMMIT_CNT_W-1:0] rob_lsu_commit_stores_i,
+    input  wk_rob_ptr_t                      rob_lsu_head_i,
+    input  logic                             rob_lsu_head_valid_i,
+    output logic                             lsu_rob_sq_empty_o,
+    input  logic                             rob_lsu_dclean_req_i,
+    output logic                             lsu_rob_dclean_done_o,
+    output logic                             lsu_rob_replay_valid_o,
+    output wk_rob_ptr_t                      lsu_rob_replay_ptr_o,
+    // Recovery and CSR state
+    input  wk_br_update_t                    exu_br_update_i,
+    input  wk_flush_t                        rob_flush_i,
+    input  wk_csr_state_t                    csr_lsu_state_i,
+    // Power controller
+    input  logic                             pmu_lsu_dclean_req_i,
+    output logic                             lsu_pmu_dclean_done_o,
+    output logic                             lsu_pmu_busy_o,
+    // D-cache
+    output logic                             lsu_dc_req_valid_o,
+    output wk_dc_req_t                       lsu_dc_req_o,
+    input  logic                             lsu_dc_req_gnt_i,
+    output wk_paddr_t                        lsu_dc_paddr_m2_o,
+    output logic                             lsu_dc_kill_m2_o,
+    input  wk_dc_rsp_t                       dc_lsu_rsp_m3_i,
+    input  logic          [            63:0] dc_lsu_rdata_m3_i,
+    input  logic          [            63:0] dc_lsu_fbdata_m3_i,
+    input  wk_dc_done_t                      dc_lsu_done_i,
+    input  wk_dc_fill_t                      dc_lsu_fill_i,
+    input  logic          [       MSHRS-1:0] dc_lsu_mshr_free_i,
+    input  logic          [       MSHRS-1:0] dc_lsu_mshr_err_i,
+    input  logic                             dc_lsu_mshr_avail_i,
+    output logic                             lsu_dc_clean_req_o,
+    input  logic                             dc_lsu_clean_done_i,
+    // Device accesses (bus interface)
+    output logic                             dc_biu_dev_valid_o,
+    input  logic                             dc_biu_dev_ready_i,
+    output wk_dev_req_t                      dc_biu_dev_req_o,
+    input  logic                             biu_dc_dev_valid_i,
+    input  wk_dev_rsp_t                      biu_dc_dev_rsp_i
+);
+
+  if (LQ_N != wk_cfg_pkg::LQ_ENTRIES || SQ_N != wk_cfg_pkg::SQ_ENTRIES) begin : g_bad_lsq
+    $error("wk_lsu: LQ_N and SQ_N must equal LQ_ENTRIES and SQ_ENTRIES (ring pointer types)");
+  end
+  if (LQ_N < 2 || SQ_N < 2) begin : g_bad_small
+    $error("wk_lsu: the LQ and the SQ need at least two entries");
+  end
+  if (MSHRS != wk_cfg_pkg::DCACHE_MSHRS || RETIRE_W != wk_cfg_pkg::COMMIT_W) begin : g_bad_cfg
+    $error("wk_lsu: MSHRS and RETIRE_W must equal DCACHE_MSHRS and COMMIT_W");
+  end
+  if (DISPATCH_W < 1 || DISPATCH_W > wk_cfg_pkg::DECODE_W) begin : g_bad_dis
+    $error("wk_lsu: DISPATCH_W must be from 1 to DECODE_W");
+  end
+
+  // ---- Wires between the parts
+  wk_lq_ptr_t                                    lq_head;
+  wk_sq_ptr_t                                    sq_head;
+  logic                                          lq_busy;
+  logic                                          sq_busy;
+  logic                                          sq_full;
+  logic                                          sq_empty;
+  // LQ replay
+  logic                                          lq_rp_valid;
+  logic         [     LQ_IDX_W-1:0]              lq_rp_idx;
+  logic                                          lq_rp_take;
+  wk_vaddr_t                                     lq_rp_vaddr;
+  logic         [      PADDR_W-1:0]              lq_rp_paddr;
+  logic         [              1:0]              lq_rp_size;
+  logic                                          lq_rp_zext;
+  logic                                          lq_rp_fp;
+  logic                                          lq_rp_we;
+  wk_preg_t                                      lq_rp_pdst;
+  wk_rob_ptr_t                                   lq_rp_rob_ptr;
+  wk_sq_ptr_t                                    lq_rp_sq_ptr;
+  wk_br_mask_t                                   lq_rp_br_mask;
+  // LQ M3 write
+  logic                                          lq_m3_we;
+  logic         [     LQ_IDX_W-1:0]              lq_m3_idx;
+  logic                                          lq_m3_first;
+  wk_lq_state_e                                  lq_m3_state;
+  wk_lsu_wait_e                                  lq_m3_wait_kind;
+  wk_sq_ptr_t                                    lq_m3_wait_ptr;
+  logic         [DCACHE_MSHR_W-1:0]              lq_m3_mshr;
+  logic         [      PADDR_W-1:0]              lq_m3_paddr;
+  wk_vaddr_t                                     lq_m3_vaddr;
+  wk_xlen_t                                      lq_m3_data;
+  // LQ late path and read port
+  logic                                          lq_lw_valid;
+  logic         [     LQ_IDX_W-1:0]              lq_lw_idx;
+  logic                                          lq_lw_fault;
+  logic                                          lq_lw_take;
+  logic         [     LQ_IDX_W-1:0]              lq_rd_idx;
+  wk_lq_state_e                                  lq_rd_state;
+  wk_vaddr_t                                     lq_rd_vaddr;
+  logic         [              2:0]              lq_rd_off;
+  wk_xlen_t                                      lq_rd_data;
+  logic         [              1:0]              lq_rd_size;
+  logic                                          lq_rd_zext;
+  logic                                          lq_rd_fp;
+  logic                                          lq_rd_we;
+  wk_preg_t                                      lq_rd_pdst;
+  wk_rob_ptr_t                                   lq_rd_rob_ptr;
+  wk_sq_ptr_t                                    lq_rd_sq_ptr;
+  wk_br_mask_t                                   lq_rd_br_mask;
+  // LQ device
+  logic                                          lq_dev_valid;
+  logic         [     LQ_IDX_W-1:0]              lq_dev_idx;
+  logic                                          lq_dev_take;
+  logic         [      PADDR_W-1:0]              lq_dev_paddr;
+  logic         [              1:0]              lq_dev_size;
+  logic                                          lq_dev_rsp;
+  logic         [     LQ_IDX_W-1:0]              lq_dev_rsp_idx;
+  logic                                          lq_dev_rsp_err;
+  wk_xlen_t                                      lq_dev_rsp_data;
+  // SQ
+  logic         [         SQ_N-1:0]              sq_addr_valid;
+  logic         [         SQ_N-1:0]              sq_nomatch;
+  logic         [         SQ_N-1:0]              sq_data_valid;
+  logic         [         SQ_N-1:0][PADDR_W-1:3] sq_dw;
+  logic         [         SQ_N-1:0][        7:0] sq_mask;
+  logic         [     SQ_IDX_W-1:0]              sq_fwd_idx;
+  wk_xlen_t                                      sq_fwd_data;
+  logic         [              2:0]              sq_fwd_off;
+  logic         [     SQ_IDX_W-1:0]              sq_rd_idx;
+  wk_xlen_t                                      sq_rd_data;
+  logic                                          sq_rd_data_valid;
+  logic         [     SQ_IDX_W-1:0]              sq_at_idx;
+  wk_xlen_t                                      sq_at_data;
+  logic                                          sq_at_data_valid;
+  logic                                          sq_m2_we;
+  logic         [     SQ_IDX_W-1:0]              sq_m2_idx;
+  wk_vaddr_t                                     sq_m2_vaddr;
+  logic         [      PADDR_W-1:0]              sq_m2_paddr;
+  logic         [              1:0]              sq_m2_size;
+  logic                                          sq_m2_nomatch;
+  logic                                          sq_m2_device;
+  logic                                          sq_m3_we;
+  logic         [     SQ_IDX_W-1:0]              sq_m3_idx;
+  wk_sq_line_e                                   sq_m3_line;
+  logic         [DCACHE_MSHR_W-1:0]              sq_m3_mshr;
+  logic                                          sq_m3_complete;
+  logic                                          sq_pr_valid;
+  logic         [     SQ_IDX_W-1:0]              sq_pr_idx;
+  logic         [    DC_VIDX_W-1:0]              sq_pr_vidx;
+  logic         [      PADDR_W-1:0]              sq_pr_paddr;
+  wk_br_mask_t                                   sq_pr_br_mask;
+  logic                                          sq_pr_take;
+  logic                                          sq_cp_valid;
+  wk_complete_t                                  sq_cp;
+  wk_br_mask_t                                   sq_cp_br_mask;
+  logic                                          sq_cp_take;
+  logic                                          dr_valid;
+  logic         [     SQ_IDX_W-1:0]              dr_idx;
+  logic         [      PADDR_W-1:0]              dr_paddr;
+  logic         [    DC_VIDX_W-1:0]              dr_vidx;
+  logic         [              1:0]              dr_size;
+  logic         [              7:0]              dr_be;
+  wk_xlen_t                                      dr_wdata;
+  logic                                          dr_take;
+  logic                                          dr_inflight;
+  logic                                          dr_rsp;
+  logic         [     SQ_IDX_W-1:0]              dr_rsp_idx;
+  logic                                          sq_dev_valid;
+  logic         [     SQ_IDX_W-1:0]              sq_dev_idx;
+  logic         [      PADDR_W-1:0]              sq_dev_paddr;
+  logic         [              1:0]              sq_dev_size;
+  wk_xlen_t                                      sq_dev_data;
+  logic                                          sq_dev_take;
+  logic                                          sq_dev_rsp;
+  logic                                          sq_dev_rsp_err;
+  // Atomic sequencer
+  logic                                          at_req_valid;
+  wk_dc_req_t                                    at_req;
+  logic         [      PADDR_W-1:0]              at_paddr;
+  logic                                          at_take;
+  logic                                          at_rsp;
+  logic                                          at_cap;
+  wk_op_e                                        at_cap_op;
+  logic         [              1:0]              at_cap_size;
+  wk_vaddr_t                                     at_cap_vaddr;
+  logic         [      PADDR_W-1:0]              at_cap_paddr;
+  wk_rob_ptr_t                                   at_cap_rob_ptr;
+  wk_preg_t                                      at_cap_pdst;
+  logic                                          at_cap_rd_we;
+  logic         [     LQ_IDX_W-1:0]              at_cap_lq_idx;
+  wk_sq_ptr_t                                    at_cap_sq_ptr;
+  logic                                          at_cap_priv;
+  logic                                          at_res_valid;
+  wk_wb_t                                        at_res_wb;
+  wk_complete_t                                  at_res_cpl;
+  logic                                          at_res_take;
+  logic                                          at_lq_done;
+  logic         [     LQ_IDX_W-1:0]              at_lq_done_idx;
+  logic                                          at_sq_done;
+  logic         [     SQ_IDX_W-1:0]              at_sq_done_idx;
+  logic                                          at_busy;
+  // Pipeline and late path
+  logic                                          m1_load;
+  logic                                          late_claim;
+  wk_wb_t                                        pipe_wb;
+  wk_wb_t                                        late_wb;
+  logic                                          pipe_busy;
+  logic                                          late_busy;
+  logic                                          dev_busy;
+
+  // ---- Load queue
+  wk_lsu_lq #(
+      .ENTRIES   (LQ_N),
+      .SQ_N      (SQ_N),
+      .DISPATCH_W(DISPATCH_W)
+  ) u_lq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dis_valid_i     (dis_lsu_valid_i),
+      .dis_uop_i       (dis_lsu_uop_i),
+      .tail_o          (lsu_dis_lq_tail_o),
+      .head_o          (lq_head),
+      .free_o          (lsu_dis_lq_free_o),
+      .busy_o          (lq_busy),
+      .br_i            (exu_br_update_i),
+      .flush_i         (rob_flush_i),
+      .commit_i        (rob_lsu_commit_loads_i),
+      .sq_head_i       (sq_head),
+      .sq_addr_valid_i (sq_addr_valid),
+      .sq_data_valid_i (sq_data_valid),
+      .mshr_avail_i    (dc_lsu_mshr_avail_i),
+      .fill_i          (dc_lsu_fill_i),
+      .rp_valid_o      (lq_rp_valid),
+      .rp_idx_o        (lq_rp_idx),
+      .rp_take_i       (lq_rp_take),
+      .m3_we_i         (lq_m3_we),
+      .m3_idx_i        (lq_m3_idx),
+      .m3_first_i      (lq_m3_first),
+      .m3_state_i      (lq_m3_state),
+      .m3_wait_kind_i  (lq_m3_wait_kind),
+      .m3_wait_ptr_i   (lq_m3_wait_ptr),
+      .m3_mshr_i       (lq_m3_mshr),
+      .m3_paddr_i      (lq_m3_paddr),
+      .m3_vaddr_i      (lq_m3_vaddr),
+      .m3_data_i       (lq_m3_data),
+      .lw_valid_o      (lq_lw_valid),
+      .lw_idx_o        (lq_lw_idx),
+      .lw_fault_o      (lq_lw_fault),
+      .lw_take_i       (lq_lw_take),
+      .rob_head_i      (rob_lsu_head_i),
+      .rob_head_valid_i(rob_lsu_head_valid_i),
+      .dev_valid_o     (lq_dev_valid),
+      .dev_idx_o       (lq_dev_idx),
+      .dev_paddr_o     (lq_dev_paddr),
+      .dev_size_o      (lq_dev_size),
+      .dev_take_i      (lq_dev_take),
+      .dev_rsp_i       (lq_dev_rsp),
+      .dev_rsp_idx_i   (lq_dev_rsp_idx),
+      .dev_rsp_err_i   (lq_dev_rsp_err),
+      .dev_rsp_data_i  (lq_dev_rsp_data),
+      .at_done_i       (at_lq_done),
+      .at_done_idx_i   (at_lq_done_idx),
+      .rd_idx_i        (lq_rd_idx),
+      .rd_state_o      (lq_rd_state),
+      .rd_vaddr_o      (lq_rd_vaddr),
+      .rd_off_o        (lq_rd_off),
+      .rd_data_o       (lq_rd_data),
+      .rd_size_o       (lq_rd_size),
+      .rd_zext_o       (lq_rd_zext),
+      .rd_fp_o         (lq_rd_fp),
+      .rd_we_o         (lq_rd_we),
+      .rd_pdst_o       (lq_rd_pdst),
+      .rd_rob_ptr_o    (lq_rd_rob_ptr),
+      .rd_sq_ptr_o     (lq_rd_sq_ptr),
+      .rd_br_mask_o    (lq_rd_br_mask),
+      .rp_vaddr_o      (lq_rp_vaddr),
+      .rp_paddr_o      (lq_rp_paddr),
+      .rp_size_o       (lq_rp_size),
+      .rp_zext_o       (lq_rp_zext),
+      .rp_fp_o         (lq_rp_fp),
+      .rp_we_o         (lq_rp_we),
+      .rp_pdst_o       (lq_rp_pdst),
+      .rp_rob_ptr_o    (lq_rp_rob_ptr),
+      .rp_sq_ptr_o     (lq_rp_sq_ptr),
+      .rp_br_mask_o    (lq_rp_br_mask)
+  );
+
+  // ---- Store queue
+  wk_lsu_sq #(
+      .ENTRIES   (SQ_N),
+      .DISPATCH_W(DISPATCH_W),
+      .MSHRS     (MSHRS)
+  ) u_sq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dis_valid_i     (dis_lsu_valid_i),
+      .dis_uop_i       (dis_lsu_uop_i),
+      .tail_o          (lsu_dis_sq_tail_o),
+      .head_o          (sq_head),
+      .free_o          (lsu_dis_sq_free_o),
+      .full_o          (sq_full),
+      .empty_o         (sq_empty),
+      .busy_o          (sq_busy),
+      .br_i            (exu_br_update_i),
+      .flush_i         (rob_flush_i),
+      .commit_i        (rob_lsu_commit_stores_i),
+      .std_i           (isu_lsu_std_i),
+      .m2_we_i         (sq_m2_we),
+      .m2_idx_i        (sq_m2_idx),
+      .m2_vaddr_i      (sq_m2_vaddr),
+      .m2_paddr_i      (sq_m2_paddr),
+      .m2_size_i       (sq_m2_size),
+      .m2_nomatch_i    (sq_m2_nomatch),
+      .m2_device_i     (sq_m2_device),
+      .m3_we_i         (sq_m3_we),
+      .m3_idx_i        (sq_m3_idx),
+      .m3_line_i       (sq_m3_line),
+      .m3_mshr_i       (sq_m3_mshr),
+      .m3_complete_i   (sq_m3_complete),
+      .addr_valid_o    (sq_addr_valid),
+      .nomatch_o       (sq_nomatch),
+      .data_valid_o    (sq_data_valid),
+      .dw_o            (sq_dw),
+      .mask_o          (sq_mask),
+      .fwd_idx_i       (sq_fwd_idx),
+      .fwd_data_o      (sq_fwd_data),
+      .fwd_off_o       (sq_fwd_off),
+      .rd_idx_i        (sq_rd_idx),
+      .rd_data_o       (sq_rd_data),
+      .rd_data_valid_o (sq_rd_data_valid),
+      .at_idx_i        (sq_at_idx),
+      .at_data_o       (sq_at_data),
+      .at_data_valid_o (sq_at_data_valid),
+      .mshr_free_i     (dc_lsu_mshr_free_i),
+      .mshr_err_i      (dc_lsu_mshr_err_i),
+      .mshr_avail_i    (dc_lsu_mshr_avail_i),
+      .pr_valid_o      (sq_pr_valid),
+      .pr_idx_o        (sq_pr_idx),
+      .pr_vidx_o       (sq_pr_vidx),
+      .pr_paddr_o      (sq_pr_paddr),
+      .pr_br_mask_o    (sq_pr_br_mask),
+      .pr_take_i       (sq_pr_take),
+      .cp_valid_o      (sq_cp_valid),
+      .cp_o            (sq_cp),
+      .cp_br_mask_o    (sq_cp_br_mask),
+      .cp_take_i       (sq_cp_take),
+      .dr_valid_o      (dr_valid),
+      .dr_idx_o        (dr_idx),
+      .dr_paddr_o      (dr_paddr),
+      .dr_vidx_o       (dr_vidx),
+      .dr_size_o       (dr_size),
+      .dr_be_o         (dr_be),
+      .dr_wdata_o      (dr_wdata),
+      .dr_take_i       (dr_take),
+      .dr_inflight_i   (dr_inflight),
+      .dr_rsp_i        (dr_rsp),
+      .dr_rsp_idx_i    (dr_rsp_idx),
+      .dr_rsp_outcome_i(dc_lsu_rsp_m3_i.outcome),
+      .dr_rsp_mshr_i   (dc_lsu_rsp_m3_i.mshr),
+      .done_i          (dc_lsu_done_i),
+      .rob_head_i      (rob_lsu_head_i),
+      .rob_head_valid_i(rob_lsu_head_valid_i),
+      .dev_valid_o     (sq_dev_valid),
+      .dev_idx_o       (sq_dev_idx),
+      .dev_paddr_o     (sq_dev_paddr),
+      .dev_size_o      (sq_dev_size),
+      .dev_data_o      (sq_dev_data),
+      .dev_take_i      (sq_dev_take),
+      .dev_rsp_i       (sq_dev_rsp),
+      .dev_rsp_err_i   (sq_dev_rsp_err),
+      .at_done_i       (at_sq_done),
+      .at_done_idx_i   (at_sq_done_idx)
+  );
+
+  // ---- AGU pipeline
+  wk_lsu_pipe #(
+      .SQ_N(SQ_N)
+  ) u_pipe (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .isu_lsu_req_i     (isu_lsu_req_i),
+      .br_i              (exu_br_update_i),
+      .flush_i           (rob_flush_i),
+      .csr_state_i       (csr_lsu_state_i),
+      .lq_rp_valid_i     (lq_rp_valid),
+      .lq_rp_idx_i       (lq_rp_idx),
+      .lq_rp_vaddr_i     (lq_rp_vaddr),
+      .lq_rp_paddr_i     (lq_rp_paddr),
+      .lq_rp_size_i      (lq_rp_size),
+      .lq_rp_zext_i      (lq_rp_zext),
+      .lq_rp_fp_i        (lq_rp_fp),
+      .lq_rp_we_i        (lq_rp_we),
+      .lq_rp_pdst_i      (lq_rp_pdst),
+      .lq_rp_rob_ptr_i   (lq_rp_rob_ptr),
+      .lq_rp_sq_ptr_i    (lq_rp_sq_ptr),
+      .lq_rp_br_mask_i   (lq_rp_br_mask),
+      .lq_rp_take_o      (lq_rp_take),
+      .sq_pr_valid_i     (sq_pr_valid),
+      .sq_pr_idx_i       (sq_pr_idx),
+      .sq_pr_vidx_i      (sq_pr_vidx),
+      .sq_pr_paddr_i     (sq_pr_paddr),
+      .sq_pr_br_mask_i   (sq_pr_br_mask),
+      .sq_pr_take_o      (sq_pr_take),
+      .sq_full_i         (sq_full),
+      .dr_valid_i        (dr_valid),
+      .dr_idx_i          (dr_idx),
+      .dr_paddr_i        (dr_paddr),
+      .dr_vidx_i         (dr_vidx),
+      .dr_size_i         (dr_size),
+      .dr_be_i           (dr_be),
+      .dr_wdata_i        (dr_wdata),
+      .dr_take_o         (dr_take),
+      .dr_inflight_o     (dr_inflight),
+      .dr_rsp_o          (dr_rsp),
+      .dr_rsp_idx_o      (dr_rsp_idx),
+      .at_req_valid_i    (at_req_valid),
+      .at_req_i          (at_req),
+      .at_paddr_i        (at_paddr),
+      .at_take_o         (at_take),
+      .at_rsp_o          (at_rsp),
+      .m1_load_o         (m1_load),
+      .late_claim_i      (late_claim),
+      .lsu_dc_req_valid_o(lsu_dc_req_valid_o),
+      .lsu_dc_req_o      (lsu_dc_req_o),
+      .lsu_dc_req_gnt_i  (lsu_dc_req_gnt_i),
+      .lsu_dc_paddr_m2_o (lsu_dc_paddr_m2_o),
+      .lsu_dc_kill_m2_o  (lsu_dc_kill_m2_o),
+      .dc_lsu_rsp_m3_i   (dc_lsu_rsp_m3_i),
+      .dc_lsu_rdata_m3_i (dc_lsu_rdata_m3_i),
+      .dc_lsu_fbdata_m3_i(dc_lsu_fbdata_m3_i),
+      .sq_head_i         (sq_head),
+      .sq_addr_valid_i   (sq_addr_valid),
+      .sq_nomatch_i      (sq_nomatch),
+      .sq_data_valid_i   (sq_data_valid),
+      .sq_dw_i           (sq_dw),
+      .sq_mask_i         (sq_mask),
+      .sq_fwd_idx_o      (sq_fwd_idx),
+      .sq_fwd_data_i     (sq_fwd_data),
+      .sq_fwd_off_i      (sq_fwd_off),
+      .sq_rd_idx_o       (sq_rd_idx),
+      .sq_rd_data_i      (sq_rd_data),
+      .sq_rd_data_valid_i(sq_rd_data_valid),
+      .sq_m2_we_o        (sq_m2_we),
+      .sq_m2_idx_o       (sq_m2_idx),
+      .sq_m2_vaddr_o     (sq_m2_vaddr),
+      .sq_m2_paddr_o     (sq_m2_paddr),
+      .sq_m2_size_o      (sq_m2_size),
+      .sq_m2_nomatch_o   (sq_m2_nomatch),
+      .sq_m2_device_o    (sq_m2_device),
+      .sq_m3_we_o        (sq_m3_we),
+      .sq_m3_idx_o       (sq_m3_idx),
+      .sq_m3_line_o      (sq_m3_line),
+      .sq_m3_mshr_o      (sq_m3_mshr),
+      .sq_m3_complete_o  (sq_m3_complete),
+      .lq_m3_we_o        (lq_m3_we),
+      .lq_m3_idx_o       (lq_m3_idx),
+      .lq_m3_first_o     (lq_m3_first),
+      .lq_m3_state_o     (lq_m3_state),
+      .lq_m3_wait_kind_o (lq_m3_wait_kind),
+      .lq_m3_wait_ptr_o  (lq_m3_wait_ptr),
+      .lq_m3_mshr_o      (lq_m3_mshr),
+      .lq_m3_paddr_o     (lq_m3_paddr),
+      .lq_m3_vaddr_o     (lq_m3_vaddr),
+      .lq_m3_data_o      (lq_m3_data),
+      .at_cap_o          (at_cap),
+      .at_cap_op_o       (at_cap_op),
+      .at_cap_size_o     (at_cap_size),
+      .at_cap_vaddr_o    (at_cap_vaddr),
+      .at_cap_paddr_o    (at_cap_paddr),
+      .at_cap_rob_ptr_o  (at_cap_rob_ptr),
+      .at_cap_pdst_o     (at_cap_pdst),
+      .at_cap_rd_we_o    (at_cap_rd_we),
+      .at_cap_lq_idx_o   (at_cap_lq_idx),
+      .at_cap_sq_ptr_o   (at_cap_sq_ptr),
+      .at_cap_priv_o     (at_cap_priv),
+      .wb_o              (pipe_wb),
+      .load_spec_o       (lsu_isu_load_spec_o),
+      .complete_o        (lsu_rob_complete_o[0]),
+      .busy_o            (pipe_busy)
+  );
+
+  // ---- Late result path and completion port 1
+  wk_lsu_late u_late (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .br_i           (exu_br_update_i),
+      .flush_i        (rob_flush_i),
+      .lq_valid_i     (lq_lw_valid),
+      .lq_idx_i       (lq_lw_idx),
+      .lq_fault_i     (lq_lw_fault),
+      .lq_take_o      (lq_lw_take),
+      .lq_rd_idx_o    (lq_rd_idx),
+      .lq_rd_data_i   (lq_rd_data),
+      .lq_rd_vaddr_i  (lq_rd_vaddr),
+      .lq_rd_off_i    (lq_rd_off),
+      .lq_rd_size_i   (lq_rd_size),
+      .lq_rd_zext_i   (lq_rd_zext),
+      .lq_rd_fp_i     (lq_rd_fp),
+      .lq_rd_we_i     (lq_rd_we),
+      .lq_rd_pdst_i   (lq_rd_pdst),
+      .lq_rd_rob_ptr_i(lq_rd_rob_ptr),
+      .lq_rd_br_mask_i(lq_rd_br_mask),
+      .at_valid_i     (at_res_valid),
+      .at_wb_i        (at_res_wb),
+      .at_cpl_i       (at_res_cpl),
+      .at_take_o      (at_res_take),
+      .m1_load_i      (m1_load),
+      .late_claim_o   (late_claim),
+      .sq_cp_valid_i  (sq_cp_valid),
+      .sq_cp_i        (sq_cp),
+      .sq_cp_br_mask_i(sq_cp_br_mask),
+      .sq_cp_take_o   (sq_cp_take),
+      .wakeup_o       (lsu_isu_wakeup_o),
+      .wb_o           (late_wb),
+      .complete_o     (lsu_rob_complete_o[1]),
+      .busy_o         (late_busy)
+  );
+
+  // Bus 3: the pipeline and the late path never write it in the same cycle (the late path
+  // claims its cycle against the issued load in M1).
+  always_comb begin
+    lsu_isu_wb_o = late_wb.valid ? late_wb : pipe_wb;
+    lsu_isu_wb_o.valid = late_wb.valid || pipe_wb.valid;
+  end
+
+  // ---- Device accesses
+  wk_lsu_dev u_dev (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (rob_flush_i),
+      .priv_i            (csr_lsu_state_i.ld_st_priv != PRIV_U),
+      .ld_valid_i        (lq_dev_valid),
+      .ld_idx_i          (lq_dev_idx),
+      .ld_paddr_i        (lq_dev_paddr),
+      .ld_size_i         (lq_dev_size),
+      .ld_take_o         (lq_dev_take),
+      .st_valid_i        (sq_dev_valid),
+      .st_paddr_i        (sq_dev_paddr),
+      .st_size_i         (sq_dev_size),
+      .st_data_i         (sq_dev_data),
+      .st_take_o         (sq_dev_take),
+      .ld_rsp_o          (lq_dev_rsp),
+      .ld_rsp_idx_o      (lq_dev_rsp_idx),
+      .ld_rsp_err_o      (lq_dev_rsp_err),
+      .ld_rsp_data_o     (lq_dev_rsp_data),
+      .st_rsp_o          (sq_dev_rsp),
+      .st_rsp_err_o      (sq_dev_rsp_err),
+      .dc_biu_dev_valid_o(dc_biu_dev_valid_o),
+      .dc_biu_dev_ready_i(dc_biu_dev_ready_i),
+      .dc_biu_dev_req_o  (dc_biu_dev_req_o),
+      .biu_dc_dev_valid_i(biu_dc_dev_valid_i),
+      .biu_dc_dev_rsp_i  (biu_dc_dev_rsp_i),
+      .busy_o            (dev_busy)
+  );
+
+  // ---- Atomic sequencer
+  wk_lsu_amo #(
+      .MSHRS(MSHRS)
+  ) u_amo (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (rob_flush_i),
+      .cap_i             (at_cap),
+      .cap_op_i          (at_cap_op),
+      .cap_size_i        (at_cap_size),
+      .cap_vaddr_i       (at_cap_vaddr),
+      .cap_paddr_i       (at_cap_paddr),
+      .cap_rob_ptr_i     (at_cap_rob_ptr),
+      .cap_pdst_i        (at_cap_pdst),
+      .cap_rd_we_i       (at_cap_rd_we),
+      .cap_lq_idx_i      (at_cap_lq_idx),
+      .cap_sq_ptr_i      (at_cap_sq_ptr),
+      .cap_priv_i        (at_cap_priv),
+      .rob_head_i        (rob_lsu_head_i),
+      .rob_head_valid_i  (rob_lsu_head_valid_i),
+      .sq_head_i         (sq_head),
+      .sq_rd_idx_o       (sq_at_idx),
+      .sq_rd_data_i      (sq_at_data),
+      .sq_rd_data_valid_i(sq_at_data_valid),
+      .req_valid_o       (at_req_valid),
+      .req_o             (at_req),
+      .paddr_o           (at_paddr),
+      .take_i            (at_take),
+      .rsp_i             (at_rsp),
+      .dc_rsp_i          (dc_lsu_rsp_m3_i),
+      .dc_rdata_i        (dc_lsu_rdata_m3_i),
+      .dc_fbdata_i       (dc_lsu_fbdata_m3_i),
+      .mshr_free_i       (dc_lsu_mshr_free_i),
+      .mshr_err_i        (dc_lsu_mshr_err_i),
+      .mshr_avail_i      (dc_lsu_mshr_avail_i),
+      .done_i            (dc_lsu_done_i),
+      .fill_i            (dc_lsu_fill_i),
+      .res_valid_o       (at_res_valid),
+      .res_wb_o          (at_res_wb),
+      .res_cpl_o         (at_res_cpl),
+      .res_take_i        (at_res_take),
+      .lq_done_o         (at_lq_done),
+      .lq_done_idx_o     (at_lq_done_idx),
+      .sq_done_o         (at_sq_done),
+      .sq_done_idx_o     (at_sq_done_idx),
+      .busy_o            (at_busy)
+  );
+
+  // ---- D-cache clean for fence.i (ROB) and quiesce (power controller): drain the committed
+  // stores, then clean; the done pulse goes to the requesters served by that clean.
+  typedef enum logic [1:0] {
+    CLN_IDLE  = 2'd0,
+    CLN_DRAIN = 2'd1,
+    CLN_RUN   = 2'd2,
+    CLN_HOLD  = 2'd3   // done given: wait for the served requests to drop
+  } cln_state_e;
+
+  cln_state_e cln_q;
+  logic       cln_rob_q;
+  logic       cln_pmu_q;
+  logic       cln_done;
+
+  assign cln_done = (cln_q == CLN_RUN) && dc_lsu_clean_done_i;
+  assign lsu_dc_clean_req_o = (cln_q == CLN_RUN);
+  assign lsu_rob_dclean_done_o = cln_done && cln_rob_q;
+  assign lsu_pmu_dclean_done_o = cln_done && cln_pmu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cln_q <= CLN_IDLE;
+      cln_rob_q <= 1'b0;
+      cln_pmu_q <= 1'b0;
+    end else begin
+      case (cln_q)
+        CLN_IDLE: begin
+          if (rob_lsu_dclean_req_i || pmu_lsu_dclean_req_i) cln_q <= CLN_DRAIN;
+          cln_rob_q <= rob_lsu_dclean_req_i;
+          cln_pmu_q <= pmu_lsu_dclean_req_i;
+        end
+        CLN_DRAIN: if (sq_empty) cln_q <= CLN_RUN;
+        CLN_RUN:   if (dc_lsu_clean_done_i) cln_q <= CLN_HOLD;
+        default: begin
+          if (!(cln_rob_q && rob_lsu_dclean_req_i) && !(cln_pmu_q && pmu_lsu_dclean_req_i)) begin
+            cln_q <= CLN_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---- Status
+  assign lsu_rob_sq_empty_o = sq_empty;
+  assign lsu_rob_replay_valid_o = 1'b0;
+  assign lsu_rob_replay_ptr_o = '0;
+  assign lsu_pmu_busy_o = lq_busy || sq_busy || pipe_busy || late_busy || dev_busy || at_busy;
+
+  logic unused_lq;
+  assign unused_lq = ^{lq_head, lq_rd_state, lq_rd_sq_ptr, sq_dev_idx};
+
+endmodule

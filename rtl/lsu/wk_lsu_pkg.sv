@@ -1,0 +1,182 @@
+// wk_lsu_pkg: types and helper functions shared by the modules of the load-store unit: LQ
+// and SQ states, the store-queue search result, ring-pointer arithmetic and the load value
+// extraction. doc/lsu.rst defines the states and rules.
+package wk_lsu_pkg;
+
+  import wk_cfg_pkg::*;
+  import wk_pkg::*;
+
+  localparam int unsigned LQ_CNT_W = $clog2(LQ_ENTRIES + 1);
+  localparam int unsigned SQ_CNT_W = $clog2(SQ_ENTRIES + 1);
+  localparam int unsigned COMMIT_CNT_W = $clog2(COMMIT_W + 1);
+
+  // LQ entry state
+  typedef enum logic [3:0] {
+    LQ_ALLOC     = 4'd0,   // dispatched, not yet executed
+    LQ_BUSY      = 4'd1,   // in the pipeline (replay) or in the late path
+    LQ_REPLAY    = 4'd2,   // ready to enter the pipeline again
+    LQ_WAIT_ST   = 4'd3,   // waiting for an older store (see wk_lsu_wait_e)
+    LQ_WAIT_FILL = 4'd4,   // waiting for a fill beat
+    LQ_WAIT_MSHR = 4'd5,   // waiting for a free MSHR
+    LQ_DEV_WAIT  = 4'd6,   // device load waiting for the ROB head
+    LQ_DEV_BUSY  = 4'd7,   // device access in flight
+    LQ_DATA      = 4'd8,   // data in the entry, waiting for the late path
+    LQ_FAULT     = 4'd9,   // access fault pending, waiting for the late path
+    LQ_DONE      = 4'd10,  // completed
+    LQ_ATOM      = 4'd11   // LR owned by the atomic sequencer
+  } wk_lq_state_e;
+
+  // Reason of a wait on an older store
+  typedef enum logic [1:0] {
+    WAIT_ADDR  = 2'd0,  // its address is unknown
+    WAIT_DATA  = 2'd1,  // it covers the load, its data is unknown
+    WAIT_LEAVE = 2'd2   // it overlaps the load partly: wait until it left the SQ
+  } wk_lsu_wait_e;
+
+  // Line state of a store (fetched before the store completes)
+  typedef enum logic [2:0] {
+    SL_NONE       = 3'd0,  // not probed yet
+    SL_WAIT       = 3'd1,  // waiting for the free pulse of an MSHR
+    SL_RETRY      = 3'd2,  // probe to be replayed
+    SL_WAIT_AVAIL = 3'd3,  // waiting for a free MSHR, then replay
+    SL_OK         = 3'd4,  // present (or the store needs no line: device, atomic)
+    SL_ERR        = 3'd5   // the fill failed: access fault
+  } wk_sq_line_e;
+
+  // Result of the SQ search of a load (registered at M2)
+  typedef enum logic [1:0] {
+    SRCH_NONE = 2'd0,  // no older store overlaps: value from the cache
+    SRCH_FWD  = 2'd1,  // forward from store idx
+    SRCH_WAIT = 2'd2   // wait for store idx (reason in wait)
+  } wk_srch_kind_e;
+
+  typedef struct packed {
+    wk_srch_kind_e kind;
+    wk_lsu_wait_e  wait_kind;
+    wk_sq_ptr_t    ptr;        // the store (with its wrap bit, for the LEAVE test)
+  } wk_srch_t;
+
+  // Source of the op in the pipeline
+  typedef enum logic [1:0] {
+    SRC_ISU    = 2'd0,  // first pass: issued by the isu
+    SRC_LQ     = 2'd1,  // LQ replay
+    SRC_SQ     = 2'd2,  // SQ probe replay
+    SRC_ATOMIC = 2'd3   // atomic sequencer
+  } wk_lsu_src_e;
+
+  // ---- Ring pointers (wrap at the ring size, see wk_pkg)
+  function automatic wk_lq_ptr_t lq_ptr_add(wk_lq_ptr_t p, int unsigned k);
+    wk_lq_ptr_t  r;
+    int unsigned s;
+    s = int'(p.idx) + k;
+    r.wrap = p.wrap;
+    if (s >= LQ_ENTRIES) begin
+      s = s - LQ_ENTRIES;
+      r.wrap = ~p.wrap;
+    end
+    r.idx = LQ_IDX_W'(s);
+    return r;
+  endfunction
+
+  function automatic wk_sq_ptr_t sq_ptr_add(wk_sq_ptr_t p, int unsigned k);
+    wk_sq_ptr_t  r;
+    int unsigned s;
+    s = int'(p.idx) + k;
+    r.wrap = p.wrap;
+    if (s >= SQ_ENTRIES) begin
+      s = s - SQ_ENTRIES;
+      r.wrap = ~p.wrap;
+    end
+    r.idx = SQ_IDX_W'(s);
+    return r;
+  endfunction
+
+  // Number of entries in [a, b)
+  function automatic int unsigned lq_dist(wk_lq_ptr_t a, wk_lq_ptr_t b);
+    if (a.wrap == b.wrap) return int'(b.idx) - int'(a.idx);
+    return LQ_ENTRIES - int'(a.idx) + int'(b.idx);
+  endfunction
+
+  function automatic int unsigned sq_dist(wk_sq_ptr_t a, wk_sq_ptr_t b);
+    if (a.wrap == b.wrap) return int'(b.idx) - int'(a.idx);
+    return SQ_ENTRIES - int'(a.idx) + int'(b.idx);
+  endfunction
+
+  // a is older than b (both within one ring's live window)
+  function automatic logic sq_older(wk_sq_ptr_t a, wk_sq_ptr_t b);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+  endfunction
+
+  function automatic logic lq_older(wk_lq_ptr_t a, wk_lq_ptr_t b);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+  endfunction
+
+  // Index i lies in [lo, hi) of a ring (only indices, the pointers give the wrap)
+  function automatic logic sq_idx_in(int unsigned i, wk_sq_ptr_t lo, wk_sq_ptr_t hi);
+    if (lo.wrap == hi.wrap) return (i >= int'(lo.idx)) && (i < int'(hi.idx));
+    return (i >= int'(lo.idx)) || (i < int'(hi.idx));
+  endfunction
+
+  function automatic logic lq_idx_in(int unsigned i, wk_lq_ptr_t lo, wk_lq_ptr_t hi);
+    if (lo.wrap == hi.wrap) return (i >= int'(lo.idx)) && (i < int'(hi.idx));
+    return (i >= int'(lo.idx)) || (i < int'(hi.idx));
+  endfunction
+
+  // An op with branch mask m dies in this cycle: a flush, or a mispredict of one of its
+  // checkpoints (kill is the mispredicted checkpoint's bit, or zero).
+  function automatic logic op_killed(wk_br_mask_t m, wk_br_mask_t kill, logic flush);
+    return flush || ((m & kill) != '0);
+  endfunction
+
+  // ---- Memory ops
+  function automatic logic is_lq_op(wk_op_e op);
+    return (op == OP_LOAD) || (op == OP_LOADU) || (op == OP_LR);
+  endfunction
+
+  function automatic logic is_amo_op(wk_op_e op);
+    return (op >= OP_AMOSWAP) && (op <= OP_AMOMAXU);
+  endfunction
+
+  function automatic logic is_sq_op(wk_op_e op);
+    return (op == OP_STORE) || (op == OP_SC) || is_amo_op(op);
+  endfunction
+
+  // Byte enables of an access of 2**size bytes at offset off within its double word
+  function automatic logic [7:0] byte_mask(logic [2:0] off, logic [1:0] size);
+    logic [7:0] m;
+    case (size)
+      2'd0: m = 8'h01;
+      2'd1: m = 8'h03;
+      2'd2: m = 8'h0F;
+      default: m = 8'hFF;
+    endcase
+    return m << off;
+  endfunction
+
+  // Keeps the low 2**size bytes of v
+  function automatic wk_xlen_t size_mask(wk_xlen_t v, logic [1:0] size);
+    case (size)
+      2'd0: return {56'd0, v[7:0]};
+      2'd1: return {48'd0, v[15:0]};
+      2'd2: return {32'd0, v[31:0]};
+      default: return v;
+    endcase
+  endfunction
+
+  // Value of a load from the double-word image dw: the bytes at offset off, sign- or
+  // zero-extended, NaN-boxed for a 4-byte FP load.
+  function automatic wk_xlen_t load_extract(wk_xlen_t dw, logic [2:0] off, logic [1:0] size,
+                                            logic zext, logic fp);
+    wk_xlen_t s;
+    wk_xlen_t r;
+    s = dw >> {off, 3'b000};
+    case (size)
+      2'd0: r = {{56{s[7] & ~zext}}, s[7:0]};
+      2'd1: r = {{48{s[15] & ~zext}}, s[15:0]};
+      2'd2: r = fp ? {32'hFFFF_FFFF, s[31:0]} : {{32{s[31] & ~zext}}, s[31:0]};
+      default: r = s;
+    endcase
+    return r;
+  endfunction
+
+endpackage
