@@ -1,0 +1,140 @@
+Bus interface
+=============
+
+The bus interface (``rtl/biu``) is the core's only path to the SoC: one AXI4 master with
+128-bit data, 56-bit addresses and 4-bit IDs. ``wk_biu`` runs on the core clock: it arbitrates
+the requesters, assigns AXI IDs, issues bursts, routes responses by ID and records write
+errors. ``wk_axi_cdc`` carries each AXI channel across to the AXI clock through one
+``wk_cdc_fifo``. The AXI clock runs at half the core clock and moves 128 bits per beat, which
+matches one 64-bit access per core cycle.
+
+.. contents::
+   :local:
+
+Requesters and IDs
+------------------
+
+================== ===================================== ====================================
+requester          message                               AXI ID
+================== ===================================== ====================================
+D-cache MSHR *m*   ``wk_line_rd_req_t`` (line fill)      read 0 + *m* (0 to 3)
+I-cache MSHR *m*   ``wk_line_rd_req_t`` (line fill)      read 4 + *m* (4, 5)
+walker *w*         8-byte PTE read                       read 6 + *w* (6, 7)
+device read        ``wk_dev_req_t`` with ``we`` low      read 8
+write-back entry   ``wk_line_wr_req_t``                  write 0 + entry (0, 1)
+device write       ``wk_dev_req_t`` with ``we`` high     write 2
+================== ===================================== ====================================
+
+Each requester has at most one transaction outstanding per ID (an MSHR or a write-back entry
+is one ID; the LSU performs one device access at a time; a walker reads one PTE at a time). The
+bus interface therefore needs no reorder storage: it routes each response beat by its ID and
+keeps a small amount of state per ID. Reads complete out of order across IDs, and the
+checker asserts that no ID is reused while outstanding.
+
+Transactions
+------------
+
+* Line fill: ``ARLEN`` 3, ``ARSIZE`` 4 (16 bytes), ``ARBURST`` WRAP, ``ARADDR`` the requested
+  address rounded down to 16 bytes, so the beat that holds the requested byte comes first and
+  the burst wraps around the 64-byte line. Each beat is forwarded with its quarter index
+  (``beat`` = address bits [5:4]), counted from the first.
+* Line write-back: ``AWLEN`` 3, ``AWSIZE`` 4, ``AWBURST`` INCR from the line address, four
+  beats with every strobe set.
+* Device access: ``AxLEN`` 0, ``AxSIZE`` the access size (1 to 8 bytes, naturally aligned),
+  INCR, the exact address; write data and strobes are placed on the byte lanes of the address
+  within the 16-byte beat, and read data is taken from those lanes.
+* PTE read: as a device read of 8 bytes.
+
+Attributes:
+
+* ``AxCACHE`` is 4'b1111 (write-back, read and write allocate) for line fills and write-backs,
+  4'b0011 (normal, non-cacheable, bufferable) for PTE reads, which do not allocate in the L1
+  but may be cached below, and 4'b0000 (device, non-bufferable) for device accesses.
+* ``AxPROT[0]`` is the privilege of the access (set for S and M), ``AxPROT[1]`` is 0 (secure:
+  the core has no security state), ``AxPROT[2]`` is set for instruction fetches.
+* ``AxLOCK`` and ``AxQOS`` are 0: atomics are performed in the D-cache.
+
+Arbitration and flow
+--------------------
+
+Read requests: the device read, the walkers, the D-cache and the I-cache requests go to a
+round-robin arbiter (``wk_arb_rr``); the winner is loaded into the AR output register when that
+register is empty or is being taken in the same cycle, so one AR leaves per core cycle. The
+grant is the requester's ready. A request's per-ID state (beat counter, byte offset) is loaded
+with it.
+
+Write requests: one write engine takes either a write-back or a device write (round-robin
+between the two). It loads the AW output register in its first cycle and sends the W beats
+from the requester's payload, which the valid/ready rule keeps stable, one beat per cycle when
+the W channel is ready. The requester's ready rises with the last W beat, so the 512-bit line
+is never copied. The line address of each write-back ID is kept until its response, for the
+error record.
+
+Responses: the R and B channels are always ready on the core side; the caches take every beat
+of their own MSHRs and the device and walker responses are single-cycle pulses. Each R beat is
+registered once and routed by ID: IDs 0 to 3 to the D-cache fill port, 4 and 5 to the I-cache
+fill port, 6 and 7 to the walker ports, 8 to the device response. Each B response goes to the
+write-back completion (IDs 0 and 1) or the device response (ID 2).
+
+Errors
+------
+
+``RRESP`` SLVERR or DECERR on a fill beat is passed on with the beat (``err``); the cache
+turns it into the precise access fault of the access that needed the line and installs
+nothing. On a device or PTE read or a device write it sets ``err`` in the response, which
+becomes the access fault of that load, store or walk. ``BRESP`` SLVERR or DECERR on a
+write-back cannot be precise: the bus interface reports it on ``biu_csr_buserr_*`` (response,
+ID and line address) for one cycle; the CSR file records it in the bus-error status CSR, whose
+pending bit drives the bus-error interrupt output until software clears it.
+
+Idle and quiesce
+----------------
+
+``biu_pmu_idle_o`` is high when no transaction is outstanding on any ID and no request is held
+in an output register or the write engine. The power controller waits for it before accepting
+a quiesce request; a write-back already on AXI therefore always completes and its response is
+accounted before the core stops.
+
+Clock-domain crossing
+---------------------
+
+``wk_axi_cdc`` holds one ``wk_cdc_fifo`` per channel: AW (depth 4), W (8), AR (4) from the
+core clock to the AXI clock, and R (8) and B (4) back. The FIFOs' valid/ready sides are the
+AXI handshakes themselves: ``AxVALID`` is the FIFO's read-side valid, which does not depend on
+``AxREADY`` and stays high with a stable payload until taken, as AXI requires. Depth 8 on R
+and W covers the round trip of the Gray pointers (about six cycles at equal clocks), so a
+four-beat burst streams without gaps.
+
+Reset: each FIFO is emptied on both sides when either side's reset is asserted (the protocol of
+the common cells). The AXI reset must therefore be asserted only together with the core reset:
+transactions outstanding at a reset of either domain are lost.
+
+Timing at 2.5 ns
+----------------
+
+Every output of ``wk_biu`` toward the caches and toward the crossing is a register. The
+longest core-clock paths are the read arbiter (four to five requesters, one level of
+round-robin select) into the AR output register, and the R routing: the registered beat's ID
+decode selecting one of a few destination valids. The device write lane placement is a 16-way
+byte shift of a 64-bit value, under 1 ns.
+
+Ports of wk_biu
+---------------
+
+=============================== ===== ========================================================
+port                            dir   meaning
+=============================== ===== ========================================================
+``ic_biu_rd_valid_i/ready_o``   in/o  I-cache line read, ``ic_biu_rd_req_i``
+``biu_ic_rd_valid_o``           out   I-cache fill beat ``biu_ic_rd_beat_o``
+``dc_biu_rd_valid_i/ready_o``   in/o  D-cache line read, ``dc_biu_rd_req_i``
+``biu_dc_rd_valid_o``           out   D-cache fill beat ``biu_dc_rd_beat_o``
+``dc_biu_wr_valid_i/ready_o``   in/o  write-back, ``dc_biu_wr_req_i``
+``biu_dc_wr_valid_o``           out   write-back completion ``biu_dc_wr_rsp_o``
+``dc_biu_dev_valid_i/ready_o``  in/o  device access, ``dc_biu_dev_req_i``
+``biu_dc_dev_valid_o``          out   device response ``biu_dc_dev_rsp_o``
+``mmu_biu_walk_valid_i/ready_o``in/o  per walker: PTE read at ``mmu_biu_walk_paddr_i``
+``biu_mmu_walk_valid_o``        out   per walker: PTE response ``biu_mmu_walk_rsp_o``
+``biu_csr_buserr_valid_o``      out   write-back error: ``_resp_o``, ``_id_o``, ``_addr_o``
+``biu_pmu_idle_o``              out   nothing outstanding or held
+``biu_axi_<ch>_*``              o/i   the five AXI channels, core clock side, to the crossing
+=============================== ===== ========================================================
