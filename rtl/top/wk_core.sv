@@ -1,0 +1,790 @@
+// wk_core: top level of the Wicklow-CPU RV64GC core.
+// Two clock domains: the core clock runs every unit; the AXI clock runs only the AXI side of
+// the bus interface's clock-domain crossing. Resets are asserted asynchronously and released
+// synchronously in each domain. Interrupt and Q-Channel inputs are asynchronous and are
+// synchronized inside. The AXI4 master is in the AXI clock domain. doc/integration.rst gives
+// the port timing, the AXI ID map and the Q-Channel behaviour.
+module wk_core
+  import wk_pkg::*;
+(
+    // Core clock domain
+    input  logic         clk_core_i,       // core clock, 400 MHz
+    input  logic         rst_core_ni,      // core reset, active low, asynchronous assert
+    // AXI clock domain
+    input  logic         clk_axi_i,        // AXI clock, 200 MHz, asynchronous to the core clock
+    input  logic         rst_axi_ni,       // AXI reset, active low, asynchronous assert
+    // Test
+    input  logic         test_en_i,        // scan/test mode: gates transparent, reset bypass
+    // Hart configuration, static while out of reset
+    input  logic [ 63:0] hart_id_i,        // mhartid value
+    input  logic [ 55:0] boot_addr_i,      // reset PC; the core starts in M mode, Bare
+    // Interrupts: asynchronous, level, active high
+    input  logic         irq_m_ext_i,      // machine external
+    input  logic         irq_s_ext_i,      // supervisor external
+    input  logic         irq_m_timer_i,    // machine timer
+    input  logic         irq_m_soft_i,     // machine software
+    input  logic [ 63:0] time_i,           // time CSR value, synchronous to the core clock
+    output logic         bus_error_irq_o,  // imprecise write-error interrupt, core clock domain
+    // AMBA LPI Q-Channel, device side, asynchronous
+    input  logic         qreq_ni,          // quiesce request, active low
+    output logic         qaccept_no,       // quiesce accepted, active low
+    output logic         qdeny_o,          // quiesce denied
+    output logic         qactive_o,        // core has work or a wake source is pending
+    // AXI4 master write address channel
+    output logic [  3:0] m_axi_awid,
+    output logic [ 55:0] m_axi_awaddr,
+    output logic [  7:0] m_axi_awlen,
+    output logic [  2:0] m_axi_awsize,
+    output logic [  1:0] m_axi_awburst,
+    output logic         m_axi_awlock,
+    output logic [  3:0] m_axi_awcache,
+    output logic [  2:0] m_axi_awprot,
+    output logic [  3:0] m_axi_awqos,
+    output logic         m_axi_awvalid,
+    input  logic         m_axi_awready,
+    // AXI4 master write data channel
+    output logic [127:0] m_axi_wdata,
+    output logic [ 15:0] m_axi_wstrb,
+    output logic         m_axi_wlast,
+    output logic         m_axi_wvalid,
+    input  logic         m_axi_wready,
+    // AXI4 master write response channel
+    input  logic [  3:0] m_axi_bid,
+    input  logic [  1:0] m_axi_bresp,
+    input  logic         m_axi_bvalid,
+    output logic         m_axi_bready,
+    // AXI4 master read address channel
+    output logic [  3:0] m_axi_arid,
+    output logic [ 55:0] m_axi_araddr,
+    output logic [  7:0] m_axi_arlen,
+    output logic [  2:0] m_axi_arsize,
+    output logic [  1:0] m_axi_arburst,
+    output logic         m_axi_arlock,
+    output logic [  3:0] m_axi_arcache,
+    output logic [  2:0] m_axi_arprot,
+    output logic [  3:0] m_axi_arqos,
+    output logic         m_axi_arvalid,
+    input  logic         m_axi_arready,
+    // AXI4 master read data channel
+    input  logic [  3:0] m_axi_rid,
+    input  logic [127:0] m_axi_rdata,
+    input  logic [  1:0] m_axi_rresp,
+    input  logic         m_axi_rlast,
+    input  logic         m_axi_rvalid,
+    output logic         m_axi_rready
+);
+
+  // ==========================================================================================
+  // Sizes
+  // ==========================================================================================
+  localparam int unsigned DW = wk_cfg_pkg::DECODE_W;
+  localparam int unsigned CW = wk_cfg_pkg::COMMIT_W;
+  localparam int unsigned ROB_CNT_W = $clog2(wk_cfg_pkg::ROB_ENTRIES + 1);
+  localparam int unsigned CMT_CNT_W = $clog2(CW + 1);
+  localparam int unsigned IQ_INT_CNT_W = $clog2(wk_cfg_pkg::IQ_INT_ENTRIES + 1);
+  localparam int unsigned IQ_MEM_CNT_W = $clog2(wk_cfg_pkg::IQ_MEM_ENTRIES + 1);
+  localparam int unsigned IQ_FP_CNT_W = $clog2(wk_cfg_pkg::IQ_FP_ENTRIES + 1);
+  localparam int unsigned LQ_CNT_W = $clog2(wk_cfg_pkg::LQ_ENTRIES + 1);
+  localparam int unsigned SQ_CNT_W = $clog2(wk_cfg_pkg::SQ_ENTRIES + 1);
+  localparam int unsigned N_WALK = wk_cfg_pkg::WALKERS;
+  localparam int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS;
+
+  // ==========================================================================================
+  // Resets: asynchronous assertion, release synchronized in each domain
+  // ==========================================================================================
+  logic rst_n;
+  logic rst_axi_n;
+
+  wk_rst_sync u_core_rst_sync (
+      .clk_i      (clk_core_i),
+      .rst_ni     (rst_core_ni),
+      .test_mode_i(test_en_i),
+      .rst_no     (rst_n)
+  );
+
+  wk_rst_sync u_axi_rst_sync (
+      .clk_i      (clk_axi_i),
+      .rst_ni     (rst_axi_ni),
+      .test_mode_i(test_en_i),
+      .rst_no     (rst_axi_n)
+  );
+
+  // ==========================================================================================
+  // Signals between units
+  // ==========================================================================================
+  // Recovery and state broadcasts
+  wk_flush_t rob_flush;
+  wk_br_update_t exu_br_update;
+  wk_csr_state_t csr_state;
+
+  // Prediction unit and FTQ
+  logic bpu_ftq_enq_valid;
+  wk_bpu_pkg::wk_bpu_pred_t bpu_ftq_enq;
+  logic ftq_bpu_enq_ready;
+  wk_ftq_idx_t ftq_bpu_enq_idx;
+  wk_bpu_pkg::wk_bpu_ovr_t bpu_ftq_ovr;
+  wk_bpu_pkg::wk_bpu_redirect_t ftq_bpu_redirect;
+  wk_bpu_pkg::wk_bpu_fix_t ftq_bpu_fix;
+  logic ftq_bpu_train_valid;
+  wk_bpu_pkg::wk_bpu_train_t ftq_bpu_train;
+  logic bpu_ftq_train_ready;
+  wk_events_t bpu_evt;
+
+  // FTQ and fetch unit
+  logic ftq_ifu_fetch_valid;
+  wk_fetch_req_t ftq_ifu_fetch;
+  logic ifu_ftq_fetch_ready;
+  logic ftq_ifu_squash;
+  wk_ftq_idx_t ftq_ifu_squash_idx;
+  logic ftq_ifu_pf_valid;
+  wk_prefetch_req_t ftq_ifu_pf;
+  logic ifu_ftq_pf_ready;
+  wk_resteer_t ifu_ftq_resteer;
+  logic ifu_ftq_resteer_rvc;
+  wk_events_t ifu_evt;
+  logic ifu_pmu_idle;
+
+  // Branch unit and ROB reads of the FTQ
+  wk_ftq_idx_t exu_ftq_rd_idx;
+  wk_vaddr_t ftq_exu_rd_start_pc;
+  logic ftq_exu_rd_pred_taken;
+  wk_fetch_off_t ftq_exu_rd_br_off;
+  wk_vaddr_t ftq_exu_rd_pred_target;
+  wk_ftq_commit_t rob_ftq_commit;
+  wk_ftq_idx_t [CW-1:0] rob_ftq_rd_idx;
+  wk_vaddr_t [CW-1:0] ftq_rob_rd_pc;
+  wk_ftq_idx_t ftq_rd_idx_unpacked[CW];
+  wk_vaddr_t ftq_rd_pc_unpacked[CW];
+
+  // Fetch unit to decode
+  logic [DW-1:0] ifu_dec_valid;
+  wk_fetch_insn_t [DW-1:0] ifu_dec_insn;
+  logic dec_ifu_ready;
+  wk_ftq_idx_t ifu_dec_ftq_next;
+
+  // Decode, rename, dispatch
+  logic [DW-1:0] dec_ren_valid;
+  wk_uop_t [DW-1:0] dec_ren_uop;
+  logic ren_dec_ready;
+  logic [DW-1:0] ren_dis_valid;
+  wk_uop_t [DW-1:0] ren_dis_uop;
+  logic dis_ren_ready;
+  wk_commit_t [CW-1:0] rob_ren_commit;
+
+  // Dispatch allocation
+  wk_rob_ptr_t rob_dis_tail;
+  logic [ROB_CNT_W-1:0] rob_dis_free;
+  logic rob_dis_empty;
+  logic [DW-1:0] dis_rob_valid;
+  wk_uop_t [DW-1:0] dis_rob_uop;
+  logic [IQ_INT_CNT_W-1:0] isu_dis_free_int;
+  logic [IQ_MEM_CNT_W-1:0] isu_dis_free_mem;
+  logic [IQ_FP_CNT_W-1:0] isu_dis_free_fp;
+  logic [DW-1:0] dis_isu_valid;
+  wk_uop_t [DW-1:0] dis_isu_uop;
+  wk_lq_ptr_t lsu_dis_lq_tail;
+  wk_sq_ptr_t lsu_dis_sq_tail;
+  logic [LQ_CNT_W-1:0] lsu_dis_lq_free;
+  logic [SQ_CNT_W-1:0] lsu_dis_sq_free;
+  logic [DW-1:0] dis_lsu_valid;
+  wk_uop_t [DW-1:0] dis_lsu_uop;
+
+  // Issue and execution
+  wk_exec_req_t [2:0] isu_exu_req;
+  logic isu_exu_bru_rr_valid;
+  wk_ftq_idx_t isu_exu_bru_rr_ftq_idx;
+  logic exu_isu_div_busy;
+  logic exu_isu_div_req;
+  logic isu_exu_div_gnt;
+  wk_wakeup_t exu_isu_div_wakeup;
+  wk_wb_t [2:0] exu_isu_wb;
+  wk_complete_t [2:0] exu_rob_complete;
+  wk_csr_req_t exu_csr_req;
+  wk_csr_rsp_t csr_exu_rsp;
+  logic isu_evt_load_replay;
+  logic isu_pmu_idle;
+  logic exu_pmu_idle;
+
+  // FPU side of the issue unit (no FPU yet: see doc/known_issues.rst)
+  wk_exec_req_t isu_fpu_req;
+  wk_wb_t fpu_isu_wb;
+  wk_wakeup_t fpu_isu_wakeup;
+  wk_complete_t fpu_rob_complete;
+
+  // Load-store unit
+  wk_exec_req_t isu_lsu_req;
+  wk_std_t isu_lsu_std;
+  wk_wb_t lsu_isu_wb;
+  wk_load_spec_t lsu_isu_load_spec;
+  wk_wakeup_t lsu_isu_wakeup;
+  wk_complete_t [1:0] lsu_rob_complete;
+  logic [CMT_CNT_W-1:0] rob_lsu_commit_loads;
+  logic [CMT_CNT_W-1:0] rob_lsu_commit_stores;
+  wk_rob_ptr_t rob_lsu_head;
+  logic rob_lsu_head_valid;
+  logic lsu_rob_sq_empty;
+  logic rob_lsu_dclean_req;
+  logic lsu_rob_dclean_done;
+  logic lsu_rob_replay_valid;
+  wk_rob_ptr_t lsu_rob_replay_ptr;
+  logic lsu_pmu_dclean_done;
+  logic lsu_pmu_busy;
+
+  // LSU and D-cache
+  logic lsu_dc_req_valid;
+  wk_dc_pkg::wk_dc_req_t lsu_dc_req;
+  logic lsu_dc_req_gnt;
+  wk_paddr_t lsu_dc_paddr_m2;
+  logic lsu_dc_kill_m2;
+  wk_dc_pkg::wk_dc_rsp_t dc_lsu_rsp_m3;
+  logic [63:0] dc_lsu_rdata_m3;
+  logic [63:0] dc_lsu_fbdata_m3;
+  wk_dc_pkg::wk_dc_done_t dc_lsu_done;
+  wk_dc_pkg::wk_dc_fill_t dc_lsu_fill;
+  logic [MSHRS-1:0] dc_lsu_mshr_free;
+  logic [MSHRS-1:0] dc_lsu_mshr_err;
+  logic dc_lsu_mshr_avail;
+  logic lsu_dc_clean_req;
+  logic dc_lsu_clean_done;
+  wk_events_t dc_evt;
+  logic dc_pmu_busy;
+
+  // Bus interface
+  logic ic_biu_rd_valid;
+  logic biu_ic_rd_ready;
+  wk_line_rd_req_t ic_biu_rd_req;
+  logic biu_ic_rd_valid;
+  wk_line_rd_beat_t biu_ic_rd_beat;
+  logic dc_biu_rd_valid;
+  logic biu_dc_rd_ready;
+  wk_line_rd_req_t dc_biu_rd_req;
+  logic biu_dc_rd_valid;
+  wk_line_rd_beat_t biu_dc_rd_beat;
+  logic dc_biu_wr_valid;
+  logic biu_dc_wr_ready;
+  wk_line_wr_req_t dc_biu_wr_req;
+  logic biu_dc_wr_valid;
+  wk_line_wr_rsp_t biu_dc_wr_rsp;
+  logic dc_biu_dev_valid;
+  logic biu_dc_dev_ready;
+  wk_dev_req_t dc_biu_dev_req;
+  logic biu_dc_dev_valid;
+  wk_dev_rsp_t biu_dc_dev_rsp;
+  logic [N_WALK-1:0] mmu_biu_walk_valid;
+  logic [N_WALK-1:0] biu_mmu_walk_ready;
+  wk_paddr_t [N_WALK-1:0] mmu_biu_walk_paddr;
+  logic [N_WALK-1:0] biu_mmu_walk_valid;
+  wk_dev_rsp_t [N_WALK-1:0] biu_mmu_walk_rsp;
+  logic biu_csr_buserr_valid;
+  logic [1:0] biu_csr_buserr_resp;
+  logic [AXI_ID_W-1:0] biu_csr_buserr_id;
+  wk_paddr_t biu_csr_buserr_addr;
+  logic biu_pmu_idle;
+  logic biu_axi_aw_valid;
+  logic axi_biu_aw_ready;
+  wk_axi_ax_t biu_axi_aw;
+  logic biu_axi_w_valid;
+  logic axi_biu_w_ready;
+  wk_axi_w_t biu_axi_w;
+  logic axi_biu_b_valid;
+  logic biu_axi_b_ready;
+  wk_axi_b_t axi_biu_b;
+  logic biu_axi_ar_valid;
+  logic axi_biu_ar_ready;
+  wk_axi_ax_t biu_axi_ar;
+  logic axi_biu_r_valid;
+  logic biu_axi_r_ready;
+  wk_axi_r_t axi_biu_r;
+
+  // Performance events: each unit drives its own bits
+  wk_events_t core_events;
+
+  always_comb begin : p_events
+    core_events = bpu_evt | ifu_evt | dc_evt;
+    core_events[int'(EVT_BR_MISPREDICT)] = exu_br_update.valid && exu_br_update.mispredict;
+    core_events[int'(EVT_RESTEER)] = ifu_ftq_resteer.valid;
+    core_events[int'(EVT_LOAD_REPLAY)] = isu_evt_load_replay;
+  end
+
+  // ==========================================================================================
+  // Front end: prediction unit, FTQ, fetch unit
+  // ==========================================================================================
+  wk_bpu u_bpu (
+      .clk_i                (clk_core_i),
+      .rst_ni               (rst_n),
+      .boot_pc_i            ({8'b0, boot_addr_i}),
+      .bpu_ftq_enq_valid_o  (bpu_ftq_enq_valid),
+      .bpu_ftq_enq_o        (bpu_ftq_enq),
+      .ftq_bpu_enq_ready_i  (ftq_bpu_enq_ready),
+      .ftq_bpu_enq_idx_i    (ftq_bpu_enq_idx),
+      .bpu_ftq_ovr_o        (bpu_ftq_ovr),
+      .ftq_bpu_redirect_i   (ftq_bpu_redirect),
+      .ftq_bpu_fix_i        (ftq_bpu_fix),
+      .ftq_bpu_train_valid_i(ftq_bpu_train_valid),
+      .ftq_bpu_train_i      (ftq_bpu_train),
+      .bpu_ftq_train_ready_o(bpu_ftq_train_ready),
+      .bpu_evt_o            (bpu_evt)
+  );
+
+  for (genvar c = 0; c < CW; c++) begin : g_ftq_rd
+    assign ftq_rd_idx_unpacked[c] = rob_ftq_rd_idx[c];
+    assign ftq_rob_rd_pc[c] = ftq_rd_pc_unpacked[c];
+  end
+
+  wk_ftq u_ftq (
+      .clk_i                   (clk_core_i),
+      .rst_ni                  (rst_n),
+      .bpu_ftq_enq_valid_i     (bpu_ftq_enq_valid),
+      .bpu_ftq_enq_i           (bpu_ftq_enq),
+      .ftq_bpu_enq_ready_o     (ftq_bpu_enq_ready),
+      .ftq_bpu_enq_idx_o       (ftq_bpu_enq_idx),
+      .bpu_ftq_ovr_i           (bpu_ftq_ovr),
+      .ftq_bpu_redirect_o      (ftq_bpu_redirect),
+      .ftq_bpu_fix_o           (ftq_bpu_fix),
+      .ftq_bpu_train_valid_o   (ftq_bpu_train_valid),
+      .ftq_bpu_train_o         (ftq_bpu_train),
+      .bpu_ftq_train_ready_i   (bpu_ftq_train_ready),
+      .ftq_ifu_fetch_valid_o   (ftq_ifu_fetch_valid),
+      .ftq_ifu_fetch_o         (ftq_ifu_fetch),
+      .ifu_ftq_fetch_ready_i   (ifu_ftq_fetch_ready),
+      .ftq_ifu_squash_o        (ftq_ifu_squash),
+      .ftq_ifu_squash_idx_o    (ftq_ifu_squash_idx),
+      .ftq_ifu_pf_valid_o      (ftq_ifu_pf_valid),
+      .ftq_ifu_pf_o            (ftq_ifu_pf),
+      .ifu_ftq_pf_ready_i      (ifu_ftq_pf_ready),
+      .ifu_ftq_resteer_i       (ifu_ftq_resteer),
+      .ifu_ftq_resteer_rvc_i   (ifu_ftq_resteer_rvc),
+      .exu_br_update_i         (exu_br_update),
+      .exu_ftq_rd_idx_i        (exu_ftq_rd_idx),
+      .ftq_exu_rd_start_pc_o   (ftq_exu_rd_start_pc),
+      .ftq_exu_rd_pred_taken_o (ftq_exu_rd_pred_taken),
+      .ftq_exu_rd_br_off_o     (ftq_exu_rd_br_off),
+      .ftq_exu_rd_pred_target_o(ftq_exu_rd_pred_target),
+      .rob_ftq_commit_i        (rob_ftq_commit),
+      .rob_ftq_rd_idx_i        (ftq_rd_idx_unpacked),
+      .ftq_rob_rd_pc_o         (ftq_rd_pc_unpacked),
+      .rob_flush_i             (rob_flush)
+  );
+
+  wk_ifu u_ifu (
+      .clk_i                 (clk_core_i),
+      .rst_ni                (rst_n),
+      .csr_state_i           (csr_state),
+      .ftq_ifu_req_valid_i   (ftq_ifu_fetch_valid),
+      .ftq_ifu_req_i         (ftq_ifu_fetch),
+      .ifu_ftq_req_ready_o   (ifu_ftq_fetch_ready),
+      .ftq_ifu_pf_valid_i    (ftq_ifu_pf_valid),
+      .ftq_ifu_pf_i          (ftq_ifu_pf),
+      .ifu_ftq_pf_ready_o    (ifu_ftq_pf_ready),
+      .ftq_ifu_squash_valid_i(ftq_ifu_squash),
+      .ftq_ifu_squash_idx_i  (ftq_ifu_squash_idx),
+      .ifu_ftq_resteer_o     (ifu_ftq_resteer),
+      .ifu_ftq_resteer_rvc_o (ifu_ftq_resteer_rvc),
+      .rob_flush_i           (rob_flush),
+      .exu_br_update_i       (exu_br_update),
+      .ifu_dec_valid_o       (ifu_dec_valid),
+      .ifu_dec_insn_o        (ifu_dec_insn),
+      .dec_ifu_ready_i       (dec_ifu_ready),
+      .ifu_dec_ftq_next_o    (ifu_dec_ftq_next),
+      .rob_ic_inval_req_i    (1'b0),
+      .ic_rob_inval_done_o   (),
+      .ic_biu_rd_valid_o     (ic_biu_rd_valid),
+      .biu_ic_rd_ready_i     (biu_ic_rd_ready),
+      .ic_biu_rd_req_o       (ic_biu_rd_req),
+      .biu_ic_rd_valid_i     (biu_ic_rd_valid),
+      .biu_ic_rd_beat_i      (biu_ic_rd_beat),
+      .ifu_evt_o             (ifu_evt),
+      .ifu_pmu_idle_o        (ifu_pmu_idle)
+  );
+
+  // ==========================================================================================
+  // Decode, rename, dispatch
+  // ==========================================================================================
+  wk_decode u_decode (
+      .clk_i                 (clk_core_i),
+      .rst_ni                (rst_n),
+      .ifu_dec_valid_i       (ifu_dec_valid),
+      .ifu_dec_insn_i        (ifu_dec_insn),
+      .dec_ifu_ready_o       (dec_ifu_ready),
+      .ifu_dec_ftq_next_i    (ifu_dec_ftq_next),
+      .ftq_ifu_squash_valid_i(ftq_ifu_squash),
+      .ftq_ifu_squash_idx_i  (ftq_ifu_squash_idx),
+      .csr_state_i           (csr_state),
+      .rob_flush_i           (rob_flush),
+      .exu_br_update_i       (exu_br_update),
+      .dec_ren_valid_o       (dec_ren_valid),
+      .dec_ren_uop_o         (dec_ren_uop),
+      .ren_dec_ready_i       (ren_dec_ready)
+  );
+
+  wk_rename u_rename (
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_n),
+      .dec_ren_valid_i (dec_ren_valid),
+      .dec_ren_uop_i   (dec_ren_uop),
+      .ren_dec_ready_o (ren_dec_ready),
+      .ren_dis_valid_o (ren_dis_valid),
+      .ren_dis_uop_o   (ren_dis_uop),
+      .dis_ren_ready_i (dis_ren_ready),
+      .exu_br_update_i (exu_br_update),
+      .rob_flush_i     (rob_flush),
+      .rob_ren_commit_i(rob_ren_commit)
+  );
+
+  wk_dispatch u_dispatch (
+      .clk_i             (clk_core_i),
+      .rst_ni            (rst_n),
+      .ren_dis_valid_i   (ren_dis_valid),
+      .ren_dis_uop_i     (ren_dis_uop),
+      .dis_ren_ready_o   (dis_ren_ready),
+      .rob_dis_tail_i    (rob_dis_tail),
+      .rob_dis_free_i    (rob_dis_free),
+      .rob_dis_empty_i   (rob_dis_empty),
+      .dis_rob_valid_o   (dis_rob_valid),
+      .dis_rob_uop_o     (dis_rob_uop),
+      .isu_dis_free_int_i(isu_dis_free_int),
+      .isu_dis_free_mem_i(isu_dis_free_mem),
+      .isu_dis_free_fp_i (isu_dis_free_fp),
+      .dis_isu_valid_o   (dis_isu_valid),
+      .dis_isu_uop_o     (dis_isu_uop),
+      .lsu_dis_lq_tail_i (lsu_dis_lq_tail),
+      .lsu_dis_sq_tail_i (lsu_dis_sq_tail),
+      .lsu_dis_lq_free_i (lsu_dis_lq_free),
+      .lsu_dis_sq_free_i (lsu_dis_sq_free),
+      .dis_lsu_valid_o   (dis_lsu_valid),
+      .dis_lsu_uop_o     (dis_lsu_uop),
+      .exu_br_update_i   (exu_br_update),
+      .rob_flush_i       (rob_flush)
+  );
+
+  // ==========================================================================================
+  // Issue and execution
+  // ==========================================================================================
+  // No FPU yet: the decoder makes every F and D instruction illegal, so the FP queue stays
+  // empty and these inputs stay idle (doc/known_issues.rst).
+  assign fpu_isu_wb = '0;
+  assign fpu_isu_wakeup = '0;
+  assign fpu_rob_complete = '0;
+
+  wk_isu u_isu (
+      .clk_i                   (clk_core_i),
+      .rst_ni                  (rst_n),
+      .dis_isu_valid_i         (dis_isu_valid),
+      .dis_isu_uop_i           (dis_isu_uop),
+      .isu_dis_free_int_o      (isu_dis_free_int),
+      .isu_dis_free_mem_o      (isu_dis_free_mem),
+      .isu_dis_free_fp_o       (isu_dis_free_fp),
+      .exu_br_update_i         (exu_br_update),
+      .rob_flush_i             (rob_flush),
+      .isu_exu_req_o           (isu_exu_req),
+      .isu_exu_bru_rr_valid_o  (isu_exu_bru_rr_valid),
+      .isu_exu_bru_rr_ftq_idx_o(isu_exu_bru_rr_ftq_idx),
+      .exu_isu_div_busy_i      (exu_isu_div_busy),
+      .exu_isu_div_req_i       (exu_isu_div_req),
+      .isu_exu_div_gnt_o       (isu_exu_div_gnt),
+      .exu_isu_div_wakeup_i    (exu_isu_div_wakeup),
+      .isu_lsu_req_o           (isu_lsu_req),
+      .isu_lsu_std_o           (isu_lsu_std),
+      .lsu_isu_load_spec_i     (lsu_isu_load_spec),
+      .lsu_isu_wakeup_i        (lsu_isu_wakeup),
+      .isu_fpu_req_o           (isu_fpu_req),
+      .fpu_isu_fdiv_busy_i     (1'b0),
+      .fpu_isu_wakeup_i        (fpu_isu_wakeup),
+      .exu_isu_wb_i            (exu_isu_wb),
+      .lsu_isu_wb_i            (lsu_isu_wb),
+      .fpu_isu_wb_i            (fpu_isu_wb),
+      .isu_evt_load_replay_o   (isu_evt_load_replay),
+      .isu_pmu_idle_o          (isu_pmu_idle)
+  );
+
+  wk_exu u_exu (
+      .clk_i                   (clk_core_i),
+      .rst_ni                  (rst_n),
+      .isu_exu_req_i           (isu_exu_req),
+      .isu_exu_bru_rr_valid_i  (isu_exu_bru_rr_valid),
+      .isu_exu_bru_rr_ftq_idx_i(isu_exu_bru_rr_ftq_idx),
+      .exu_ftq_rd_idx_o        (exu_ftq_rd_idx),
+      .ftq_exu_rd_start_pc_i   (ftq_exu_rd_start_pc),
+      .ftq_exu_rd_pred_taken_i (ftq_exu_rd_pred_taken),
+      .ftq_exu_rd_br_off_i     (ftq_exu_rd_br_off),
+      .ftq_exu_rd_pred_target_i(ftq_exu_rd_pred_target),
+      .exu_isu_div_busy_o      (exu_isu_div_busy),
+      .exu_isu_div_req_o       (exu_isu_div_req),
+      .isu_exu_div_gnt_i       (isu_exu_div_gnt),
+      .exu_isu_div_wakeup_o    (exu_isu_div_wakeup),
+      .exu_csr_req_o           (exu_csr_req),
+      .csr_exu_rsp_i           (csr_exu_rsp),
+      .exu_isu_wb_o            (exu_isu_wb),
+      .exu_rob_complete_o      (exu_rob_complete),
+      .exu_br_update_o         (exu_br_update),
+      .rob_flush_i             (rob_flush),
+      .exu_pmu_idle_o          (exu_pmu_idle)
+  );
+
+  // ==========================================================================================
+  // Memory: load-store unit, D-cache
+  // ==========================================================================================
+  wk_lsu u_lsu (
+      .clk_i                  (clk_core_i),
+      .rst_ni                 (rst_n),
+      .dis_lsu_valid_i        (dis_lsu_valid),
+      .dis_lsu_uop_i          (dis_lsu_uop),
+      .lsu_dis_lq_tail_o      (lsu_dis_lq_tail),
+      .lsu_dis_sq_tail_o      (lsu_dis_sq_tail),
+      .lsu_dis_lq_free_o      (lsu_dis_lq_free),
+      .lsu_dis_sq_free_o      (lsu_dis_sq_free),
+      .isu_lsu_req_i          (isu_lsu_req),
+      .isu_lsu_std_i          (isu_lsu_std),
+      .lsu_isu_wb_o           (lsu_isu_wb),
+      .lsu_isu_load_spec_o    (lsu_isu_load_spec),
+      .lsu_isu_wakeup_o       (lsu_isu_wakeup),
+      .lsu_rob_complete_o     (lsu_rob_complete),
+      .rob_lsu_commit_loads_i (rob_lsu_commit_loads),
+      .rob_lsu_commit_stores_i(rob_lsu_commit_stores),
+      .rob_lsu_head_i         (rob_lsu_head),
+      .rob_lsu_head_valid_i   (rob_lsu_head_valid),
+      .lsu_rob_sq_empty_o     (lsu_rob_sq_empty),
+      .rob_lsu_dclean_req_i   (rob_lsu_dclean_req),
+      .lsu_rob_dclean_done_o  (lsu_rob_dclean_done),
+      .lsu_rob_replay_valid_o (lsu_rob_replay_valid),
+      .lsu_rob_replay_ptr_o   (lsu_rob_replay_ptr),
+      .exu_br_update_i        (exu_br_update),
+      .rob_flush_i            (rob_flush),
+      .csr_lsu_state_i        (csr_state),
+      .pmu_lsu_dclean_req_i   (1'b0),
+      .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
+      .lsu_pmu_busy_o         (lsu_pmu_busy),
+      .lsu_dc_req_valid_o     (lsu_dc_req_valid),
+      .lsu_dc_req_o           (lsu_dc_req),
+      .lsu_dc_req_gnt_i       (lsu_dc_req_gnt),
+      .lsu_dc_paddr_m2_o      (lsu_dc_paddr_m2),
+      .lsu_dc_kill_m2_o       (lsu_dc_kill_m2),
+      .dc_lsu_rsp_m3_i        (dc_lsu_rsp_m3),
+      .dc_lsu_rdata_m3_i      (dc_lsu_rdata_m3),
+      .dc_lsu_fbdata_m3_i     (dc_lsu_fbdata_m3),
+      .dc_lsu_done_i          (dc_lsu_done),
+      .dc_lsu_fill_i          (dc_lsu_fill),
+      .dc_lsu_mshr_free_i     (dc_lsu_mshr_free),
+      .dc_lsu_mshr_err_i      (dc_lsu_mshr_err),
+      .dc_lsu_mshr_avail_i    (dc_lsu_mshr_avail),
+      .lsu_dc_clean_req_o     (lsu_dc_clean_req),
+      .dc_lsu_clean_done_i    (dc_lsu_clean_done),
+      .dc_biu_dev_valid_o     (dc_biu_dev_valid),
+      .dc_biu_dev_ready_i     (biu_dc_dev_ready),
+      .dc_biu_dev_req_o       (dc_biu_dev_req),
+      .biu_dc_dev_valid_i     (biu_dc_dev_valid),
+      .biu_dc_dev_rsp_i       (biu_dc_dev_rsp)
+  );
+
+  wk_dcache u_dcache (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_n),
+      .lsu_dc_req_valid_i (lsu_dc_req_valid),
+      .lsu_dc_req_i       (lsu_dc_req),
+      .lsu_dc_req_gnt_o   (lsu_dc_req_gnt),
+      .lsu_dc_paddr_m2_i  (lsu_dc_paddr_m2),
+      .lsu_dc_kill_m2_i   (lsu_dc_kill_m2),
+      .dc_lsu_rsp_m3_o    (dc_lsu_rsp_m3),
+      .dc_lsu_rdata_m3_o  (dc_lsu_rdata_m3),
+      .dc_lsu_fbdata_m3_o (dc_lsu_fbdata_m3),
+      .dc_lsu_done_o      (dc_lsu_done),
+      .dc_lsu_fill_o      (dc_lsu_fill),
+      .dc_lsu_mshr_free_o (dc_lsu_mshr_free),
+      .dc_lsu_mshr_err_o  (dc_lsu_mshr_err),
+      .dc_lsu_mshr_avail_o(dc_lsu_mshr_avail),
+      .lsu_dc_clean_req_i (lsu_dc_clean_req),
+      .dc_lsu_clean_done_o(dc_lsu_clean_done),
+      .dc_biu_rd_valid_o  (dc_biu_rd_valid),
+      .dc_biu_rd_ready_i  (biu_dc_rd_ready),
+      .dc_biu_rd_req_o    (dc_biu_rd_req),
+      .biu_dc_rd_valid_i  (biu_dc_rd_valid),
+      .biu_dc_rd_beat_i   (biu_dc_rd_beat),
+      .dc_biu_wr_valid_o  (dc_biu_wr_valid),
+      .dc_biu_wr_ready_i  (biu_dc_wr_ready),
+      .dc_biu_wr_req_o    (dc_biu_wr_req),
+      .biu_dc_wr_valid_i  (biu_dc_wr_valid),
+      .biu_dc_wr_rsp_i    (biu_dc_wr_rsp),
+      .dc_csr_events_o    (dc_evt),
+      .dc_pmu_busy_o      (dc_pmu_busy)
+  );
+
+  // ==========================================================================================
+  // ROB, commit, CSR file
+  // ==========================================================================================
+  wk_rob u_rob (
+      .clk_i                  (clk_core_i),
+      .clk_irq_i              (clk_core_i),
+      .rst_ni                 (rst_n),
+      .hart_id_i              (hart_id_i),
+      .time_i                 (time_i),
+      .irq_m_ext_i            (irq_m_ext_i),
+      .irq_s_ext_i            (irq_s_ext_i),
+      .irq_m_timer_i          (irq_m_timer_i),
+      .irq_m_soft_i           (irq_m_soft_i),
+      .dis_rob_valid_i        (dis_rob_valid),
+      .dis_rob_uop_i          (dis_rob_uop),
+      .rob_dis_tail_o         (rob_dis_tail),
+      .rob_dis_free_o         (rob_dis_free),
+      .rob_dis_empty_o        (rob_dis_empty),
+      .exu_rob_complete_i     (exu_rob_complete),
+      .lsu_rob_complete_i     (lsu_rob_complete),
+      .fpu_rob_complete_i     (fpu_rob_complete),
+      .exu_br_update_i        (exu_br_update),
+      .lsu_rob_replay_valid_i (lsu_rob_replay_valid),
+      .lsu_rob_replay_ptr_i   (lsu_rob_replay_ptr),
+      .lsu_rob_sq_empty_i     (lsu_rob_sq_empty),
+      .rob_lsu_dclean_req_o   (rob_lsu_dclean_req),
+      .lsu_rob_dclean_done_i  (lsu_rob_dclean_done),
+      .rob_lsu_commit_loads_o (rob_lsu_commit_loads),
+      .rob_lsu_commit_stores_o(rob_lsu_commit_stores),
+      .rob_lsu_head_o         (rob_lsu_head),
+      .rob_lsu_head_valid_o   (rob_lsu_head_valid),
+      .rob_ren_commit_o       (rob_ren_commit),
+      .rob_ftq_commit_o       (rob_ftq_commit),
+      .rob_ftq_rd_idx_o       (rob_ftq_rd_idx),
+      .ftq_rob_rd_pc_i        (ftq_rob_rd_pc),
+      .rob_flush_o            (rob_flush),
+      .exu_csr_req_i          (exu_csr_req),
+      .csr_exu_rsp_o          (csr_exu_rsp),
+      .csr_state_o            (csr_state),
+      .csr_mmu_pmp_cfg_o      (),
+      .csr_mmu_pmp_addr_o     (),
+      .evt_csr_events_i       (core_events),
+      .biu_csr_buserr_valid_i (biu_csr_buserr_valid),
+      .biu_csr_buserr_resp_i  (biu_csr_buserr_resp),
+      .biu_csr_buserr_id_i    (biu_csr_buserr_id),
+      .biu_csr_buserr_addr_i  (biu_csr_buserr_addr),
+      .bus_error_irq_o        (bus_error_irq_o),
+      .rob_pmu_wfi_idle_o     (),
+      .csr_pmu_wake_o         (),
+      .trace_o                ()
+  );
+
+  // ==========================================================================================
+  // Bus interface and AXI clock-domain crossing
+  // ==========================================================================================
+  // No page-table walkers yet (doc/known_issues.rst): their read ports stay idle.
+  assign mmu_biu_walk_valid = '0;
+  assign mmu_biu_walk_paddr = '0;
+
+  wk_biu #(
+      .N_WALK(N_WALK)
+  ) u_biu (
+      .clk_i                 (clk_core_i),
+      .rst_ni                (rst_n),
+      .ic_biu_rd_valid_i     (ic_biu_rd_valid),
+      .ic_biu_rd_ready_o     (biu_ic_rd_ready),
+      .ic_biu_rd_req_i       (ic_biu_rd_req),
+      .biu_ic_rd_valid_o     (biu_ic_rd_valid),
+      .biu_ic_rd_beat_o      (biu_ic_rd_beat),
+      .dc_biu_rd_valid_i     (dc_biu_rd_valid),
+      .dc_biu_rd_ready_o     (biu_dc_rd_ready),
+      .dc_biu_rd_req_i       (dc_biu_rd_req),
+      .biu_dc_rd_valid_o     (biu_dc_rd_valid),
+      .biu_dc_rd_beat_o      (biu_dc_rd_beat),
+      .dc_biu_wr_valid_i     (dc_biu_wr_valid),
+      .dc_biu_wr_ready_o     (biu_dc_wr_ready),
+      .dc_biu_wr_req_i       (dc_biu_wr_req),
+      .biu_dc_wr_valid_o     (biu_dc_wr_valid),
+      .biu_dc_wr_rsp_o       (biu_dc_wr_rsp),
+      .dc_biu_dev_valid_i    (dc_biu_dev_valid),
+      .dc_biu_dev_ready_o    (biu_dc_dev_ready),
+      .dc_biu_dev_req_i      (dc_biu_dev_req),
+      .biu_dc_dev_valid_o    (biu_dc_dev_valid),
+      .biu_dc_dev_rsp_o      (biu_dc_dev_rsp),
+      .mmu_biu_walk_valid_i  (mmu_biu_walk_valid),
+      .mmu_biu_walk_ready_o  (biu_mmu_walk_ready),
+      .mmu_biu_walk_paddr_i  (mmu_biu_walk_paddr),
+      .biu_mmu_walk_valid_o  (biu_mmu_walk_valid),
+      .biu_mmu_walk_rsp_o    (biu_mmu_walk_rsp),
+      .biu_csr_buserr_valid_o(biu_csr_buserr_valid),
+      .biu_csr_buserr_resp_o (biu_csr_buserr_resp),
+      .biu_csr_buserr_id_o   (biu_csr_buserr_id),
+      .biu_csr_buserr_addr_o (biu_csr_buserr_addr),
+      .biu_pmu_idle_o        (biu_pmu_idle),
+      .biu_axi_aw_valid_o    (biu_axi_aw_valid),
+      .axi_biu_aw_ready_i    (axi_biu_aw_ready),
+      .biu_axi_aw_o          (biu_axi_aw),
+      .biu_axi_w_valid_o     (biu_axi_w_valid),
+      .axi_biu_w_ready_i     (axi_biu_w_ready),
+      .biu_axi_w_o           (biu_axi_w),
+      .axi_biu_b_valid_i     (axi_biu_b_valid),
+      .biu_axi_b_ready_o     (biu_axi_b_ready),
+      .axi_biu_b_i           (axi_biu_b),
+      .biu_axi_ar_valid_o    (biu_axi_ar_valid),
+      .axi_biu_ar_ready_i    (axi_biu_ar_ready),
+      .biu_axi_ar_o          (biu_axi_ar),
+      .axi_biu_r_valid_i     (axi_biu_r_valid),
+      .biu_axi_r_ready_o     (biu_axi_r_ready),
+      .axi_biu_r_i           (axi_biu_r)
+  );
+
+  wk_axi_cdc u_axi_cdc (
+      .test_en_i         (test_en_i),
+      .clk_core_i        (clk_core_i),
+      .rst_core_ni       (rst_n),
+      .biu_axi_aw_valid_i(biu_axi_aw_valid),
+      .axi_biu_aw_ready_o(axi_biu_aw_ready),
+      .biu_axi_aw_i      (biu_axi_aw),
+      .biu_axi_w_valid_i (biu_axi_w_valid),
+      .axi_biu_w_ready_o (axi_biu_w_ready),
+      .biu_axi_w_i       (biu_axi_w),
+      .axi_biu_b_valid_o (axi_biu_b_valid),
+      .biu_axi_b_ready_i (biu_axi_b_ready),
+      .axi_biu_b_o       (axi_biu_b),
+      .biu_axi_ar_valid_i(biu_axi_ar_valid),
+      .axi_biu_ar_ready_o(axi_biu_ar_ready),
+      .biu_axi_ar_i      (biu_axi_ar),
+      .axi_biu_r_valid_o (axi_biu_r_valid),
+      .biu_axi_r_ready_i (biu_axi_r_ready),
+      .axi_biu_r_o       (axi_biu_r),
+      .clk_axi_i         (clk_axi_i),
+      .rst_axi_ni        (rst_axi_n),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awqos       (m_axi_awqos),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arqos       (m_axi_arqos),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready)
+  );
+
+  // ==========================================================================================
+  // Power controller and Q-Channel: not built yet (doc/known_issues.rst). Every unit runs on
+  // the ungated core clock; the core never accepts a quiesce request.
+  // ==========================================================================================
+  assign qaccept_no = 1'b1;
+  assign qdeny_o = 1'b0;
+  assign qactive_o = 1'b1;
+
+endmodule
