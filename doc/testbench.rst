@@ -1,0 +1,249 @@
+Top-level testbench
+===================
+
+The top-level testbench runs test programs on ``wk_core`` and compares every retired
+instruction with Spike in lockstep. It is module-based SystemVerilog without UVM, built with
+Verilator (``--timing --assert``), in ``dv/``:
+
+=================== ==========================================================================
+folder              contents
+=================== ==========================================================================
+``dv/tb``           ``wk_tb_top`` (top), ``wk_tb_clk_rst`` (clocks and resets)
+``dv/agents``       AXI4 memory agent with the testbench device, its protocol checker and bind,
+                    interrupt agent, Q-Channel agent and checker, shared package, random
+                    generator class, AXI master stimulus and the agent self-test
+``dv/monitor``      retire monitor, its bind into ``wk_rob``, monitor self-test
+``dv/scoreboard``   DPI-C C++ co-simulation (ELF loader, address map, Spike hart, lockstep
+                    scoreboard, reference core), its SystemVerilog imports, scoreboard self-test
+``dv/coverage``     retire-trace covergroups
+``dv/gen``          random instruction program generator
+``dv/tests``        ``test.mk`` (test registry), ``wk_progs.py`` (standalone Spike runs and the
+                    cross-check), ``cases/`` (programs, start-up code, linker script, headers)
+=================== ==========================================================================
+
+Structure
+---------
+
+::
+
+                +-------------------- wk_tb_top ---------------------------------+
+                |                                                                |
+   wk_tb_clk_rst|--clk_core, rst_core_n--+        +--clk_axi, rst_axi_n          |
+                |                        v        v                              |
+                |  wk_irq_agent --irq*, time--> +-----------+ AXI4  +------------+ |
+                |        ^                      |  wk_core  |<----->| wk_axi_mem | |
+                |        | IRQ_SET/CLR          |  +------+ |       |  _agent    | |
+                |        +------------------------|wk_rob| |       | + tb device| |
+                |  wk_qchannel_agent <-Q-Ch->   |  +--+---+ |       | + wk_axi4  | |
+                |                               +-----|-----+       |   _sva     | |
+                |                      trace_o (bind) v             +------------+ |
+                |                         wk_retire_monitor --> wk_retire_cov     |
+                |                                  | DPI-C                          |
+                +----------------------------------|------------------------------+
+                                                   v
+                          lockstep scoreboard: Spike hart (libriscv) + retire log
+
+Clocks and resets
+-----------------
+
+``wk_tb_clk_rst`` drives the core clock at its nominal 2.5 ns period and the AXI clock at a
+period drawn from ``+seed`` between 1.5 and 3 times the core's (in picoseconds), with a random
+phase, so the two are asynchronous and their ratio changes from test to test. Both resets
+fall just after time zero (every asynchronous reset sees an edge) and are released at random,
+different times: the AXI reset first, the core reset later, since the AXI reset may only be
+asserted while the core reset is (Integration, Resets). ``+reset_at=<core cycle>`` asserts
+them again under traffic, core reset first, and releases them as at start. The testbench
+counts core cycles (``wk_tb_pkg::core_cycle``) for the device, the agents and the watchdog.
+
+AXI4 memory agent
+-----------------
+
+``wk_axi_mem_agent`` is the AXI4 slave (128-bit data, 56-bit address, 4-bit ID):
+
+* Memory: an associative array of 16-byte lines, loaded from the ELF image (``+elf``) through
+  the C++ ELF loader; unwritten memory reads as zero, as in Spike. A reset under traffic
+  restores the image.
+* Timing: every request gets a random latency; AWREADY, WREADY and ARREADY are random (W beats
+  are only accepted for a write address already accepted); BVALID and RVALID come with random
+  gaps. Responses of different IDs leave in any order, responses of one ID in request order.
+  Profiles (``+axi_profile``): ``fast`` (always ready, latency 0 to 2), ``default`` (ready
+  70 %, gaps 20 %, latency 2 to 20), ``slow`` (40 %, 40 %, 10 to 80), ``stress`` (30 %, 50 %,
+  0 to 150, read beats of different IDs interleaved); ``+axi_ready_pct``, ``+axi_gap_pct``,
+  ``+axi_lat_min``, ``+axi_lat_max``, ``+axi_interleave`` override single values.
+* Bursts: INCR, WRAP and FIXED; narrow transfers with strobes (device accesses).
+* Errors by address: ``+axi_slverr`` and ``+axi_decerr`` give inclusive hexadecimal windows
+  (``lo-hi,...``, 4 KiB aligned). Defaults: SLVERR 0xF000_0000 to 0xF000_FFFF; DECERR
+  0xF001_0000 to 0xF001_FFFF and 0x2000_0000 to 0x2FFF_FFFF; every address that is neither
+  main memory nor the testbench device is DECERR as well.
+* End of test: ``drain_i`` stops accepting requests; ``idle_o`` rises when nothing is
+  outstanding, ``balanced_o`` while every accepted request got exactly one response. The
+  testbench fails a test that does not end idle and balanced.
+* ``+axi_fault=rlast|bid|rstable`` plants one slave-side protocol fault (checker self-test).
+
+The protocol checker ``wk_axi4_sva`` is bound to the agent (``wk_axi4_bind.sv``). Its
+concurrent assertions: VALID held with a stable payload until READY on all five channels;
+VALIDs low in reset; no reserved burst type; size within the bus; WRAP of 2, 4, 8 or 16 beats
+at an aligned address; no burst across a 4 KiB boundary; WLAST exactly on beat AWLEN; strobes
+within the byte lanes of the beat; BVALID only for an ID with a completed write; RVALID only
+for an ID with an outstanding read; RLAST exactly on beat ARLEN of the oldest read of the ID.
+Per-ID model state is mirrored into registers, so each property sees the state before the
+cycle it checks. Nothing may be outstanding at the end of the simulation.
+
+Testbench device
+----------------
+
+A 4 KiB device (non-cacheable) window at 0x1100_0000, served by the memory agent. The program
+header ``dv/tests/cases/common/wk_test.h`` has the same map.
+
+======== =========== ==== =================================================================
+offset   name        acc  function
+======== =========== ==== =================================================================
+0x00     CONSOLE     W    low byte appended to the test log, a line per newline
+0x08     CYCLE       R    free-running core-cycle counter (64 bit)
+0x10     IRQ_DELAY   W    delay in core cycles applied to the following IRQ_SET / IRQ_CLR
+0x18     IRQ_SET     W    mask of interrupt lines raised after the delay
+0x20     IRQ_CLR     W    mask of interrupt lines lowered after the delay
+0x28     IRQ_LEVEL   R    current line levels
+0x30     SCRATCH     RW   8-byte scratch register, any access size
+0x38     QREQ        W    1 requests a quiesce (QREQn low), 0 releases it
+0x40     QSTATUS     R    {QACTIVE, QDENY, not QACCEPTn, not QREQn}
+======== =========== ==== =================================================================
+
+Line bits: 0 ``irq_m_ext_i``, 1 ``irq_s_ext_i``, 2 ``irq_m_timer_i``, 3 ``irq_m_soft_i``.
+The window sits at 0x1100_0000 rather than 0x1000_0000 because standalone Spike has its UART
+there. The test ends with a store to the ELF symbol ``tohost``: 1 passes, ``code << 1 | 1``
+fails with ``code`` (Spike's HTIF convention, so the same program ends on standalone Spike).
+
+Interrupt and Q-Channel agents
+------------------------------
+
+``wk_irq_agent`` applies the device's line commands after their delay in core cycles and
+drives ``time_i`` (one count per ``+time_div`` core cycles, default 1); the lines fall with the
+core reset. ``wk_qchannel_agent`` is the LPI Q-Channel controller: a quiesce is requested by a
+program (QREQ register) or at ``+qch_req_at`` (released ``+qch_hold`` cycles after
+acceptance); it walks Q_RUN, Q_REQUEST, Q_STOPPED/Q_EXIT or Q_DENIED/Q_CONTINUE and fails on
+no answer within ``+qch_timeout`` cycles. ``wk_qchannel_sva`` (bound) checks the handshake:
+QREQn falls only in Q_RUN and rises only after QACCEPTn or QDENY answered; QACCEPTn falls only
+in Q_REQUEST and rises only in Q_EXIT; QDENY rises only in Q_REQUEST and falls only in
+Q_CONTINUE; never QACCEPTn low with QDENY high.
+
+Retire monitor and scoreboard
+-----------------------------
+
+``wk_retire_monitor`` is bound into ``wk_rob`` (``wk_retire_monitor_bind.sv``) and reads
+``trace_o`` at every edge of the commit unit's clock: valid slots must be contiguous from slot
+0. Each record goes, oldest first, to the scoreboard through DPI-C; the scoreboard writes the
+retire log (``+retire_log``) and compares. The monitor publishes the end of test and the
+first divergence in ``wk_tb_pkg::test_status`` and samples the covergroups.
+
+The scoreboard steps one Spike hart (``libriscv`` of the PyPI package ``spike`` 0.0.5.dev20,
+built into the DPI-C library against the package's headers) per record and compares PC,
+encoding (not for interrupts and fetch faults), privilege, trap, interrupt flag, cause, tval,
+destination register and value, and the memory address, size, write flag and store data.
+Spike is configured as the core: ISA ``+isa`` (``WK_ISA``, now
+``rv64imac_zicsr_zifencei_zicntr_zihpm``; add ``fd`` once the FPU lands), privilege modes
+MSU, 8 PMP regions with 4-byte granularity, hart 0, reset PC 0x8000_0000, the memory map
+above (error windows and unmapped addresses raise access faults, instruction fetch from
+device memory faults, atomic accesses to device memory fault as the PMA of the architecture
+says). With PMP regions present, Spike lets M mode access everything without a PMP entry but
+denies S and U mode: the start-up code opens PMP entry 0 (NAPOT, RWX) over the whole space.
+
+Values the core gets from outside the hart are handed to Spike:
+
+* Interrupts: Spike's pending interrupts are hidden while it steps a record that is not an
+  interrupt, so it never takes one earlier than the core; for an interrupt record the line's
+  mip bit (MEIP, SEIP, MTIP, MSIP) is raised for that step only, and Spike must then take the
+  same interrupt at the same PC (software-set SSIP and STIP stay in Spike's own mip).
+* Reads of cycle, time, instret, the hpmcounters, their M-mode versions, mip and sip: Spike's
+  destination register is overwritten with the core's value after the step.
+* Device loads: Spike's device load returns the bytes of the core's loaded value.
+* Custom M-mode CSRs (0x7C0 to 0x7FF), which Spike does not model: Spike steps past the
+  instruction and takes the core's result.
+
+Handed-over values are marked ``nd`` in the retire log. The first divergence fails the test
+with both records and the last 32 retired records. A reset of the commit unit restarts the
+Spike hart from the ELF image. The retire log has one line per record:
+``<cycle> <priv> 0x<pc> (0x<insn>) [trap|interrupt 0x<cause> 0x<tval>] [x<rd> 0x<value>]
+[load 0x<addr> <bytes> | store 0x<addr> <bytes> 0x<data>] [nd]``.
+
+The cross-check (``test-top_<cfg>_spike_xcheck``, ``dv/tests/wk_progs.py xcheck``) runs
+standalone ``spike --log-commits`` on each deterministic program and compares its trace, from
+the reset vector to the store to ``tohost``, with the retire log (records of traps are not in
+Spike's commit log and are skipped; ``nd`` values are not compared). Standalone Spike gets the
+memory map ``WK_SPIKE_MEM``: main memory without the error windows, and the device page as
+plain memory. Standalone Spike needs ``dtc`` (Debian package ``device-tree-compiler``).
+
+Watchdog and result
+-------------------
+
+``+max_cycles`` (default 2,000,000 core cycles) bounds the test; ``+max_idle`` (default
+20,000) bounds the time without a retirement. At the end the AXI agent drains; the test
+passes only if the program stored 1 to ``tohost`` in step with Spike, the agent ended idle and
+balanced, no assertion fired and no bus-error interrupt was raised (``+allow_bus_error``
+accepts one). The log ends with ``[tb] TEST PASSED`` or ``[tb] TEST FAILED: <reason>`` and the
+exit status follows.
+
+Test programs
+-------------
+
+``dv/tests/cases`` holds the programs, built with ``riscv64-unknown-elf-gcc`` (``-march``
+``WK_MARCH``, ``-O2``, no libc) into ``$(BUILD_DIR)/progs``. ``common/crt0.S`` clears all
+integer registers (the core leaves reset with unknown values), installs the trap handlers,
+opens PMP entry 0, sets the stack, clears ``.bss`` and calls ``main``; ``common/link.ld``
+places everything from 0x8000_0000 with ``tohost``/``fromhost`` in their own section.
+
+The M-mode and S-mode trap handlers are self-checking: a test arms the expectation block
+``wk_exp`` with the ``EXPECT_TRAP``/``EXPECT_TVAL``/``EXPECT_PRIV``/``EXPECT_IRQ`` macros of
+``wk_test.h``; the handler checks cause, trapping PC and xtval, resumes at the armed PC (or
+after the trapping instruction) in the armed privilege and counts the trap. For an interrupt
+it lowers the armed lines through IRQ_CLR and waits until they read low (or clears the
+software-interrupt bit). Any other trap ends the test with fail code 0x700 + cause. Registers
+t6 (and t5 in the macros) are reserved; a0 carries the fail code.
+
+``dv/gen/wk_rand_gen.py --name rand_<int|br|mem|csr|mix>_<seed>`` writes a random program
+(1500 instructions by default; the same name gives the same program): integer and M
+arithmetic on interesting values, forward branches, bounded loops, direct and indirect calls,
+loads and stores of every size with overlapping store-load pairs, AMOs and LR/SC on a 4 KiB
+buffer, CSR read-modify-writes and illegal CSR accesses caught by the handler. It reads no
+counter and no device, so its retire sequence is deterministic.
+
+Self-tests
+----------
+
+These run without the core and must pass:
+
+* ``sb_selftest``: a second Spike hart (``wk_refcore``) plays the core and feeds the
+  scoreboard through the same DPI-C calls as the monitor; a clean run passes, and each planted
+  fault (wrong rd value, rd, PC, encoding, privilege, store data or address, load address,
+  trap cause or tval, a missing or duplicated record, an interrupt the hart cannot take) is
+  reported as a divergence.
+* ``sb_programs``: every program through the reference core, which models the testbench
+  device (interrupt lines after their delay, cycle counter, scratch, console), takes
+  interrupts as its lines rise and perturbs counter reads as a real core's timing would: the
+  programs pass and the hand-over keeps the scoreboard in step.
+* ``spike_programs``: every program that needs no device runs to its pass exit on standalone
+  Spike.
+* ``xcheck_selftest``: the cross-check passes on the reference core's retire logs and catches a
+  corrupted log.
+* ``axi_agent_selftest``: ``wk_axi_master_bfm`` drives the agent with random line, narrow,
+  device and error-window transactions on IDs 0 to 7 under five seeds and all profiles and
+  checks every response against its own image; eight planted faults (stimulus or agent side)
+  must each be reported by the named assertion or data check.
+* ``qchannel_selftest``: the Q-Channel agent against a behavioural device that accepts or
+  denies; two planted device faults must be reported by the protocol checker.
+* ``monitor_selftest_<cfg>``: the retire monitor, built with the configuration's
+  ``wk_retire_t`` and ``COMMIT_W``, fed by the reference core with 0 to COMMIT_W records per
+  cycle.
+
+Running
+-------
+
+``make BUILD_DIR=<dir> test-<name>`` runs one test (``dv/tests/test.mk`` lists them; the first
+run creates ``<dir>/venv`` with Spike and builds the co-simulation library). A top-level test
+is ``top_<edge|sensor>_<program>`` plus ``axi_stress_ldst``, ``axi_stress_mem``,
+``axi_slow_err``, ``reset_traffic`` and ``spike_xcheck``. A test's retire log and Spike log are
+in ``<dir>/top_<cfg>_<test>/``. Plusargs: ``+elf``, ``+seed``, ``+isa``, ``+axi_profile`` and
+the single AXI knobs, ``+axi_slverr``, ``+axi_decerr``, ``+reset_at``, ``+max_cycles``,
+``+max_idle``, ``+time_div``, ``+qch_req_at``, ``+qch_hold``, ``+qch_timeout``,
+``+retire_log``, ``+spike_log``, ``+allow_bus_error``. Coverage: build with
+``--coverage-user`` (Verilator writes ``coverage.dat``).

@@ -1,0 +1,156 @@
+Test plan
+=========
+
+Each feature and requirement figure maps to the program, cover point and make target that
+check it. A top-level test exists for both configurations: ``test-top_edge_<test>`` and
+``test-top_sensor_<test>``; every one compares every retired instruction with Spike
+(``doc/testbench.rst``), so each test checks correct execution as well as its own feature.
+Until the core retires code, every top-level test fails on the watchdog (no retirement);
+the testbench self-tests at the end pass now.
+
+Correct execution
+-----------------
+
+The requirement: every test program retires the same sequence as Spike ``--log-commits``.
+Lockstep comparison in every top-level test; ``test-top_<cfg>_spike_xcheck`` compares the
+retire logs of the deterministic programs with standalone Spike.
+
+================================ ============================================= ===============
+feature                          program (top-level test)                      cover point
+================================ ============================================= ===============
+RV64I register and immediate     ``isa_alu``                                   class alu,
+arithmetic, shifts, compares,                                                  alu_imm,
+lui, auipc                                                                     lui_auipc
+word instructions                ``isa_word``                                  class word
+loads and stores, every size     ``isa_ldst``, ``axi_stress_ldst`` (stress     mem kind x size
+and sign, offsets                profile)
+M extension, division by zero,   ``isa_muldiv``                                class mul, div
+overflow
+every RV64C instruction          ``isa_rvc``                                   rvc quadrants,
+                                                                               class compressed
+A extension: AMOs, LR/SC         ``isa_amo``                                   class amo, lr_sc
+branches, jumps, loops, indirect ``br_patterns`` (24-deep call chain beyond    class branch,
+jumps, returns                   the 16-entry return stack, recursion, a       jal, jalr
+                                 mispredicted return)
+CSR access, read-only and        ``csr_access``                                class csr;
+lower-privilege violations,                                                    trap illegal x
+counter enables                                                                priv
+every synchronous exception      ``trap_sync``, ``axi_err``, ``dev_access``    trap cause x
+                                                                               priv
+delegation, mret/sret, M/S/U     ``trap_deleg``                                trap cause x
+                                                                               priv (S, U)
+interrupts of all four lines,    ``irq_tbdev``                                 interrupt
+masking, priority, delegation                                                  causes
+WFI wake with and without trap   ``irq_wfi``                                   interrupt mti,
+                                                                               mei
+store-to-load forwarding,        ``lsu_forward``, ``rand_mem_*``,              mem kind x size
+partial overlap                  ``axi_stress_mem``
+AXI SLVERR/DECERR on fills and   ``axi_err``, ``axi_slow_err`` (slow profile), trap load/store
+stores, device DECERR            ``trap_sync``                                 access
+device accesses of every size,   ``dev_access``                                mem kind x size
+atomics and fetch on device
+fence.i and modified code        ``fencei_smc``                                class fence
+random streams (fixed seeds)     ``rand_int_1``, ``rand_int_2``,               all
+                                 ``rand_br_1``, ``rand_br_2``,
+                                 ``rand_mem_1``, ``rand_mem_2``,
+                                 ``rand_csr_1``, ``rand_mix_1``,
+                                 ``rand_mix_2``
+reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
+                                 at core cycle 3000)
+retire width                     every test                                    records per
+                                                                               cycle 1..W
+================================ ============================================= ===============
+
+Every test runs from random initial state (``+verilator+rand+reset+2``), with the AXI clock
+ratio and phase, reset release times and AXI timing drawn from the test's seed, and with all
+assertions on.
+
+Requirement figures
+-------------------
+
+Each performance program prints its figure and the requirement's target as
+``PERF <name> <figure> <unit> target <target>``; the figure is printed, not judged against
+the design.
+
+======================================== ================== ================= =============
+requirement                              program            figure            target
+======================================== ================== ================= =============
+IPC on an L1-resident integer checksum   ``perf_fletcher``  ipc x1000         1600
+kernel (Fletcher-64, 4 KiB, C at -O2)
+one prediction per cycle, no bubble on   ``perf_branch``    cycles per taken  1000
+L1-BTB taken hits                                           branch x1000
+load-to-use on a hit                     ``perf_ptrchase``  cycles per load   3000
+                                                            x1000
+L1-BTB miss hitting the L2-BTB: at most  not yet written    bubbles           3
+three bubbles
+prefetcher removes 25 % of L1-BTB demand not yet written    miss reduction    25 %
+misses on the region-transition kernel
+four misses in flight at 80 % of AXI     not yet written    read bandwidth    80 %
+read bandwidth (streaming read)
+fetch within 12 core cycles of a wake    ``irq_wfi``        functional only;  12 cycles
+interrupt after WFI                                         figure not yet
+======================================== ================== ================= =============
+
+Corner cases of the requirements
+--------------------------------
+
+================================================ =============================================
+corner case                                      test
+================================================ =============================================
+prefetch-buffer reservation in flight with a     not yet written (needs the prefetcher and its
+demand miss for the same block and a mispredict  counters; unit testbench of the prediction
+flush                                            unit)
+satp write or sfence.vma during a walk           not yet written (MMU programs come with Sv39)
+forwarded store that later faults                ``axi_err`` (store to an error window with a
+                                                 younger load of the same address)
+Q-Channel request in the cycle of a wake         not yet written (Q-Channel agent and checker
+interrupt with a write-back on AXI               are in place; needs the power controller)
+fence.i racing stale prefetched BTB entries      ``fencei_smc``
+================================================ =============================================
+
+Cover points
+------------
+
+Defined now on the retire trace (``dv/coverage/wk_retire_cov.sv``): instruction class by
+privilege, compressed quadrant, exception cause by privilege, interrupt cause, memory access
+kind by size, records retired per cycle. Built in with ``--coverage-user``; Verilator writes
+``coverage.dat``.
+
+For later, on pipeline internals (bound into the units once they exist): issue mix per cycle
+and port (integer queue 0 to 3 issues, memory and FP queue), flush kinds (mispredict,
+exception, interrupt, ordering replay, CSR side effect, fence.i, sfence.vma), decode-time
+resteer, P3 and P4 overrides, occupancy of ROB, issue queues, LQ, SQ, FTQ, prefetch queue and
+buffer, MSHRs in use, load replays and speculative-wakeup cancels, store-to-load forwarding and
+partial-overlap stalls, memory-ordering violation replays, chain-table slot use, walker
+concurrency, clock-gate enables during idle, Q-Channel states visited.
+
+Testbench self-tests
+--------------------
+
+=========================== ======================================================== =========
+target                      checks                                                   status
+=========================== ======================================================== =========
+``test-sb_selftest``        scoreboard passes a clean run and reports 15 planted     passes
+                            faults (rd value, rd, PC, encoding, privilege, store
+                            data/address, load address, trap cause/tval, missing and
+                            duplicated record, untakeable interrupt)
+``test-sb_programs``        every program passes on the reference core with the      passes
+                            device modelled; interrupt, counter and device hand-over
+``test-spike_programs``     every device-free program passes on standalone Spike     passes
+``test-xcheck_selftest``    cross-check matches on the reference core's retire logs  passes
+                            and catches three corrupted logs
+``test-axi_agent_selftest`` AXI agent under random master stimulus on five seeds and passes
+                            all profiles; eight planted faults reported
+``test-monitor_selftest_*`` retire monitor of each configuration, 0 to COMMIT_W      passes
+                            records per cycle, and a planted divergence
+``test-qchannel_selftest``  Q-Channel agent: accept and deny handshakes; two planted  passes
+                            device faults reported by the checker
+=========================== ======================================================== =========
+
+What ran
+--------
+
+The self-tests above ran and passed on both configurations' packages. The top-level tests
+were built for both configurations against the ``wk_core`` that exists now (which does not
+retire yet) and fail on the watchdog, as they must; no top-level test has run on a retiring
+core, and no requirement figure has been measured.

@@ -1,0 +1,38 @@
+// Binds the AXI4 protocol checker to the AXI memory agent of the testbench.
+bind wk_axi_mem_agent wk_axi4_sva #(
+    .IdW  (IdW),
+    .AddrW(AddrW),
+    .DataW(DataW)
+) u_axi4_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .awid(s_axi_awid),
+    .awaddr(s_axi_awaddr),
+    .awlen(s_axi_awlen),
+    .awsize(s_axi_awsize),
+    .awburst(s_axi_awburst),
+    .awvalid(s_axi_awvalid),
+    .awready(s_axi_awready),
+    .wdata(s_axi_wdata),
+    .wstrb(s_axi_wstrb),
+    .wlast(s_axi_wlast),
+    .wvalid(s_axi_wvalid),
+    .wready(s_axi_wready),
+    .bid(s_axi_bid),
+    .bresp(s_axi_bresp),
+    .bvalid(s_axi_bvalid),
+    .bready(s_axi_bready),
+    .arid(s_axi_arid),
+    .araddr(s_axi_araddr),
+    .arlen(s_axi_arlen),
+    .arsize(s_axi_arsize),
+    .arburst(s_axi_arburst),
+    .arvalid(s_axi_arvalid),
+    .arready(s_axi_arready),
+    .rid(s_axi_rid),
+    .rdata(s_axi_rdata),
+    .rresp(s_axi_rresp),
+    .rlast(s_axi_rlast),
+    .rvalid(s_axi_rvalid),
+    .rready(s_axi_rready)
+);

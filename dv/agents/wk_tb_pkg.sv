@@ -1,0 +1,59 @@
+// wk_tb_pkg: definitions shared by the top-level testbench and its agents: the testbench
+// device register map, the interrupt line bits, the state the agents share (core cycle
+// count, pending interrupt-line commands, Q-Channel commands, end-of-test status) and the
+// random generator class.
+package wk_tb_pkg;
+
+  // Testbench device: 4 KiB window of device (non-cacheable) memory.
+  localparam longint unsigned TbDevBase = 64'h0000_0000_1100_0000;
+  localparam longint unsigned TbDevSize = 64'h1000;
+  localparam int unsigned RegConsole = 'h00;  // W: byte to the console
+  localparam int unsigned RegCycle = 'h08;  // R: core-cycle counter
+  localparam int unsigned RegIrqDelay = 'h10;  // W: delay for the next IRQ_SET/IRQ_CLR
+  localparam int unsigned RegIrqSet = 'h18;  // W: raise lines after the delay
+  localparam int unsigned RegIrqClr = 'h20;  // W: lower lines after the delay
+  localparam int unsigned RegIrqLevel = 'h28;  // R: line levels
+  localparam int unsigned RegScratch = 'h30;  // RW: 8-byte scratch register
+  localparam int unsigned RegQreq = 'h38;  // W: 1 requests quiesce (QREQn low), 0 releases
+  localparam int unsigned RegQstatus = 'h40;  // R: {qactive, qdeny, !qaccept_n, !qreq_n}
+
+  // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
+  localparam int unsigned IrqLines = 4;
+  localparam int unsigned IrqMExt = 0;
+  localparam int unsigned IrqSExt = 1;
+  localparam int unsigned IrqMTimer = 2;
+  localparam int unsigned IrqMSoft = 3;
+
+  // End-of-test status written by the retire monitor.
+  typedef enum int {
+    TestRunning = 0,
+    TestPass = 1,
+    TestFail = 2,
+    TestMismatch = 3,
+    TestError = 4
+  } wk_test_status_e;
+
+  // An interrupt-line change requested through the device, applied by the interrupt agent
+  // after delay core cycles.
+  typedef struct {
+    longint unsigned delay;
+    logic [IrqLines-1:0] mask;
+    bit set;
+  } wk_irq_cmd_t;
+
+  // Shared testbench state. Written by one agent each: core_cycle by the clock generator,
+  // irq_cmd_q and qreq_cmd_q by the memory agent's device, irq_level by the interrupt agent,
+  // q_status by the Q-Channel agent, test_status and retired by the retire monitor.
+  longint unsigned core_cycle = 0;
+  longint unsigned retired = 0;
+  longint unsigned last_retire_cycle = 0;
+  wk_test_status_e test_status = TestRunning;
+  longint unsigned exit_code = 0;
+  logic [IrqLines-1:0] irq_level = '0;
+  logic [3:0] q_status = '0;
+  wk_irq_cmd_t irq_cmd_q[$];
+  bit qreq_cmd_q[$];
+
+  `include "wk_rng.svh"
+
+endpackage

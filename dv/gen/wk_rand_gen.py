@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+"""Random instruction program generator of the top-level tests.
+
+Writes one assembly program for the test programs' start-up code (crt0.S, wk_test.h):
+    wk_rand_gen.py --name rand_<stream>_<seed> -o out.S [--length N]
+Streams: int (integer and M-extension arithmetic), br (forward branches, bounded loops,
+direct and indirect calls), mem (loads, stores, store-load pairs, AMOs, LR/SC on a 4 KiB
+buffer), csr (CSR read-modify-write on scratch and trap CSRs, illegal CSR accesses caught by
+the self-checking handler), mix (all of them). The same name always gives the same program.
+Programs read no counter and no device, so their retire sequence is deterministic: the
+Spike scoreboard checks them, and standalone Spike must run them to the pass exit.
+"""
+import argparse
+import random
+import sys
+
+POOL = [1, 3, 4, 5, 6, 7] + list(range(9, 31))  # x2 sp, x8 memory base, x31 macro scratch
+INTERESTING = [0, 1, 2, -1, -2, 0x7FFFFFFFFFFFFFFF, -0x8000000000000000, 0xFFFFFFFF,
+               0x80000000, 0x7FFFFFFF, 0x100000000, 0x5555555555555555, -0x5555555555555556]
+R_OPS = ["add", "sub", "and", "or", "xor", "sll", "srl", "sra", "slt", "sltu", "addw", "subw",
+         "sllw", "srlw", "sraw", "mul", "mulh", "mulhu", "mulhsu", "mulw", "div", "divu", "rem",
+         "remu", "divw", "divuw", "remw", "remuw"]
+I_OPS = ["addi", "andi", "ori", "xori", "slti", "sltiu", "addiw"]
+SH_OPS = [("slli", 63), ("srli", 63), ("srai", 63), ("slliw", 31), ("srliw", 31), ("sraiw", 31)]
+LOADS = [("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4), ("lwu", 4), ("ld", 8)]
+STORES = [("sb", 1), ("sh", 2), ("sw", 4), ("sd", 8)]
+AMOS = ["amoswap", "amoadd", "amoand", "amoor", "amoxor", "amomax", "amomin", "amomaxu",
+        "amominu"]
+RW_CSRS = ["mscratch", "sscratch", "mepc", "sepc", "mtval", "stval", "mcause", "scause",
+           "mcounteren", "scounteren"]
+RO_CSRS = ["mhartid", "misa"]
+
+
+class Gen:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.out = []
+        self.label = 0
+        self.funcs = 0
+
+    def emit(self, s):
+        self.out.append("  " + s)
+
+    def new_label(self):
+        self.label += 1
+        return f".Lg{self.label}"
+
+    def reg(self, avoid=()):
+        return self.rng.choice([r for r in POOL if r not in avoid])
+
+    def value(self):
+        if self.rng.random() < 0.4:
+            return self.rng.choice(INTERESTING)
+        return self.rng.getrandbits(64) - (1 << 63)
+
+    def int_op(self, avoid=()):
+        r = self.rng.random()
+        d = self.reg(avoid)
+        if r < 0.45:
+            self.emit(f"{self.rng.choice(R_OPS)} x{d}, x{self.reg()}, x{self.reg()}")
+        elif r < 0.7:
+            imm = self.rng.randint(-2048, 2047)
+            self.emit(f"{self.rng.choice(I_OPS)} x{d}, x{self.reg()}, {imm}")
+        elif r < 0.85:
+            op, mx = self.rng.choice(SH_OPS)
+            self.emit(f"{op} x{d}, x{self.reg()}, {self.rng.randint(0, mx)}")
+        elif r < 0.92:
+            self.emit(f"lui x{d}, {self.rng.randint(0, 0xFFFFF):#x}")
+        elif r < 0.96:
+            self.emit(f"auipc x{d}, {self.rng.randint(0, 0xFFFFF):#x}")
+        else:
+            self.emit(f"li x{d}, {self.value()}")
+
+    def mem_op(self):
+        r = self.rng.random()
+        if r < 0.35:
+            op, n = self.rng.choice(LOADS)
+            self.emit(f"{op} x{self.reg()}, {self.offset(n)}(s0)")
+        elif r < 0.65:
+            op, n = self.rng.choice(STORES)
+            self.emit(f"{op} x{self.reg()}, {self.offset(n)}(s0)")
+        elif r < 0.8:
+            # A store and an overlapping load: forwarding or a partial-overlap stall.
+            sop, sn = self.rng.choice(STORES)
+            lop, ln = self.rng.choice(LOADS)
+            off = self.offset(8)
+            self.emit(f"{sop} x{self.reg()}, {off + self.rng.randrange(0, 8, sn)}(s0)")
+            self.emit(f"{lop} x{self.reg()}, {off + self.rng.randrange(0, 8, ln)}(s0)")
+        elif r < 0.9:
+            t = self.reg()
+            width = self.rng.choice(["w", "d"])
+            self.emit(f"addi x{t}, s0, {self.offset(8 if width == 'd' else 4)}")
+            self.emit(f"{self.rng.choice(AMOS)}.{width} x{self.reg()}, x{self.reg()}, (x{t})")
+        else:
+            t = self.reg()
+            width = self.rng.choice(["w", "d"])
+            d = self.reg((t,))
+            self.emit(f"addi x{t}, s0, {self.offset(8 if width == 'd' else 4)}")
+            self.emit(f"lr.{width} x{d}, (x{t})")
+            self.emit(f"sc.{width} x{self.reg((t,))}, x{self.reg()}, (x{t})")
+
+    def offset(self, n):
+        return self.rng.randrange(-2048, 2048 - 8, n)
+
+    def csr_op(self):
+        r = self.rng.random()
+        csr = self.rng.choice(RW_CSRS)
+        if r < 0.5:
+            op = self.rng.choice(["csrrw", "csrrs", "csrrc"])
+            self.emit(f"{op} x{self.reg()}, {csr}, x{self.reg()}")
+        elif r < 0.8:
+            op = self.rng.choice(["csrrwi", "csrrsi", "csrrci"])
+            self.emit(f"{op} x{self.reg()}, {csr}, {self.rng.randint(0, 31)}")
+        elif r < 0.9:
+            self.emit(f"csrr x{self.reg()}, {self.rng.choice(RO_CSRS)}")
+        else:
+            # An illegal CSR access, caught and skipped by the M-mode handler.
+            lab = self.new_label()
+            self.emit(f"EXPECT_TRAP CAUSE_ILLEGAL_INSN, {lab}, 0")
+            self.out.append(f"{lab}:")
+            if self.rng.random() < 0.5:
+                self.emit(f"csrw mhartid, x{self.reg()}")
+            else:
+                self.emit(f"csrr x{self.reg()}, 0x8FF")
+            self.emit(f"CHECK_TRAPPED {0x100 + self.label % 0x100}")
+
+    def branch_block(self, depth=0):
+        r = self.rng.random()
+        if r < 0.5 or depth > 1:
+            br = self.rng.choice(["beq", "bne", "blt", "bge", "bltu", "bgeu"])
+            lab = self.new_label()
+            self.emit(f"{br} x{self.reg()}, x{self.reg()}, {lab}")
+            for _ in range(self.rng.randint(1, 6)):
+                self.int_op()
+            self.out.append(f"{lab}:")
+        elif r < 0.75:
+            c = self.reg()
+            lab = self.new_label()
+            self.emit(f"li x{c}, {self.rng.randint(1, 12)}")
+            self.out.append(f"{lab}:")
+            for _ in range(self.rng.randint(1, 8)):
+                if self.rng.random() < 0.2:
+                    self.branch_block_avoiding(c)
+                else:
+                    self.int_op(avoid=(c,))
+            self.emit(f"addi x{c}, x{c}, -1")
+            self.emit(f"bnez x{c}, {lab}")
+        else:
+            f = self.rng.randrange(self.funcs) if self.funcs else 0
+            if self.rng.random() < 0.5:
+                self.emit(f"call wk_rand_f{f}")
+            else:
+                t = self.reg((1,))
+                self.emit(f"la x{t}, wk_rand_f{f}")
+                self.emit(f"jalr x1, 0(x{t})")
+
+    def branch_block_avoiding(self, c):
+        br = self.rng.choice(["beq", "bne", "blt", "bge", "bltu", "bgeu"])
+        lab = self.new_label()
+        self.emit(f"{br} x{self.reg()}, x{self.reg()}, {lab}")
+        for _ in range(self.rng.randint(1, 4)):
+            self.int_op(avoid=(c,))
+        self.out.append(f"{lab}:")
+
+    def program(self, stream, length):
+        self.funcs = 4
+        self.out += ["#include \"wk_test.h\"", "", "  .data", "  .align 6", "wk_rand_buf:"]
+        for _ in range(512):
+            self.out.append(f"  .dword {self.rng.getrandbits(64):#018x}")
+        self.out += ["", "  .text", "  .globl main", "main:"]
+        self.emit("addi sp, sp, -16")
+        self.emit("sd ra, 0(sp)")
+        self.emit("la s0, wk_rand_buf + 2048")
+        for r in POOL:
+            self.emit(f"li x{r}, {self.value()}")
+        kinds = {"int": ["int"], "br": ["br", "int"], "mem": ["mem", "int"], "csr": ["csr", "int"],
+                 "mix": ["int", "br", "mem", "csr"]}[stream]
+        n = 0
+        while n < length:
+            k = self.rng.choice(kinds)
+            before = len(self.out)
+            if k == "int":
+                self.int_op()
+            elif k == "br":
+                self.branch_block()
+            elif k == "mem":
+                self.mem_op()
+            else:
+                self.csr_op()
+            n += len(self.out) - before
+        self.emit("ld ra, 0(sp)")
+        self.emit("addi sp, sp, 16")
+        self.emit("li a0, 0")
+        self.emit("ret")
+        for f in range(self.funcs):
+            self.out.append(f"wk_rand_f{f}:")
+            for _ in range(self.rng.randint(2, 10)):
+                self.int_op(avoid=(1,))
+            self.emit("ret")
+        return "\n".join(self.out) + "\n"
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__,
+                                 formatter_class=argparse.RawDescriptionHelpFormatter)
+    ap.add_argument("--name", required=True, help="rand_<stream>_<seed>")
+    ap.add_argument("--length", type=int, default=1500)
+    ap.add_argument("-o", "--output", required=True)
+    args = ap.parse_args()
+    parts = args.name.split("_")
+    if len(parts) != 3 or parts[0] != "rand" or parts[1] not in ("int", "br", "mem", "csr", "mix"):
+        sys.exit(f"{args.name}: expected rand_<int|br|mem|csr|mix>_<seed>")
+    stream, seed = parts[1], int(parts[2])
+    text = Gen(seed * 1000 + ["int", "br", "mem", "csr", "mix"].index(stream)).program(
+        stream, args.length)
+    header = (f"/* Generated by dv/gen/wk_rand_gen.py --name {args.name}: "
+              f"stream {stream}, seed {seed}. */\n")
+    with open(args.output, "w") as f:
+        f.write(header + text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

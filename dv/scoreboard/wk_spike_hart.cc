@@ -1,0 +1,216 @@
+// One Spike hart behind the testbench address map: see wk_spike_hart.h.
+#include "wk_spike_hart.h"
+
+#include <cstring>
+#include <iostream>
+
+#include "riscv/encoding.h"
+#include "riscv/mmu.h"
+#include "riscv/trap.h"
+
+namespace {
+
+constexpr uint64_t kPageBytes = 4096;
+constexpr uint64_t kMemBase = 0x80000000ull;
+constexpr uint64_t kMemBytes = 0x80000000ull;
+
+// Commit-log key of a CSR write, as Spike forms it (register number << 4 | 4).
+constexpr reg_t csr_key(unsigned csr) { return (static_cast<reg_t>(csr) << 4) | 4; }
+
+unsigned log2_bytes(unsigned n) {
+  unsigned l = 0;
+  while ((1u << l) < n) l++;
+  return l;
+}
+
+// An instruction that reads or writes mip/sip or mie/sie must see the true pending bits.
+bool touches_interrupt_csr(uint32_t insn) {
+  uint32_t csr = 0;
+  if (!wk_insn_is_csr(insn, csr)) return false;
+  return csr == CSR_MIP || csr == CSR_SIP || csr == CSR_MIE || csr == CSR_SIE;
+}
+
+// SC.W / SC.D: AMO opcode with funct5 00011.
+bool is_store_conditional(uint32_t insn) {
+  return (insn & 0x7F) == 0x2F && (insn >> 27) == 0x03;
+}
+
+}  // namespace
+
+wk_spike_hart::wk_spike_hart(const wk_hart_cfg &cfg, const wk_addr_map &map)
+    : map_(map), isa_(cfg.isa), priv_(cfg.priv), boot_pc_(cfg.boot_pc) {
+  debug_mmu = nullptr;
+  cfg_.isa = isa_.c_str();
+  cfg_.priv = priv_.c_str();
+  cfg_.pmpregions = cfg.pmp_regions;
+  cfg_.pmpgranularity = cfg.pmp_granularity;
+  cfg_.hartids = {static_cast<size_t>(cfg.hart_id)};
+  cfg_.explicit_hartids = true;
+  cfg_.mem_layout = {mem_cfg_t(kMemBase, kMemBytes)};
+  cfg_.start_pc = cfg.boot_pc;
+  log_ = std::fopen(cfg.log_path.empty() ? "/dev/null" : cfg.log_path.c_str(), "w");
+  proc_.reset(new processor_t(isa_.c_str(), priv_.c_str(), &cfg_, this,
+                              static_cast<uint32_t>(cfg.hart_id), false, log_, std::cerr));
+  harts_[cfg.hart_id] = proc_.get();
+  proc_->set_pmp_num(cfg.pmp_regions);
+  proc_->set_pmp_granularity(cfg.pmp_granularity);
+  proc_->enable_log_commits();
+  proc_->reset();
+  proc_->get_state()->pc = boot_pc_;
+}
+
+wk_spike_hart::~wk_spike_hart() {
+  proc_.reset();
+  if (log_) std::fclose(log_);
+}
+
+uint8_t *wk_spike_hart::mem_ptr(uint64_t paddr) {
+  auto &page = pages_[paddr / kPageBytes];
+  if (!page) {
+    page.reset(new uint8_t[kPageBytes]);
+    std::memset(page.get(), 0, kPageBytes);
+  }
+  return page.get() + (paddr % kPageBytes);
+}
+
+bool wk_spike_hart::load_elf(const wk_elf_image &elf, std::string &error) {
+  for (const auto &seg : elf.segments()) {
+    for (size_t i = 0; i < seg.bytes.size(); i++) {
+      const uint64_t a = seg.addr + i;
+      if (map_.kind(a) != WK_ADDR_MEM) {
+        error = "ELF segment byte outside main memory";
+        return false;
+      }
+      *mem_ptr(a) = seg.bytes[i];
+    }
+  }
+  return true;
+}
+
+char *wk_spike_hart::addr_to_mem(reg_t paddr) {
+  if (map_.kind(paddr) != WK_ADDR_MEM) return nullptr;
+  return reinterpret_cast<char *>(mem_ptr(paddr));
+}
+
+bool wk_spike_hart::mmio_fetch(reg_t, size_t, uint8_t *) { return false; }
+
+bool wk_spike_hart::mmio_load(reg_t paddr, size_t len, uint8_t *bytes) {
+  // Device memory supports no atomic access (PMA): the access faults.
+  if (atomic_insn_) return false;
+  if (map_.kind(paddr) != WK_ADDR_DEV || map_.kind(paddr + len - 1) != WK_ADDR_DEV) return false;
+  if (dev_load) return dev_load(paddr, len, bytes);
+  std::memset(bytes, 0, len);
+  return true;
+}
+
+bool wk_spike_hart::mmio_store(reg_t paddr, size_t len, const uint8_t *bytes) {
+  if (atomic_insn_) return false;
+  if (map_.kind(paddr) != WK_ADDR_DEV || map_.kind(paddr + len - 1) != WK_ADDR_DEV) return false;
+  if (dev_store) return dev_store(paddr, len, bytes);
+  return true;
+}
+
+void wk_spike_hart::proc_reset(unsigned) {}
+
+const char *wk_spike_hart::get_symbol(uint64_t) { return nullptr; }
+
+uint64_t wk_spike_hart::pc() const { return proc_->get_state()->pc; }
+
+uint64_t wk_spike_hart::read_csr(unsigned csr) { return proc_->get_csr(csr); }
+
+uint64_t wk_spike_hart::pending_enabled() const {
+  state_t *s = proc_->get_state();
+  return s->mip->read() & s->mie->read();
+}
+
+void wk_spike_hart::set_line_mip(uint64_t mask, uint64_t value) {
+  proc_->get_state()->mip->backdoor_write_with_mask(mask, value);
+}
+
+bool wk_spike_hart::waiting_for_interrupt() { return proc_->is_waiting_for_interrupt(); }
+
+void wk_spike_hart::clear_wfi() { proc_->clear_waiting_for_interrupt(); }
+
+void wk_spike_hart::set_xreg(unsigned rd, uint64_t value) {
+  if (rd != 0) proc_->get_state()->XPR.write(rd, value);
+}
+
+void wk_spike_hart::skip_insn(unsigned length) { proc_->get_state()->pc += length; }
+
+void wk_spike_hart::step(const wk_step_ctl &ctl, wk_retire_rec &out) {
+  state_t *s = proc_->get_state();
+  out = wk_retire_rec();
+  out.pc = s->pc;
+  out.priv = static_cast<uint32_t>(s->prv);
+  try {
+    insn_fetch_t fetch = proc_->get_mmu()->load_insn(s->pc);
+    const uint64_t bits = fetch.insn.bits();
+    out.insn = ((bits & 3) != 3) ? static_cast<uint32_t>(bits & 0xFFFF)
+                                 : static_cast<uint32_t>(bits);
+  } catch (trap_t &) {
+    out.insn = 0;
+  }
+  const uint64_t sc_addr = s->XPR[(out.insn >> 15) & 0x1F];
+  atomic_insn_ = (out.insn & 0x7F) == 0x2F;
+
+  s->log_reg_write.clear();
+  s->log_mem_read.clear();
+  s->log_mem_write.clear();
+  proc_->clear_waiting_for_interrupt();
+  if (ctl.force_mip != 0) s->mip->backdoor_write_with_mask(ctl.force_mip, ctl.force_mip);
+  // Interrupts are taken when the core took one; otherwise pending bits are hidden for
+  // the step so that Spike does not take an interrupt earlier than the core.
+  uint64_t saved_mip = 0;
+  const bool hold = ctl.hold_interrupts && !touches_interrupt_csr(out.insn);
+  if (hold) {
+    saved_mip = s->mip->read();
+    s->mip->backdoor_write_with_mask(~static_cast<reg_t>(0), 0);
+  }
+  proc_->step(1);
+  atomic_insn_ = false;
+  if (hold) s->mip->backdoor_write_with_mask(~static_cast<reg_t>(0), saved_mip);
+  if (ctl.force_mip != 0) s->mip->backdoor_write_with_mask(ctl.force_mip, 0);
+
+  const auto &lw = s->log_reg_write;
+  const bool m_trap = lw.count(csr_key(CSR_MCAUSE)) && lw.count(csr_key(CSR_MEPC));
+  const bool s_trap = lw.count(csr_key(CSR_SCAUSE)) && lw.count(csr_key(CSR_SEPC));
+  if (m_trap || s_trap) {
+    out.trap = true;
+    out.cause = proc_->get_csr(m_trap ? CSR_MCAUSE : CSR_SCAUSE);
+    out.tval = proc_->get_csr(m_trap ? CSR_MTVAL : CSR_STVAL);
+    out.interrupt = (out.cause >> 63) != 0;
+    return;
+  }
+  for (const auto &w : lw) {
+    const reg_t kind = w.first & 0xF;
+    const unsigned reg = static_cast<unsigned>(w.first >> 4);
+    if (kind == 0 && reg != 0) {
+      out.rd_we = true;
+      out.rd = reg;
+      out.rd_value = w.second.v[0];
+    } else if (kind == 1) {
+      out.frd_we = true;
+      out.rd = reg;
+      out.rd_value = w.second.v[0];
+    }
+  }
+  if (!s->log_mem_write.empty()) {
+    const auto &m = s->log_mem_write.back();
+    out.mem_valid = true;
+    out.mem_we = true;
+    out.mem_addr = std::get<0>(m);
+    out.mem_wdata = std::get<1>(m);
+    out.mem_size = log2_bytes(std::get<2>(m));
+  } else if (!s->log_mem_read.empty()) {
+    const auto &m = s->log_mem_read.back();
+    out.mem_valid = true;
+    out.mem_addr = std::get<0>(m);
+    out.mem_size = log2_bytes(std::get<2>(m));
+  } else if (is_store_conditional(out.insn)) {
+    // A failed SC accesses memory without writing it.
+    out.mem_valid = true;
+    out.mem_addr = sc_addr;
+    out.mem_size = ((out.insn >> 12) & 7) == 3 ? 3 : 2;
+  }
+  if (out.mem_we && out.mem_size < 3) out.mem_wdata &= (1ull << (8u << out.mem_size)) - 1;
+}

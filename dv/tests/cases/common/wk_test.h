@@ -1,0 +1,225 @@
+/* Shared definitions of the test programs (assembly and C).
+ *
+ * Testbench device (non-cacheable, served by the AXI memory agent), base WK_TBDEV_BASE:
+ *   0x00 CONSOLE   W   low byte is appended to the test log (line buffered)
+ *   0x08 CYCLE     R   free-running core-cycle counter (64 bit)
+ *   0x10 IRQ_DELAY W   delay in core cycles applied to the following IRQ_SET/IRQ_CLR writes
+ *   0x18 IRQ_SET   W   mask of interrupt lines to raise after the delay
+ *   0x20 IRQ_CLR   W   mask of interrupt lines to lower after the delay
+ *   0x28 IRQ_LEVEL R   current level of the interrupt lines
+ *   0x30 SCRATCH   RW  8-byte scratch register, any access size
+ *   0x38 QREQ      W   1 requests a quiesce (QREQn low), 0 releases it
+ *   0x40 QSTATUS   R   {QACTIVE, QDENY, not QACCEPTn, not QREQn} in bits 3..0
+ * Interrupt line bits: 0 machine external, 1 supervisor external, 2 machine timer,
+ * 3 machine software.
+ *
+ * End of test: a store of (code << 1 | 1) to the symbol tohost; code 0 passes.
+ * Register t6 (x31) is reserved for the checking macros; a0 carries the fail code.
+ */
+#ifndef WK_TEST_H
+#define WK_TEST_H
+
+#define WK_TBDEV_BASE 0x11000000
+#define WK_TBDEV_CONSOLE 0x00
+#define WK_TBDEV_CYCLE 0x08
+#define WK_TBDEV_IRQ_DELAY 0x10
+#define WK_TBDEV_IRQ_SET 0x18
+#define WK_TBDEV_IRQ_CLR 0x20
+#define WK_TBDEV_IRQ_LEVEL 0x28
+#define WK_TBDEV_SCRATCH 0x30
+#define WK_TBDEV_QREQ 0x38
+#define WK_TBDEV_QSTATUS 0x40
+
+#define WK_IRQ_M_EXT 0x1
+#define WK_IRQ_S_EXT 0x2
+#define WK_IRQ_M_TIMER 0x4
+#define WK_IRQ_M_SOFT 0x8
+
+/* Addresses whose AXI accesses the testbench answers with an error response. */
+#define WK_SLVERR_BASE 0xF0000000
+#define WK_DECERR_BASE 0xF0010000
+#define WK_DEV_DECERR_BASE 0x20000000
+
+/* Exception and interrupt causes (privileged architecture, mcause). */
+#define CAUSE_MISALIGNED_FETCH 0
+#define CAUSE_FETCH_ACCESS 1
+#define CAUSE_ILLEGAL_INSN 2
+#define CAUSE_BREAKPOINT 3
+#define CAUSE_MISALIGNED_LOAD 4
+#define CAUSE_LOAD_ACCESS 5
+#define CAUSE_MISALIGNED_STORE 6
+#define CAUSE_STORE_ACCESS 7
+#define CAUSE_ECALL_U 8
+#define CAUSE_ECALL_S 9
+#define CAUSE_ECALL_M 11
+#define IRQ_CAUSE(n) (0x8000000000000000 | (n))
+#define IRQ_SSI 1
+#define IRQ_MSI 3
+#define IRQ_STI 5
+#define IRQ_MTI 7
+#define IRQ_SEI 9
+#define IRQ_MEI 11
+
+/* Fields of the trap expectation block wk_exp (see crt0.S). */
+#define EXP_CAUSE 0
+#define EXP_EPC 8
+#define EXP_TVAL 16
+#define EXP_TVAL_CHECK 24
+#define EXP_RESUME 32
+#define EXP_PRIV 40
+#define EXP_COUNT 48
+#define EXP_IRQ_CLR 56
+#define EXP_NEXT_CAUSE 64
+#define EXP_NEXT_CLR 72
+#define EXP_NONE (-2)
+#define EXP_ANY (-1)
+
+/* Fail codes raised by the trap handlers. */
+#define FAIL_UNEXPECTED_TRAP 0x700
+#define FAIL_TRAP_EPC 0x7E0
+#define FAIL_TRAP_TVAL 0x7E1
+#define FAIL_TIMEOUT 0x7E2
+
+#ifdef __ASSEMBLER__
+
+/* Fails with code when reg differs from the immediate value. */
+.macro CHECK_EQ reg, val, code
+  li t6, \val
+  beq \reg, t6, .Lchk_ok\@
+  li a0, \code
+  j wk_fail
+.Lchk_ok\@:
+.endm
+
+/* Fails with code when the two registers differ. */
+.macro CHECK_REG a, b, code
+  beq \a, \b, .Lchkr_ok\@
+  li a0, \code
+  j wk_fail
+.Lchkr_ok\@:
+.endm
+
+/* Arms the handler for one trap: cause, PC of the trapping instruction (label or EXP_ANY
+ * through t5), and the PC to resume at (0: the next instruction). Uses t5 and t6. */
+.macro EXPECT_TRAP cause, epc_label, resume_label
+  la t6, wk_exp
+  li t5, \cause
+  sd t5, EXP_CAUSE(t6)
+  la t5, \epc_label
+  sd t5, EXP_EPC(t6)
+  la t5, \resume_label
+  sd t5, EXP_RESUME(t6)
+  sd zero, EXP_TVAL_CHECK(t6)
+  li t5, -1
+  sd t5, EXP_PRIV(t6)
+.endm
+
+/* Adds an mtval/stval check to the armed expectation. */
+.macro EXPECT_TVAL reg
+  la t6, wk_exp
+  sd \reg, EXP_TVAL(t6)
+  li t5, 1
+  sd t5, EXP_TVAL_CHECK(t6)
+.endm
+
+/* The handler resumes in privilege priv (0 U, 1 S, 3 M). */
+.macro EXPECT_PRIV priv
+  la t6, wk_exp
+  li t5, \priv
+  sd t5, EXP_PRIV(t6)
+.endm
+
+/* Arms the handler for one interrupt with the given cause; the handler writes clr_mask to
+ * IRQ_CLR and waits for the lines to drop. */
+.macro EXPECT_IRQ cause, clr_mask
+  la t6, wk_exp
+  li t5, \cause
+  sd t5, EXP_CAUSE(t6)
+  li t5, -1
+  sd t5, EXP_EPC(t6)
+  sd t5, EXP_PRIV(t6)
+  sd zero, EXP_TVAL_CHECK(t6)
+  sd zero, EXP_RESUME(t6)
+  li t5, \clr_mask
+  sd t5, EXP_IRQ_CLR(t6)
+.endm
+
+/* Queues a second interrupt expectation, armed when the current one is consumed. */
+.macro EXPECT_NEXT_IRQ cause, clr_mask
+  la t6, wk_exp
+  li t5, \cause
+  sd t5, EXP_NEXT_CAUSE(t6)
+  li t5, \clr_mask
+  sd t5, EXP_NEXT_CLR(t6)
+.endm
+
+/* Fails with code unless the armed expectation was consumed (the trap happened). */
+.macro CHECK_TRAPPED code
+  la t6, wk_exp
+  ld t6, EXP_CAUSE(t6)
+  addi t6, t6, 2
+  beqz t6, .Lchkt_ok\@
+  li a0, \code
+  j wk_fail
+.Lchkt_ok\@:
+.endm
+
+/* Writes a device register: reg offset, value register. Uses t6. */
+.macro TBDEV_WRITE off, reg
+  li t6, WK_TBDEV_BASE
+  sd \reg, \off(t6)
+.endm
+
+/* Waits until the trap count reaches count, at most 200000 iterations. */
+.macro WAIT_TRAPS count, code
+  li t5, 200000
+.Lwait\@:
+  la t6, wk_exp
+  ld t6, EXP_COUNT(t6)
+  li a0, \count
+  bge t6, a0, .Lwait_done\@
+  addi t5, t5, -1
+  bnez t5, .Lwait\@
+  li a0, \code
+  j wk_fail
+.Lwait_done\@:
+.endm
+
+/* Enters a lower privilege at label: priv 1 S, 0 U. Uses t5, t6. */
+.macro ENTER_PRIV priv, label
+  li t6, 0x1800
+  csrc mstatus, t6
+  li t6, (\priv << 11)
+  csrs mstatus, t6
+  la t5, \label
+  csrw mepc, t5
+  mret
+.endm
+
+#else
+
+#include <stdint.h>
+
+#define WK_TBDEV_REG(off) (*(volatile uint64_t *)(uintptr_t)(WK_TBDEV_BASE + (off)))
+
+void wk_putc(int c);
+void wk_puts(const char *s);
+void wk_putu(uint64_t v);
+void wk_report(const char *name, uint64_t figure, const char *unit, uint64_t target);
+void wk_fail(uint64_t code) __attribute__((noreturn));
+void wk_pass(void) __attribute__((noreturn));
+
+static inline uint64_t wk_rdcycle(void) {
+  uint64_t v;
+  __asm__ volatile("csrr %0, mcycle" : "=r"(v));
+  return v;
+}
+
+static inline uint64_t wk_rdinstret(void) {
+  uint64_t v;
+  __asm__ volatile("csrr %0, minstret" : "=r"(v));
+  return v;
+}
+
+#endif
+#endif

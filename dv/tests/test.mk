@@ -1,0 +1,273 @@
+# Top-level testbench of wk_core: the Spike co-simulation library, the test programs, the
+# top-level tests of both configurations and the testbench self-tests (doc/testbench.rst,
+# doc/testplan.rst).
+#
+#   make test-top_edge_<prog>      one program on the edge-application core (likewise sensor)
+#   make test-top_edge_spike_xcheck  retire logs of the deterministic programs against
+#                                  standalone Spike --log-commits
+#   make test-sb_selftest test-sb_programs test-spike_programs test-xcheck_selftest
+#   make test-axi_agent_selftest test-monitor_selftest_edge
+#
+# WK_ISA is Spike's ISA string (add f and d once the FPU lands); WK_SEED the base seed.
+
+WK_PYTHON ?= python3
+WK_RV_GCC ?= riscv64-unknown-elf-gcc
+WK_CXX ?= g++
+WK_SPIKE_VERSION := 0.0.5.dev20
+WK_ISA ?= rv64imac_zicsr_zifencei_zicntr_zihpm
+WK_MARCH ?= rv64imac_zicsr_zifencei
+WK_SEED ?= 1
+# AXI error windows of the memory agent (inclusive, hex), and the matching memory map of
+# standalone Spike: main memory without the windows, plus the testbench device page.
+WK_SLVERR ?= F0000000-F000FFFF
+WK_DECERR ?= F0010000-F001FFFF,20000000-2FFFFFFF
+WK_SPIKE_MEM ?= -m0x80000000:0x70000000,0xf0020000:0xffe0000,0x11000000:0x1000
+
+WK_VENV := $(BUILD_DIR)/venv
+WK_SPIKE_STAMP := $(BUILD_DIR)/spike.stamp
+WK_SPIKE_DATA := $(BUILD_DIR)/spike
+WK_SPIKE := $(WK_VENV)/bin/spike
+WK_COSIM_DIR := $(BUILD_DIR)/cosim
+WK_COSIM_LIB := $(WK_COSIM_DIR)/libwk_cosim.a
+WK_PROG_DIR := $(BUILD_DIR)/progs
+WK_CASES := dv/tests/cases
+WK_PROGS_PY := $(WK_PYTHON) dv/tests/wk_progs.py
+
+# ---------------------------------------------------------------------------------------
+# Test programs
+# ---------------------------------------------------------------------------------------
+WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns csr_access \
+               trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi
+WK_PERF := perf_fletcher perf_branch perf_ptrchase
+WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
+             rand_mix_1 rand_mix_2
+WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM)
+# Programs that need no testbench device (they run on standalone Spike) ...
+WK_SPIKE_PROGS := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns \
+                  csr_access trap_sync trap_deleg lsu_forward axi_err fencei_smc $(WK_PERF) \
+                  $(WK_RANDOM)
+# ... and of those, the ones whose retire sequence does not depend on timing (cross-check).
+WK_XCHECK_PROGS := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns \
+                   csr_access trap_sync lsu_forward axi_err fencei_smc $(WK_RANDOM)
+WK_ELF = $(WK_PROG_DIR)/$(1).elf
+
+WK_RV_FLAGS := -march=$(WK_MARCH) -mabi=lp64 -mcmodel=medany -static -nostdlib -nostartfiles \
+               -O2 -Wl,--no-warn-rwx-segments -I$(WK_CASES)/common -T $(WK_CASES)/common/link.ld
+WK_RV_START := $(WK_CASES)/common/crt0.S $(WK_CASES)/common/wk_lib.c
+WK_RV_DEPS := $(WK_RV_START) $(WK_CASES)/common/link.ld $(wildcard $(WK_CASES)/common/*.h)
+
+$(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.S $(WK_RV_DEPS)
+	@mkdir -p $(@D)
+	$(WK_RV_GCC) $(WK_RV_FLAGS) $(WK_RV_START) $< -o $@
+
+$(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.c $(WK_RV_DEPS)
+	@mkdir -p $(@D)
+	$(WK_RV_GCC) $(WK_RV_FLAGS) $(WK_RV_START) $< -o $@
+
+$(WK_PROG_DIR)/%.elf: $(WK_PROG_DIR)/gen/%.S $(WK_RV_DEPS)
+	$(WK_RV_GCC) $(WK_RV_FLAGS) -I$(WK_CASES) $(WK_RV_START) $< -o $@
+
+$(WK_PROG_DIR)/gen/%.S: dv/gen/wk_rand_gen.py
+	@mkdir -p $(@D)
+	$(WK_PYTHON) dv/gen/wk_rand_gen.py --name $* -o $@
+
+.PRECIOUS: $(WK_PROG_DIR)/gen/%.S
+
+# ---------------------------------------------------------------------------------------
+# Spike (PyPI package, in a virtual environment) and the co-simulation library
+# ---------------------------------------------------------------------------------------
+$(WK_SPIKE_STAMP):
+	@mkdir -p $(BUILD_DIR)
+	$(WK_PYTHON) -m venv $(WK_VENV)
+	$(WK_VENV)/bin/pip install --quiet spike==$(WK_SPIKE_VERSION)
+	ln -sfn "$$($(WK_VENV)/bin/python -c 'import os, riscv; \
+	  print(os.path.join(os.path.dirname(riscv.__file__), "data"))')" $(WK_SPIKE_DATA)
+	test -f $(WK_SPIKE_DATA)/lib/libriscv.so && test -d $(WK_SPIKE_DATA)/include/riscv
+	touch $@
+
+# The package's libriscv.so is built with the pre-C++11 std::string ABI: the co-simulation
+# objects use it too, and only C types cross the DPI-C boundary into the simulator.
+WK_COSIM_SRC := $(wildcard dv/scoreboard/*.cc)
+WK_COSIM_OBJ := $(patsubst dv/scoreboard/%.cc,$(WK_COSIM_DIR)/%.o,$(WK_COSIM_SRC))
+WK_COSIM_CXXFLAGS := -std=c++20 -O2 -fPIC -Wall -D_GLIBCXX_USE_CXX11_ABI=0 -Idv/scoreboard \
+                     -I$(WK_SPIKE_DATA)/include -I$(WK_SPIKE_DATA)/include/softfloat
+# (No commas: the flags pass through $(call ...) arguments.)
+WK_COSIM_LDFLAGS = $(abspath $(WK_COSIM_LIB)) -L$(abspath $(WK_SPIKE_DATA))/lib -lriscv \
+                   -Xlinker -rpath -Xlinker $(abspath $(WK_SPIKE_DATA))/lib
+
+$(WK_COSIM_DIR)/%.o: dv/scoreboard/%.cc $(wildcard dv/scoreboard/*.h) $(WK_SPIKE_STAMP)
+	@mkdir -p $(@D)
+	$(WK_CXX) $(WK_COSIM_CXXFLAGS) -c $< -o $@
+
+$(WK_COSIM_LIB): $(WK_COSIM_OBJ)
+	rm -f $@
+	ar rcs $@ $^
+
+# ---------------------------------------------------------------------------------------
+# Top-level testbench, one build per configuration
+# ---------------------------------------------------------------------------------------
+WK_TB_SV := dv/scoreboard/wk_cosim_pkg.sv dv/agents/wk_tb_pkg.sv dv/agents/wk_axi4_sva.sv \
+            dv/agents/wk_axi_mem_agent.sv dv/agents/wk_axi4_bind.sv dv/agents/wk_irq_agent.sv \
+            dv/agents/wk_qchannel_sva.sv dv/agents/wk_qchannel_agent.sv \
+            dv/agents/wk_qchannel_bind.sv dv/tb/wk_tb_clk_rst.sv dv/tb/wk_tb_top.sv
+WK_MON_SV := dv/coverage/wk_retire_cov.sv dv/monitor/wk_retire_monitor.sv
+# The retire monitor binds into the commit unit; until the commit unit exists the
+# testbench builds without it and every program fails on the watchdog.
+WK_TB_BIND := $(if $(wildcard rtl/rob/wk_rob.sv),$(WK_MON_SV) dv/monitor/wk_retire_monitor_bind.sv)
+WK_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv)
+WK_VLT_TB := $(VERILATOR_TB_FLAGS) -Wno-lint -Wno-style -Idv/agents
+
+define wk_tb_build
+WK_TB_BIN_$(1) := $(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top
+$(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top: $(WK_COSIM_LIB) $(WK_TB_SV) $(WK_MON_SV) $(WK_RTL_DEPS)
+	@$$(call run_check,tb_$(1),$(VERILATOR) $(WK_VLT_TB) --Mdir $(BUILD_DIR)/tb_$(1)/obj \
+	  --top-module wk_tb_top -f rtl/wk_$(1).f $(WK_TB_SV) $(WK_TB_BIND) \
+	  -LDFLAGS '$(WK_COSIM_LDFLAGS)')
+endef
+$(foreach c,$(CONFIGS),$(eval $(call wk_tb_build,$(c))))
+
+# $(call wk_top_test,config,test name,program,plusargs): one program on the core.
+WK_TOP_ARGS = +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) +isa=$(WK_ISA) \
+              +axi_slverr=$(WK_SLVERR) +axi_decerr=$(WK_DECERR)
+# Each top-level test has its own fixed seed (clock ratio, reset times, AXI timing).
+WK_SEED_LIST := $(WK_SEED)
+define wk_top_test
+TOP_TESTS += top_$(1)_$(2)
+WK_SEED_LIST += x
+test-top_$(1)_$(2): $$(WK_TB_BIN_$(1)) $(call WK_ELF,$(3))
+	@$$(call run_check,top_$(1)_$(2),$$(WK_TB_BIN_$(1)) \
+	  $$(call WK_TOP_ARGS,$(1),$(words $(WK_SEED_LIST))) +elf=$(call WK_ELF,$(3)) \
+	  +retire_log=$(BUILD_DIR)/top_$(1)_$(2)/retire.log \
+	  +spike_log=$(BUILD_DIR)/top_$(1)_$(2)/spike.log $(4))
+endef
+
+# Programs on the default AXI profile, then the special runs: the whole load/store and
+# error programs under the stress and slow profiles, and a reset under traffic.
+define wk_top_tests
+$(foreach p,$(WK_PROGS),$(eval $(call wk_top_test,$(1),$(p),$(p),)))
+$(eval $(call wk_top_test,$(1),axi_stress_ldst,isa_ldst,+axi_profile=stress))
+$(eval $(call wk_top_test,$(1),axi_stress_mem,rand_mem_1,+axi_profile=stress))
+$(eval $(call wk_top_test,$(1),axi_slow_err,axi_err,+axi_profile=slow))
+$(eval $(call wk_top_test,$(1),reset_traffic,rand_mem_2,+reset_at=3000))
+TOP_TESTS += top_$(1)_spike_xcheck
+test-top_$(1)_spike_xcheck: $(foreach p,$(WK_XCHECK_PROGS),test-top_$(1)_$(p)) $(WK_SPIKE_STAMP)
+	@$$(call run_check,top_$(1)_spike_xcheck,$(foreach p,$(WK_XCHECK_PROGS),$(WK_PROGS_PY) \
+	  xcheck --spike $(WK_SPIKE) --isa $(WK_ISA) --mem=$$(WK_SPIKE_MEM) $(call WK_ELF,$(p)) \
+	  $(BUILD_DIR)/top_$(1)_$(p)/retire.log &&) true)
+endef
+$(foreach c,$(CONFIGS),$(eval $(call wk_top_tests,$(c))))
+
+# ---------------------------------------------------------------------------------------
+# Self-tests of the testbench (they pass without the core)
+# ---------------------------------------------------------------------------------------
+WK_SB_BIN := $(BUILD_DIR)/sb_selftest_tb/obj/Vwk_sb_selftest_tb
+WK_AXI_BIN := $(BUILD_DIR)/axi_agent_tb/obj/Vwk_axi_agent_selftest_tb
+
+$(WK_SB_BIN): $(WK_COSIM_LIB) dv/scoreboard/wk_cosim_pkg.sv dv/scoreboard/wk_sb_selftest_tb.sv
+	@$(call run_check,sb_selftest_tb,$(VERILATOR) $(WK_VLT_TB) \
+	  --Mdir $(BUILD_DIR)/sb_selftest_tb/obj --top-module wk_sb_selftest_tb \
+	  dv/scoreboard/wk_cosim_pkg.sv dv/scoreboard/wk_sb_selftest_tb.sv \
+	  -LDFLAGS '$(WK_COSIM_LDFLAGS)')
+
+WK_AXI_SV := dv/scoreboard/wk_cosim_pkg.sv dv/agents/wk_tb_pkg.sv dv/agents/wk_axi4_sva.sv \
+             dv/agents/wk_axi_mem_agent.sv dv/agents/wk_axi_master_bfm.sv \
+             dv/agents/wk_axi4_bind.sv dv/agents/wk_axi_agent_selftest_tb.sv
+$(WK_AXI_BIN): $(WK_COSIM_LIB) $(WK_AXI_SV)
+	@$(call run_check,axi_agent_tb,$(VERILATOR) $(WK_VLT_TB) \
+	  --Mdir $(BUILD_DIR)/axi_agent_tb/obj --top-module wk_axi_agent_selftest_tb $(WK_AXI_SV) \
+	  -LDFLAGS '$(WK_COSIM_LDFLAGS)')
+
+WK_SB_RUN = $(WK_SB_BIN) +verilator+rand+reset+2 +isa=$(WK_ISA) +axi_slverr=$(WK_SLVERR) \
+            +axi_decerr=$(WK_DECERR)
+# Faults the scoreboard must catch: (fault, program, record index).
+WK_SB_FAULTS := rd_value:isa_ldst:150 pc:isa_ldst:200 insn:isa_alu:120 priv:trap_deleg:400 \
+                rd:isa_muldiv:80 store_data:isa_ldst:60 store_addr:lsu_forward:90 \
+                load_addr:isa_ldst:100 missing:br_patterns:300 duplicate:br_patterns:310 \
+                spurious_irq:isa_alu:200 trap_cause:trap_sync:50 trap_tval:trap_sync:50 \
+                rd_value:irq_tbdev:500 pc:rand_mix_1:1000
+WK_SB_FAULT_ELFS := $(sort $(foreach f,$(WK_SB_FAULTS),$(call WK_ELF,$(word 2,$(subst :, ,$(f))))))
+
+TOP_TESTS += sb_selftest
+test-sb_selftest: $(WK_SB_BIN) $(WK_SB_FAULT_ELFS) $(call WK_ELF,isa_alu)
+	@$(call run_check,sb_selftest,$(WK_SB_RUN) +elf=$(call WK_ELF,isa_alu) +expect=pass \
+	  $(foreach f,$(WK_SB_FAULTS),&& $(WK_SB_RUN) +expect=mismatch \
+	  +fault=$(word 1,$(subst :, ,$(f))) +elf=$(call WK_ELF,$(word 2,$(subst :, ,$(f)))) \
+	  +fault_at=$(word 3,$(subst :, ,$(f)))))
+
+# Every program through the reference core and the scoreboard: the programs pass on Spike
+# with the testbench device modelled, and the hand-over of interrupts, counters and device
+# loads keeps the scoreboard in step.
+TOP_TESTS += sb_programs
+test-sb_programs: $(WK_SB_BIN) $(foreach p,$(WK_PROGS),$(call WK_ELF,$(p)))
+	@$(call run_check,sb_programs,$(foreach p,$(WK_PROGS),$(WK_SB_RUN) +expect=pass \
+	  +elf=$(call WK_ELF,$(p)) +seed=$(words $(p) $(WK_SEED)) \
+	  +retire_log=$(BUILD_DIR)/sb_programs/$(p).retire.log &&) true)
+
+TOP_TESTS += spike_programs
+test-spike_programs: $(WK_SPIKE_STAMP) $(foreach p,$(WK_SPIKE_PROGS),$(call WK_ELF,$(p)))
+	@$(call run_check,spike_programs,$(WK_PROGS_PY) spike --spike $(WK_SPIKE) --isa $(WK_ISA) \
+	  --mem=$(WK_SPIKE_MEM) $(foreach p,$(WK_SPIKE_PROGS),$(call WK_ELF,$(p))))
+
+# The cross-check on the reference core's retire logs: they match standalone Spike, and a
+# corrupted log is caught.
+TOP_TESTS += xcheck_selftest
+test-xcheck_selftest: test-sb_programs $(WK_SPIKE_STAMP)
+	@$(call run_check,xcheck_selftest,$(foreach p,$(WK_XCHECK_PROGS),$(WK_PROGS_PY) xcheck \
+	  --spike $(WK_SPIKE) --isa $(WK_ISA) --mem=$(WK_SPIKE_MEM) $(call WK_ELF,$(p)) \
+	  $(BUILD_DIR)/sb_programs/$(p).retire.log &&) \
+	  $(foreach p,isa_alu rand_mem_1 trap_sync,$(WK_PROGS_PY) xcheck --mutate --spike $(WK_SPIKE) \
+	  --isa $(WK_ISA) --mem=$(WK_SPIKE_MEM) $(call WK_ELF,$(p)) \
+	  $(BUILD_DIR)/sb_programs/$(p).retire.log &&) true)
+
+# The AXI memory agent under the master stimulus: passes on several seeds and profiles; a
+# planted protocol or data fault (stimulus side or agent side) must be reported.
+WK_AXI_RUN = $(WK_AXI_BIN) +verilator+rand+reset+2 +elf=$(call WK_ELF,isa_ldst)
+WK_AXI_FAULTS := bfm_fault=wlast:a_wlast bfm_fault=wrap_len:a_aw_legal \
+                 bfm_fault=unstable:a_aw_stable bfm_fault=cross4k:a_ar_legal \
+                 bfm_fault=data:got axi_fault=rlast:a_rlast axi_fault=bid:a_b_id \
+                 axi_fault=rstable:a_r_stable
+TOP_TESTS += axi_agent_selftest
+test-axi_agent_selftest: $(WK_AXI_BIN) $(call WK_ELF,isa_ldst)
+	@$(call run_check,axi_agent_selftest,$(WK_AXI_RUN) +seed=1 \
+	  && $(WK_AXI_RUN) +seed=2 +bfm_n=1000 && $(WK_AXI_RUN) +seed=3 +axi_profile=stress \
+	  && $(WK_AXI_RUN) +seed=4 +axi_profile=fast && $(WK_AXI_RUN) +seed=5 +axi_profile=slow \
+	  $(foreach f,$(WK_AXI_FAULTS),&& $(WK_PROGS_PY) run --expect fail \
+	  --grep $(word 2,$(subst :, ,$(f))) -- $(WK_AXI_RUN) +$(word 1,$(subst :, ,$(f)))))
+
+# The retire monitor of each configuration (its record type and width from wk_pkg and
+# wk_cfg_pkg) fed by the reference core, 0 to COMMIT_W records per cycle.
+WK_MON_TB_SV := dv/scoreboard/wk_cosim_pkg.sv dv/agents/wk_tb_pkg.sv $(WK_MON_SV) \
+                dv/monitor/wk_monitor_selftest_tb.sv
+define wk_monitor_selftest
+WK_MON_BIN_$(1) := $(BUILD_DIR)/monitor_tb_$(1)/obj/Vwk_monitor_selftest_tb
+$(BUILD_DIR)/monitor_tb_$(1)/obj/Vwk_monitor_selftest_tb: $(WK_COSIM_LIB) $(WK_MON_TB_SV) \
+  rtl/wk_$(1).f rtl/pkg/wk_pkg.sv rtl/pkg/wk_cfg_pkg_$(1).sv
+	@$$(call run_check,monitor_tb_$(1),$(VERILATOR) $(WK_VLT_TB) \
+	  --Mdir $(BUILD_DIR)/monitor_tb_$(1)/obj --top-module wk_monitor_selftest_tb \
+	  rtl/pkg/wk_cfg_pkg_$(1).sv rtl/pkg/wk_pkg.sv $(WK_MON_TB_SV) \
+	  -LDFLAGS '$(WK_COSIM_LDFLAGS)')
+TOP_TESTS += monitor_selftest_$(1)
+test-monitor_selftest_$(1): $$(WK_MON_BIN_$(1)) \
+  $(foreach p,isa_ldst irq_tbdev rand_mix_1,$(call WK_ELF,$(p)))
+	@$$(call run_check,monitor_selftest_$(1),$(foreach p,isa_ldst irq_tbdev rand_mix_1, \
+	  $$(WK_MON_BIN_$(1)) +verilator+rand+reset+2 +elf=$(call WK_ELF,$(p)) \
+	  +retire_log=$(BUILD_DIR)/monitor_selftest_$(1)/$(p).retire.log &&) \
+	  $$(WK_MON_BIN_$(1)) +elf=$(call WK_ELF,isa_ldst) +fault=store_data +fault_at=80)
+endef
+$(foreach c,$(CONFIGS),$(eval $(call wk_monitor_selftest,$(c))))
+
+# The Q-Channel agent against a behavioural device that accepts or denies; planted device
+# faults must be reported by the protocol checker.
+WK_QCH_SV := dv/agents/wk_tb_pkg.sv dv/agents/wk_qchannel_sva.sv dv/agents/wk_qchannel_agent.sv \
+             dv/agents/wk_qchannel_bind.sv dv/agents/wk_qchannel_selftest_tb.sv
+WK_QCH_BIN := $(BUILD_DIR)/qchannel_tb/obj/Vwk_qchannel_selftest_tb
+$(WK_QCH_BIN): $(WK_QCH_SV)
+	@$(call run_check,qchannel_tb,$(VERILATOR) $(WK_VLT_TB) --Mdir $(BUILD_DIR)/qchannel_tb/obj \
+	  --top-module wk_qchannel_selftest_tb $(WK_QCH_SV))
+WK_QCH_RUN = $(WK_QCH_BIN) +verilator+rand+reset+2 +qch_req_at=100 +qch_hold=50
+TOP_TESTS += qchannel_selftest
+test-qchannel_selftest: $(WK_QCH_BIN)
+	@$(call run_check,qchannel_selftest,$(WK_QCH_RUN) && $(WK_QCH_RUN) +dev_deny \
+	  && $(WK_PROGS_PY) run --expect fail --grep a_no_accept_and_deny -- $(WK_QCH_RUN) \
+	  +dev_fault=accept_deny && $(WK_PROGS_PY) run --expect fail --grep a_accept_rise -- \
+	  $(WK_QCH_RUN) +dev_fault=early_exit)
