@@ -117,7 +117,7 @@ module wk_decode
   assign unused_inputs = ^{rob_flush_i.kind, rob_flush_i.pc, exu_br_update_i.br_tag,
                            exu_br_update_i.rob_ptr, exu_br_update_i.lq_ptr,
                            exu_br_update_i.sq_ptr, exu_br_update_i.ftq_idx,
-                           exu_br_update_i.pc_off, exu_br_update_i.br_type,
+                           exu_br_update_i.pc_off, exu_br_update_i.br_type, exu_br_update_i.br_rvc,
                            exu_br_update_i.taken, exu_br_update_i.target,
                            csr_state_i.priv, csr_state_i.ld_st_priv, csr_state_i.sum,
                            csr_state_i.mxr, csr_state_i.satp_mode, csr_state_i.satp_asid,

@@ -506,6 +506,7 @@ module wk_decoder
       uop_o = '0;
       uop_o.exc_valid = 1'b1;
       uop_o.exc_cause = fetch_i.exc_valid ? fetch_i.exc_cause : EXC_ILLEGAL;
+      uop_o.exc_upper = fetch_i.exc_valid && fetch_i.exc_upper;
     end else if (dec.nop_if_x0 && (rd == RegZero)) begin
       uop_o = '0;
     end else if (dec.uop.op == OP_ECALL) begin
@@ -521,9 +522,31 @@ module wk_decoder
     uop_o.ftq_last = fetch_i.ftq_last;
     uop_o.pred_taken = fetch_i.pred_taken;
     uop_o.insn = fetch_i.raw;
+    uop_o.br_type = (uop_o.exc_valid || (uop_o.fu != FU_BRU)) ? BR_NONE : br_type;
+  end
+
+  // BTB type of a branch or jump, with the return-stack hints of the ISA: x1 and x5 are link
+  // registers; a jump that writes one is a call, a jalr that reads one and writes none a
+  // return (the BRU reports it with a mispredict, and the BTB entry is written with it).
+  function automatic logic is_link(logic [4:0] r);
+    return (r == 5'd1) || (r == 5'd5);
+  endfunction
+
+  wk_br_type_e br_type;
+  always_comb begin
+    case (dec.uop.op)
+      OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU: br_type = BR_COND;
+      OP_JAL: br_type = is_link(dec.uop.ldst) ? BR_CALL : BR_JUMP;
+      OP_JALR: begin
+        if (is_link(dec.uop.ldst)) br_type = BR_ICALL;
+        else if (is_link(dec.uop.lrs1)) br_type = BR_RET;
+        else br_type = BR_IJUMP;
+      end
+      default: br_type = BR_NONE;
+    endcase
   end
 
   logic unused_fetch;
-  assign unused_fetch = ^{fetch_i.pc, fetch_i.exc_upper};
+  assign unused_fetch = ^{fetch_i.pc};
 
 endmodule

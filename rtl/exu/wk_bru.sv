@@ -57,6 +57,7 @@ module wk_bru
   assign target = {sum[VADDR_W-1:1], is_jalr ? 1'b0 : sum[0]};
   assign link = pc + (uop.is_rvc ? 64'd2 : 64'd4);
 
+
   always_comb begin
     case (uop.op)
       OP_BEQ:  cond = (req_i.rs1 == req_i.rs2);
@@ -99,7 +100,8 @@ module wk_bru
     br_update_o.sq_ptr = uop.sq_ptr;
     br_update_o.ftq_idx = uop.ftq_idx;
     br_update_o.pc_off = uop.pc_off;
-    br_update_o.br_type = is_cond ? BR_COND : (is_jalr ? BR_IJUMP : BR_JUMP);
+    br_update_o.br_type = uop.br_type;
+    br_update_o.br_rvc = uop.is_rvc;
     br_update_o.taken = taken;
     br_update_o.target = taken ? target : link;
   end

@@ -241,7 +241,7 @@ module wk_ftq
           br_valid: 1'b1,
           br_type: exu_br_update_i.br_type,
           br_off: exu_br_update_i.pc_off,
-          br_rvc: 1'b0,  // wk_br_update_t carries no instruction size
+          br_rvc: exu_br_update_i.br_rvc,
           alt: 1'b0,
           taken: exu_br_update_i.taken,
           target: exu_br_update_i.target
@@ -324,7 +324,7 @@ module wk_ftq
         br_type: exu_br_update_i.br_type,
         taken: exu_br_update_i.taken,
         br_pc: {red_start[VADDR_W-1:FETCH_BLOCK_OFF_W], exu_br_update_i.pc_off, 1'b0},
-        br_rvc: 1'b0
+        br_rvc: exu_br_update_i.br_rvc
     };
     if (flush_v) begin
       // The oldest uncommitted block, if any survives the flush's commit step.

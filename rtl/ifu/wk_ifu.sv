@@ -344,7 +344,7 @@ module wk_ifu
                             ibuf_busy, rob_flush_i.pc, exu_br_update_i.br_tag,
                             exu_br_update_i.rob_ptr, exu_br_update_i.lq_ptr,
                             exu_br_update_i.sq_ptr, exu_br_update_i.pc_off,
-                            exu_br_update_i.br_type, exu_br_update_i.taken,
+                            exu_br_update_i.br_type, exu_br_update_i.br_rvc, exu_br_update_i.taken,
                             exu_br_update_i.target};
 
 endmodule

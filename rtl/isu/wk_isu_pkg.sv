@@ -126,6 +126,7 @@ package wk_isu_pkg;
     e.pc_off = uop.pc_off;
     e.is_rvc = uop.is_rvc;
     e.pred_taken = uop.pred_taken;
+    e.br_type = uop.br_type;
     return e;
   endfunction
 

@@ -706,6 +706,6 @@ module wk_lsu_pipe
   assign unused_rs = ^{isu_lsu_req_i.rs2, isu_lsu_req_i.rs3, iu.fu, iu.word, iu.mem_aq,
                        iu.mem_rl, iu.csr_imm, iu.csr_write, iu.fcvt_unsigned, iu.fp_dbl, iu.rm,
                        iu.rs2_used, iu.br_alloc, iu.br_tag, iu.ftq_idx, iu.pc_off, iu.is_rvc,
-                       iu.pred_taken, m3a_uop_q.lq_ptr.wrap};
+                       iu.pred_taken, iu.br_type, m3a_uop_q.lq_ptr.wrap};
 
 endmodule

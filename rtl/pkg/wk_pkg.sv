@@ -426,9 +426,11 @@ package wk_pkg;
     logic          ftq_last;       // last instruction of its fetch block
     logic          pred_taken;     // the fetch block's predicted taken branch is this op
     logic [31:0]   insn;           // encoding as fetched (16-bit ones in [15:0])
+    wk_br_type_e   br_type;        // BTB type of a branch or jump (BR_NONE otherwise)
     // Decode-time exception (fetch fault, illegal, ecall, ebreak)
     logic          exc_valid;
     wk_exc_cause_e exc_cause;
+    logic          exc_upper;      // fetch fault on the upper half: xtval is PC + 2
   } wk_uop_t;
 
   // ==========================================================================================
@@ -480,6 +482,7 @@ package wk_pkg;
     wk_ftq_idx_t   ftq_idx;
     wk_fetch_off_t pc_off;
     wk_br_type_e   br_type;
+    logic          br_rvc;      // the branch is a 16-bit instruction
     logic          taken;
     wk_vaddr_t     target;      // the correct next PC (taken target or fall-through)
   } wk_br_update_t;
@@ -537,6 +540,7 @@ package wk_pkg;
     wk_fetch_off_t pc_off;
     logic          is_rvc;
     logic          pred_taken;
+    wk_br_type_e   br_type;
   } wk_exec_uop_t;
 
   // Issue to an execution unit: payload and operand values at the start of its first

@@ -170,6 +170,8 @@ module tb_alu_bru;
     v.req.uop.op = ops[$urandom_range(8)];
     v.req.uop.fu = FU_BRU;
     v.req.uop.is_rvc = ($urandom_range(1) != 0);
+    // The decoder's BTB type passes through to the resolution.
+    v.req.uop.br_type = wk_br_type_e'($urandom_range(6));
     v.req.uop.pc_off = wk_fetch_off_t'($urandom());
     v.req.uop.br_alloc = (v.req.uop.op != OP_JAL) && (v.req.uop.op != OP_AUIPC);
     v.req.uop.br_tag = wk_br_tag_t'($urandom());
@@ -245,7 +247,8 @@ module tb_alu_bru;
       if (bru_update.br_tag !== v.req.uop.br_tag || bru_update.rob_ptr !== v.req.uop.rob_ptr ||
           bru_update.lq_ptr !== v.req.uop.lq_ptr || bru_update.sq_ptr !== v.req.uop.sq_ptr ||
           bru_update.ftq_idx !== v.req.uop.ftq_idx || bru_update.pc_off !== v.req.uop.pc_off ||
-          bru_update.br_type !== (is_cond ? BR_COND : BR_IJUMP)) begin
+          bru_update.br_type !== v.req.uop.br_type ||
+          bru_update.br_rvc !== v.req.uop.is_rvc) begin
         fail("resolution fields wrong");
       end
     end

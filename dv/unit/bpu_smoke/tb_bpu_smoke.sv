@@ -428,6 +428,7 @@ module tb_bpu_smoke #(
         ftq_idx: idx,
         pc_off: 4'd2,
         br_type: BR_COND,
+        br_rvc: 1'b0,
         taken: 1'b1,
         target: PcF
     };
@@ -466,6 +467,7 @@ module tb_bpu_smoke #(
         ftq_idx: idx,
         pc_off: 4'd2,
         br_type: BR_COND,
+        br_rvc: 1'b0,
         taken: 1'b0,
         target: PcE + 64'd72
     };

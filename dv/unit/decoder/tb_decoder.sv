@@ -86,6 +86,20 @@ module tb_decoder;
   // ---------------------------------------------------------------------------------------
   // Part 1: generated vectors
   // ---------------------------------------------------------------------------------------
+
+  // BTB type of a branch or jump (the ISA's return-address hints: x1 and x5 are link
+  // registers; a jump writing one is a call, a jalr reading one and writing none a return).
+  function automatic wk_br_type_e ref_br_type(wk_op_e op, logic [4:0] rd, logic [4:0] rs1);
+    bit rd_link = (rd == 5'd1) || (rd == 5'd5);
+    bit rs1_link = (rs1 == 5'd1) || (rs1 == 5'd5);
+    case (op)
+      OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU: return BR_COND;
+      OP_JAL: return rd_link ? BR_CALL : BR_JUMP;
+      OP_JALR: return rd_link ? BR_ICALL : (rs1_link ? BR_RET : BR_IJUMP);
+      default: return BR_NONE;
+    endcase
+  endfunction
+
   task automatic run_vectors(string path);
     int fd;
     int n;
@@ -138,6 +152,7 @@ module tb_decoder;
         e.br_alloc = exp_v[25][0];
         e.exc_valid = exp_v[26][0];
         e.exc_cause = wk_exc_cause_e'(exp_v[27][4:0]);
+        if (!e.exc_valid) e.br_type = ref_br_type(e.op, e.ldst, e.lrs1);
       end
       // Front-end fields and the encoding come from the fetch instruction.
       e.ftq_idx = fetch.ftq_idx;
