@@ -215,7 +215,12 @@ module wk_ftq
     if (ovr_sq) squash_idx_q <= bpu_ftq_ovr_i.ftq_idx;
   end
 
-  assign ftq_ifu_squash_o     = squash_q;
+  // The fetch unit moves its age reference to a resteer's block at F4, a cycle before the
+  // resteer reaches this queue; a squash registered from an override in that cycle names a
+  // block after the new reference, which the age compare would read as the oldest block. The
+  // resteer drops that block anyway (tail and fetch pointer return to after its block), so the
+  // squash is not sent.
+  assign ftq_ifu_squash_o     = squash_q && !ifu_ftq_resteer_i.valid;
   assign ftq_ifu_squash_idx_o = squash_idx_q;
 
   // ==========================================================================================
