@@ -115,6 +115,9 @@ module wk_axi_mem_agent
   longint unsigned n_b = 0;
   longint unsigned n_ar = 0;
   longint unsigned n_r_bursts = 0;
+  // Requests outstanding when a reset under traffic discarded them (they get no response).
+  longint unsigned n_aw_dropped = 0;
+  longint unsigned n_ar_dropped = 0;
   longint unsigned n_w_beats = 0;
   longint unsigned n_r_beats = 0;
   longint unsigned n_err_resp = 0;
@@ -344,6 +347,8 @@ module wk_axi_mem_agent
     burst_t nb;
     longint unsigned a;
     if (!rst_ni) begin
+      n_aw_dropped = n_aw - n_b;
+      n_ar_dropped = n_ar - n_r_bursts;
       aw_q.delete();
       b_q.delete();
       ar_q.delete();
@@ -484,7 +489,7 @@ module wk_axi_mem_agent
         fault_done = 1;
       end
       idle_o <= aw_q.size() == 0 && b_q.size() == 0 && ar_q.size() == 0;
-      balanced_o <= n_aw == n_b && n_ar == n_r_bursts;
+      balanced_o <= n_aw == n_b + n_aw_dropped && n_ar == n_r_bursts + n_ar_dropped;
     end
   end
 
@@ -495,6 +500,9 @@ module wk_axi_mem_agent
              n_w_beats, n_ar, n_r_bursts, n_r_beats);
     $display("[axi mem]   error responses %0d, out of order %0d, outstanding %0d/%0d/%0d",
              n_err_resp, n_reordered, aw_q.size(), b_q.size(), ar_q.size());
+    if (n_aw_dropped + n_ar_dropped != 0) begin
+      $display("[axi mem]   discarded by reset: AW %0d, AR %0d", n_aw_dropped, n_ar_dropped);
+    end
   endfunction
 
 endmodule
