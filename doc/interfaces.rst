@@ -55,7 +55,13 @@ Ordering and recovery
   than ``rob_ptr``, the LSU sets its LQ and SQ allocation pointers to ``lq_ptr``/``sq_ptr``,
   rename restores checkpoint ``br_tag``, the FTQ squashes the entries younger than
   ``ftq_idx`` and corrects that one, and the prediction unit restarts at ``target`` with the
-  history and return stack of that FTQ entry. Everything in the front end, decode and rename
+  history and return stack of that FTQ entry. The message also carries the branch's BTB
+  type ``br_type`` and size ``br_rvc``, with which the FTQ corrects the BTB entry: the decoder
+  classifies every branch and jump with the ISA's return-address hints (``x1`` and ``x5`` are
+  link registers; ``jal`` or ``jalr`` writing one is a call, ``BR_CALL`` or ``BR_ICALL``; a
+  ``jalr`` reading one and writing none is a return, ``BR_RET``), so that a call or return
+  first seen at resolution is predicted through the return stack afterwards, and a 16-bit
+  call pushes PC + 2. Everything in the front end, decode and rename
   is younger than any op in execution and is dropped on a mispredict, including ops being
   dispatched in that cycle.
 * **Flush** ``wk_flush_t`` (``rob`` to everyone): when ``valid``, every uncommitted op in every
@@ -65,8 +71,15 @@ Ordering and recovery
 * **Decode-time resteer** ``wk_resteer_t`` (``ifu`` to ``ftq`` and ``bpu``): found at F3
   pre-decode; drops the rest of the block and every younger front-end state, squashes the
   FTQ entries younger than ``ftq_idx``, corrects that entry, and corrects or invalidates the
-  BTB entry of the block. Priority of redirects to the prediction unit: flush, mispredict,
+  BTB entry of the block. The size of the resteering branch travels beside it
+  (``ifu_ftq_resteer_rvc``). Priority of redirects to the prediction unit: flush, mispredict,
   resteer, P4 override, P3 override.
+* **Squash** (``ftq`` to ``ifu`` and ``dec``: ``ftq_ifu_squash``, ``ftq_ifu_squash_idx``): an
+  override that changes the end of a block fetch already holds drops that block and every
+  younger one in the cycle after the override; the FTQ hands the corrected block again. The
+  index is always a block fetch has taken since its last redirect: the fetch unit moves its
+  age reference to a resteer's block one cycle before the resteer reaches the FTQ, so the FTQ
+  withholds a squash in the cycle a resteer arrives (the resteer drops that block anyway).
 
 Front end
 ---------
@@ -87,7 +100,8 @@ Front end
 ``ifu`` to ``dec``: instruction group ``wk_fetch_insn_t [DECODE_W]``
   ``ifu_dec_valid_o[DECODE_W]`` and ``dec_ifu_ready_i``: the whole group moves when ready.
   Each instruction carries its FTQ index, PC offset, full PC (for decode checks), the
-  last-in-block and predicted-taken flags and any fetch fault.
+  last-in-block and predicted-taken flags and any fetch fault, with ``exc_upper`` when only the
+  upper half of a straddling instruction faulted (the ROB then writes PC + 2 to ``xtval``).
 
 ``dec`` to ``ren``: ``wk_uop_t [DECODE_W]``
   ``dec_ren_valid[DECODE_W]`` and ``ren_dec_ready``: the whole group moves when ready. The
@@ -116,6 +130,8 @@ Rename, dispatch, issue
 ``dis`` to ``isu``: ``dis_isu_valid[DECODE_W]`` with ``wk_uop_t``
   The isu offers per-queue free counts ``isu_dis_free_int``, ``_mem``, ``_fp`` (registered,
   conservative). The isu owns the busy table: it looks up operand readiness at dispatch.
+  ``dis_isu_valid`` and ``dis_lsu_valid`` mark only the slots of the group that go to that
+  unit, so unlike the other groups they can have gaps; slot order is still age order.
 
 ``dis`` to ``lsu``: allocation
   ``dis_lsu_valid[DECODE_W]`` with ``wk_uop_t``; the LSU offers ``lsu_dis_lq_tail``,

@@ -110,17 +110,20 @@ WK_TB_SV := dv/scoreboard/wk_cosim_pkg.sv dv/agents/wk_tb_pkg.sv dv/agents/wk_ax
             dv/agents/wk_axi_mem_agent.sv dv/agents/wk_axi4_bind.sv dv/agents/wk_irq_agent.sv \
             dv/agents/wk_qchannel_sva.sv dv/agents/wk_qchannel_agent.sv \
             dv/agents/wk_qchannel_bind.sv dv/tb/wk_tb_clk_rst.sv dv/tb/wk_tb_top.sv
-WK_MON_SV := dv/coverage/wk_retire_cov.sv dv/monitor/wk_retire_monitor.sv
+WK_MON_SV := dv/coverage/wk_retire_cov.sv dv/monitor/wk_retire_monitor.sv \
+             dv/coverage/wk_pipe_cov.sv dv/coverage/wk_pipe_cov_bind.sv
 # The retire monitor binds into the commit unit; until the commit unit exists the
 # testbench builds without it and every program fails on the watchdog.
 WK_TB_BIND := $(if $(wildcard rtl/rob/wk_rob.sv),$(WK_MON_SV) dv/monitor/wk_retire_monitor_bind.sv)
 WK_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv)
 WK_VLT_TB := $(VERILATOR_TB_FLAGS) -Wno-lint -Wno-style -Idv/agents
+# The top-level testbench also collects the covergroups of dv/coverage (--coverage-user).
+WK_VLT_TB_TOP := $(WK_VLT_TB) --coverage-user
 
 define wk_tb_build
 WK_TB_BIN_$(1) := $(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top
 $(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top: $(WK_COSIM_LIB) $(WK_TB_SV) $(WK_MON_SV) $(WK_RTL_DEPS)
-	@$$(call run_check,tb_$(1),$(VERILATOR) $(WK_VLT_TB) --Mdir $(BUILD_DIR)/tb_$(1)/obj \
+	@$$(call run_check,tb_$(1),$(VERILATOR) $(WK_VLT_TB_TOP) --Mdir $(BUILD_DIR)/tb_$(1)/obj \
 	  --top-module wk_tb_top -f rtl/wk_$(1).f $(WK_TB_SV) $(WK_TB_BIND) \
 	  -LDFLAGS '$(WK_COSIM_LDFLAGS)')
 endef
@@ -129,14 +132,16 @@ $(foreach c,$(CONFIGS),$(eval $(call wk_tb_build,$(c))))
 # $(call wk_top_test,config,test name,program,plusargs): one program on the core.
 WK_TOP_ARGS = +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) +isa=$(WK_ISA) \
               +axi_slverr=$(WK_SLVERR) +axi_decerr=$(WK_DECERR)
-# Each top-level test has its own fixed seed (clock ratio, reset times, AXI timing).
-WK_SEED_LIST := $(WK_SEED)
+# Each top-level test has its own fixed seed (clock ratio, reset times, AXI timing), drawn
+# from its name so that adding a test changes no other test's seed.
+WK_TEST_SEED = $(shell echo $$(( $$(printf '%s' '$(1)' | cksum | cut -d' ' -f1) % 99991 \
+               + $(WK_SEED) )))
 define wk_top_test
 TOP_TESTS += top_$(1)_$(2)
-WK_SEED_LIST += x
 test-top_$(1)_$(2): $$(WK_TB_BIN_$(1)) $(call WK_ELF,$(3))
 	@$$(call run_check,top_$(1)_$(2),$$(WK_TB_BIN_$(1)) \
-	  $$(call WK_TOP_ARGS,$(1),$(words $(WK_SEED_LIST))) +elf=$(call WK_ELF,$(3)) \
+	  $$(call WK_TOP_ARGS,$(1),$(call WK_TEST_SEED,top_$(1)_$(2))) +elf=$(call WK_ELF,$(3)) \
+	  +verilator+coverage+file+$(BUILD_DIR)/top_$(1)_$(2)/coverage.dat \
 	  +retire_log=$(BUILD_DIR)/top_$(1)_$(2)/retire.log \
 	  +spike_log=$(BUILD_DIR)/top_$(1)_$(2)/spike.log $(4))
 endef
@@ -271,3 +276,18 @@ test-qchannel_selftest: $(WK_QCH_BIN)
 	  && $(WK_PROGS_PY) run --expect fail --grep a_no_accept_and_deny -- $(WK_QCH_RUN) \
 	  +dev_fault=accept_deny && $(WK_PROGS_PY) run --expect fail --grep a_accept_rise -- \
 	  $(WK_QCH_RUN) +dev_fault=early_exit)
+
+# ---------------------------------------------------------------------------------------
+# Covergroups of the top-level tests (not part of `make test`): merges the coverage data
+# files of the top-level runs in $(BUILD_DIR) and lists every cover point with its count.
+# ---------------------------------------------------------------------------------------
+.PHONY: coverage-top
+coverage-top:
+	@mkdir -p $(BUILD_DIR)/coverage_top
+	@test -n "$(wildcard $(BUILD_DIR)/top_*/coverage.dat)" || \
+	  { echo "no coverage data: run the top-level tests first"; exit 1; }
+	verilator_coverage --write $(BUILD_DIR)/coverage_top/top.dat \
+	  $(wildcard $(BUILD_DIR)/top_*/coverage.dat)
+	verilator_coverage --write-info $(BUILD_DIR)/coverage_top/top.info \
+	  $(BUILD_DIR)/coverage_top/top.dat
+	$(WK_PYTHON) dv/coverage/wk_cov_report.py $(BUILD_DIR)/coverage_top/top.dat
