@@ -1,8 +1,9 @@
-/* Taken-branch throughput: a loop body of 16 taken jumps, each starting a new fetch block,
- * plus the loop's own taken branch, so every prediction is an L1-BTB taken hit once warm.
- * After a warm-up pass the program measures mcycle over the timed passes and prints the
- * cycles per taken branch (x1000) with the requirement's target of one prediction per
- * cycle. */
+/* Taken-branch throughput: a loop body of 15 taken jumps, each starting a new fetch block,
+ * plus the loop's own taken branch (16 taken branches per iteration), so every prediction is
+ * an L1-BTB taken hit once warm. After a warm-up run the program times a run of ITER and one
+ * of 2 * ITER iterations with mcycle; their difference is ITER iterations without the fixed
+ * cost of the call, the return, the loop exit and the counter reads. It prints the cycles per
+ * taken branch (x1000) with the requirement's target of one prediction per cycle. */
 #include "wk_test.h"
 
 #define ITER 200
@@ -24,22 +25,31 @@ main:
   sd ra, 0(sp)
   sd s0, 8(sp)
   sd s1, 16(sp)
-  li a0, 20
+  li a0, ITER
   call chain
   csrr s0, mcycle
   li a0, ITER
   call chain
   csrr s1, mcycle
   sub s1, s1, s0
+  csrr s0, mcycle
+  li a0, 2 * ITER
+  call chain
+  csrr t0, mcycle
+  sub t0, t0, s0
+  /* The difference of the two runs: ITER iterations of 16 taken branches. */
+  sub s1, t0, s1
   la a0, name_cyc
   mv a1, s1
   la a2, unit_cyc
   li a3, 0
   call wk_report
-  /* 17 taken branches per iteration. */
+  /* Rounded to the nearest unit: the fixed costs of the two runs can differ by a cycle. */
   li t0, 1000
   mul a1, s1, t0
-  li t0, ITER * 17
+  li t0, (ITER * 16) / 2
+  add a1, a1, t0
+  li t0, ITER * 16
   divu a1, a1, t0
   la a0, name_cpb
   la a2, unit_cpb
@@ -52,7 +62,7 @@ main:
   li a0, 0
   ret
 
-/* chain(a0): a0 iterations of 16 jumps and a loop branch. */
+/* chain(a0): a0 iterations of 15 jumps and a loop branch. */
   .align 5
 chain:
   j 1f

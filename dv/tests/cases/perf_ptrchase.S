@@ -1,7 +1,9 @@
 /* Load-to-use latency on a D-cache hit: a pointer chase through a 1 KiB ring of 64-byte
- * nodes (resident in the L1 after a warm-up lap); each load's address is the previous
- * load's data. The program prints the cycles per load (x1000) with the requirement's target
- * of three cycles. */
+ * nodes (resident in the L1 after a warm-up run); each load's address is the previous
+ * load's data. The program times a chase of LAPS laps and one of 2 * LAPS laps with mcycle;
+ * their difference is LAPS laps without the fixed cost of the call, the return, the loop
+ * exit and the counter reads. It prints the cycles per load (x1000) with the requirement's
+ * target of three cycles. */
 #include "wk_test.h"
 
 #define NODES 16
@@ -45,25 +47,35 @@ main:
   addi t1, t1, 1
   li t2, NODES
   blt t1, t2, 1b
-  /* Warm-up lap, then the timed laps (8 loads per loop iteration). */
+  /* Warm-up run, then the two timed runs (8 loads per loop iteration). */
   la a0, ring
-  li a1, NODES / 8
+  li a1, LAPS * NODES / 8
   call chase
   li a1, LAPS * NODES / 8
   csrr s0, mcycle
   call chase
   csrr s1, mcycle
-  /* The chase must end where it started: 16 steps return to node 0. */
+  sub s1, s1, s0
+  li a1, 2 * LAPS * NODES / 8
+  csrr s0, mcycle
+  call chase
+  csrr t0, mcycle
+  sub t0, t0, s0
+  /* The difference of the two runs: LAPS laps. */
+  sub s1, t0, s1
+  /* The chase must end where it started: every lap returns to node 0. */
   la t0, ring
   CHECK_REG a0, t0, 1
-  sub s1, s1, s0
   la a0, name_cyc
   mv a1, s1
   la a2, unit_cyc
   li a3, 0
   call wk_report
+  /* Rounded to the nearest unit: the fixed costs of the two runs can differ by a cycle. */
   li t0, 1000
   mul a1, s1, t0
+  li t0, (LAPS * NODES) / 2
+  add a1, a1, t0
   li t0, LAPS * NODES
   divu a1, a1, t0
   la a0, name_cpl

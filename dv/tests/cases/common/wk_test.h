@@ -209,15 +209,17 @@ void wk_report(const char *name, uint64_t figure, const char *unit, uint64_t tar
 void wk_fail(uint64_t code) __attribute__((noreturn));
 void wk_pass(void) __attribute__((noreturn));
 
+/* The memory clobber keeps the compiler from moving loads, stores and calls across a
+   counter read, so that a timed region holds exactly the code written between two reads. */
 static inline uint64_t wk_rdcycle(void) {
   uint64_t v;
-  __asm__ volatile("csrr %0, mcycle" : "=r"(v));
+  __asm__ volatile("csrr %0, mcycle" : "=r"(v) : : "memory");
   return v;
 }
 
 static inline uint64_t wk_rdinstret(void) {
   uint64_t v;
-  __asm__ volatile("csrr %0, minstret" : "=r"(v));
+  __asm__ volatile("csrr %0, minstret" : "=r"(v) : : "memory");
   return v;
 }
 
