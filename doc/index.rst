@@ -24,4 +24,5 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    registers
    testbench
    testplan
+   testplan_iq
    known_issues
