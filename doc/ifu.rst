@@ -20,7 +20,9 @@ tags and fetch-directed prefetch, invalidate-all, fill-error faults, the Bare-mo
 buffer and the decode-time resteer.
 
 Not built yet: Sv39 translation (the ITLB port group is there: virtual address in, physical
-address, fault and miss out; ``wk_itlb_bare`` always hits). PMP checks of fetches.
+address, fault, fault cause and miss out; ``wk_itlb_bare`` always hits). A miss already holds
+the F2 access (see the miss and replay rules of the I-cache section) and a fault keeps the ITLB's cause, so an Sv39 ITLB
+and its walker request are the only additions. PMP checks of fetches.
 
 Modules
 -------
@@ -63,31 +65,40 @@ access      address             issued when
 first       *S*                 always; start parcels *s* .. min(*s* + 7, *E*)
 second      ``S`` with bit 4    *E* > *s* + 7; start parcels *s* + 8 .. *E*
             set
-line end    ``{S[63:6] + 1,     *E* = 15 and *S* lies in the upper region of its line:
-            6'b0}``             parcel *E* + 1 is parcel 0 of the next line (one parcel)
+line end    ``{S[63:6] + 1,     the block is predicted taken at *E* = 15 and *S* lies in the
+            6'b0}``             upper region of its line: parcel *E* + 1 is parcel 0 of the
+                                next line (one parcel)
 =========== =================== ===========================================================
 
-The line-end access is issued for every such block, whether or not its last instruction
-straddles the line, because the sequencer issues it before the aligner knows. It costs one
-access per 64 bytes of straight-line code (16 bytes per cycle becomes 12.8) and, when the next
-line misses and the parcel is not needed, a wait for that fill. Its benefit is that no
-instruction is ever split between two blocks' accesses, so a block never waits for its
-successor and a squash or resteer never leaves half an instruction behind.
+A block that falls through at the end of a line (*E* = 15, not predicted taken, upper region)
+gets no line-end access: its successor is the block at the next region (`FTQ obligations`_),
+whose first access reads parcel 0 of the next line anyway. A four-byte instruction at parcel
+15 leaves its low half pending in the aligner, and the next block's first access completes it
+(see the skipped parcel below). So sequential code reads 16 bytes per access, four accesses per line.
+A block predicted taken at parcel 15 of the upper region is followed by its target, so it reads
+the parcel itself with the line-end access (one access, issued whether or not the branch is
+four bytes long, because the sequencer issues it before the aligner knows).
 
 Bank organization: each way's data is eight banks of 64-bit words (bank *b* holds word *b* of
 every line, ``wk_ram_1p`` of ``SETS`` x 64). A window of nine parcels (18 bytes) starting at any
 2-byte alignment lies in three consecutive words of the line, always three different banks, so
 every access is one read of at most three banks of every way, whatever 8- or 16-byte boundary it
 crosses. Only the banks of the window are enabled. A window never crosses a line boundary; the
-one parcel that would, *E* + 1 at a line end, is the line-end access.
+one parcel that would, *E* + 1 at a line end, comes from the next block's first access or from
+the line-end access.
 
 Skipped parcel: when a block that is not predicted taken ends with a four-byte instruction at
 *E*, its successor (which starts at the next region, parcel *E* + 1) begins with a parcel that
-was already used. The aligner records this per FTQ index (``skip[idx]``, written with the
-block's last access) and drops the first parcel of the next block's first access when
-``skip[idx - 1]`` is set. The record is per index so that it survives a squash: the FTQ hands
-again the blocks after a surviving block, and the first of them starts where the dropped one did.
-A block whose only parcel is skipped holds no instruction (see `FTQ obligations`_).
+belongs to that instruction. Within a line the block's last access reads the parcel itself; at
+a line end the low half is pending and the successor's first access completes it: that
+instruction, with the older block's ``ftq_idx`` and PC and ``ftq_last`` set, is the first slot
+of the access. In both cases the aligner records this per FTQ index (``skip[idx]``, written
+with the block's last access) and does not start an instruction at the first parcel of the
+next block's first access when ``skip[idx - 1]`` is set. The record is per index so that it
+survives a squash: the FTQ hands again the blocks after a surviving block, and the first of
+them starts where the dropped one did; a pending half survives a squash of the next block and
+is completed by the block handed again. A block whose only parcel is skipped holds no
+instruction (see `FTQ obligations`_).
 
 Pipeline and timing
 -------------------
@@ -124,8 +135,12 @@ Estimated paths at the slow corner (about 1.1 ns for a 32-bit add):
   instruction buffer write mux (the per-entry select comes from the tail register early). In
   parallel: RVC expansion per parcel (about 0.6 ns) and pre-decode, candidate priority and the
   candidate's immediate mux, into the F4 register.
-* F4 (about 2.0 ns): 64-bit add, 64-bit equality compare, resteer valid, kill of the F1 to F3
-  valid bits and FBQ pointers (the instruction buffer write of that cycle is gated by it).
+* F4 (about 1.3 ns to the kill): the target compare does not wait for the 64-bit add:
+  ``pc + imm == pred_target`` holds exactly when ``pc ^ imm ^ pred_target`` equals the carries
+  ``(pc & imm) | ((pc | imm) & ~pred_target)`` shifted up by one, a few gates and a 64-bit OR.
+  Then resteer valid, kill of the F1 to F3 valid bits and FBQ pointers (the instruction buffer
+  write of that cycle is gated by it). The 64-bit add (about 1.4 ns) feeds only the resteer
+  register.
 * F0/F1 (about 1.2 ns): FBQ 4:1 head select or bypass, window arithmetic (4-bit), 58-bit
   incrementer for the line-end address, F1 register; F1 drives the RAM pins from registers.
 * Stall path: ``ibuf_free`` (register) against the F3 bound (register) gives the F3, F2 and F1
@@ -176,7 +191,8 @@ Handshakes and redirects:
   section. ``ifu_ftq_req_ready_o`` is low while the FBQ is full, after a fetch fault (until a
   redirect), in the cycle after a resteer (``ifu_ftq_resteer_o.valid``) and in any cycle with a
   flush, a mispredict or a squash (a combinational path from those inputs).
-  ``ifu_ftq_pf_ready_o`` is low only in an install cycle (registered). The decode group is
+  ``ifu_ftq_pf_ready_o`` is low while an MSHR waits to install (from MSHR state only, no
+  path from the demand pipeline). The decode group is
   the head of the instruction buffer; in a cycle with a flush or mispredict no slot is valid,
   and in a squash cycle the slots of dropped blocks are not valid.
 * Flush or mispredict in cycle *t*: at the end of *t* every access, the FBQ, the aligner
@@ -211,8 +227,10 @@ Fetch faults
 An access faults when the ITLB reports a fault (Bare: ``pc[63:56]`` not zero, or the physical
 line outside the cacheable regions of the PMA table: fetch from device memory is an access
 fault) or when its line's fill ended with an error on any beat. The first instruction that
-uses a parcel of a faulting access is delivered with ``exc_valid`` and ``EXC_INSN_ACCESS``, with
-``exc_upper`` when only its upper half came from that access; it is the last instruction of its
+uses a parcel of a faulting access is delivered with ``exc_valid`` and the cause (the ITLB's:
+``EXC_INSN_ACCESS`` in Bare mode, ``EXC_INSN_PAGE`` from an Sv39 ITLB; always
+``EXC_INSN_ACCESS`` after a fill error), with ``exc_upper`` when only its upper half came from
+that access; it is the last instruction of its
 block, and fetch then stops (``ifu_ftq_req_ready_o`` low, nothing further into the buffer) until
 a flush or mispredict, or a squash or resteer that drops the faulting block.
 
@@ -253,7 +271,13 @@ MSHR (``EVT_ICACHE_MISS`` in both cases); else it waits for any MSHR to finish. 
 the access is replayed: the F1 access is killed, the sequencer goes back to the F2 access and
 issues it again when the awaited MSHR has finished (installed: the access hits; fill error: the
 access is issued with a forced fault). The miss latency is the fill latency plus four cycles
-(install, F1, F2, F3).
+(install, F1, F2, F3). An access that found no MSHR at all sets the demand reservation: until
+its reissued lookup, no probe allocates, so the MSHR that frees up is the demand's (with one
+MSHR, probes could otherwise take it again and again between a fill and the reissue).
+
+ITLB miss: an F2 access whose translation is not there (``miss`` of the ITLB port; never in
+Bare mode) does no lookup and allocates nothing; it is replayed and reissued at once, so F2
+waits, one access at a time, until the ITLB translates it. Its fault is known only then.
 
 MSHR (per entry): state ``IDLE``, ``REQ`` (line read not yet taken), ``FILL``, ``INST``
 (waiting for the install cycle); the physical line, the set index (from the virtual address),
@@ -265,32 +289,51 @@ index; at ``last`` an entry with an error or drop flag becomes ``IDLE`` (install
 otherwise ``INST``.
 
 Install: one cycle for the whole line: all eight data banks and both tag copies of the victim
-way (the first invalid way, else the pseudo-LRU way), valid bit set, pseudo-LRU updated. The
-install has priority over the F1 read and the probe read of that cycle; it stalls the F1 read
-for that cycle. An MSHR is matched by lookups up to and including its install cycle, so an
-F2 access that read the tags before the install never allocates a second MSHR for the line.
+way (the first invalid way, else the pseudo-LRU way), valid bit set, pseudo-LRU updated. An
+entry in ``INST`` installs in the first cycle in which F1 does not want to read (no access in
+F1, or F1 cannot move because F2 is held), so a fill, prefetch or demand, never takes a read
+cycle from demand fetch. A demand access waiting on its fill has an empty F1, so its install is
+not delayed; a prefetched line waits at most until demand stops or misses. The probe read
+pauses while an entry waits (the probe tag copy is written by the install). An MSHR is matched
+by lookups up to and including its install cycle, so an F2 access that read the tags before
+the install never allocates a second MSHR for the line. An F2 access decides hit or miss in its
+first F2 cycle, so an install while it is held behind F3 cannot make its tags stale.
 
 Fetch-directed prefetch: a probe taken from the FTQ reads the probe tag copy in the handshake
 cycle (PF1, with the valid sample and the second ITLB port); in PF2 a miss with no matching
-MSHR, a free MSHR, no fault, no demand allocation in the same cycle and
-``wkctrl[WKCTRL_FETCH_PREFETCH_BIT]`` set allocates an MSHR for the line. A probe that cannot
-allocate is dropped. Demand fetch never loses a cycle to a probe.
+MSHR, a free MSHR, no fault, no demand allocation in the same cycle (one allocation per
+cycle; a demand miss that waits on a busy MSHR leaves the free one to the probe), no demand
+reservation and ``wkctrl[WKCTRL_FETCH_PREFETCH_BIT]`` set allocates an MSHR for the line. A
+probe that cannot allocate is dropped. Demand fetch never loses a cycle to a probe: separate
+tag copy and ITLB port, installs only in cycles without a demand read.
 
 Invalidate-all: a flush of kind ``FLUSH_FENCE_I`` or ``rob_ic_inval_req_i`` clears every valid
 bit and both valid samples at the end of the cycle and marks every busy MSHR drop (its fill may
 hold bytes from before the D-cache clean); ``ic_rob_inval_done_o`` is high in the next cycle. A
 dropped MSHR is no longer matched; a new miss to its line allocates another MSHR.
 
+The ROB's ``fence.i`` uses the flush: it commits after the store drain and the D-cache clean and
+then sends ``FLUSH_FENCE_I``. The invalidation is complete at the end of the flush cycle, and
+fetch takes no block in that cycle, so the first fetch after it reads the invalidated arrays;
+an install in the flush cycle is cleared with the rest, and an entry still waiting to install
+is dropped. The request and done pair is therefore not needed by the ROB; ``wk_core`` ties the
+request low and leaves the done output open. The pair serves an integration that invalidates
+the I-cache without a pipeline flush.
+
 Alignment and pre-decode (wk_ifu_align, F3)
 -------------------------------------------
 
 The F3 register holds the window ``q[0..8]``, the number of start parcels and of valid
 parcels, the access kind and the block. The aligner state is the pending half (the low half of
-a four-byte instruction whose upper half is the first parcel of the block's next access) and the
-``skip`` records.
+a four-byte instruction whose upper half is the first parcel of the block's next access, or of
+the next block's first access at a line end; with its PC and ``ftq_idx``) and the ``skip``
+records.
 
 1. Position 0 is skipped when ``skip[idx - 1]`` (first access); with a pending half, the
-   first slot ``P`` is ``{q[0], half}`` and position 0 is used by it.
+   first slot ``P`` is ``{q[0], half}`` and position 0 is used by it. A pending half carried
+   from the previous block is that block's last instruction: it is never at this block's
+   ``br_off`` (only an unpredicted ``jal`` makes it a candidate, for its own block), and an
+   empty-block alias of this block acts after it.
 2. ``start[i] = !start[i-1] | is16[i-1]`` from the first free position; an instruction at a
    start position is complete when it is 16-bit or the next parcel is valid; a four-byte
    instruction at the last start position without its upper half becomes the pending half.
@@ -328,8 +371,8 @@ parcel                                             block holds no instruction
    (``ftq_last``); an "always" candidate drops every later slot of the access already in F3,
    so no instruction after it enters the buffer. ``pred_taken`` is set on the predicted taken
    branch and on a candidate whose correction is taken.
-5. ``ftq_last`` is set on the last slot of the block's last access and on a truncating
-   candidate or fault; ``pc``, ``pc_off``, ``ftq_idx``, ``raw``, ``is_rvc`` and the fault fields
+5. ``ftq_last`` is set on the last slot of the block's last access, on a pending half carried
+   from the previous block, and on a truncating candidate or fault; ``pc``, ``pc_off``, ``ftq_idx``, ``raw``, ``is_rvc`` and the fault fields
    are filled for every slot.
 6. The access is written into the instruction buffer when it has room for the access's bound
    (its start parcels, plus one for a completed pending half); else F3 holds and the pipeline
@@ -374,7 +417,9 @@ in a redirect cycle, ``br_off`` not below the start parcel, decode group contigu
 stability, no group in a flush or mispredict cycle, one-cycle resteer pulses with exactly one
 BTB action) and ``wk_ifu_internal_sva`` (FBQ and instruction-buffer counts within bounds, the
 F1 read never overwriting a waiting F2 access, the buffer written only with room, fill beats
-only for MSHRs in ``FILL``, allocation only of a free MSHR).
+only for MSHRs in ``FILL``, allocation only of a free MSHR, no two live MSHRs for one line, no
+access of a squashed block left in F1 to F3, and a pending half at a block's first access only
+when it is the previous block's and the skip record is set, ``a_pend_next_block``).
 
 ``dv/unit/ifu_fetch`` (``tb_ifu_fetch``): ``wk_ifu`` in the configuration ``CFG`` with a
 behavioural FTQ and a line-read memory model. The FTQ walks a 64 KiB random program image
@@ -389,18 +434,56 @@ interleaves the beats of different MSHRs and gives SLVERR on error lines (1.5 % 
 A reference written from this section (``ifu_ref``) gives every instruction's PC, encoding,
 ``ftq_idx``, ``pc_off``, ``ftq_last``, ``pred_taken`` and fault fields and every resteer; the
 decode side takes groups with random backpressure and compares them in order. The expanded
-``insn`` of 16-bit instructions is checked by the decoder test, not here. A last phase measures
-the instructions delivered per cycle on straight-line 32-bit code that hits in the cache, with
-no backpressure; the test fails below 0.75 x ``DECODE_W``.
+``insn`` of 16-bit instructions is checked by the decoder test, not here. ITLB misses are
+injected on 4 % of the cycles of the random phases (the miss is forced on both translation
+ports, with a wrong physical address and a fault beside it, which the unit must ignore); the
+test requires at least 100 cycles of F2 waiting for a translation.
+
+The last phases run with no backpressure on code that hits in the cache:
+
+* the instructions delivered per cycle on straight-line 32-bit code; the test fails below
+  0.75 x ``DECODE_W``;
+* the same count without probes and with probes to 16 lines the loop does not use (all in sets
+  or ways the loop does not occupy): prefetch fills install only in cycles without a demand
+  read, so the count with probes must not be lower; every line read in that window must be a
+  probe line and every probe line must be read;
+* code in the probed lines: no line read at all (the prefetched lines are installed and hit);
+* fetch bandwidth on a 2 KiB loop of 32-bit code that starts at an odd parcel (every region
+  ends with an instruction that straddles it, every line with one that straddles the line):
+  the bytes delivered per I-cache read must be at least 15.5 (16 per access, less one access
+  per loop iteration for the jump at a line end);
+* a probe storm (a probe to a new line in every cycle, so every MSHR is kept busy) while the
+  odd-aligned loop runs from a cold cache after a ``fence.i``: with the demand reservation
+  each line costs at most a probe fill and its own, so at least one pass of the loop (512
+  instructions) must be delivered in 1,500 cycles.
 
 ``make test-ifu_fetch`` builds and runs both configurations (seed 3, 100,000 cycles of random
-traffic each, then the rate phase). Measured on the rate phase: edge-application 2.91
-instructions per cycle (``DECODE_W`` 3); sensor-gateway 1.70 (``DECODE_W`` 2). In
-sensor-gateway the instruction buffer (12 entries) is the limit: F3 writes only when its bound
-(up to nine) is free, so the buffer runs between three and seven entries and decode starves in
-some cycles.
+traffic each, then the rate phases, 2,000 cycles each). Measured:
 
-The test was also run against faults planted in scratch copies of the design (skip record
+=================================== ========================= =========================
+phase                               edge-application          sensor-gateway
+=================================== ========================= =========================
+straight line, random probes        3.00 per cycle            1.82 per cycle
+straight line, no probes            6,000 instructions        4,000 instructions
+straight line, probes to 16 lines   6,000 instructions        4,000 instructions
+odd-aligned loop, bytes per access  24,000 in 1,512 (15.9)    16,000 in 1,008 (15.9)
+probe storm, cold cache, 1,500 cyc. 2,564 instructions        1,247 instructions
+=================================== ========================= =========================
+
+Both configurations deliver ``DECODE_W`` instructions per cycle when the loop stays in the
+cache. In sensor-gateway the random probes of the first phase (to lines anywhere in the
+image) evict loop lines from the 4 KiB cache, and the misses cost the difference.
+
+The test was run against faults planted in scratch copies of the current design, each caught:
+a fill installed in any cycle instead of only in cycles without a demand read (the probe-rate
+check: 5,979 instructions with probes against 6,000 without), the skip record not set for a
+pending half carried into the next block (``a_pend_next_block``), a lookup during an ITLB miss
+(a line read outside cacheable memory), and the earlier sequencing with a line-end access for
+every block that ends at a line end (the bandwidth check: 12.8 bytes per access), and probes
+allowed to allocate during the demand reservation (the probe storm, sensor-gateway: 31
+instructions in 1,500 cycles).
+
+An earlier version of the design was run against these faults (skip record
 ignored, target compare removed, fill error dropped, line-end access removed, squash ignored
 by the buffer or by F1, exception half wrong, alias cover test removed, skip after a taken
 branch, valid bits ignored on a hit or not cleared by an invalidation, decode kill ignored,

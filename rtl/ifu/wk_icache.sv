@@ -4,8 +4,10 @@
 // f2_ptag (from the ITLB), way select and the nine-parcel window. A miss (f2_lookup_i without
 // a hit) matches or allocates an MSHR and reports what the access waits for. PF1
 // (pf_valid_i && pf_ready_o): probe tag copy read; PF2: a probe miss allocates a free MSHR
-// when demand does not. An MSHR install writes the whole line in one cycle (rd_block_o: no F1
-// read in that cycle). inval_i clears every valid bit at the end of its cycle.
+// when demand does not (and not while demand waits for a free MSHR, dmd_reserve_i). An MSHR
+// install writes the whole line in one cycle, only in a cycle in which F1 does not want to read
+// (f1_want_i), so a prefetched line never takes a cycle from demand fetch; probes pause while
+// an install waits. inval_i clears every valid bit at the end of its cycle.
 module wk_icache
   import wk_pkg::*;
   import wk_ifu_pkg::*;
@@ -21,6 +23,7 @@ module wk_icache
     input logic rst_ni,
     // F1 demand read
     input logic rd_valid_i,  // read the arrays now
+    input logic f1_want_i,  // F1 would read now if no install took the arrays
     input wk_vaddr_t rd_vaddr_i,  // window parcel 0
     input logic [LINE_WORDS-1:0] rd_bank_en_i,  // data banks of the window
     output logic rd_block_o,  // install cycle: no read
@@ -38,6 +41,7 @@ module wk_icache
     input wk_paddr_t pf2_paddr_i,
     input logic pf2_fault_i,
     input logic pf_en_i,  // fetch-directed prefetch on
+    input logic dmd_reserve_i,  // demand waits for a free MSHR: probes do not allocate
     // Control
     input logic priv_i,  // privileged fetch
     input logic inval_i,  // invalidate all
@@ -107,6 +111,7 @@ module wk_icache
   wk_paddr_t alloc_paddr;
   set_t alloc_set;
   logic inst_valid;
+  logic inst_pend;
   set_t inst_set;
   logic [PADDR_W-1:LINE_OFF_W] inst_line;
   logic [LINE_W-1:0] inst_data;
@@ -137,6 +142,8 @@ module wk_icache
       .alloc_set_i      (alloc_set),
       .priv_i           (priv_i),
       .inval_i          (inval_i),
+      .inst_allow_i     (!f1_want_i),
+      .inst_pend_o      (inst_pend),
       .inst_valid_o     (inst_valid),
       .inst_set_o       (inst_set),
       .inst_line_o      (inst_line),
@@ -151,8 +158,10 @@ module wk_icache
       .biu_ic_rd_beat_i (biu_ic_rd_beat_i)
   );
 
+  // The probe tag copy is written by the install: probes wait while one is pending (from MSHR
+  // state only, so pf_ready_o does not depend on the demand pipeline).
   assign rd_block_o = inst_valid;
-  assign pf_ready_o = !inst_valid;
+  assign pf_ready_o = !inst_pend;
 
   // ---------------------------------------------------------------------------------------
   // Valid bits and replacement state (flops)
@@ -222,7 +231,7 @@ module wk_icache
   assign rd_set = rd_vaddr_i[LINE_OFF_W+:IdxW];
   assign pf_set = pf_vaddr_i[LINE_OFF_W+:IdxW];
   assign inst_tag = inst_line[PADDR_W-1:TagLsb];
-  assign pf_rd = pf_valid_i && !inst_valid;
+  assign pf_rd = pf_valid_i && !inst_pend;
 
   for (genvar w = 0; w < Ways; w++) begin : g_tags
     wk_ram_1p #(
@@ -343,9 +352,12 @@ module wk_icache
     end
   end
 
-  // A probe to the line the demand access allocates in the same cycle is dropped with it.
+  // One allocation per cycle, demand first: a probe in the cycle of a demand allocation is
+  // dropped (also when it is for the same line). A demand miss that waits on an MSHR leaves a
+  // free one to the probe. While a replayed demand access waits for any MSHR to free up, the
+  // freed one is kept for it.
   assign pf_alloc = pf2_pending_q && pf_en_i && !pf2_fault_i && !pf2_hit && !pf_match
-                    && mshr_free && !dmd_miss;
+                    && mshr_free && !dmd_alloc && !dmd_reserve_i;
   assign alloc_valid = dmd_alloc || pf_alloc;
   assign alloc_paddr = dmd_alloc ? f2_paddr_i : pf2_paddr_i;
   assign alloc_set = dmd_alloc ? f2_set_q : pf2_set_q;

@@ -3,9 +3,11 @@
 // An entry requests its line through a one-entry output register (valid/ready, payload stable
 // until taken), collects the four beats of its ID, then installs (inst_valid_o: the I-cache
 // installs in that same cycle, which frees the entry) or, after an error on any beat or an
-// invalidation (drop), frees itself without installing. done_valid_o reports each entry that
-// finished in the cycle (installed, failed or dropped) with its error flag. Lookups match an
-// entry with the same line that is busy and not dropped, up to and including its install cycle.
+// invalidation (drop), frees itself without installing. An entry in MS_INST installs in a cycle
+// with inst_allow_i (no demand read wants the arrays); inst_pend_o says one waits. done_o
+// reports each entry that finished in the cycle (installed, failed or dropped) with its error
+// flag. Lookups match an entry with the same line that is busy and not dropped, up to and
+// including its install cycle.
 module wk_icache_mshr
   import wk_pkg::*;
 #(
@@ -31,6 +33,8 @@ module wk_icache_mshr
     // Invalidation: every busy entry is dropped
     input logic inval_i,
     // Install (the I-cache writes the line in the cycle inst_valid_o is high)
+    input logic inst_allow_i,  // the arrays are free for an install this cycle
+    output logic inst_pend_o,  // an entry waits to install (registered state)
     output logic inst_valid_o,
     output logic [IDX_W-1:0] inst_set_o,
     output logic [PADDR_W-1:LINE_OFF_W] inst_line_o,
@@ -150,19 +154,20 @@ module wk_icache_mshr
   // ---------------------------------------------------------------------------------------
   logic [IdW-1:0] inst_id;
   always_comb begin
-    inst_valid_o = 1'b0;
+    inst_pend_o = 1'b0;
     inst_id = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if ((state_q[m] == MS_INST) && !drop_q[m]) begin
-        inst_valid_o = 1'b1;
+        inst_pend_o = 1'b1;
         inst_id = IdW'(m);
       end
     end
   end
+  assign inst_valid_o = inst_pend_o && inst_allow_i;
 
-  assign inst_set_o  = set_q[inst_id];
-  assign inst_line_o = paddr_line[inst_id];
-  assign inst_data_o = data_q[inst_id];
+  assign inst_set_o   = set_q[inst_id];
+  assign inst_line_o  = paddr_line[inst_id];
+  assign inst_data_o  = data_q[inst_id];
 
   // ---------------------------------------------------------------------------------------
   // Entry state

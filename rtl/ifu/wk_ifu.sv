@@ -96,8 +96,12 @@ module wk_ifu
   wk_vaddr_t rd_vaddr;
   logic [LINE_WORDS-1:0] rd_bank_en;
   logic rd_block;
+  logic f1_want;
+  logic dmd_reserve;
   wk_paddr_t f2_paddr;
   logic f2_itlb_fault;
+  wk_exc_cause_e f2_itlb_cause;
+  logic f2_itlb_miss;
   logic f2_lookup;
   logic f2_hit;
   logic f2_wait_any;
@@ -109,6 +113,7 @@ module wk_ifu
   wk_ifu_acc_t f3_acc;
   wk_fetch_req_t f3_blk;
   logic f3_fault;
+  wk_exc_cause_e f3_fault_cause;
   logic [WIN_PARCELS-1:0][15:0] f2_parcels;
   logic seq_busy;
   logic ic_busy;
@@ -122,38 +127,41 @@ module wk_ifu
   wk_ifu_seq #(
       .ICACHE_MSHRS(ICACHE_MSHRS)
   ) u_seq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (ftq_ifu_req_valid_i),
-      .req_i          (ftq_ifu_req_i),
-      .req_ready_o    (ifu_ftq_req_ready_o),
-      .halt_i         (halt),
-      .hold_accept_i  (hold_accept),
-      .kill_all_i     (kill_front),
-      .squash_valid_i (squash),
-      .squash_dist_i  (squash_dist),
-      .ftq_next_i     (ftq_next_q),
-      .rd_valid_o     (rd_valid),
-      .rd_vaddr_o     (rd_vaddr),
-      .rd_bank_en_o   (rd_bank_en),
-      .rd_block_i     (rd_block),
-      .f2_fault_i     (f2_itlb_fault),
-      .f2_lookup_o    (f2_lookup),
-      .f2_hit_i       (f2_hit),
-      .f2_wait_any_i  (f2_wait_any),
-      .f2_wait_id_i   (f2_wait_id),
-      .mshr_done_i    (mshr_done),
-      .mshr_done_err_i(mshr_done_err),
-      .f3_free_i      (f3_free),
-      .f3_load_o      (f3_load),
-      .f3_acc_o       (f3_acc),
-      .f3_blk_o       (f3_blk),
-      .f3_fault_o     (f3_fault),
-      .busy_o         (seq_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (ftq_ifu_req_valid_i),
+      .req_i           (ftq_ifu_req_i),
+      .req_ready_o     (ifu_ftq_req_ready_o),
+      .halt_i          (halt),
+      .hold_accept_i   (hold_accept),
+      .kill_all_i      (kill_front),
+      .squash_valid_i  (squash),
+      .squash_dist_i   (squash_dist),
+      .ftq_next_i      (ftq_next_q),
+      .rd_valid_o      (rd_valid),
+      .rd_vaddr_o      (rd_vaddr),
+      .rd_bank_en_o    (rd_bank_en),
+      .f1_want_o       (f1_want),
+      .rd_block_i      (rd_block),
+      .f2_fault_i      (f2_itlb_fault),
+      .f2_fault_cause_i(f2_itlb_cause),
+      .f2_tlb_miss_i   (f2_itlb_miss),
+      .f2_lookup_o     (f2_lookup),
+      .f2_hit_i        (f2_hit),
+      .f2_wait_any_i   (f2_wait_any),
+      .f2_wait_id_i    (f2_wait_id),
+      .mshr_done_i     (mshr_done),
+      .mshr_done_err_i (mshr_done_err),
+      .dmd_reserve_o   (dmd_reserve),
+      .f3_free_i       (f3_free),
+      .f3_load_o       (f3_load),
+      .f3_acc_o        (f3_acc),
+      .f3_blk_o        (f3_blk),
+      .f3_fault_o      (f3_fault),
+      .f3_fault_cause_o(f3_fault_cause),
+      .busy_o          (seq_busy)
   );
 
-  wk_exc_cause_e f2_itlb_cause;
-  logic f2_itlb_miss;
   wk_itlb_bare u_itlb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -200,6 +208,7 @@ module wk_ifu
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .rd_valid_i       (rd_valid),
+      .f1_want_i        (f1_want),
       .rd_vaddr_i       (rd_vaddr),
       .rd_bank_en_i     (rd_bank_en),
       .rd_block_o       (rd_block),
@@ -215,6 +224,7 @@ module wk_ifu
       .pf2_paddr_i      (pf2_paddr),
       .pf2_fault_i      (pf2_fault || pf2_miss),
       .pf_en_i          (csr_state_i.wkctrl[WKCTRL_FETCH_PREFETCH_BIT]),
+      .dmd_reserve_i    (dmd_reserve),
       .priv_i           (csr_state_i.priv != PRIV_U),
       .inval_i          (inval),
       .mshr_done_o      (mshr_done),
@@ -247,6 +257,7 @@ module wk_ifu
       .acc_i         (f3_acc),
       .blk_i         (f3_blk),
       .fault_i       (f3_fault),
+      .fault_cause_i (f3_fault_cause),
       .parcels_i     (f2_parcels),
       .free_o        (f3_free),
       .ibuf_free_i   (ibuf_free),
@@ -340,7 +351,7 @@ module wk_ifu
   assign ifu_pmu_idle_o = !ic_busy;
 
   logic unused_signals;
-  assign unused_signals = ^{f2_itlb_cause, f2_itlb_miss, pf2_cause, seq_busy, align_busy,
+  assign unused_signals = ^{pf2_cause, seq_busy, align_busy,
                             ibuf_busy, rob_flush_i.pc, exu_br_update_i.br_tag,
                             exu_br_update_i.rob_ptr, exu_br_update_i.lq_ptr,
                             exu_br_update_i.sq_ptr, exu_br_update_i.pc_off,

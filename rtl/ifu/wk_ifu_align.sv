@@ -21,6 +21,7 @@ module wk_ifu_align
     input  wk_ifu_acc_t                            acc_i,
     input  wk_fetch_req_t                          blk_i,
     input  logic                                   fault_i,
+    input  wk_exc_cause_e                          fault_cause_i,
     input  logic           [WIN_PARCELS-1:0][15:0] parcels_i,
     output logic                                   free_o,          // F3 takes an access now
     // Instruction buffer write
@@ -50,6 +51,7 @@ module wk_ifu_align
   logic pend_valid_q;
   logic [15:0] pend_half_q;
   wk_fetch_off_t pend_off_q;
+  wk_vaddr_t pend_pc_q;
   wk_ftq_idx_t pend_ftq_q;
   logic [wk_cfg_pkg::FTQ_ENTRIES-1:0] skip_q;  // block consumed the next block's first parcel
   logic halt_q;
@@ -70,6 +72,7 @@ module wk_ifu_align
   logic pt;  // the block ends with a predicted taken branch at br_off
   logic skip;
   logic pv;  // a pending half is completed by parcel 0
+  logic pcross;  // ... and it belongs to the previous block (this is a first access)
   logic st;  // first free position (0 or 1)
 
   assign acc = f3_q.acc;
@@ -79,7 +82,11 @@ module wk_ifu_align
   assign a_off = acc.addr[4:1];
   assign pt = blk.br_valid && blk.pred_taken && (blk.br_off >= s);
   assign skip = (acc.kind == ACC_FIRST) && skip_q[acc.ftq_idx-1'b1];
-  assign pv = pend_valid_q;  // only a second or line-end access follows a pending half
+  // A pending half is completed by its block's next access (second or line end) or, when the
+  // block falls through at the end of a line, by the next block's first access, which then
+  // also skips parcel 0 (the skip record of the block is set).
+  assign pv = pend_valid_q;
+  assign pcross = pend_valid_q && (acc.kind == ACC_FIRST);
   assign st = skip || pv;
 
   // ---------------------------------------------------------------------------------------
@@ -181,8 +188,10 @@ module wk_ifu_align
     for (int j = 0; j < Items; j++) begin
       logic at_br;
       logic cov_br;
-      at_br = pt && (item_off[j] == {1'b0, blk.br_off});
-      cov_br = pt && !item_rvc[j] && ((item_off[j] + 1'b1) == {1'b0, blk.br_off});
+      logic own;  // the item belongs to the block of this access (not a carried pending half)
+      own = (j != 0) || !pcross;
+      at_br = own && pt && (item_off[j] == {1'b0, blk.br_off});
+      cov_br = own && pt && !item_rvc[j] && ((item_off[j] + 1'b1) == {1'b0, blk.br_off});
       event_j[j] = 1'b0;
       kind_j[j] = CAND_ALIAS;
       ptflag_j[j] = 1'b0;
@@ -233,6 +242,7 @@ module wk_ifu_align
   logic [Items-1:0] first_event;  // one-hot: the first item with an event
   logic [Items-1:0] emit;
   logic truncated;  // the access ends early (static candidate, fault, empty alias)
+  logic alias_taken;  // the empty-block alias is the candidate
   logic any_event;
   logic new_pend;
   int unsigned pend_pos;
@@ -241,11 +251,18 @@ module wk_ifu_align
     logic seen;
     logic stop;
     seen = 1'b0;
-    stop = empty_alias;
-    truncated = empty_alias || f3_q.fault;
+    stop = 1'b0;
+    truncated = f3_q.fault;
+    alias_taken = 1'b0;
     first_event = '0;
     emit = '0;
     for (int j = 0; j < Items; j++) begin
+      // The empty-block alias acts after a carried pending half (item 0, the older block).
+      if ((j == 1) && empty_alias && !stop) begin
+        stop = 1'b1;
+        truncated = 1'b1;
+        alias_taken = 1'b1;
+      end
       if (f3_q.fault) begin
         emit[j] = fault_item[j];
       end else begin
@@ -260,7 +277,7 @@ module wk_ifu_align
         end
       end
     end
-    any_event = seen || empty_alias;
+    any_event = seen || alias_taken;
     new_pend  = 1'b0;
     pend_pos  = 0;
     for (int i = 0; i < WIN_STARTS; i++) begin
@@ -281,6 +298,8 @@ module wk_ifu_align
       if (emit[j]) last_item = '0;
       if (emit[j]) last_item[j] = ends_block;
     end
+    // A carried pending half is the last instruction of the previous block.
+    if (pcross && emit[0]) last_item[0] = 1'b1;
   end
 
   // Skip record of this block, written when the access ends it.
@@ -308,6 +327,10 @@ module wk_ifu_align
       item[j].is_rvc = item_rvc[j];
       item[j].pc = {blk.start_pc[VADDR_W-1:5], item_off[j][FETCH_OFF_W-1:0], 1'b0};
       item[j].ftq_idx = acc.ftq_idx;
+      if (j == 0) begin
+        item[j].pc = pend_pc_q;
+        item[j].ftq_idx = pend_ftq_q;
+      end
       item[j].pc_off = item_off[j][FETCH_OFF_W-1:0];
       item[j].ftq_last = last_item[j];
       item[j].pred_taken = ptflag_j[j] && !f3_q.fault;
@@ -316,7 +339,7 @@ module wk_ifu_align
         item[j].raw = '0;
         item[j].is_rvc = 1'b0;
         item[j].exc_valid = 1'b1;
-        item[j].exc_cause = EXC_INSN_ACCESS;
+        item[j].exc_cause = f3_q.fault_cause;
         item[j].exc_upper = (j == 0);
       end
     end
@@ -349,17 +372,18 @@ module wk_ifu_align
   // Candidate of the access
   always_comb begin
     cand_o = '0;
-    cand_o.ftq_idx = acc.ftq_idx;
+    cand_o.ftq_idx = acc.ftq_idx;  // the empty-block alias: this access's block
     cand_o.pred_target = blk.pred_target;
     cand_o.kind = CAND_ALIAS;
     cand_o.pc = blk.start_pc;
     cand_o.rvc = 1'b1;
     cand_o.br_off = s;
     cand_o.br_type = BR_NONE;
-    if (!empty_alias) begin
+    if (!alias_taken) begin
       for (int j = 0; j < Items; j++) begin
         if (first_event[j]) begin
           cand_o.kind = kind_j[j];
+          cand_o.ftq_idx = item[j].ftq_idx;
           cand_o.pc = item[j].pc;
           cand_o.rvc = item_rvc[j];
           cand_o.imm = item_imm[j];
@@ -394,11 +418,13 @@ module wk_ifu_align
       f3_q.acc <= acc_i;
       f3_q.blk <= blk_i;
       f3_q.fault <= fault_i;
+      f3_q.fault_cause <= fault_cause_i;
       f3_q.parcels <= parcels_i;
     end
     if (processed && new_pend) begin
       pend_half_q <= q[pend_pos];
       pend_off_q  <= a_off + FETCH_OFF_W'(pend_pos);
+      pend_pc_q   <= {blk.start_pc[VADDR_W-1:5], a_off + FETCH_OFF_W'(pend_pos), 1'b0};
       pend_ftq_q  <= acc.ftq_idx;
     end
   end
@@ -416,10 +442,14 @@ module wk_ifu_align
     end else begin
       if (processed) begin
         pend_valid_q <= new_pend;
-        if (ends_block) skip_q[acc.ftq_idx] <= consumed_next && !pt && !truncated;
+        // A pending half left by the block's last access is carried into the next block,
+        // whose first parcel it is.
+        if (ends_block || (new_pend && acc.last)) begin
+          skip_q[acc.ftq_idx] <= (consumed_next || new_pend) && !pt && !truncated;
+        end
         if (f3_q.fault && (|emit)) begin
           halt_q <= 1'b1;
-          halt_ftq_q <= acc.ftq_idx;
+          halt_ftq_q <= pv ? pend_ftq_q : acc.ftq_idx;
         end
       end else if (pend_valid_q && dropped(pend_ftq_q)) begin
         pend_valid_q <= 1'b0;

@@ -41,7 +41,8 @@ package wk_ifu_pkg;
   typedef struct packed {
     wk_ifu_acc_t                  acc;
     wk_fetch_req_t                blk;
-    logic                         fault;    // every parcel of the access faulted
+    logic                         fault;        // every parcel of the access faulted
+    wk_exc_cause_e                fault_cause;  // ITLB cause, or access fault after a fill error
     logic [WIN_PARCELS-1:0][15:0] parcels;
   } wk_ifu_win_t;
 

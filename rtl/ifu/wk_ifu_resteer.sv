@@ -1,10 +1,10 @@
 // wk_ifu_resteer: stage F4 of the fetch unit, the decode-time resteer.
 // The candidate written by F3 in cycle t is registered and checked in t+1: one 64-bit add
 // (pc + imm, the direct target) and one incrementer (pc + 2 or 4, the fall-through), the
-// target compare for a predicted taken direct branch, and the decision (fire_o, used in the
-// same cycle to kill the younger fetch state). The resteer (wk_resteer_t) is registered and
-// valid for one cycle, t+2. A flush, a mispredict or a squash of the candidate's block in t+1
-// cancels it.
+// target compare for a predicted taken direct branch (carry-free, beside the add), and the
+// decision (fire_o, used in the same cycle to kill the younger fetch state). The resteer
+// (wk_resteer_t) is registered and valid for one cycle, t+2. A flush, a mispredict or a
+// squash of the candidate's block in t+1 cancels it.
 module wk_ifu_resteer
   import wk_pkg::*;
   import wk_ifu_pkg::*;
@@ -44,15 +44,28 @@ module wk_ifu_resteer
   // ---------------------------------------------------------------------------------------
   // F4: target and fall-through, decision
   // ---------------------------------------------------------------------------------------
+  wk_vaddr_t imm_ext;
   wk_vaddr_t target;
   wk_vaddr_t fall;
+  wk_vaddr_t cmp_sum;  // bit i: the carry into bit i that pc + imm == pred_target requires
+  logic [VADDR_W-2:0] cmp_carry;  // bit i: the carry out of bit i under that requirement
   logic target_differs;
   logic cancel;
   wk_resteer_t rs;
 
-  assign target = cand_q.pc + {{(VADDR_W - 21) {cand_q.imm[20]}}, cand_q.imm};
+  assign imm_ext = {{(VADDR_W - 21) {cand_q.imm[20]}}, cand_q.imm};
+  assign target = cand_q.pc + imm_ext;
   assign fall = cand_q.pc + (cand_q.rvc ? VADDR_W'(2) : VADDR_W'(4));
-  assign target_differs = (target != cand_q.pred_target);
+
+  // Timing: fire_o kills the F1 to F3 state and gates the instruction-buffer write in this
+  // cycle, so the compare does not wait for the 64-bit carry chain of target. pc + imm equals
+  // pred_target exactly when every bit's required carry-in equals the carry out of the bit
+  // below (a carry-free test, a few gates and a 64-bit OR). The add only feeds the register.
+  assign cmp_sum = cand_q.pc ^ imm_ext ^ cand_q.pred_target;
+  assign cmp_carry = (cand_q.pc[VADDR_W-2:0] & imm_ext[VADDR_W-2:0])
+                     | ((cand_q.pc[VADDR_W-2:0] | imm_ext[VADDR_W-2:0])
+                        & ~cand_q.pred_target[VADDR_W-2:0]);
+  assign target_differs = (cmp_sum != {cmp_carry, 1'b0});
   assign cancel = kill_ext_i || (squash_valid_i && (ftq_dist(
       ftq_next_i, cand_q.ftq_idx
   ) <= squash_dist_i));

@@ -4,8 +4,9 @@
 // one per cycle into F1. F1: the access reads the I-cache when F2 is empty or moves on (the
 // read does not wait for the F2 hit). F2: a hit or fault moves to F3; a miss replays: F1 is
 // killed, the sequencer returns to the F2 access and reissues it when the MSHR it waits for
-// has finished (with a forced fault after a fill error). An FBQ entry is freed when its last
-// access moves to F3. Kills: everything (flush, mispredict, resteer) or by age (squash).
+// has finished (with a forced fault after a fill error); an ITLB miss replays it at once, so
+// F2 waits for the translation. An FBQ entry is freed when its last access moves to F3.
+// Kills: everything (flush, mispredict, resteer) or by age (squash).
 module wk_ifu_seq
   import wk_pkg::*;
   import wk_ifu_pkg::*;
@@ -20,31 +21,36 @@ module wk_ifu_seq
     input  wk_fetch_req_t                    req_i,
     output logic                             req_ready_o,
     // Control
-    input  logic                             halt_i,           // fetch fault outstanding
-    input  logic                             hold_accept_i,    // redirect cycle: take nothing
-    input  logic                             kill_all_i,       // drop every block
-    input  logic                             squash_valid_i,   // drop blocks by age
-    input  logic          [     FTQ_IDX_W:0] squash_dist_i,    // ftq_dist of the oldest dropped
-    input  wk_ftq_idx_t                      ftq_next_i,       // age reference
+    input  logic                             halt_i,            // fetch fault outstanding
+    input  logic                             hold_accept_i,     // redirect cycle: take nothing
+    input  logic                             kill_all_i,        // drop every block
+    input  logic                             squash_valid_i,    // drop blocks by age
+    input  logic          [     FTQ_IDX_W:0] squash_dist_i,     // ftq_dist of the oldest dropped
+    input  wk_ftq_idx_t                      ftq_next_i,        // age reference
     // I-cache F1 read
     output logic                             rd_valid_o,
     output wk_vaddr_t                        rd_vaddr_o,
     output logic          [  LINE_WORDS-1:0] rd_bank_en_o,
-    input  logic                             rd_block_i,       // install cycle
+    output logic                             f1_want_o,         // F1 reads unless blocked
+    input  logic                             rd_block_i,        // install cycle
     // F2 lookup
-    input  logic                             f2_fault_i,       // ITLB fault of the F2 access
+    input  logic                             f2_fault_i,        // ITLB fault of the F2 access
+    input  wk_exc_cause_e                    f2_fault_cause_i,  // its cause
+    input  logic                             f2_tlb_miss_i,     // ITLB has no translation yet
     output logic                             f2_lookup_o,
     input  logic                             f2_hit_i,
     input  logic                             f2_wait_any_i,
     input  logic          [         IdW-1:0] f2_wait_id_i,
     input  logic          [ICACHE_MSHRS-1:0] mshr_done_i,
     input  logic          [ICACHE_MSHRS-1:0] mshr_done_err_i,
+    output logic                             dmd_reserve_o,     // replay waits for any MSHR
     // F2 to F3
-    input  logic                             f3_free_i,        // F3 takes an access now
+    input  logic                             f3_free_i,         // F3 takes an access now
     output logic                             f3_load_o,
     output wk_ifu_acc_t                      f3_acc_o,
     output wk_fetch_req_t                    f3_blk_o,
     output logic                             f3_fault_o,
+    output wk_exc_cause_e                    f3_fault_cause_o,
     output logic                             busy_o
 );
 
@@ -67,6 +73,7 @@ module wk_ifu_seq
   logic wait_any_q;  // ... for any MSHR (none was free)
   logic [IdW-1:0] wait_id_q;
   logic resume_fault_q;  // the reissued access gets a forced fault
+  logic reserve_q;  // the replayed access found no free MSHR: keep the next one for it
 
   ptr_t count;
   ptr_t unissued;
@@ -97,13 +104,20 @@ module wk_ifu_seq
     wk_fetch_off_t span;
     logic pt;
     logic need_second;
+    logic next_line;  // parcel E + 1 lies in the next line
     logic line_end;
+    logic with_next;  // the last access's window holds parcel E + 1
     s = blk.start_pc[4:1];
     pt = blk.br_valid && blk.pred_taken && (blk.br_off >= s);
     e = pt ? blk.br_off : '1;
     span = e - s;
     need_second = span[3];
-    line_end = (e == '1) && blk.start_pc[LINE_OFF_W-1];
+    next_line = (e == '1) && blk.start_pc[LINE_OFF_W-1];
+    // A block that falls through is followed by the block at the next region, whose first
+    // access reads parcel E + 1 (the aligner carries the pending half across): no line-end
+    // access. Only a block predicted taken at parcel 15 of the upper region reads it itself.
+    line_end = next_line && pt;
+    with_next = !next_line;
     acc_new = '0;
     acc_new.kind = acc_kind_q;
     acc_new.fbq_ptr = iss_q[FBQ_PTR_W-1:0];
@@ -116,7 +130,7 @@ module wk_ifu_seq
         acc_new.n_start = need_second ? wk_ifu_cnt_t'(WIN_STARTS) : wk_ifu_cnt_t'(span) + 1'b1;
         acc_new.reaches_end = !need_second;
         acc_new.last = !need_second && !line_end;
-        acc_new.n_valid = acc_new.n_start + wk_ifu_cnt_t'(acc_new.last);
+        acc_new.n_valid = acc_new.n_start + wk_ifu_cnt_t'(acc_new.last && with_next);
         acc_next_kind = need_second ? ACC_SECOND : line_end ? ACC_LINE_END : ACC_FIRST;
       end
       ACC_SECOND: begin
@@ -124,7 +138,7 @@ module wk_ifu_seq
         acc_new.n_start = wk_ifu_cnt_t'(span) - 4'd7;
         acc_new.reaches_end = 1'b1;
         acc_new.last = !line_end;
-        acc_new.n_valid = acc_new.n_start + wk_ifu_cnt_t'(acc_new.last);
+        acc_new.n_valid = acc_new.n_start + wk_ifu_cnt_t'(acc_new.last && with_next);
         acc_next_kind = line_end ? ACC_LINE_END : ACC_FIRST;
       end
       default: begin  // ACC_LINE_END: parcel 0 of the next line
@@ -165,8 +179,10 @@ module wk_ifu_seq
   // ---------------------------------------------------------------------------------------
   // F1, F2 and the replay
   // ---------------------------------------------------------------------------------------
+  logic f1_want;  // the F1 access can move to F2 (it reads unless an install takes the arrays)
   logic f1_adv;  // the F1 access reads the arrays and moves to F2
   logic f2_fault;
+  logic f2_tlb_wait;  // no translation: reissue at once until the ITLB has one
   logic f2_replay;
   logic issue;
   logic wait_done;  // the awaited MSHR finished this cycle (F2 miss cycle or later)
@@ -174,14 +190,20 @@ module wk_ifu_seq
   logic miss_done;
   logic miss_err;
 
-  assign f1_adv = f1_valid_q && !rd_block_i && (!f2_valid_q || f3_free_i);
-  assign f2_fault = f2_q.force_fault || f2_fault_i;
-  assign f2_lookup_o = f2_valid_q && !f2_fault;
-  assign f2_replay = f2_lookup_o && !f2_hit_i;
+  assign f1_want = f1_valid_q && (!f2_valid_q || f3_free_i);
+  assign f1_want_o = f1_want;
+  assign f1_adv = f1_want && !rd_block_i;
+  // A forced fault needs no translation; without a translation the ITLB fault is not known.
+  assign f2_tlb_wait = f2_valid_q && !f2_q.force_fault && f2_tlb_miss_i;
+  assign f2_fault = f2_q.force_fault || (f2_fault_i && !f2_tlb_miss_i);
+  assign f2_lookup_o = f2_valid_q && !f2_fault && !f2_tlb_miss_i;
+  assign f2_replay = (f2_lookup_o && !f2_hit_i) || f2_tlb_wait;
   assign f3_load_o = f2_valid_q && !f2_replay && f3_free_i;
   assign f3_acc_o = f2_q;
   assign f3_blk_o = fbq_q[f2_q.fbq_ptr];
   assign f3_fault_o = f2_fault;
+  // A fill error is an access fault; an ITLB fault keeps the ITLB's cause (page or access).
+  assign f3_fault_cause_o = f2_q.force_fault ? EXC_INSN_ACCESS : f2_fault_cause_i;
 
   assign issue = have_blk && !wait_valid_q && !halt_i && !kill_all_i && !squash_valid_i
                  && !f2_replay && (!f1_valid_q || f1_adv);
@@ -258,10 +280,10 @@ module wk_ifu_seq
       if (f2_replay && !f2_drop) begin
         iss_q <= head_q;
         acc_kind_q <= f2_q.kind;
-        wait_valid_q <= !miss_done;
+        wait_valid_q <= !miss_done && !f2_tlb_wait;
         wait_any_q <= f2_wait_any_i;
         wait_id_q <= f2_wait_id_i;
-        resume_fault_q <= miss_done && miss_err;
+        resume_fault_q <= miss_done && miss_err && !f2_tlb_wait;
       end else begin
         if ((iss_q - head_q) >= keep) begin
           iss_q <= head_q + keep;
@@ -282,10 +304,10 @@ module wk_ifu_seq
         // The F2 access belongs to the oldest block: back to it.
         iss_q <= head_q;
         acc_kind_q <= f2_q.kind;
-        wait_valid_q <= !miss_done;
+        wait_valid_q <= !miss_done && !f2_tlb_wait;
         wait_any_q <= f2_wait_any_i;
         wait_id_q <= f2_wait_id_i;
-        resume_fault_q <= miss_done && miss_err;
+        resume_fault_q <= miss_done && miss_err && !f2_tlb_wait;
       end else begin
         if (wait_valid_q && wait_done) begin
           wait_valid_q   <= 1'b0;
@@ -304,9 +326,25 @@ module wk_ifu_seq
     if (accept) fbq_q[tail_q[FBQ_PTR_W-1:0]] <= req_i;
   end
 
+  // Demand reservation: a replayed access that found every MSHR busy keeps the first one that
+  // frees up, so probes cannot take it between the completion and the reissued lookup (with
+  // one MSHR, a stream of probes could otherwise hold demand off for many fills).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_q <= 1'b0;
+    end else if (kill_all_i) begin
+      reserve_q <= 1'b0;
+    end else if (f2_lookup_o && !(squash_valid_i && f2_drop)) begin
+      reserve_q <= !f2_hit_i && f2_wait_any_i;
+    end else if (squash_valid_i && (keep == '0)) begin
+      reserve_q <= 1'b0;
+    end
+  end
+  assign dmd_reserve_o = reserve_q;
+
   logic unused_fields;
   assign unused_fields = ^{blk.br_type, blk.pred_target};
 
-  assign busy_o = (count != '0) || f1_valid_q || f2_valid_q || wait_valid_q;
+  assign busy_o = (count != '0) || f1_valid_q || f2_valid_q || wait_valid_q || reserve_q;
 
 endmodule

@@ -52,6 +52,9 @@ bind wk_ifu wk_ifu_internal_sva #(
     .f3_drop         (u_align.f3_drop),
     .pend_valid      (u_align.pend_valid_q),
     .f3_first        (u_align.f3_q.acc.kind == wk_ifu_pkg::ACC_FIRST),
+    .f3_skip         (u_align.skip),
+    .f3_ftq          (u_align.f3_q.acc.ftq_idx),
+    .pend_ftq        (u_align.pend_ftq_q),
     .mshr_line       (u_icache.u_mshr.paddr_line),
     .mshr_drop       (u_icache.u_mshr.drop_q)
 );

@@ -1,7 +1,8 @@
 // wk_ifu_internal_sva: checker of the fetch unit's internal queues and pipeline (doc/ifu.rst):
 // FBQ and instruction-buffer counts, the F1 read never overwriting a waiting F2 access, the
 // buffer written only with room, fill beats only for filling MSHRs, allocation of free MSHRs
-// only, no two MSHRs for one line, and no access of a squashed block left in F1 to F3.
+// only, no two MSHRs for one line, no access of a squashed block left in F1 to F3, and a
+// pending half completed only by its own or the next block.
 // Bound into every wk_ifu by wk_ifu_bind.sv (it reads the submodules' signals by name).
 module wk_ifu_internal_sva #(
     parameter int unsigned IBUF_ENTRIES = wk_cfg_pkg::IBUF_ENTRIES,
@@ -31,6 +32,9 @@ module wk_ifu_internal_sva #(
     input logic                                    f3_drop,
     input logic                                    pend_valid,
     input logic                                    f3_first,
+    input logic                                    f3_skip,
+    input logic [     wk_pkg::FTQ_IDX_W-1:0]       f3_ftq,
+    input logic [     wk_pkg::FTQ_IDX_W-1:0]       pend_ftq,
     input logic [          ICACHE_MSHRS-1:0][55:6] mshr_line,
     input logic [          ICACHE_MSHRS-1:0]       mshr_drop
 );
@@ -67,9 +71,12 @@ module wk_ifu_internal_sva #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    squash && f3_valid && f3_drop |=> !f3_valid);
 
-  // A pending half is completed by its own block's next access, never by another block.
-  a_pend_own_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f3_valid && f3_first |-> !pend_valid);
+  // A pending half is completed by its own block's next access or, carried across a line end,
+  // by the first access of the next block, which then skips the parcel it completes.
+  a_pend_next_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   f3_valid && f3_first && pend_valid |-> f3_skip
+                                                          && (pend_ftq == f3_ftq - 1'b1));
 
   // No two MSHRs that will install hold the same line (a line is never cached twice in a set).
   for (genvar a = 0; a < ICACHE_MSHRS; a++) begin : g_mshr_a

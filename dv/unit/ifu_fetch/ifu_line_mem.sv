@@ -5,7 +5,7 @@
 // within one). A request to an error line gets SLVERR on one random beat. The line is read
 // from the image when the request is taken, so a fill in flight across a code change returns
 // the old bytes, as a read issued before a D-cache clean would. Checks that no MSHR index has
-// two reads outstanding.
+// two reads outstanding and that no read leaves for a line outside cacheable memory.
 import wk_pkg::*;
 
 class ifu_line_mem;
@@ -46,6 +46,11 @@ class ifu_line_mem;
     end
     if (!req.instr) begin
       $display("ERROR: line read without the instruction bit");
+      errors++;
+    end
+    // Fetch from device or absent memory is an access fault and must never reach the bus.
+    if (!img.cacheable({8'b0, req.paddr})) begin
+      $display("ERROR: line read of %h outside cacheable memory", req.paddr);
       errors++;
     end
     p.req = req;

@@ -6,7 +6,11 @@
 // reads with random latency, interleaving and error lines. ifu_ref predicts every
 // instruction and resteer from the image; the decode side consumes groups with random
 // backpressure and compares each instruction in order. A final phase measures the delivered
-// instructions per cycle on straight-line code that hits in the cache.
+// instructions per cycle on straight-line code that hits in the cache, then repeats it with
+// probes to lines outside the loop (the rate must not drop: prefetch fills never take a demand
+// cycle) and runs code in the probed lines (they must all hit). Then the bytes per access on
+// an odd-aligned loop (16 expected) and demand progress under a probe to a new line in every
+// cycle from a cold cache. ITLB misses are injected in the random phases.
 module tb_ifu_fetch;
   import wk_pkg::*;
 
@@ -16,6 +20,16 @@ module tb_ifu_fetch;
   localparam int unsigned ImageBytes = 64 * 1024;
   localparam logic [63:0] LoopBase = 64'h8020_0000;  // straight-line code for the rate phase
   localparam int unsigned LoopBytes = 2048;
+  // Lines probed during the second rate measurement: straight-line code, one line per set
+  // outside the loop's sets in edge-application, and in the loop's sets' other way in
+  // sensor-gateway, so no probe fill evicts a loop line.
+  localparam logic [63:0] ProbeBase = 64'h8030_0800;
+  localparam int unsigned ProbeLines = 16;
+  // 32-bit code starting at an odd parcel: every region ends with an instruction that straddles
+  // it, every line with one that straddles the line (fetch bandwidth at 2-byte alignment).
+  localparam logic [63:0] OddBase = 64'h8021_0002;
+  // Lines of the probe storm: cacheable, outside every code region.
+  localparam logic [63:0] StormBase = 64'h9000_0000;
 
   // ---------------------------------------------------------------------------------------
   // DUT
@@ -56,6 +70,7 @@ module tb_ifu_fetch;
   logic ren_ready;
 
   always #5 clk = !clk;
+
 
   wk_decode #(
       .FPU_PRESENT(1'b0)
@@ -152,7 +167,15 @@ module tb_ifu_fetch;
   int unsigned n_blocks;
   int unsigned mutate_pct;
   bit pf_taken;  // the probe was taken at the last edge
+  int unsigned pf_mode;  // 0 random probes, 1 none, 2 the probe lines in turn
+  int unsigned pf_next;  // next probe line in mode 2
+  bit watch_reads;  // record the lines of line reads
+  logic [63:0] read_lines[$];
+  bit tlb_miss_inject;  // forced ITLB miss of the F2 access (and of the probe port)
+  int unsigned n_tlb_wait;  // cycles an F2 access waited for a translation
+  int unsigned n_f1_reads;  // I-cache reads of demand accesses
   logic [63:0] forced_flush_pc;  // a flush the test asks for (when not zero)
+  wk_flush_kind_e forced_flush_kind;  // ... of this kind (then back to FLUSH_TRAP)
 
   bit trace;  // +trace: print every event
   bit trace_dut;  // +trace_dut: and the fetch unit's pipeline
@@ -179,7 +202,9 @@ module tb_ifu_fetch;
     r.ftq_idx = idx;
     r.start_pc = pc;
     region = {pc[63:5], 5'b0};
-    p = int'(pc[4:1]);
+    // The first parcel is the upper half of the previous block's last instruction when that
+    // block took it: a prediction unit has no entry there.
+    p = int'(pc[4:1]) + (prev_consumed ? 1 : 0);
     done = 1'b0;
     while (p <= 15 && !done) begin
       logic [63:0] a;
@@ -562,9 +587,11 @@ module tb_ifu_fetch;
     if (trap_timer > 0) trap_timer--;
     if (forced_flush_pc != '0) begin
       flush.valid = 1'b1;
-      flush.kind = FLUSH_TRAP;
+      flush.kind = forced_flush_kind;
+      forced_flush_kind = FLUSH_TRAP;
       flush.pc = forced_flush_pc;
       forced_flush_pc = '0;
+      forced_flush_kind = FLUSH_TRAP;
     end else if (trap_timer == 0) begin
       // The trap after a fetch fault: restart at a handler address.
       flush.valid = 1'b1;
@@ -617,9 +644,26 @@ module tb_ifu_fetch;
 
     // Prefetch probe: hold until taken
     if (!pf_valid || pf_taken) begin
-      pf_valid = ($urandom % 3 == 0);
-      pf.pc = ($urandom % 2 == 0) ? walk_pc + 64'(64 * (1 + $urandom % 4)) : img.rand_target();
+      case (pf_mode)
+        0: begin
+          pf_valid = ($urandom % 3 == 0);
+          pf.pc = ($urandom % 2 == 0) ? walk_pc + 64'(64 * (1 + $urandom % 4)) : img.rand_target();
+        end
+        1: pf_valid = 1'b0;
+        2: begin
+          pf_valid = 1'b1;
+          pf.pc = ProbeBase + 64'(64 * pf_next) + 64'(2 * ($urandom % 32));
+          pf_next = (pf_next + 1 == ProbeLines) ? 0 : pf_next + 1;
+        end
+        default: begin  // a probe to a new line every cycle: every MSHR kept busy
+          pf_valid = 1'b1;
+          pf.pc = StormBase + 64'(64 * pf_next);
+          pf_next++;
+        end
+      endcase
     end
+    // A translation that is not there yet: the F2 access must wait, the probe be dropped.
+    tlb_miss_inject = !rate_phase && ($urandom % 100 < 4);
     csr_state.wkctrl = ($urandom % 50 == 0) ? '0 : '1;
 
     ren_ready = rate_phase || ($urandom % 100 < ready_pct);
@@ -629,6 +673,21 @@ module tb_ifu_fetch;
     beat = b;
   endtask
 
+  // ITLB miss injection (the Bare ITLB never misses; an Sv39 ITLB will). Without a
+  // translation the address and the fault are meaningless: they are made wrong.
+  wk_paddr_t tlb_paddr;
+  logic tlb_fault;
+  always_comb begin
+    tlb_paddr = tlb_miss_inject ? ~u_dut.u_itlb.paddr_q : u_dut.u_itlb.paddr_q;
+    tlb_fault = tlb_miss_inject || u_dut.u_itlb.fault_q;
+  end
+  initial begin
+    force u_dut.f2_itlb_miss = tlb_miss_inject;
+    force u_dut.pf2_miss = tlb_miss_inject;
+    force u_dut.f2_paddr = tlb_paddr;
+    force u_dut.f2_itlb_fault = tlb_fault;
+  end
+
   // ---------------------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------------------
@@ -636,7 +695,12 @@ module tb_ifu_fetch;
     for (int unsigned i = 0; i < n; i++) begin
       @(posedge clk);
       cycle++;
-      if (rd_valid && rd_ready) mem.take(rd_req);
+      if (rd_valid && rd_ready) begin
+        mem.take(rd_req);
+        if (watch_reads) read_lines.push_back({8'b0, rd_req.paddr[55:6], 6'b0});
+      end
+      if (u_dut.u_seq.f2_tlb_wait) n_tlb_wait++;
+      if (u_dut.u_seq.rd_valid_o) n_f1_reads++;
       pf_taken = pf_valid && pf_ready;
       observe();
       #1;
@@ -660,6 +724,12 @@ module tb_ifu_fetch;
   initial begin
     int unsigned rate_insns;
     int unsigned rate_cycles;
+    int unsigned quiet_insns;
+    int unsigned probe_insns;
+    int unsigned probe_reads;
+    int unsigned odd_insns;
+    int unsigned odd_reads;
+    int unsigned storm_insns;
     trace = $test$plusargs("trace");
     trace_dut = $test$plusargs("trace_dut");
     img = new(ImageBase, ImageBytes);
@@ -670,8 +740,23 @@ module tb_ifu_fetch;
       img.put32(a, {12'($urandom), 5'($urandom), 3'b000, 5'd7, 7'b0010011});
     end
     img.put32(LoopBase + LoopBytes - 4, img.enc_jal(5'd0, -longint'(LoopBytes - 4)));
+    // Straight-line 32-bit code in the probe lines, closed by a jump back.
+    for (logic [63:0] a = ProbeBase; a < ProbeBase + 64 * ProbeLines - 4; a += 4) begin
+      img.put32(a, {12'($urandom), 5'($urandom), 3'b000, 5'd6, 7'b0010011});
+    end
+    img.put32(ProbeBase + 64 * ProbeLines - 4, img.enc_jal(5'd0, -longint'(64 * ProbeLines - 4)));
+    for (logic [63:0] a = OddBase; a < OddBase + LoopBytes - 4; a += 4) begin
+      img.put32(a, {12'($urandom), 5'($urandom), 3'b000, 5'd8, 7'b0010011});
+    end
+    img.put32(OddBase + LoopBytes - 4, img.enc_jal(5'd0, -longint'(LoopBytes - 4)));
     refm = new(img);
     mem = new(img);
+    n_f1_reads = 0;
+    pf_mode = 0;
+    pf_next = 0;
+    watch_reads = 1'b0;
+    tlb_miss_inject = 1'b0;
+    n_tlb_wait = 0;
     mutate_pct = 10;
     ready_pct = 85;
     csr_state = '0;
@@ -690,6 +775,7 @@ module tb_ifu_fetch;
     remutate = 1'b0;
     rate_phase = 1'b0;
     forced_flush_pc = '0;
+    forced_flush_kind = FLUSH_TRAP;
     pf_taken = 1'b0;
     trap_timer = -1;
     rst_n = 1'b0;
@@ -714,6 +800,84 @@ module tb_ifu_fetch;
     run_cycles(rate_cycles);
     rate_insns = n_insn - rate_insns;
 
+    // The same measurement without probes, then with probes to lines the loop does not use:
+    // their fills install only in cycles in which F1 does not read, so the rate is the same.
+    pf_mode = 1;
+    forced_flush_pc = LoopBase;
+    run_cycles(1000);
+    quiet_insns = n_insn;
+    run_cycles(rate_cycles);
+    quiet_insns = n_insn - quiet_insns;
+    forced_flush_pc = LoopBase;
+    run_cycles(1000);
+    pf_mode = 2;
+    watch_reads = 1'b1;
+    probe_insns = n_insn;
+    run_cycles(rate_cycles);
+    probe_insns = n_insn - probe_insns;
+    pf_mode = 1;
+    run_cycles(100);
+    watch_reads = 1'b0;
+    foreach (read_lines[i]) begin
+      if (read_lines[i] < ProbeBase || read_lines[i] >= ProbeBase + 64 * ProbeLines) begin
+        error($sformatf("line read of %h during the probe phase: the loop missed", read_lines[i]));
+      end
+    end
+    for (int l = 0; l < ProbeLines; l++) begin
+      bit seen;
+      seen = 1'b0;
+      foreach (read_lines[i]) if (read_lines[i] == ProbeBase + 64'(64 * l)) seen = 1'b1;
+      if (!seen) error($sformatf("probe line %0d was never read", l));
+    end
+    if (probe_insns < quiet_insns) begin
+      error($sformatf(
+            "probes cost demand fetch: %0d instructions with probes, %0d without",
+            probe_insns,
+            quiet_insns
+            ));
+    end
+    // Code in the probed lines: every access hits, no line is read.
+    probe_reads = mem.requests;
+    forced_flush_pc = ProbeBase;
+    run_cycles(400);
+    probe_reads = mem.requests - probe_reads;
+    if (probe_reads != 0) error($sformatf("%0d line reads in prefetched code", probe_reads));
+
+    // Fetch bandwidth: bytes delivered per I-cache access on the odd-aligned loop (sixteen
+    // per access, less one access per loop iteration for the taken jump at a line end).
+    forced_flush_pc = OddBase;
+    run_cycles(1000);
+    odd_insns = n_insn;
+    odd_reads = n_f1_reads;
+    run_cycles(rate_cycles);
+    odd_insns = n_insn - odd_insns;
+    odd_reads = n_f1_reads - odd_reads;
+    if (100 * 4 * odd_insns < 1550 * odd_reads) begin
+      error($sformatf(
+            "fetch bandwidth below 15.5 bytes per access: %0d bytes in %0d accesses",
+            4 * odd_insns,
+            odd_reads
+            ));
+    end
+
+    // Probe storm: a probe to a new line in every cycle while demand fetch runs the odd loop
+    // from a cold cache (fence.i). A demand miss that finds every MSHR busy must get the next
+    // one that frees, so each line costs at most a probe fill and its own fill: one pass of
+    // the loop (33 lines, 512 instructions) in 1,500 cycles at the latency of this phase.
+    pf_mode = 3;
+    pf_next = 0;
+    forced_flush_kind = FLUSH_FENCE_I;
+    forced_flush_pc = OddBase;
+    run_cycles(2);
+    storm_insns = n_insn;
+    run_cycles(1500);
+    storm_insns = n_insn - storm_insns;
+    pf_mode = 1;
+    if (storm_insns < 512) begin
+      error($sformatf("probes held demand fetch off: %0d instructions in 1500 cycles", storm_insns
+            ));
+    end
+
     $display("tb_ifu_fetch (%s): %0d blocks, %0d instructions, %0d resteers, %0d faults,",
              wk_cfg_pkg::CFG_NAME, n_blocks, n_insn, n_rs, n_fault);
     $display("  %0d squashes, %0d flushes, %0d mispredicts, %0d line reads", n_squash, n_flush,
@@ -724,8 +888,14 @@ module tb_ifu_fetch;
     errors += mem.errors;
     $display("  %0d fill-error faults, %0d code rewrites before fence.i", n_fill_fault,
              n_code_writes);
+    $display("  rate without probes %0d, with probes %0d instructions in %0d cycles", quiet_insns,
+             probe_insns, rate_cycles);
+    $display("  %0d cycles of F2 waiting for a translation", n_tlb_wait);
+    $display("  odd-aligned loop: %0d instructions in %0d cycles, %0d bytes in %0d accesses",
+             odd_insns, rate_cycles, 4 * odd_insns, odd_reads);
+    $display("  probe storm from a cold cache: %0d instructions in 1500 cycles", storm_insns);
     if (n_rs < 50 || n_fill_fault < 5 || n_fault < 10 || n_squash < 100 || n_code_writes < 5
-        || n_insn < CYCLES / 8) begin
+        || n_insn < CYCLES / 8 || n_tlb_wait < 100) begin
       error("too little traffic of some kind: the test did not exercise the unit");
     end
     if (100 * rate_insns < 75 * DW * rate_cycles) begin
