@@ -25,4 +25,5 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    testbench
    testplan
    testplan_iq
+   testplan_dcache
    known_issues
