@@ -169,7 +169,8 @@ DC_STWRITE   ``DC_HIT``: accepted into the write buffer; it is written later and
              offer again) or ``DC_FULL``.
 DC_AMO       ``DC_HIT``: ``rdata`` is the old word; M4 computes and writes the new word, done
              pulse with ``atomic`` and the new word. Accepted only with the write buffer
-             empty or written in this cycle, else ``DC_RETRY``. Miss as for ``DC_STWRITE``.
+             empty or written in this cycle and no AMO in M4 (two AMOs to one word apply in
+             order), else ``DC_RETRY``. Miss as for ``DC_STWRITE``.
 ============ ================================================================================
 
 A hit updates the pseudo-LRU bits of the set (the hit way becomes most recent). An accepted
@@ -223,8 +224,10 @@ Steps of an MSHR, each an op through the M2 slot where it needs the arrays:
    and no bus read is made.
 4. **Line read**: ``dc_biu_rd_valid_o`` with ``wk_line_rd_req_t`` (``paddr`` the critical
    address, ``mshr`` the MSHR index, ``instr`` 0, ``priv``); valid/ready, the payload held until
-   accepted. Beats arrive on ``biu_dc_rd_valid_i``/``biu_dc_rd_beat_i`` (no ready; at most one
-   every two cycles; critical beat first, then wrapping).
+   accepted. Beats arrive on ``biu_dc_rd_valid_i``/``biu_dc_rd_beat_i`` (no ready; critical
+   beat first, then wrapping). At the 2:1 clock ratio of the integration spec a beat comes at
+   most every second cycle, but the cache takes a beat in every cycle: back-to-back beats occur
+   after a stall of the crossing and when the AXI clock is faster.
 5. **Victim eviction** (step 2 for the victim), any time after allocation; one op of an MSHR
    is in flight at a time, 1 to 3 before 5.
 6. **Fill writes**: each arrived beat is written into the victim way (two banks) once the
