@@ -65,8 +65,11 @@ Cache access selection (M1), one per cycle, granted by the cache (``lsu_dc_req_g
 
 1. When the SQ is full and a committed store waits to drain: the drain.
 2. Else the issued op if it is a load or a store (store probe).
-3. Else, with no issued op needing the cache: the atomic sequencer, then the drain, then the
-   oldest LQ replay, then the oldest SQ probe replay.
+3. Else, with an issued op that needs no cache access (LR, SC, AMO, ``sfence.vma``): the
+   atomic sequencer, then the drain (no probe replay: it would share the SQ write port at M3
+   with that op).
+4. Else, with no issued op: the atomic sequencer, then the drain, then the oldest LQ replay,
+   then the oldest SQ probe replay.
 
 The pipeline op is the issued op, or, without one, the chosen atomic, LQ or SQ replay. An
 issued load or store that does not get the cache in M1 (not chosen, or not granted) goes on
@@ -88,6 +91,18 @@ in the data cache section). Arrival times at the stage registers:
   ``rob_lsu_head_i`` into the device-load selection): 1.41 ns including the 500 ps input delay.
 
 Every stage has more than a third of the cycle spare before placement; no split was needed.
+
+A check of the unit alone (edge-application, without the cache): Yosys with the slang front end
+and ABC with the flow's speed script on the ASAP7 RVT slow-corner libraries, then OpenSTA with
+an ideal clock, no wires, no input or output delay and 2 fF on every output; 72,000 cells, 8,500
+flops. Worst register-to-register arrival 1.42 ns (from the LQ head pointer through the entry
+selections into a control register); worst input to register 1.18 ns (``exu_br_update_i``, a
+register in the exu, through the kill terms); ``dc_lsu_rsp_m3_i`` to a register 0.89 ns and to
+``lsu_isu_load_spec_o`` 0.26 ns; ``dc_lsu_rdata_m3_i`` to the result register 0.55 ns; registers
+to ``lsu_dc_req_o.vidx`` (the cache's RAM address at the end of M1) 1.36 ns; ``isu_lsu_req_i`` to
+``lsu_dc_req_o`` 0.94 ns. The tightest cross-unit path is the M3 outcome: the cache's response
+arrives late in M3 (data cache section) and the LSU adds 0.89 ns to its LQ, SQ and atomic
+state. The per-stage figures above were not derived again in this check.
 
 Ports of wk_lsu
 ---------------
@@ -303,11 +318,16 @@ AMO) its data (the ``rs2`` value from ``isu_lsu_std_i``) is valid, offers it to 
 
 * LR: ``DC_LOAD``. A miss waits for the fill event of its own beat, as a load does (an error
   on another beat of the line is not its fault). The value is sign-extended; the reservation is
-  set to the line.
-* SC: if the reservation is not valid or not on the line, ``rd`` = 1 and no access; else
-  ``DC_STWRITE`` with ``atomic``; after its done pulse ``rd`` = 0. Every SC clears the
-  reservation. The reservation is not cleared by traps or other stores (as the reference
-  model); it covers the line, so an SC to another address in the reserved line succeeds.
+  set to the LR's physical address.
+* SC: if the reservation is not valid or names another physical address, ``rd`` = 1 and no
+  access; else ``DC_STWRITE`` with ``atomic``; after its done pulse ``rd`` = 0. The reservation
+  set is the reserved address alone, whatever the sizes of the LR and the SC (the reference
+  model compares the address only), so an SC to another word of the reserved line fails. Every
+  SC clears the reservation; a trap, an ``mret``/``sret`` or an ordinary store (even to the
+  reserved address) leaves it, as in the co-simulation reference (Spike stepped one instruction
+  at a time). Standalone Spike differs here: there an SC at the reserved address after a trap
+  fails (seen with an ``ecall`` and with a misaligned-load trap between the LR and the SC; see
+  known limitations).
 * AMO: ``DC_AMO``; the old value (sign-extended for ``.W``) is ``rd``, returned after the done
   pulse, whose word gives ``mem_wdata``.
 
@@ -316,6 +336,18 @@ A miss waits for the MSHR's free event and offers again (an error flag gives the
 through the late path; the atomic's SQ entry is marked written and the LQ entry ``DONE``.
 
 ``sfence.vma`` completes at M3 (port 0); no TLB exists yet.
+
+Fences
+------
+
+``fence`` does not enter the LSU: the ROB performs it at its head (see the ROB section). It is
+serializing, so it is dispatched alone into an empty ROB (every older load has its value and
+every older device access has been performed) and younger ops wait for its commit; it commits
+only with ``lsu_rob_sq_empty_o`` high, that is when every older store has been written into the
+cache (its done pulse) or, for a device store, acknowledged on the bus. Every combination of
+the predecessor and successor bits (``r``, ``w``, ``i``, ``o``, and ``fence.tso``) is thus met;
+the bits are not decoded, and the order kept is the strongest one. ``fence.i`` adds the D-cache
+clean below; ``sfence.vma`` is an LSU op.
 
 Kill, flush and clean
 ---------------------
@@ -351,7 +383,8 @@ A transaction-level model of the LSU with its cache sees, per op in program orde
 * a load returns the bytes of memory as written by every older store in program order (the
   cache and forwarding are invisible), sign- or zero-extended, NaN-boxed for a 4-byte FP load;
 * a store writes memory after it commits, in program order; an SC writes only with a valid
-  reservation on the line of its address; an AMO reads and writes atomically at the head;
+  reservation at its address (set by the last LR, cleared by every SC, kept across traps); an
+  AMO reads and writes atomically at the head;
 * exceptions as above, with ``tval`` the virtual address; a fill error is an access fault of
   every load whose data was in an erroring beat and of every store, SC or AMO that needed the
   line;
@@ -373,7 +406,9 @@ Bound checkers in ``dv/assertions/lsu`` (``wk_lsu_bind.sv``):
 * ``wk_lsu_sva``: the device request held until accepted (unless a flush withdraws it) and one
   device access outstanding; a wakeup followed two cycles later by the bus 3 write of its
   register and a ``load_spec`` hit one cycle later, unless a flush or mispredict intervenes;
-  at most one cache-access source taken per cycle; control outputs never unknown.
+  at most one cache-access source taken per cycle; control outputs never unknown; the D-cache
+  clean request rises only with no committed store in the SQ and is held until the cache's
+  done; a device request is presented only with no committed store in the SQ.
 
 Unit test
 ---------
@@ -383,30 +418,50 @@ random initial state, every checker bound): ``wk_lsu`` and ``wk_dcache`` with a 
 core around them and a memory model.
 
 * Core model: dispatch by the LSU's tails and free counts (bubbles, up to DECODE_W per cycle),
-  loads of every size and sign (FP included), stores, LR/SC pairs, AMOs, fences, ``sfence.vma``
-  and branches; issue of address and data halves in random order and delay; branch resolution
-  in any order with mispredicts; a ROB that commits in order, traps on faults and takes random
-  interrupt flushes before non-LSU head ops. Addresses mix a few heavily shared sets (forwarding,
-  partial overlap, evictions), a 64 KiB region, an error range, a line with one erroring beat,
-  device registers with an error range, misaligned addresses and addresses with bits above 55.
+  loads of every size and sign (FP included), stores, LR/SC pairs (half the time the SC right
+  after its LR; the SC at the reserved address, at another word of the reserved line, or
+  elsewhere), AMOs, fences, ``sfence.vma`` and branches; issue of address and data halves in
+  random order and delay; branch resolution in any order with mispredicts; a ROB that commits in
+  order, traps on faults and takes random interrupt flushes before non-LSU head ops; quiesce
+  clean requests (``pmu_lsu_dclean_req_i``) at random times, held until done, with no dispatch
+  and no store, SC or AMO commit while one is pending; at the end a ``fence.i`` clean, half the
+  time requested in the same cycle as a quiesce clean. Addresses mix a few heavily shared sets
+  (forwarding, partial overlap, evictions), a 64 KiB region, an error range, a line with one
+  erroring beat, device registers with an error range, misaligned addresses and addresses with
+  bits above 55; now and then a burst, longer than the SQ, of byte stores into one double word
+  each followed by a double-word load over them (partial overlaps that fill the SQ while the ROB
+  head load waits).
 * Memory model: line reads with random ready and latency, WRAP beats critical first, at most
   one beat every two cycles, MSHRs answered out of order; write-backs with random ready and
   response delay; device accesses with random latency; it checks the valid/ready rules and
   the ID use.
-* Checks, from a flat reference memory updated by committed stores, SCs and AMOs in program
-  order: every committed load's value (completion and bus 3), every exception and ``tval``, the
-  trace fields, each op completed exactly once and only while live, every bus 3 write announced
-  by a ``load_spec`` hit or a wakeup, the tails and the LQ free count against the model, the
-  number of device accesses, the miss events against the line reads, and at the end (after a
-  clean) the line memory against the reference. It fails if a mechanism was not exercised
-  (forwarding, each wait reason, fill-buffer data, fill errors, preemption, AMO, SC, clean).
+* Checks, from flat reference memories (main and device) updated by committed stores, SCs and
+  AMOs in program order: every committed load's value (completion and bus 3; device loads
+  against the reference device memory), every exception and ``tval``, the trace fields, each
+  SC's result (success exactly with a valid reservation at its address), each op completed
+  exactly once and only while live, every bus 3 write announced by a ``load_spec`` hit or a
+  wakeup, the tails and the LQ free count against the model, the number of device accesses, the
+  miss events against the line reads, the line memory against the reference at every quiesce
+  done pulse and after the final clean (both cleans answered by one done pulse when requested
+  together), and the device memory at the end. It fails if a mechanism was not exercised
+  (forwarding, each wait reason, fill-buffer data, fill errors, preemption, AMO, SC success, SC
+  failure in the reserved line, SC at the reserved address after a trap, a quiesce clean, a
+  cycle with a full LQ or SQ while the ROB head load waits for a store).
 * It prints the measured load-to-use of a hit (bus 3 cycle minus M1 cycle): 3 cycles.
 
-Results (60,000 generated ops per configuration): edge-application seed 1 passes (17,000
-commits, 3,600 write-backs, 530 device accesses, 4,800 first-pass hits at three cycles);
-sensor-gateway seed 2 passes; seeds 1 to 16 pass in both. Eight planted one-line faults
-(forwarding cover check, store merge bypass, SQ pop condition, fill word select, eviction
-write-back, bank rotation, AMO min, unknown-address wait) were each caught.
+Results (60,000 generated ops per configuration): edge-application seed 1 passes (20,400
+commits, 3,900 write-backs, 495 device accesses, 4,700 first-pass hits at three cycles, 18
+quiesce cleans, 1,760 partial-overlap waits, 8,400 cycles with a full LQ or SQ and the ROB head
+load waiting for a store, 15 successful and 34 failed SCs); sensor-gateway seed 2 passes (101
+quiesce cleans, one with the final clean); edge-application seeds 2 to 6 and sensor-gateway
+seeds 1, 3 and 4 pass as well. Planted one-line faults (edge-application, seed 1), each caught:
+eight run against an earlier version of the test (forwarding cover check, store merge bypass,
+SQ pop condition, fill word select, eviction write-back, bank rotation, AMO min,
+unknown-address wait) and five against this one: the reservation kept on the line instead of
+the address, the reservation cleared by a flush, the clean started without waiting for the SQ
+(by ``a_clean_drained``), the quiesce done pulse given to the wrong requester (hang), and a
+device load performed before the older stores left the SQ (by ``a_dev_after_stores``; the
+value checks alone do not see it).
 
 Known limitations
 -----------------
@@ -416,5 +471,10 @@ Known limitations
 * Bare translation only (M mode); no PMP check; ``sfence.vma`` only completes.
 * A store completes only after its line is present (write-allocate at the address), which
   makes a store miss hold the ROB head like a load miss.
-* The reservation covers the line: an SC to another address in the reserved line succeeds,
-  where the reference model compares the exact address.
+* An SC at the reserved address after a trap (with no SC between) succeeds, as in the
+  co-simulation reference; standalone Spike fails it. A program with that sequence retires
+  differently from standalone ``spike --log-commits``; no test program has it (the random
+  programs put each SC right after its LR).
+* A committed store whose line was evicted after its probe fetches the line again when it
+  drains; should that fill fail (an error window that appeared after the probe), the drain
+  retries for ever and the SQ stays blocked (as in the data cache section).

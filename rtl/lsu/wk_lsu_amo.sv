@@ -1,10 +1,11 @@
 // wk_lsu_amo: atomic sequencer of the load-store unit (LR, SC, AMOs, one at a time: they are
 // serializing). Captured at M3 of their first pass; performed once the op is the valid ROB
 // head, no older store is in the SQ and (SC, AMO) the rs2 value is in its SQ entry. LR: cache
-// load, sets the reservation on the line. SC: fails without access unless the reservation is
-// valid and on its line, else a cache store write; every SC clears the reservation. AMO: the
-// cache reads, computes and writes. Misses wait for the MSHR's free pulse and try again. The
-// result (after the done pulse for SC and AMO) goes to the late path.
+// load, sets the reservation at its physical address. SC: fails without access unless the
+// reservation is valid and names the SC's physical address, else a cache store write; every SC
+// clears the reservation. AMO: the cache reads, computes and writes. Misses wait for the MSHR's
+// free pulse and try again. The result (after the done pulse for SC and AMO) goes to the late
+// path.
 module wk_lsu_amo
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -78,8 +79,6 @@ module wk_lsu_amo
     AT_RESULT = 3'd7   // result ready for the late path
   } at_state_e;
 
-  localparam int unsigned LineAW = PADDR_W - LINE_OFF_W;
-
   at_state_e                       state_q;
   at_state_e                       state_d;
   wk_op_e                          op_q;
@@ -98,7 +97,7 @@ module wk_lsu_amo
   logic                            mem_we_q;
   wk_xlen_t                        wdata_q;
   logic                            resv_valid_q;
-  logic        [       LineAW-1:0] resv_line_q;
+  logic        [      PADDR_W-1:0] resv_addr_q;
 
   logic                            is_lr;
   logic                            is_sc;
@@ -111,7 +110,9 @@ module wk_lsu_amo
   // LR: no older store left; SC and AMO: their own entry is the oldest and holds rs2
   assign ready = rob_head_valid_i && (rob_head_i == rob_ptr_q) && (sq_head_i == sq_ptr_q)
       && (is_lr || sq_rd_data_valid_i);
-  assign sc_fail = !resv_valid_q || (resv_line_q != paddr_q[PADDR_W-1:LINE_OFF_W]);
+  // The reservation is the LR's physical address: an SC to any other address fails, as in the
+  // reference model (the reservation set is the reserved address, whatever the SC's size).
+  assign sc_fail = !resv_valid_q || (resv_addr_q != paddr_q);
 
   // ---- Cache access
   always_comb begin
@@ -248,6 +249,8 @@ module wk_lsu_amo
       resv_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      // Neither a trap nor an ordinary store clears the reservation, as in the co-simulation
+      // reference (see doc/lsu.rst, atomics).
       if (set_resv) resv_valid_q <= 1'b1;
       else if (clr_resv) resv_valid_q <= 1'b0;
     end
@@ -286,7 +289,7 @@ module wk_lsu_amo
         end
       end
     end
-    if (set_resv) resv_line_q <= paddr_q[PADDR_W-1:LINE_OFF_W];
+    if (set_resv) resv_addr_q <= paddr_q;
   end
 
   // ---- Result

@@ -193,9 +193,10 @@ module wk_lsu_pipe
     if (sq_full_i && dr_valid_i) d_sel = D_DRAIN;
     else if (isu_mem) d_sel = D_A;
     else if (isu_alive) begin
+      // An issued LR, SC, AMO or sfence.vma needs no cache access but writes the LQ or SQ at
+      // M3; a probe replay would share the SQ M3 write port with it, so none is chosen.
       if (at_ok) d_sel = D_ATOMIC;
       else if (dr_valid_i) d_sel = D_DRAIN;
-      else if (pr_ok) d_sel = D_PROBE;
     end else begin
       if (at_ok) d_sel = D_ATOMIC;
       else if (dr_valid_i) d_sel = D_DRAIN;
@@ -608,8 +609,8 @@ module wk_lsu_pipe
 
     if (m3a_alive && m3a_first_q && (m3a_uop_q.op == OP_SFENCE)) w_cpl = 1'b1;
 
-    // A probe replay shares the SQ M3 write port: it never meets a first-pass store in M3,
-    // which always takes the cache access itself.
+    // A probe replay shares the SQ M3 write port: it never meets a first-pass store, SC or AMO
+    // in M3 (an issued op in M1 excludes a probe replay there).
     if (probe_alive) begin
       sq_m3_we_o = 1'b1;
       sq_m3_complete_o = 1'b0;

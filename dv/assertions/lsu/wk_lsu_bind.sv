@@ -17,7 +17,10 @@ bind wk_lsu wk_lsu_sva u_wk_lsu_sva (
     .lq_rp_take         (lq_rp_take),
     .sq_pr_take         (sq_pr_take),
     .dr_take            (dr_take),
-    .at_take            (at_take)
+    .at_take            (at_take),
+    .lsu_dc_clean_req_o (lsu_dc_clean_req_o),
+    .dc_lsu_clean_done_i(dc_lsu_clean_done_i),
+    .lsu_rob_sq_empty_o (lsu_rob_sq_empty_o)
 );
 
 bind wk_lsu_lq wk_lsu_lq_sva #(

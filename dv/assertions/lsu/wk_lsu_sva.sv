@@ -1,7 +1,10 @@
 // wk_lsu_sva: checker bound into wk_lsu. The device port holds its request until accepted
 // (unless a flush withdraws it) and has one access outstanding; a wakeup is followed by the
 // bus 3 write of the same register two cycles later and a load_spec hit by the write one cycle
-// later, unless a flush or mispredict intervenes; the D-cache offer is one-hot in its sources.
+// later, unless a flush or mispredict intervenes; the D-cache offer is one-hot in its sources;
+// a D-cache clean starts only once the SQ holds no committed store, and stays requested until
+// the cache reports it done; a device access is presented only with no committed store left in
+// the SQ (every older store has been written: device accesses come after every older store).
 module wk_lsu_sva
   import wk_pkg::*;
 (
@@ -20,7 +23,10 @@ module wk_lsu_sva
     input logic                lq_rp_take,
     input logic                sq_pr_take,
     input logic                dr_take,
-    input logic                at_take
+    input logic                at_take,
+    input logic                lsu_dc_clean_req_o,
+    input logic                dc_lsu_clean_done_i,
+    input logic                lsu_rob_sq_empty_o
 );
 
   logic kill;
@@ -85,5 +91,20 @@ module wk_lsu_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {lq_rp_take, sq_pr_take, dr_take, at_take}
   ));
+
+  a_dev_after_stores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_biu_dev_valid_o |-> lsu_rob_sq_empty_o)
+  else $error("device access presented before the older stores were written");
+
+  a_clean_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      lsu_dc_clean_req_o
+  ) |-> lsu_rob_sq_empty_o)
+  else $error("D-cache clean requested with committed stores in the SQ");
+
+  a_clean_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_dc_clean_req_o && !dc_lsu_clean_done_i |=> lsu_dc_clean_req_o)
+  else $error("D-cache clean request dropped before done");
 
 endmodule

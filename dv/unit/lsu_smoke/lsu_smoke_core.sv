@@ -4,7 +4,10 @@
 // traps on faults and takes random interrupt flushes, and the reference model: a flat byte
 // memory updated by committed stores in program order. Every load is checked at commit against
 // it, every bus 3 write against its announcement (load_spec hit or wakeup), every completion
-// for exactly-once and its fields. It measures the load-to-use of first-pass hits.
+// for exactly-once and its fields. It measures the load-to-use of first-pass hits. At random
+// times it requests a quiesce clean (no dispatch and no store commit while it is pending) and
+// checks the line memory against the reference at its done pulse; at the end, after the
+// fence.i clean (sometimes together with a quiesce clean), the line and device memories.
 module lsu_smoke_core
   import wk_cfg_pkg::*;
   import wk_pkg::*;
@@ -34,6 +37,8 @@ module lsu_smoke_core
     input  logic                             lsu_rob_sq_empty_i,
     output logic                             rob_lsu_dclean_req_o,
     input  logic                             lsu_rob_dclean_done_i,
+    output logic                             pmu_lsu_dclean_req_o,
+    input  logic                             lsu_pmu_dclean_done_i,
     input  logic                             lsu_rob_replay_valid_i,
     output wk_br_update_t                    exu_br_update_o,
     output wk_flush_t                        rob_flush_o,
@@ -121,14 +126,28 @@ module lsu_smoke_core
   int              l2u_min;
   int unsigned     l2u_count;
   bit              resv_valid;
-  longint unsigned resv_line;
+  longint unsigned resv_addr;  // the last LR's address: an SC succeeds there only
+  bit              lr_seen;  // an LR has committed (resv_addr stays)
+  bit              resv_trapped;  // a trap came since the LR, reservation valid
   bit              ending;
+  int unsigned     burst_left;  // ops left in a store/load burst to one double word
+  longint unsigned burst_dw;
   bit              cleaning;
+  // Quiesce clean of the power controller: while it is pending the model dispatches nothing and
+  // commits no store, SC or AMO, so at its done pulse the line memory must equal the reference.
+  bit              pmu_pending;
+  bit              pmu_at_end;  // requested with the final fence.i clean
+  int unsigned     n_pmu_cleans;
   longint          kill_cycle_of                                                     [RobN];
   // Expected bus 3 writes by register (fp in bit 10): due cycle and op
   expect_t         wb_expect                                                         [int];
   int unsigned     next_uid;
   int unsigned     n_spec_hits;
+  int unsigned     n_sc_ok;
+  int unsigned     n_sc_fail;
+  int unsigned     n_sc_fail_line;  // failed at another word of the reserved line
+  int unsigned     n_resv_trap;  // traps while the reservation was valid
+  int unsigned     n_sc_after_trap;  // SC at the LR's address after one (succeeds)
   // Pointer history: the LSU's tails and counts of a cycle reflect the decisions made two
   // edges before its sampling edge
   wk_lq_ptr_t      lq_head_h1;
@@ -175,7 +194,7 @@ module lsu_smoke_core
     longint unsigned v;
     v = 0;
     for (int unsigned b = 0; b < n; b++)
-    v |= longint'(dev ? dev_rd(a + b) : ref_rd(a + b)) << (8 * b);
+    v |= longint'(dev ? ref_dev_rd(a + b) : ref_rd(a + b)) << (8 * b);
     return v;
   endfunction
 
@@ -295,8 +314,30 @@ module lsu_smoke_core
     int unsigned r;
     o = '{kind: K_LOAD, op: OP_NOP, exp_cause: EXC_LOAD_ACCESS, cpl: '0, default: 0};
     o.kind = K_LOAD;
+    // A burst: more byte stores into one double word than the SQ holds, each followed by a
+    // double-word load over them (a partial overlap: the load waits until the youngest of them
+    // has left the SQ), so that the SQ fills while the ROB head load waits.
+    if (burst_left == 0 && $urandom_range(299, 0) == 0) begin
+      burst_left = 2 * (SQ_ENTRIES + 2);
+      burst_dw = MemBase + 64'(($urandom_range(5, 0)) * 32'h2000) +
+          64'(($urandom_range(3, 0)) * 64) + 64'(($urandom_range(7, 0)) * 8);
+    end
+    if (burst_left != 0) begin
+      burst_left--;
+      o.kind  = burst_left[0] ? K_STORE : K_LOAD;
+      o.op    = burst_left[0] ? OP_STORE : OP_LOAD;
+      o.size  = burst_left[0] ? 1 : 8;
+      o.addr  = burst_left[0] ? burst_dw + 64'($urandom_range(7, 0)) : burst_dw;
+      o.rd_we = 1'b1;
+      o.wdata = rand64();
+      o.imm   = int'($urandom_range(4095, 0)) - 2048;
+      expect_exc(o);
+      return o;
+    end
     r = $urandom_range(99, 0);
-    if (serial_ok && r < 4)
+    // right after an LR has committed the ROB is empty: often an SC follows at once
+    if (serial_ok && (resv_valid || resv_trapped) && $urandom_range(1, 0) == 0) o.kind = K_SC;
+    else if (serial_ok && r < 12)
       o.kind = ($urandom_range(2, 0) == 0) ? K_LR : ($urandom_range(1, 0) == 0) ? K_SC : K_AMO;
     else if (r < 50) o.kind = K_LOAD;
     else if (r < 84) o.kind = K_STORE;
@@ -331,16 +372,35 @@ module lsu_smoke_core
     endcase
     if (o.kind inside {K_LOAD, K_STORE, K_LR, K_SC, K_AMO}) begin
       o.addr = pick_addr(o.size);
-      // LR/SC pairs need the same line: an SC goes to the reservation's line half the time
-      if (o.kind == K_SC && resv_valid && $urandom_range(1, 0) == 0) begin
-        o.addr = resv_line + 64'(($urandom_range(7, 0)) * 8) +
-            64'(($urandom_range(1, 0)) * 4 & ~(o.size - 1) & 7);
+      // LR/SC pairs: an SC goes to the reserved address half the time (it succeeds there
+      // only) and to another word of the reserved line a quarter of the time (it fails)
+      if (o.kind == K_SC && lr_seen) begin
+        r = $urandom_range(3, 0);
+        if (r < 2) o.addr = resv_addr;
+        else if (r == 2) begin
+          o.addr = (resv_addr & ~64'h3F) + 64'(($urandom_range(7, 0)) * 8) +
+              64'(($urandom_range(1, 0)) * 4 & ~(o.size - 1) & 7);
+        end
       end
       o.wdata = rand64();
       o.imm   = (o.kind inside {K_LR, K_SC, K_AMO}) ? 0 : int'($urandom_range(4095, 0)) - 2048;
       expect_exc(o);
     end
     return o;
+  endfunction
+
+  // An SC needs its line only with a valid reservation at its address: then a failing fill of
+  // the line is its access fault (decided at the ROB head, where every older op has committed).
+  // The misaligned, address and device faults were set when it was generated.
+  function automatic void sc_expect_exc(int unsigned i);
+    longint unsigned a;
+    a = rob[i].addr;
+    if (!rob[i].exp_exc && resv_valid && a == resv_addr && (in_err(
+            a
+        ) || (a & ~64'h3F) == PartErrLine)) begin
+      rob[i].exp_exc   = 1'b1;
+      rob[i].exp_cause = EXC_STORE_ACCESS;
+    end
   endfunction
 
   // ---- Kill of every entry younger than p (mispredict) or of all (flush)
@@ -443,7 +503,9 @@ module lsu_smoke_core
         end
         if (o.kind == K_LR) begin
           resv_valid = 1'b1;
-          resv_line  = o.addr & ~64'h3F;
+          resv_addr = o.addr;
+          lr_seen = 1'b1;
+          resv_trapped = 1'b0;
         end
         n_loads++;
       end
@@ -465,7 +527,12 @@ module lsu_smoke_core
       end
       K_SC: begin
         bit ok;
-        ok = resv_valid && ((o.addr & ~64'h3F) == resv_line);
+        ok = resv_valid && (o.addr == resv_addr);
+        if (resv_trapped && resv_valid && o.addr == resv_addr) n_sc_after_trap++;
+        resv_trapped = 1'b0;
+        if (ok) n_sc_ok++;
+        else n_sc_fail++;
+        if (resv_valid && !ok && ((o.addr & ~64'h3F) == (resv_addr & ~64'h3F))) n_sc_fail_line++;
         if (o.cpl.data != (ok ? 64'd0 : 64'd1) || o.cpl.mem_we != ok) begin
           fail($sformatf(
                "sc rob %0d addr %h: rd %0d we %0d, expected success %0d",
@@ -529,13 +596,24 @@ module lsu_smoke_core
       l2u_min = 1000;
       l2u_count = 0;
       resv_valid = 0;
+      lr_seen = 0;
+      resv_trapped = 0;
+      n_sc_after_trap = 0;
       ending = 0;
+      burst_left = 0;
       cleaning = 0;
+      pmu_pending = 0;
+      pmu_at_end = 0;
+      n_pmu_cleans = 0;
       br_q = '0;
       flush_q = '0;
       wb_expect.delete();
       next_uid = 1;
       n_spec_hits = 0;
+      n_sc_ok = 0;
+      n_sc_fail = 0;
+      n_sc_fail_line = 0;
+      n_resv_trap = 0;
       lq_head_h1 = '0;
       lq_head_h2 = '0;
       lq_tail_h1 = '0;
@@ -553,6 +631,7 @@ module lsu_smoke_core
       rob_lsu_head_o <= '0;
       rob_lsu_head_valid_o <= 1'b0;
       rob_lsu_dclean_req_o <= 1'b0;
+      pmu_lsu_dclean_req_o <= 1'b0;
       exu_br_update_o <= '0;
       rob_flush_o <= '0;
       csr_lsu_state_o <= '0;
@@ -567,6 +646,7 @@ module lsu_smoke_core
       bit            kill_now;
       wk_br_update_t br_d;
       wk_flush_t     flush_d;
+      bit            pmu_start;
 
       // ================= Outputs of the cycle that ends now =================
       // Completions: ignored in a flush cycle and for ops killed in this cycle
@@ -682,10 +762,25 @@ module lsu_smoke_core
       n_cs = 0;
       kill_now = 0;
 
+      // ---- Quiesce clean: a random request while no atomic is in the ROB, held until done
+      pmu_start = ($urandom_range(7999, 0) == 0);
+      if (pmu_pending && lsu_pmu_dclean_done_i) begin
+        check_clean("quiesce clean");
+        pmu_pending = 0;
+        n_pmu_cleans++;
+        pmu_lsu_dclean_req_o <= 1'b0;
+        last_commit = cycle;
+      end else if (!pmu_pending && !ending && !cleaning && !serial_wait && pmu_start) begin
+        pmu_pending = 1;
+        pmu_lsu_dclean_req_o <= 1'b1;
+      end
+
       // ---- Commit, trap, interrupt
       if (cleaning) begin
         rob_lsu_dclean_req_o <= !lsu_rob_dclean_done_i;
         if (lsu_rob_dclean_done_i) begin
+          // one clean serves both requesters when they asked in the same cycle
+          if (pmu_at_end && pmu_pending) fail("quiesce clean not done with the fence.i clean");
           finish_test();
         end
       end else begin
@@ -695,6 +790,7 @@ module lsu_smoke_core
           i = rob_idx(rob_head);
           if (!rob[i].completed && rob[i].kind != K_FENCE) break;
           if (rob[i].kind == K_BR && !rob[i].completed) break;
+          if (rob[i].kind == K_SC) sc_expect_exc(i);
           if (rob[i].completed && rob[i].cpl.exc_valid) begin
             if (s == 0) begin
               flush_d.valid = 1'b1;
@@ -710,6 +806,7 @@ module lsu_smoke_core
             end
             break;
           end
+          if (pmu_pending && rob[i].kind inside {K_STORE, K_SC, K_AMO}) break;
           if (rob[i].kind == K_FENCE) begin
             if (s != 0 || !lsu_rob_sq_empty_i) break;
           end
@@ -734,6 +831,12 @@ module lsu_smoke_core
       lq_head   = lq_ptr_add(lq_head, n_cl);
       sq_commit = sq_ptr_add(sq_commit, n_cs);
       if (flush_d.valid) begin
+        // a trap leaves the reservation (as the co-simulation reference, Spike stepped one
+        // instruction at a time)
+        if (resv_valid) begin
+          n_resv_trap++;
+          resv_trapped = 1'b1;
+        end
         kill_after(rob_head, 1'b1);
         lq_tail = lq_head;
         sq_tail = sq_commit;
@@ -780,7 +883,7 @@ module lsu_smoke_core
       sq_av  = int'(lsu_dis_sq_free_i) - n_sq_prev;
       n_lq_d = 0;
       n_sq_d = 0;
-      if (!kill_now && !ending && !cleaning) begin
+      if (!kill_now && !ending && !cleaning && !pmu_pending) begin
         for (int s = 0; s < DECODE_W; s++) begin
           op_t o;
           bit lq_op;
@@ -933,9 +1036,14 @@ module lsu_smoke_core
       // ---- End of the test: everything committed, then clean the D-cache
       if (generated >= N_OPS && rob_cnt == 0 && !cleaning) begin
         ending = 1;
-        if (!lsu_pmu_busy_i && lsu_rob_sq_empty_i) begin
+        if (!lsu_pmu_busy_i && lsu_rob_sq_empty_i && !pmu_pending) begin
           cleaning = 1;
           rob_lsu_dclean_req_o <= 1'b1;
+          if ($urandom_range(1, 0) == 0) begin
+            pmu_pending = 1;
+            pmu_at_end  = 1;
+            pmu_lsu_dclean_req_o <= 1'b1;
+          end
         end
       end
       if (cycle - last_commit > 20000) begin
@@ -954,7 +1062,8 @@ module lsu_smoke_core
     end
   end
 
-  task automatic finish_test();
+  // After a clean every committed store is in the line memory
+  task automatic check_clean(string what);
     int unsigned bad;
     bad = 0;
     foreach (ref_mem[a]) begin
@@ -963,13 +1072,39 @@ module lsu_smoke_core
         bad++;
       end
     end
-    if (bad != 0) fail($sformatf("%0d bytes of memory differ after the clean", bad));
+    if (bad != 0) fail($sformatf("%0d bytes of memory differ after the %s", bad, what));
+  endtask
+
+  task automatic finish_test();
+    int unsigned bad_dev;
+    check_clean("final clean");
+    // the device holds the committed device stores, in program order, and no other store
+    bad_dev = 0;
+    for (longint unsigned a = DevBase; a < DevBase + DevSize; a++) begin
+      if (dev_rd(a) != ref_dev_rd(a)) bad_dev++;
+    end
+    if (bad_dev != 0) fail($sformatf("%0d device bytes differ from the reference", bad_dev));
+    if (n_pmu_cleans == 0) fail("no quiesce clean during the run");
     if (n_dev_i != exp_dev) fail($sformatf("%0d device accesses, expected %0d", n_dev_i, exp_dev));
     if (l2u_count == 0) fail("no first-pass load hit measured");
+    if (n_sc_ok == 0 || n_sc_fail_line == 0 || n_sc_after_trap == 0) begin
+      fail($sformatf(
+           "SC cases missing: %0d successes, %0d fails in the line, %0d after a trap",
+           n_sc_ok,
+           n_sc_fail_line,
+           n_sc_after_trap
+           ));
+    end
     $display("lsu_smoke %s: %0d ops, %0d commits (%0d loads, %0d stores), %0d traps,", CFG_NAME,
              generated, n_commits, n_loads, n_stores, n_exc);
     $display("lsu_smoke: %0d interrupt flushes, %0d mispredicts, %0d cycles", n_flushes,
              n_mispredicts, cycle);
+    $display("lsu_smoke: %0d quiesce cleans during the run, %0d with the final clean",
+             n_pmu_cleans, pmu_at_end);
+    $display("lsu_smoke: SC %0d succeeded, %0d failed (%0d in the reserved line)", n_sc_ok,
+             n_sc_fail, n_sc_fail_line);
+    $display("lsu_smoke: %0d traps with a valid reservation, %0d SCs at the LR address after one",
+             n_resv_trap, n_sc_after_trap);
     $display("lsu_smoke: measured load-to-use on a hit: %0d cycles (%0d hits at that latency)",
              l2u_min, l2u_count);
     done_o <= 1'b1;

@@ -50,6 +50,7 @@ module tb_lsu_smoke;
   wk_br_update_t                       exu_br_update;
   wk_flush_t                           rob_flush;
   wk_csr_state_t                       csr_lsu_state;
+  logic                                pmu_lsu_dclean_req;
   logic                                lsu_pmu_dclean_done;
   logic                                lsu_pmu_busy;
   // ---- LSU to D-cache
@@ -119,7 +120,7 @@ module tb_lsu_smoke;
       .exu_br_update_i        (exu_br_update),
       .rob_flush_i            (rob_flush),
       .csr_lsu_state_i        (csr_lsu_state),
-      .pmu_lsu_dclean_req_i   (1'b0),
+      .pmu_lsu_dclean_req_i   (pmu_lsu_dclean_req),
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
       .lsu_dc_req_valid_o     (lsu_dc_req_valid),
@@ -223,6 +224,8 @@ module tb_lsu_smoke;
       .lsu_rob_sq_empty_i     (lsu_rob_sq_empty),
       .rob_lsu_dclean_req_o   (rob_lsu_dclean_req),
       .lsu_rob_dclean_done_i  (lsu_rob_dclean_done),
+      .pmu_lsu_dclean_req_o   (pmu_lsu_dclean_req),
+      .lsu_pmu_dclean_done_i  (lsu_pmu_dclean_done),
       .lsu_rob_replay_valid_i (lsu_rob_replay_valid),
       .exu_br_update_o        (exu_br_update),
       .rob_flush_o            (rob_flush),
@@ -247,6 +250,16 @@ module tb_lsu_smoke;
   int unsigned cov_clean;
   int unsigned cov_bus_lost;
   int unsigned cov_fill_err;
+  int unsigned cov_full_held;  // LQ or SQ full while the ROB head load waits for a store
+  logic        head_held;
+  always_comb begin
+    head_held = 1'b0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      if (u_lsu.u_lq.live[e] && u_lsu.u_lq.rob_ptr_q[e] == rob_lsu_head && rob_lsu_head_valid
+          && u_lsu.u_lq.state_q[e] == LQ_WAIT_ST)
+        head_held = 1'b1;
+    end
+  end
   always @(posedge clk) begin
     if (!rst_n) begin
       cov_fwd <= 0;
@@ -262,6 +275,7 @@ module tb_lsu_smoke;
       cov_clean <= 0;
       cov_bus_lost <= 0;
       cov_fill_err <= 0;
+      cov_full_held <= 0;
     end else begin
       if (u_lsu.lq_m3_we && u_lsu.u_pipe.m3a_srch_q.kind == wk_lsu_pkg::SRCH_FWD
           && u_lsu.u_pipe.m3a_is_ld)
@@ -285,6 +299,8 @@ module tb_lsu_smoke;
       if (u_dcache.clean_gnt) cov_clean <= cov_clean + 1;
       if (u_lsu.late_claim) cov_bus_lost <= cov_bus_lost + 1;
       if (dc_lsu_fill.valid && dc_lsu_fill.err) cov_fill_err <= cov_fill_err + 1;
+      if (head_held && (lsu_dis_lq_free == '0 || lsu_dis_sq_free == '0))
+        cov_full_held <= cov_full_held + 1;
     end
   end
 
@@ -309,9 +325,11 @@ module tb_lsu_smoke;
     $display("lsu_smoke: AMOs %0d, successful SCs %0d, clean reads %0d", cov_amo, cov_sc_ok,
              cov_clean);
     $display("lsu_smoke: bus slots lost %0d, error beats %0d", cov_bus_lost, cov_fill_err);
+    $display("lsu_smoke: cycles with a full LQ or SQ and the ROB head load waiting for a store %0d",
+             cov_full_held);
     if (cov_fwd == 0 || cov_wait_addr == 0 || cov_wait_data == 0 || cov_wait_leave == 0
         || cov_fillbuf == 0 || cov_amo == 0 || cov_sc_ok == 0 || cov_clean == 0
-        || cov_fill_err == 0 || cov_preempt == 0) begin
+        || cov_fill_err == 0 || cov_preempt == 0 || cov_full_held == 0) begin
       $display("ERROR lsu_smoke: a mechanism was not exercised");
       $fatal(1, "lsu_smoke FAILED");
     end
@@ -419,6 +437,6 @@ module tb_lsu_smoke;
   endtask
 
   logic unused;
-  assign unused = ^{lsu_rob_replay_ptr, lsu_pmu_dclean_done, dc_pmu_busy};
+  assign unused = ^{lsu_rob_replay_ptr, dc_pmu_busy};
 
 endmodule
