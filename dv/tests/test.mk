@@ -107,7 +107,8 @@ $(WK_COSIM_LIB): $(WK_COSIM_OBJ)
 # Top-level testbench, one build per configuration
 # ---------------------------------------------------------------------------------------
 WK_TB_SV := dv/scoreboard/wk_cosim_pkg.sv dv/agents/wk_tb_pkg.sv dv/agents/wk_axi4_sva.sv \
-            dv/agents/wk_axi_mem_agent.sv dv/agents/wk_axi4_bind.sv dv/agents/wk_irq_agent.sv \
+            dv/agents/wk_axi_mem_agent.sv dv/agents/wk_axi4_bind.sv dv/agents/wk_axi_attr_sva.sv \
+            dv/agents/wk_axi_attr_bind.sv dv/agents/wk_irq_agent.sv \
             dv/agents/wk_qchannel_sva.sv dv/agents/wk_qchannel_agent.sv \
             dv/agents/wk_qchannel_bind.sv dv/tb/wk_tb_clk_rst.sv dv/tb/wk_tb_top.sv
 WK_MON_SV := dv/coverage/wk_retire_cov.sv dv/monitor/wk_retire_monitor.sv \

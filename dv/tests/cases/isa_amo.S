@@ -103,6 +103,19 @@ main:
 2:
   amoadd.d t2, t1, (s1)
   CHECK_TRAPPED 28
+  /* The reservation is the exact address: an SC to another word of the reserved line fails;
+     a plain store does not clear it; an SC.W at an LR.D's address succeeds. */
+  lr.d t2, (s0)
+  addi s1, s0, 8
+  sc.d t3, t1, (s1)
+  CHECK_EQ t3, 1, 31
+  lr.d t2, (s0)
+  sd t1, 0(s0)
+  sc.d t3, t1, (s0)
+  CHECK_EQ t3, 0, 32
+  lr.d t2, (s0)
+  sc.w t3, t1, (s0)
+  CHECK_EQ t3, 0, 33
   li a0, 0
   ret
 1:
