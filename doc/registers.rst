@@ -157,12 +157,13 @@ plus D [3] and F [5] when ``FPU_PRESENT`` is 1: ``0x8000_0000_0014_1105`` now,
 medeleg
 ~~~~~~~
 
-Writable bits, as in the reference model: 0 instruction misaligned, 1 instruction access
-fault, 2 illegal instruction, 3 breakpoint, 4 load misaligned, 5 load access fault, 6
-store/AMO misaligned, 7 store/AMO access fault, 8 ECALL from U, 9 ECALL from S, 12
-instruction page fault, 13 load page fault, 15 store/AMO page fault, 18 software check, 19
-hardware error (the last two are never raised). ECALL from M [11] and every other bit read
-zero.
+Writable bits, as in the reference model: 1 instruction access fault, 2 illegal
+instruction, 3 breakpoint, 4 load misaligned, 5 load access fault, 6 store/AMO misaligned, 7
+store/AMO access fault, 8 ECALL from U, 9 ECALL from S, 12 instruction page fault, 13 load
+page fault, 15 store/AMO page fault, 18 software check, 19 hardware error (the last two are
+never raised). Instruction address misaligned [0] reads zero: with C always present no
+instruction address can be misaligned (see Traps in the commit unit's description). ECALL
+from M [11] and every other bit read zero.
 
 mip and sip
 ~~~~~~~~~~~

@@ -300,6 +300,13 @@ the head (``xepc``). The CSR file, in the same cycle (``TRAP``):
 ``MPP`` was not M. ``sret``: privilege = ``SPP``, ``SIE`` = ``SPIE``, ``SPIE`` = 1, ``SPP`` =
 U, ``MPRV`` = 0 (``SPP`` is never M).
 
+**Instruction address misaligned never occurs.** C is always present and ``misa`` is
+read-only, so IALIGN is 16 (the unprivileged specification, "Instruction-address-misaligned
+exceptions"): branch and ``jal`` offsets are even, ``jalr`` clears bit 0 of its target,
+``mepc`` and ``sepc`` bit 0 reads zero (the privileged specification, "Machine Exception
+Program Counter"), and ``xtvec`` BASE is 4-byte aligned. No target can be odd, so the cause is
+never raised and ``medeleg`` bit 0 reads zero, as in the reference model.
+
 Interrupts
 ----------
 
@@ -493,6 +500,69 @@ clear, overflow, clear by a committed write) gives the value every read of ``wkb
 unless every illegal-instruction rule, a vectored interrupt, a trap to S, a replay at a complete
 head op, a ``fence.i``, a mispredict and a write of the bus-error status were seen.
 
+Top-level tests
+---------------
+
+Programs in ``dv/tests/cases`` run on ``wk_core`` with the top-level testbench
+(``make test-top_<edge|sensor>_<program>``); the scoreboard compares every retired
+instruction and every trap with the reference model in lockstep, the handlers check cause,
+``xepc`` and ``xtval`` themselves (``doc/testbench.rst``), and the deterministic ones are also
+compared with standalone Spike's commit log by the cross-check.
+
+================ ==========================================================================
+program          causes and features
+================ ==========================================================================
+``trap_sync``    load and store address misaligned (every size), illegal instruction,
+                 ``ecall`` from M, S and U, ``ebreak``, load and store access faults (SLVERR,
+                 DECERR, device DECERR), instruction access fault, ``mret`` in U
+``trap_fetch``   the rules that make instruction address misaligned impossible (``jalr``
+                 bit 0, ``xepc`` bit 0, ``xtvec`` MODE 2 and 3, ``medeleg`` bit 0);
+                 instruction access faults by ``jalr``, by ``mret`` and ``sret`` to a
+                 faulting ``xepc`` and by falling through into the SLVERR window, in M, S
+                 and U, not delegated and delegated
+``trap_edge``    a 32-bit instruction whose upper half faults (``xtval`` the upper half),
+                 loads, stores and a fetch past the 56-bit physical address space
+``trap_illegal`` reserved and unimplemented encodings (32-bit, RVC, F and D without the FPU),
+                 the privilege rules of ``mret``, ``sret`` (TSR), ``wfi`` (TW),
+                 ``sfence.vma`` in U, ``ebreak`` and ``c.ebreak`` in M, S and U, delegated
+                 illegal instruction and breakpoint
+``trap_tvm``     ``satp`` WARL (Bare, Sv39, reserved MODE), the page-fault bits of
+                 ``medeleg``, TVM for ``sfence.vma`` and ``satp`` in S, SUM and MXR
+``trap_mem``     LR and SC misaligned, AMO, LR and SC access faults, a misaligned AMO to an
+                 error window; misaligned and access-fault loads, stores and AMOs from M, S
+                 and U, not delegated and delegated
+``trap_deleg``   ``medeleg`` and ``mideleg`` in M, S and U, ``sstatus.SPP``, a delegated
+                 software interrupt
+``trap_xret``    ``mret`` to M, S, U and ``sret`` from S and M: privilege, ``xIE``, ``xPIE``,
+                 ``xPP``, MPRV kept or cleared; loads and stores with MPRV; traps to S and
+                 their ``sstatus`` updates
+``csr_access``   the CSR instructions and their read-modify-write forms, identification
+                 registers, read-only and unimplemented addresses, counters from U
+``csr_rules``    WARL write masks, ``sie``/``sip`` through ``mideleg``, PMP registers,
+                 read-only registers (legal reads, illegal writes), unimplemented addresses,
+                 every M-mode register from S and S-mode register from U, counter enables
+                 from S and U
+``csr_counters`` exact ``minstret`` and ``instret`` counts (M and U), a write replacing the
+                 increment, ``mcountinhibit`` on CY, IR and HPM3, ``mcycle`` writes; run by
+                 hand only, not in the program lists: the scoreboard's reference core
+                 perturbs counter reads, so its exact checks cannot pass there
+``irq_tbdev``    each interrupt line, masking by ``mie`` and ``mstatus.MIE``, two lines at
+                 once, a delegated supervisor external interrupt
+``irq_prio``     all six interrupts pending at once: priority MEI, MSI, MTI, SEI, SSI, STI in
+                 M; delegation (none taken in M, M-level first in S and U, S-level waiting
+                 for ``sstatus.SIE`` in S, taken in U with both enables clear); vectored
+                 ``mtvec`` and ``stvec``; SEIP from the line and from the software bit
+``irq_wfi``      ``wfi`` in M woken with and without a trap
+``irq_wfi_tw``   ``wfi`` in S (woken by an M-level interrupt, by a delegated one without a
+                 trap), in S with TW (illegal), in M with TW (legal)
+``irq_storm``    40 timer interrupts at pseudo-random times during a loop of loads, stores,
+                 multiplies, divides, CSR operations, AMOs, fences and ``ecall``
+``fence_order``  every ``fence`` predecessor/successor form used, ``fence.tso``, ``pause``,
+                 between memory and device accesses; ``fence.i`` after rewriting the next
+                 instruction and a called function, in M, S and U
+``fencei_smc``   self-modifying code with predicted blocks
+================ ==========================================================================
+
 Verification status
 -------------------
 
@@ -502,6 +572,18 @@ checkers, the Verible format check, the Yosys elaboration check of ``lint/elab.t
 (also on three more seeds). Nineteen faults planted by hand in scratch copies of the RTL were
 run against the unit test: eighteen were caught, by the model or a bound checker; the one that
 survived (the next PC of a refetching 16-bit op) was equivalent, because no refetching op has a
-16-bit form, and its code was removed. Not run: the top-level trap tests against the reference
-model (they need the rest of the core), synthesis and timing; the path estimates above are not
-measured.
+16-bit form, and its code was removed.
+
+The top-level programs of the table above were run on both configurations, each on a fixed seed:
+all but ``trap_tvm`` pass on both. The programs added with this table, except ``trap_tvm``, also
+passed, run by hand, on two more seeds under the ``stress`` and ``slow`` AXI profiles; the
+deterministic programs match standalone Spike in the cross-check; and every program in the lists
+passes through the scoreboard's reference core except ``trap_tvm``. ``trap_tvm`` fails because
+the co-simulation's reference hart is built without an MMU: it keeps ``satp`` at zero, makes
+TVM, SUM and MXR read-only and ``sfence.vma`` illegal, and has no page-fault bits in
+``medeleg``. With the hart given the architecture's Sv39 MMU (39 virtual address bits) the
+program passes through the reference core and on both configurations. Five faults planted by
+hand in scratch copies of the RTL (interrupt priority MSI below MTI, ``wfi`` legal in S with TW,
+MPRV cleared by every ``mret``, the vectored offset halved, delegation also from M) were each
+caught by at least one of these programs on the sensor-gateway configuration. Not run: synthesis
+and timing; the path estimates above are not measured.

@@ -109,7 +109,7 @@
 #define WK_MISA_VALUE 0x8000000000141105UL
 
 /* Delegable causes (medeleg writable bits) and interrupts (mideleg writable bits) */
-#define WK_MEDELEG_MASK 0x00000000000CB3FFUL
+#define WK_MEDELEG_MASK 0x00000000000CB3FEUL
 #define WK_MIDELEG_MASK 0x0000000000000222UL
 
 /* mip and mie bits */

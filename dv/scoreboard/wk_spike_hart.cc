@@ -54,6 +54,10 @@ wk_spike_hart::wk_spike_hart(const wk_hart_cfg &cfg, const wk_addr_map &map)
   harts_[cfg.hart_id] = proc_.get();
   proc_->set_pmp_num(cfg.pmp_regions);
   proc_->set_pmp_granularity(cfg.pmp_granularity);
+  // A processor built directly from the library has no virtual-memory modes until its
+  // address width is set; Sv39 makes satp, TVM, SUM, MXR, sfence.vma and the page-fault
+  // delegation bits behave as the specification's CSRs do (as standalone Spike sets it).
+  proc_->set_max_vaddr_bits(39);
   proc_->enable_log_commits();
   proc_->reset();
   proc_->get_state()->pc = boot_pc_;

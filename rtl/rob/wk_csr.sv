@@ -76,7 +76,9 @@ module wk_csr
   localparam logic [1:0] FsDirty = 2'd3;
 
   // Exceptions that can be delegated (the reference model's set) and delegable interrupts.
-  localparam wk_xlen_t MedelegMask = 64'h0000_0000_000C_B3FF;
+  // Instruction address misaligned [0] cannot occur (C is always present, IALIGN is 16), so
+  // its bit reads zero, as in the reference model.
+  localparam wk_xlen_t MedelegMask = 64'h0000_0000_000C_B3FE;
   localparam logic [11:0] MidelegMask = 12'h222;  // SSI, STI, SEI
   localparam logic [11:0] MieMask = 12'hAAA;  // SSI, MSI, STI, MTI, SEI, MEI
 

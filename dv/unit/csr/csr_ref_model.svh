@@ -241,7 +241,7 @@ class wk_csr_ref_model;
         sum  = w[18];
         mxr  = w[19];
       end
-      12'h302: medeleg = w & 64'hCB3FF;
+      12'h302: medeleg = w & 64'hCB3FE;
       12'h303: mideleg = w & 64'h222;
       12'h304: mie = w & 64'hAAA;
       12'h104: mie = (mie & ~mideleg) | (w & mideleg);
