@@ -5,8 +5,6 @@ Each feature and requirement figure maps to the program, cover point and make ta
 check it. A top-level test exists for both configurations: ``test-top_edge_<test>`` and
 ``test-top_sensor_<test>``; every one compares every retired instruction with Spike
 (``doc/testbench.rst``), so each test checks correct execution as well as its own feature.
-Until the core retires code, every top-level test fails on the watchdog (no retirement);
-the testbench self-tests at the end pass now.
 
 Correct execution
 -----------------
@@ -81,12 +79,13 @@ one prediction per cycle, no bubble on   ``perf_branch``    cycles per taken  10
 L1-BTB taken hits                                           branch x1000
 load-to-use on a hit                     ``perf_ptrchase``  cycles per load   3000
                                                             x1000
-L1-BTB miss hitting the L2-BTB: at most  not yet written    bubbles           3
-three bubbles
+L1-BTB miss hitting the L2-BTB: at most  ``perf_l2btb``     bubbles per       3000
+three bubbles                                               L2-BTB hit x1000
 prefetcher removes 25 % of L1-BTB demand not yet written    miss reduction    25 %
 misses on the region-transition kernel
-four misses in flight at 80 % of AXI     not yet written    read bandwidth    80 %
-read bandwidth (streaming read)
+four misses in flight at 80 % of AXI     ``perf_stream``    read bandwidth    800; 4000
+read bandwidth (streaming read)          (fast AXI profile) use x1000; misses
+                                                            in flight x1000
 fetch within 12 core cycles of a wake    ``irq_wfi``        functional only;  12 cycles
 interrupt after WFI                                         figure not yet
 ======================================== ================== ================= =============
@@ -116,13 +115,18 @@ privilege, compressed quadrant, exception cause by privilege, interrupt cause, m
 kind by size, records retired per cycle. Built in with ``--coverage-user``; Verilator writes
 ``coverage.dat``.
 
-For later, on pipeline internals (bound into the units once they exist): issue mix per cycle
-and port (integer queue 0 to 3 issues, memory and FP queue), flush kinds (mispredict,
-exception, interrupt, ordering replay, CSR side effect, fence.i, sfence.vma), decode-time
-resteer, P3 and P4 overrides, occupancy of ROB, issue queues, LQ, SQ, FTQ, prefetch queue and
-buffer, MSHRs in use, load replays and speculative-wakeup cancels, store-to-load forwarding and
-partial-overlap stalls, memory-ordering violation replays, chain-table slot use, walker
-concurrency, clock-gate enables during idle, Q-Channel states visited.
+On the pipeline (``dv/coverage/wk_pipe_cov.sv``, bound into ``wk_core``): integer issue
+ports used per cycle (0 to 3) crossed with memory issue, each issue port, divider busy; flush
+kind (trap, xret, replay, refetch, fence.i); mispredict by branch type; decode-time resteer by
+branch type; override squash; load speculation hit and cancel; occupancy of ROB, integer and
+memory issue queues, LQ and SQ in six levels from empty to full. Every top-level test writes
+``$(BUILD_DIR)/top_<cfg>_<test>/coverage.dat``; ``make coverage-top`` merges them and lists
+every bin with its count and the bins never hit.
+
+Not yet covered (they come with their units or with more probes): FTQ, prefetch queue and
+buffer, MSHRs in use, store-to-load forwarding and partial-overlap stalls, memory-ordering
+replays, chain-table slots, walker concurrency, clock-gate enables during idle, Q-Channel
+states.
 
 Testbench self-tests
 --------------------
@@ -150,7 +154,5 @@ target                      checks                                              
 What ran
 --------
 
-The self-tests above ran and passed on both configurations' packages. The top-level tests
-were built for both configurations against the ``wk_core`` that exists now (which does not
-retire yet) and fail on the watchdog, as they must; no top-level test has run on a retiring
-core, and no requirement figure has been measured.
+``make test`` runs every test above; the results of the last full run, and the failing
+checks with their reasons, are in ``known_issues.rst`` and the README.

@@ -2,8 +2,10 @@
 // nominal 2.5 ns period; the AXI clock period (1.5 to 3 times the core's, in picoseconds)
 // and its phase are drawn from +seed, so the two clocks are asynchronous. Both resets are
 // asserted at time zero; AXI reset is released first, the core reset a random number of
-// cycles later (AXI reset is only ever asserted while the core reset is). +reset_at=<core
-// cycle> asserts both resets again under traffic, core first, and releases them as at start.
+// cycles later (AXI reset is only ever asserted while the core reset is).
+// +axi_period_ps=<even ps> fixes the AXI clock period (5000 for the integration spec's
+// 200 MHz, for measurements). +reset_at=<core cycle> asserts both resets again under
+// traffic, core first, and releases them as at start.
 // Counts core cycles into wk_tb_pkg::core_cycle.
 module wk_tb_clk_rst
   import wk_tb_pkg::*;
@@ -36,7 +38,9 @@ module wk_tb_clk_rst
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     rng = new(seed, 0);
-    axi_period_ps = 2 * rng.range(CorePeriodPs * 3 / 4, CorePeriodPs * 3 / 2);
+    if (!$value$plusargs("axi_period_ps=%d", axi_period_ps)) begin
+      axi_period_ps = 2 * rng.range(CorePeriodPs * 3 / 4, CorePeriodPs * 3 / 2);
+    end
     axi_phase_ps = rng.range(0, axi_period_ps - 1);
     $display("[clk] core %0d ps, AXI %0d ps (phase %0d ps), seed %0d", CorePeriodPs, axi_period_ps,
              axi_phase_ps, seed);

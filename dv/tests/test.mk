@@ -40,7 +40,7 @@ WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns 
                trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi \
                trap_fetch trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules \
                fence_order irq_prio irq_wfi_tw irq_storm
-WK_PERF := perf_fletcher perf_branch perf_ptrchase
+WK_PERF := perf_fletcher perf_branch perf_ptrchase perf_l2btb perf_stream
 WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
              rand_mix_1 rand_mix_2
 WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM)
@@ -160,6 +160,7 @@ define wk_top_tests
 $(foreach p,$(WK_PROGS) $(WK_TOP_ONLY),$(eval $(call wk_top_test,$(1),$(p),$(p),)))
 $(eval $(call wk_top_test,$(1),axi_stress_ldst,isa_ldst,+axi_profile=stress))
 $(eval $(call wk_top_test,$(1),axi_stress_mem,rand_mem_1,+axi_profile=stress))
+$(eval $(call wk_top_test,$(1),perf_stream_fast,perf_stream,+axi_profile=fast +axi_period_ps=5000))
 $(eval $(call wk_top_test,$(1),axi_slow_err,axi_err,+axi_profile=slow))
 $(eval $(call wk_top_test,$(1),reset_traffic,rand_mem_2,+reset_at=3000))
 TOP_TESTS += top_$(1)_spike_xcheck
