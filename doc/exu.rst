@@ -136,12 +136,25 @@ stage; the branch unit is not split.
 Resolution. ``exu_br_update_o`` is registered at the end of EX1 and valid in the next cycle (the
 op's W cycle, *t+3* for a branch selected in *t*) for every op with ``br_alloc`` (conditional
 branches and ``jalr``): ``br_tag``, ``rob_ptr``, ``lq_ptr``, ``sq_ptr``, ``ftq_idx``, ``pc_off``
-from the uop, ``taken``, ``target`` = the correct next PC, ``mispredict`` as above, ``br_type``
-``BR_COND`` for branches and ``BR_IJUMP`` for ``jalr`` (the exec uop does not carry the link
-registers that would tell calls and returns apart). Mispredict latency: select in *t*, EX1 in
-*t+2*, ``exu_br_update_o`` in *t+3*; the kill acts at the end of *t+3* in every unit. ``jal``
-and ``auipc`` have no checkpoint and send no resolution; a ``jal`` is always predicted (decode
-resteers an unpredicted or wrongly targeted direct jump), which the checker asserts.
+from the uop, ``taken``, ``target`` = the correct next PC, ``mispredict`` as above,
+``br_type`` = the uop's ``br_type`` (decode's classification: ``BR_COND`` for branches;
+``BR_CALL``, ``BR_ICALL``, ``BR_RET`` or ``BR_IJUMP`` for ``jalr`` by its link registers) and
+``br_rvc`` = ``is_rvc``.
+This resolution is also the training message of the prediction unit: the FTQ records
+``taken``, ``target``, ``br_type`` and ``br_rvc`` in the entry ``ftq_idx`` at ``pc_off`` and
+trains the predictors from it when the block commits.
+
+Oldest mispredict. There is one branch unit, so at most one resolution per cycle. A younger
+branch may resolve before an older one (the integer queue selects by readiness); an older
+mispredict that resolves later kills the younger branch's path with its own mask bit, and an
+older mispredict resolving in the cycle where a younger branch is in EX1 kills that branch in
+EX1 (``req_i.valid`` is low), so it sends no resolution. The surviving redirect is always the
+oldest mispredict among the resolved branches; a flush in the same cycle wins over both.
+
+Mispredict latency: select in *t*, EX1 in *t+2*, ``exu_br_update_o`` in *t+3*; the kill acts at
+the end of *t+3* in every unit. ``jal`` and ``auipc`` have no checkpoint and send no resolution;
+a ``jal`` is always predicted (decode resteers an unpredicted or wrongly targeted direct jump),
+which the checker asserts.
 
 Completion 2 is sent for every op. On every completion port ``data`` is the result for an op
 with ``rd_we`` and zero otherwise.
@@ -177,10 +190,10 @@ state       work
 =========== ===================================================================================
 accept      EX1: extend the operands, take magnitudes (signed ops), note the signs and a zero
             divisor
-``INIT``    count the significant bits nN, nD of the magnitudes; a zero divisor or nN < nD ends
-            at once (no iteration); else s = nN - nD + 1 iterations, the partial remainder
-            starts as the dividend shifted right by s and the remaining dividend bits are
-            left-aligned
+``INIT``    count the significant bits nN, nD of the magnitudes (six-level priority trees); a
+            zero divisor or nN < nD ends at once (no iteration); else s = nN - nD + 1
+            iterations, the partial remainder starts as the dividend shifted right by s and
+            the remaining dividend bits are left-aligned
 ``ITER``    one quotient bit per cycle: shift in the next dividend bit, subtract the divisor
             when it fits
 ``FIX``     negate quotient or remainder for signed ops, apply the ISA's results for a zero
@@ -190,16 +203,26 @@ accept      EX1: extend the operands, take magnitudes (signed ops), note the sig
 =========== ===================================================================================
 
 Slot protocol. ``exu_isu_div_req_o`` is high from the last ``ITER`` cycle (or ``FIX`` when there
-is no iteration) until a grant. A grant in cycle *g* (``isu_exu_div_gnt_i``) means the isu keeps
-bus 1 free in *g+3*: the divider sends ``exu_isu_div_wakeup_o`` in *g+1* and its result enters
-the bus-1 register at the end of *g+2*. ``exu_isu_div_busy_o`` is high from the cycle after the
+is no iteration) until a grant; it comes from registered state only. A grant in cycle *g*
+(``isu_exu_div_gnt_i``) means the isu keeps bus 1 free in *g+3*: the divider sends
+``exu_isu_div_wakeup_o`` in *g+1* and its result enters the bus-1 register at the end of
+*g+2*. ``exu_isu_div_busy_o`` is high from the cycle after the
 accept up to and including *g+2*; the isu does not select a divide while it is high or while a
 divide is in its RR or EX1 register. A kill by mask or a flush empties the
 divider at any state; nothing of it is sent after the kill cycle.
 
 Latency from EX1 in *e*: the result is on bus 1 in *e+4+max(s,1)* when the grant is immediate,
 so between *e+5* (zero divisor, dividend smaller than the divisor) and *e+68* (a 64-bit
-quotient).
+quotient). The grant comes at most two cycles after the request: while the request is high the
+isu selects no multiply, so only the multiplies already in RR or EX1 can hold the slot, and ALU1
+never does (it is blocked in a grant cycle instead). The divider is never starved.
+
+Timing. INIT is the deepest stage (priority trees, a 7-bit subtraction and two 64-bit shifts).
+In a quick synthesis of ``wk_div`` alone (Yosys with its own adder mapping, ABC with the layout
+flow's speed script and the ASAP7 slow-corner libraries, OpenSTA without wires), its worst
+register-to-register path, INIT's, is 1.05 ns, against 1.02 ns for a 64-bit adder between
+registers in the same run and 1.17 ns with the earlier serial bit count. This compares the
+stages with each other only; the stage budget is checked by the project's synthesis.
 
 Result bus 1
 ------------
@@ -217,7 +240,9 @@ Bound checkers in ``dv/assertions/exu`` (``wk_exu_bind.sv``):
   it takes; no divide accepted while the divider is busy; a grant only while requested, the
   request low after it; the divider wakeup one cycle and its result two cycles after the grant;
   no completion of an op killed in that cycle; ``exu_br_update_o.valid`` only for ops with
-  ``br_alloc``; a ``jal`` predicted taken with the right target.
+  ``br_alloc``; a ``jal`` predicted taken with the right target; an op with ``pred_taken`` is
+  the predicted branch of its block (the FTQ read at RR has ``pred_taken`` and ``br_off`` =
+  ``pc_off``), so the target it is checked against is its own.
 * ``wk_div_sva``: state encoding legal, ``busy`` and the request consistent with the state, an op
   accepted only when idle, the result only from ``DONE``, the iteration count within 1 to 64.
 
@@ -229,7 +254,9 @@ the most negative and most positive values, division by zero, overflow, W forms 
 upper 32 bits) and random branch-mask kills and flushes, with a bus-1 slot arbiter that grants
 after random delays. A C reference written from the ISA manual (through DPI-C) gives every
 expected result; the test checks every surviving op's value and destination, the absence of
-every killed op, the multiplier's three-cycle latency and the divider's wakeup and slot timing.
+every killed op, the multiplier's three-cycle latency and the divider's wakeup and slot timing,
+and fails unless every multiply kind (MUL, MULH, MULHSU, MULHU, MULW) and every divide kind in
+both forms was issued often enough, besides the corner classes above.
 ``dv/unit/alu_bru`` checks ``wk_alu`` and ``wk_bru`` against a C reference on random and
 corner operands.
 
@@ -237,4 +264,14 @@ Status: ``muldiv`` and ``alu_bru`` run in both configurations (``make test-muldi
 ``make test-alu_bru``) and pass; each was shown to fail on planted faults (a wrong MULHSU sign,
 a dropped carry in the compressor tree, a missing kill, a wrong W extension, a request one cycle
 early, a wrong zero-divisor result; a wrong carry in the target compare, a missing target check,
-a wrong SRAW extension).
+a wrong SRAW extension). After the divider's bit count became a priority tree, the muldiv test
+(edge) was run on copies with a wrong bit of the tree and with a wrong INIT shift, and failed on
+both. The top-level testbench does not compile these checkers yet;
+a build of it with ``wk_exu_sva.f`` and ``wk_isu_sva.f`` added ran, in edge-application,
+``isa_alu``, ``isa_muldiv``, ``isa_ldst``, ``isa_amo``, ``isa_rvc``, ``br_patterns``,
+``lsu_forward``, ``perf_branch``, ``perf_fletcher``, ``perf_ptrchase``, ``rand_int_1``,
+``rand_int_2``, ``rand_br_1``, ``rand_br_2``, ``rand_mem_1``, ``rand_mem_2``, ``rand_csr_1``,
+``rand_mix_1`` and ``rand_mix_2``, and in sensor-gateway ``isa_alu``, ``isa_muldiv``,
+``isa_ldst``, ``isa_amo``, ``br_patterns``, ``lsu_forward``, ``perf_ptrchase``, ``rand_int_1``,
+``rand_int_2``, ``rand_br_1``, ``rand_mem_1`` and ``rand_mix_2`` (one seed each): every program
+passed and no checker failed.

@@ -379,18 +379,23 @@ Bound checkers in ``dv/assertions/isu`` (``wk_isu_bind.sv``):
   slots than free entries; ``spec`` lasts one cycle; no issue of an op killed in that cycle.
 * ``wk_isu_sva``: no output ``valid`` with a ``br_mask`` bit that the resolution of that cycle
   kills, nor in a flush cycle; at most one source on wakeup bus 1; no dispatch to ``IQ_NONE``;
-  ``lsu_isu_load_spec_i.valid`` only in the M3 cycle of a tracked load and with its ``pdst``;
+  ``lsu_isu_load_spec_i.valid`` in the M3 cycle of every tracked load, only then, and with its
+  ``pdst``;
   no result bus with integer ``pdst`` 0; no two result buses with the same register; the
   divider grant only when requested.
 
 Verification
 ------------
 
-The issue-queue testbench (``dv/unit/isu``) is written from this section, with its own scheduler
-model: random dispatch of dependent ops of every class, result buses and wakeups from models of
-the units with random divider and load latencies, load hits, misses and missing reports, random
-mispredicts and flushes. It checks every issue (which op, which cycle, operands) against the
-model, throughput of back-to-back dependent ALU ops and the load-to-use timing.
+The issue-queue testbench (``dv/unit/iq``, test plan in ``testplan_iq.rst``; ``make test-iq``
+and ``test-iq_sensor``) runs the integer, memory and FP queues side by side against its own
+reference scheduler written from this section: random dispatch, wakeups, kills by branch mask,
+speculative load wakeup with cancel and replay. It checks every issue at queue level (which op,
+which cycle, source tags, speculation bit; operand values are not part of a queue) and measures
+three independent integer issues per cycle, one per cycle along a dependent chain and three
+cycles load to use. The parts of the issue unit around the queues (busy table, register-read
+pipes, load tracker) are modelled by that testbench, not tested by it; the top-level programs
+exercise them.
 
-Status: the issue-queue testbench is not written yet, and the top-level testbench does not yet
-compile the checkers of ``dv/assertions/isu`` (``wk_isu_sva.f``).
+The top-level testbench compiles every unit's checkers (``dv/assertions/wk_core_sva.f``),
+these included.

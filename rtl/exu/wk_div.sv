@@ -1,11 +1,12 @@
 // wk_div: iterative radix-2 integer divider with early out, one op at a time.
 // DIV, DIVU, REM, REMU and the W forms. Accept in EX1 (magnitudes and signs registered), INIT
-// (significant-bit counts; a zero divisor or a dividend below the divisor ends at once, else
-// s = nN - nD + 1 iterations), ITER (one quotient bit per cycle), FIX (signs, ISA results for
-// a zero divisor, W sign-extension), DONE (hold for the bus-1 slot). wb_req_o asks for the slot
-// from the last ITER cycle (or FIX); a grant in cycle g sends wakeup_o in g+1 and res_o in
-// g+2, which wk_exu registers onto bus 1 for g+3. busy_o is high while an op is held. A kill
-// by mask or a flush empties the divider in any state; nothing is sent for it afterwards.
+// (significant-bit counts by priority trees; a zero divisor or a dividend below the divisor
+// ends at once, else s = nN - nD + 1 iterations), ITER (one quotient bit per cycle), FIX
+// (signs, ISA results for a zero divisor, W sign-extension), DONE (hold for the bus-1 slot).
+// wb_req_o asks for the slot from the last ITER cycle (or FIX); a grant in cycle g sends
+// wakeup_o in g+1 and res_o in g+2, which wk_exu registers onto bus 1 for g+3. busy_o is high
+// while an op is held. A kill by mask or a flush empties the divider in any state; nothing is
+// sent for it afterwards.
 module wk_div
   import wk_pkg::*;
   import wk_isu_pkg::*;
@@ -92,17 +93,29 @@ module wk_div
   // ---------------------------------------------------------------------------------------
   // INIT: significant bits, iteration count, initial remainder and aligned dividend
   // ---------------------------------------------------------------------------------------
-  // Index of the highest set bit (0 for zero) by halving: at each of six levels the upper
-  // half of what is left is either non-zero (index bit set, keep the upper half) or zero.
+  // Index of the highest set bit (0 for zero) by a balanced priority tree: a node of level l
+  // covers 2**l bits and takes the index of its upper child when that child has a set bit, so
+  // the count is six OR/multiplexer levels deep and INIT (count, subtract, two shifts) stays
+  // within one cycle.
   function automatic logic [CNT_W-2:0] msb_index(wk_xlen_t x);
-    logic     [CNT_W-2:0] idx;
-    wk_xlen_t             v;
-    v = x;
-    for (int lvl = CNT_W - 2; lvl >= 0; lvl--) begin
-      idx[lvl] = |(v >> (1 << lvl));
-      if (idx[lvl]) v = v >> (1 << lvl);
+    logic [XLEN-1:0]            any;
+    logic [XLEN-1:0][CNT_W-2:0] idx;
+    logic [XLEN-1:0]            any_next;
+    logic [XLEN-1:0][CNT_W-2:0] idx_next;
+    any = x;
+    idx = '0;
+    for (int unsigned lvl = 1; lvl < CNT_W; lvl++) begin
+      any_next = '0;
+      idx_next = '0;
+      for (int unsigned n = 0; n < (XLEN >> lvl); n++) begin
+        any_next[n] = any[2*n+1] || any[2*n];
+        idx_next[n] = any[2*n+1] ? idx[2*n+1] : idx[2*n];
+        idx_next[n][lvl-1] = any[2*n+1];
+      end
+      any = any_next;
+      idx = idx_next;
     end
-    return idx;
+    return idx[0];
   endfunction
 
   logic [CNT_W-2:0] a_msb;

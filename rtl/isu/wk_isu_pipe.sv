@@ -112,8 +112,10 @@ module wk_isu_pipe
     x1_uop_d.br_mask = br_mask_clear(rr_uop_q.br_mask, br_update_i);
   end
 
+  // The payload is loaded for every RR op: a killed or cancelled op leaves x1_valid_q low, so
+  // the late load resolution drives the valid flop only, not the enables of the operand flops.
   always_ff @(posedge clk_i) begin
-    if (rr_live) begin
+    if (rr_valid_q) begin
       x1_uop_q   <= x1_uop_d;
       x1_tag_q   <= rr_tag_q;
       x1_value_q <= rr_value;

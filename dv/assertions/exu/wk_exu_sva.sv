@@ -2,7 +2,8 @@
 // At most one source of result bus 1 per cycle; each port receives only the classes it takes;
 // no divide while the divider is busy; the divider's grant only while it asks, its wakeup one
 // cycle and its result two cycles after the grant; no completion of an op killed in its own
-// cycle; a resolution only for an op with br_alloc; every jal predicted taken to its target.
+// cycle; a resolution only for an op with br_alloc; every jal predicted taken to its target; an
+// op predicted taken is the predicted branch of its FTQ block (the FTQ read at RR agrees).
 module wk_exu_sva
   import wk_pkg::*;
   import wk_isu_pkg::*;
@@ -22,7 +23,10 @@ module wk_exu_sva
     input wk_br_mask_t    [2:0] w_mask_q,
     input wk_br_update_t        br_update_q,
     input logic                 flush,
-    input logic                 jal_mispredict
+    input logic                 jal_mispredict,
+    input logic                 isu_exu_bru_rr_valid_i,
+    input logic                 ftq_exu_rd_pred_taken_i,
+    input wk_fetch_off_t        ftq_exu_rd_br_off_i
 );
 
   logic live_q;
@@ -78,5 +82,21 @@ module wk_exu_sva
 
   a_jal_predicted :
   assert property (!jal_mispredict);
+
+  // The FTQ's prediction of the RR op's block, as the branch unit sees it in EX1: an op that
+  // fetch marked predicted taken ends its block there, so the target the unit checks against
+  // is that op's own.
+  logic          ftq_taken_q;
+  wk_fetch_off_t ftq_br_off_q;
+  always_ff @(posedge clk_i) begin
+    if (isu_exu_bru_rr_valid_i) begin
+      ftq_taken_q  <= ftq_exu_rd_pred_taken_i;
+      ftq_br_off_q <= ftq_exu_rd_br_off_i;
+    end
+  end
+
+  a_pred_taken_is_block_branch :
+  assert property (req2.valid && req2.uop.pred_taken |->
+                   ftq_taken_q && (ftq_br_off_q == req2.uop.pc_off));
 
 endmodule

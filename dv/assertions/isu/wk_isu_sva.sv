@@ -1,9 +1,9 @@
 // wk_isu_sva: checker bound into wk_isu.
 // Outputs never carry an op that the resolution or flush of the same cycle kills; at most one
-// source drives wakeup bus 1; no dispatch to IQ_NONE; the LSU's load report comes only in the
-// M3 cycle of a tracked load and names its destination; no result bus writes integer register
-// 0 and no two buses write the same register; the divider grant only while requested; the
-// store-data read port serves one stage at a time.
+// source drives wakeup bus 1; no dispatch to IQ_NONE; the LSU's load report comes in the M3
+// cycle of every tracked load, only then, and names its destination; no result bus writes
+// integer register 0 and no two buses write the same register; the divider grant only while
+// requested; the store-data read port serves one stage at a time.
 module wk_isu_sva
   import wk_cfg_pkg::*;
   import wk_pkg::*;
@@ -88,6 +88,10 @@ module wk_isu_sva
   assert property (lsu_isu_load_spec_i.valid |->
                    ld_m3_valid && (lsu_isu_load_spec_i.fp == ld_m3_tag.fp) &&
                    (lsu_isu_load_spec_i.pdst == ld_m3_tag.preg));
+  // Every tracked load is reported in its M3 cycle: a missing report cancels the load as if it
+  // had missed, which replays its dependents needlessly (cycles lost, no wrong result).
+  a_load_spec_reported :
+  assert property (ld_m3_valid |-> lsu_isu_load_spec_i.valid);
 
   for (genvar b = 0; b < BUS_N; b++) begin : g_bus
     a_bus_not_x0 :

@@ -32,6 +32,9 @@ module tb_muldiv;
   localparam int unsigned DIV_OPS = 1500;  // divides to issue
   localparam int unsigned RESET_AT = 20000;  // cycle of the reset under traffic
   localparam longint unsigned MIN64 = 64'h8000_0000_0000_0000;
+  localparam int unsigned OP_KINDS = 8;  // OP_MUL to OP_MULHU, OP_DIV to OP_REMU
+  localparam int unsigned MIN_PER_MUL = 1000;  // issued multiplies of each kind, at least
+  localparam int unsigned MIN_PER_DIV = 40;  // issued divides of each kind and form, at least
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -112,6 +115,10 @@ module tb_muldiv;
   int unsigned mulh_seen;
   int unsigned early_seen;
   int unsigned long_div_seen;
+
+  // Ops issued (not killed at issue) per operation, OP_MUL to OP_REMU, and form (1: W)
+  typedef int unsigned op_count_t[OP_KINDS][2];
+  op_count_t op_seen;
 
   function automatic bit kill_now(wk_br_mask_t mask);
     return flush || (br_update.valid && br_update.mispredict && mask[br_update.br_tag]);
@@ -302,6 +309,7 @@ module tb_muldiv;
     div_op = none;
     div_gnt_cycle = -1;
     errors = 0;
+    op_seen = '{default: '{default: 0}};
     cycle = 0;
     mul_valid = 1'b0;
     div_valid = 1'b0;
@@ -375,6 +383,7 @@ module tb_muldiv;
           m_op.data = wk_ref_muldiv(32'(op), word, a, b);
           mul_issued++;
           if (op != OP_MUL) mulh_seen++;
+          op_seen[32'(op)-32'(OP_MUL)][word]++;
         end
       end
       // A divide when the divider is idle (the port carries one op per cycle)
@@ -411,6 +420,7 @@ module tb_muldiv;
             if (op == OP_DIV || op == OP_REM) div_overflow_seen++;
           end
           if (word) div_word_seen++;
+          op_seen[32'(op)-32'(OP_MUL)][word]++;
           if (iters == 0) early_seen++;
           if (iters >= 60) long_div_seen++;
         end
@@ -440,6 +450,21 @@ module tb_muldiv;
         flushes < 10 || div_zero_seen < 50 || div_overflow_seen < 10 || div_word_seen < 200 ||
         early_seen < 50 || long_div_seen < 10 || mulh_seen < 1000) begin
       fail("coverage of the corner classes too low");
+    end
+    // Every multiply kind (MULW is OP_MUL with word) and every divide kind in both forms
+    for (int unsigned k = 0; k < OP_KINDS; k++) begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        bit          needed;
+        int unsigned minimum;
+        wk_op_e      kind;
+        kind = wk_op_e'(32'(OP_MUL) + k);
+        needed = (k >= 4) || (k == 0) || (w == 0);
+        minimum = (k < 4) ? MIN_PER_MUL : MIN_PER_DIV;
+        if (needed && op_seen[k][w] < minimum) begin
+          fail($sformatf(
+               "operation %s (W form %0d) issued only %0d times", kind.name(), w, op_seen[k][w]));
+        end
+      end
     end
     if (errors != 0) $fatal(1, "tb_muldiv: FAILED with %0d errors", errors);
     $display("tb_muldiv: PASSED");
