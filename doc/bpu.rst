@@ -228,8 +228,10 @@ priority L2-BTB port use in a cycle
 ======== ==========================================================================
 
 A block whose lookup is not made, or that hit the L1-BTB, passes P3 and P4 without effect. In
-P4, way *w* hits when its word is valid, its type is not ``BR_NONE`` and its partial tag equals
-``S[5+S2W +: PTAG_W]``; the lowest hitting way wins. For a hit with data ``e``:
+P4, way *w* hits when its word is valid, its type is not ``BR_NONE``, its partial tag equals
+``S[5+S2W +: PTAG_W]`` and its ``br_off`` is at least ``S[4:1]`` (a block's branch never lies
+before the block's start: an earlier one belongs to another block of the region, and taking it
+would skip the instructions from the start); the lowest hitting way wins. For a hit with data ``e``:
 
 * the corrected branch is computed as in P1 steps 2 and 3, with the counter ``ctr`` and the
   return-stack top of the block's own checkpoint (both carried from P1);
@@ -428,6 +430,8 @@ lookup, no return-stack target, no squash output, training condition inverted, p
 wrong word, wrong squash pointer, wrong bimodal reset value, no P4 override, no alternate bit,
 no resolution record, wrong L1 victim way) each make the test fail.
 
-Not run yet: the independent reference-model testbench of the unit (written from this section
-by another engineer), synthesis and timing (the stage paths above are estimates), and the
-top-level tests.
+``dv/unit/bpu`` (``make test-bpu``, ``test-bpu_sensor``; ``testplan_bpu.rst``) is the
+independent reference-model testbench of the unit and the FTQ, written from this section by
+another engineer; it measures one prediction per cycle on L1-BTB taken hits and three bubbles
+per L2-BTB hit. The top-level programs run the unit in the core. Not run yet: synthesis and
+timing (the stage paths above are estimates).

@@ -99,11 +99,9 @@ resolution, no mispredict ``exu_br_update_i.valid`` without ``mispredict``, no f
                           correction of the same entry in the same cycle
 ========================= ==================================================================
 
-``br_rvc`` of a resteer is ``ifu_ftq_resteer_rvc_i``. ``wk_br_update_t`` carries no
-instruction-size bit, so a mispredict uses 0 (4 bytes). The size matters only for the return
-address of a call: an indirect call by ``c.jalr`` that the branch unit corrects is recorded as
-4 bytes long, so its return is predicted 2 bytes late and mispredicts, until an instruction-size
-bit is added to ``wk_br_update_t``.
+``br_rvc`` of a resteer is ``ifu_ftq_resteer_rvc_i``, of a mispredict
+``exu_br_update_i.br_rvc``. The size matters for the return address of a call (PC + 2 for a
+16-bit call).
 
 The redirect to the prediction unit, ``ftq_bpu_redirect_o`` (same cycle, combinational):
 
@@ -136,8 +134,11 @@ block predicted in cycle *t* is written at the end of *t* and can transfer from 
 
 Override of a block already sent: the P4 override of entry *e* comes three cycles after *e* was
 enqueued, so *e* may have been transferred. Then, in the cycle after the override,
-``ftq_ifu_squash_o`` is high with ``ftq_ifu_squash_idx_o`` = *e*, ``ftq_ifu_fetch_valid_o`` is
-low, and from the next cycle the corrected entry *e* is offered again. Rules for the fetch unit:
+``ftq_ifu_squash_o`` is high with ``ftq_ifu_squash_idx_o`` = *e* (unless
+``ifu_ftq_resteer_i.valid`` is high in that cycle: the resteer drops block *e* anyway, and the
+fetch unit has already moved its age reference to the resteer's block, so the squash is
+withheld), ``ftq_ifu_fetch_valid_o`` is low either way, and from the next cycle the corrected
+entry *e* is offered again. Rules for the fetch unit:
 
 * in a cycle with ``ftq_ifu_squash_o``, it drops block *e* and every block it received after
   *e*, in every stage and in the instruction buffer, and hands none of their instructions to
@@ -252,5 +253,7 @@ cycle, the squash names the entry at the fetch pointer and lasts one cycle; comm
 overrides live entries; the control outputs are known.
 
 ``dv/unit/bpu_smoke`` runs the queue with the prediction unit (see the prediction unit's
-section for what it shows and what was run). Not run yet: an independent testbench of the
-queue and the top-level tests.
+section for what it shows and what was run). ``dv/unit/bpu`` (``make test-bpu``,
+``test-bpu_sensor``; ``testplan_bpu.rst``) runs it with the prediction unit against a
+reference model of both written from these sections; every top-level program runs it in the
+core.

@@ -26,4 +26,5 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    testplan
    testplan_iq
    testplan_dcache
+   testplan_bpu
    known_issues

@@ -169,10 +169,13 @@ module wk_bpu_l1btb
         new_hint_way = hint_way_q[u_set][u_way];
       end
       UPD_NONE: begin
+        // As a WRITE of a negative entry without a hint: a hit keeps its hint, so that a later
+        // victim of this block overwrites the L2-BTB word it was copied from.
         u_write          = upd_valid_i;
         new_data         = '0;
         new_data.br_type = BR_NONE;
-        new_hint_valid   = 1'b0;
+        new_hint_valid   = u_hit && hint_valid_q[u_set][u_way];
+        new_hint_way     = hint_way_q[u_set][u_way];
       end
       default: u_write = 1'b0;
     endcase

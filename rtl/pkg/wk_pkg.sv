@@ -367,7 +367,7 @@ package wk_pkg;
     BR_NONE  = 3'd0,
     BR_COND  = 3'd1,  // conditional branch
     BR_JUMP  = 3'd2,  // jal without link to x1/x5
-    BR_CALL  = 3'd3,  // jal or jalr with rd x1 or x5
+    BR_CALL  = 3'd3,  // jal with rd x1 or x5
     BR_RET   = 3'd4,  // jalr with rs1 x1 or x5 and rd not a link register
     BR_IJUMP = 3'd5,  // other jalr
     BR_ICALL = 3'd6   // jalr with rd x1 or x5 (indirect call; push, and pop first when rs1 is

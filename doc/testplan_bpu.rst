@@ -1,0 +1,303 @@
+Test plan: prediction unit and fetch target queue
+=================================================
+
+The unit test ``tb_bpu`` (``dv/unit/bpu``) runs ``wk_bpu`` and ``wk_ftq`` connected as the
+front end connects them, with the bound checkers of both units (``dv/assertions/bpu``,
+``dv/assertions/ftq``) and of the common cells. The testbench plays every other unit: the fetch
+unit with its decode stage (fetch requests, prefetch probes, override squash, decode-time
+resteer) and the back end (branch resolution, commit, flush, the branch unit's and the ROB's
+read ports). A cycle model of both units, written from the prediction unit, FTQ and interfaces
+sections, predicts every output in every cycle; expected values never come from the design.
+
+.. contents::
+   :local:
+
+Running
+-------
+
+============================ ========================= ===============================
+make target                  configuration             seed
+============================ ========================= ===============================
+``test-bpu``                 edge-application          41
+``test-bpu_sensor``          sensor-gateway            42
+============================ ========================= ===============================
+
+Each prints ``tb_bpu: PASSED`` or fails with a non-zero exit: any mismatch with the model, any
+assertion of a bound checker, a cover point below its minimum, a figure without a sample or
+past its target, and a front end that commits nothing for 4,000 cycles are errors. Plusargs:
+``+bpu_seed=N`` (program, agents and oracle), ``+bpu_trace`` (the model's BTB writes, L2-BTB
+lookups and enqueues). Every flop starts from a random value (``+verilator+rand+reset+2``). A
+run takes about a minute to build and about ten seconds to simulate its 58,000 cycles.
+
+Structure
+---------
+
+================================= ===========================================================
+file                              role
+================================= ===========================================================
+``tb_bpu.sv``                     clock, the two units, drive (1 ns after the edge) and
+                                  sample (4 ns later) of every port
+``wk_bpu_tb_pkg.sv``              sizes from the configuration package, model records, index,
+                                  tag and region functions, masked compares
+``wk_bpu_env.svh``                the test: phases, per-cycle compare of every output,
+                                  stimulus planning, cover points
+``wk_bpu_model.svh``              cycle model of ``wk_bpu``: P1, P2 to P4, L2-BTB override,
+                                  U stage requests, redirect priority and repair, events
+``wk_bpu_model_l1btb.svh``        L1-BTB model: lookup, WRITE, ALT, NONE, victims, hints
+``wk_bpu_model_l2btb.svh``        L2-BTB model: way RAMs, port priority, write queue, sweep
+``wk_bpu_model_bimodal.svh``      bimodal counters and their delayed write
+``wk_bpu_model_ras.svh``          return stack with pointer-and-top checkpoints
+``wk_ftq_model.svh``              cycle model of ``wk_ftq``: pointers, entries, commit,
+                                  redirects, override, squash, probes, training
+``wk_bpu_prog.svh``,              the random program: functions in levels, a call chain
+``wk_bpu_prog_insn.svh``          deeper than the return stack, directed regions
+``wk_bpu_oracle.svh``             architectural outcome of every branch (speculative copy at
+                                  decode, committed copy at commit)
+``wk_bpu_fetch_agent.svh``        fetch unit and decode: back-pressure, squash rule, resteers
+``wk_bpu_backend.svh``            back end: resolution, mispredict, commit, flush
+``wk_bpu_scoreboard.svh``         training order and content, independent of the cycle model
+``wk_bpu_figures.svh``            the measured figures
+``wk_bpu_phase.svh``              phase knobs
+``wk_bpu_tb_block.svh``,          a fetch block and its instructions, the inputs and outputs
+``wk_bpu_tb_op.svh``,             of one cycle
+``wk_bpu_tb_drv.svh``,
+``wk_bpu_tb_obs.svh``
+================================= ===========================================================
+
+Stimulus
+--------
+
+* Program: functions in four levels of four (each calls the next level; the last level holds
+  leaves) and a call chain four deeper than the return stack, built from segments of 2- and
+  4-byte instructions that end in a forward conditional (biased either way, bidirectional,
+  periodic), a loop back edge, a call (sometimes skipped by a conditional), an indirect call
+  (2 or 4 bytes, one to three targets), an indirect jump over two or three cases, a forward
+  jump, or nothing; the main loop ends with a 16-bit indirect call over three callees in turn
+  (mispredicted and later predicted, so 2-byte return addresses are pushed). Code lies in two
+  banks whose addresses differ only above the L2-BTB partial tag, so blocks at equal bank
+  offsets alias in the L2-BTB (false hits, decode-time resteers, negative entries).
+  Conditional and indirect outcomes come from a hash of the seed, the branch and its execution
+  count, so the speculative and the committed oracle agree.
+* Directed regions: a loop of eight taken jumps that fits the L1-BTB (steady-state
+  measurement); a loop of L1-BTB-ways + 2 jumps mapped to one L1-BTB set (every visit misses
+  the L1-BTB and hits the L2-BTB: override, copy, victim, hint); two loops of always-taken
+  conditionals in one L1-BTB set at addresses that differ only above the L2-BTB partial tag
+  (the second loop hits the first one's L2-BTB entries: same offset and type, another target,
+  so decode resteers for a wrong direct target); a loop over 96 consecutive blocks, each with
+  a conditional taken on its first execution only, so that later visits hit the L2-BTB
+  predicting not taken in consecutive cycles and the L2-BTB write queue fills.
+* Phases, in order: warm-up after reset (the L2-BTB sweep), the L1-BTB taken-hit loop, the
+  set-conflict loop, the two aliasing loops, the write-pressure loop, random traffic (24,000
+  cycles), a full FTQ (slow fetch and commit), a redirect storm (frequent and back-to-back
+  flushes, wrong-path mispredicts, a flush in the cycle of a mispredict), a fast phase (no
+  back-pressure), a reset under traffic, and random traffic again. Each directed phase starts
+  with a flush to its region.
+* Fetch unit: random ready on fetch requests and probes; blocks reach decode three to six
+  cycles after their transfer; decode walks the block's instructions and raises a resteer for
+  an unpredicted direct jump or call, a predicted branch of another type, a direct target that
+  differs, a predicted taken branch where there is none (also inside a 4-byte instruction or
+  before the block's first instruction) and a not-taken prediction where no conditional is.
+  The resteer's instruction size goes on ``ifu_ftq_resteer_rvc_i``; without a resteer, and with
+  an invalidation, that input and the don't-care fields (``btb_write`` beside ``btb_inval``,
+  ``taken``, type, target) are random. After an override with squash of a block it holds, the
+  agent drops that block and the later ones.
+* Back end: on the correct path, the first instruction whose outcome differs from the block's
+  final prediction mispredicts; later blocks are the wrong path, with random outcomes and
+  random mispredicts of their own, until that mispredict is sent. One resolution per cycle
+  (the oldest ready branch, or a random one), with the branch unit's type (call, indirect
+  call, return, indirect jump, conditional) and instruction size. In-order commit of up to
+  ``COMMIT_W`` instructions, partial blocks included. Flushes at a random rate, back to back,
+  in the cycle of a mispredict, to the next instruction or to a function entry.
+
+Checks
+------
+
+================================== ==========================================================
+what                               reference and rule
+================================== ==========================================================
+enqueue                            ``bpu_ftq_enq_valid_o`` and the block: start PC, branch
+                                   (valid, type, offset, size, alternate bit, direction,
+                                   target when taken), counter, checkpoint (pointer, top
+                                   valid, top word when valid, history)
+override                           ``bpu_ftq_ovr_o``: valid, squash, FTQ index, corrected
+                                   branch of the P4 L2-BTB hit
+training ready                     low with a fix or a P4 hit, else high; either value for a
+                                   P4 hit that an external redirect kills in the same cycle
+events                             ``EVT_L1BTB_DEMAND_MISS`` and ``EVT_L2BTB_OVERRIDE`` one
+                                   cycle after the P4 hit (free for a killed hit)
+FTQ enqueue side                   ready (not full) and the index of ``tail``
+redirect                           source priority, PC, checkpoint valid and checkpoint,
+                                   apply, type, direction, branch PC, instruction size
+BTB fix                            valid, start PC, write, invalidate and, for a write, the
+                                   decoded branch and its size
+training                           valid, start PC, branch, ``dir_valid``, ``corrected``,
+                                   counter; the scoreboard checks, independently, one
+                                   training per completed block in commit order, none for
+                                   flushed blocks, with the last correction's branch
+fetch request                      valid, index, start PC, predicted branch; the fetch unit
+                                   checks that every correct-path block starts where the
+                                   correct path continues
+squash                             one cycle after an override with squash of a block
+                                   already sent, with its index; withheld in a cycle with a
+                                   resteer; never otherwise
+probe                              valid and start PC of the probe pointer
+read ports                         branch unit and ROB reads of live entries
+model state                        L1-BTB contents, victims and hints, L2-BTB words, port
+                                   use and write queue, bimodal counters, return stack,
+                                   history: seen through the outputs above in later cycles
+bound checkers                     every property of ``wk_bpu_sva``, ``wk_bpu_l2btb_sva`` and
+                                   ``wk_ftq_sva`` (the prediction unit and FTQ sections list
+                                   them) and of the common cells
+================================== ==========================================================
+
+Fields that the specification leaves open are not compared: the type, offset, size and
+alternate bit of a branch that is not valid, its target when not taken, the return-stack word
+of a checkpoint whose valid bit is clear, and the branch fields of a redirect without
+``apply``.
+
+Rules of the model that the unit sections do not state yet:
+
+* A mispredict's ``br_rvc`` is ``wk_br_update_t.br_rvc`` (the branch unit reports the
+  instruction size), in the redirect, the corrected FTQ entry and its training. The FTQ
+  section still says a mispredict uses 0.
+* In P4, a word whose ``br_off`` is below the block's start parcel ``S[4:1]`` does not hit:
+  such a branch lies before the block's start and cannot be its branch (fetch-block
+  definition). The prediction unit section's P4 hit rule does not state this condition.
+* The override squash output is withheld in a cycle with ``ifu_ftq_resteer_i.valid`` (the
+  resteer drops the overridden block anyway); the fetch request stays off in that cycle. The
+  FTQ section does not state this exception.
+
+Cover points
+------------
+
+The run fails if a cover point is below its minimum (0: reported only; RAS+1: one more than
+the return stack's entries). Counts of the runs of the two make targets:
+
+======================================= ======= ================ ================
+cover point                             minimum edge             sensor
+======================================= ======= ================ ================
+predictions                             1000    44814            41132
+L1-BTB taken hits                       100     25537            10625
+L2-BTB hits (P4)                        50      3967             7787
+L2-BTB overrides                        50      3435             7391
+L2-BTB hits predicting not taken        1       532              396
+P4 hits killed by a redirect            1       331              877
+override of a block not yet sent        1       431              757
+fetch squash outputs                    10      2831             6086
+fetch squashes withheld by a resteer    1       173              548
+blocks dropped by a squash              10      6495             13862
+L2-BTB lookups                          100     14248            28478
+L2-BTB writes                           50      3815             6822
+L2-BTB write queue full (write first)   1       4                13
+L2-BTB lookups lost to a full queue     1       4                9
+L1-BTB victims                          50      3815             6822
+L1-BTB round-robin victims              50      4225             8204
+L1-BTB alt bits set                     1       193              204
+L1-BTB negative entries                 1       714              1794
+U requests: resteer fixes               10      1456             2861
+U requests: P4 copies                   10      3967             7787
+U requests: training writes             10      2079             1908
+U requests: training alt                1       193              209
+bimodal trainings                       100     3318             1665
+return-stack pushes                     100     5058             3366
+return-stack pointer wraps              1       294              422
+program call depth                      RAS+1   19               11
+resteers: unpredicted jump or call      10      695              959
+resteers: wrong type                    1       89               138
+resteers: wrong target                  1       4                5
+resteers: no branch (negative)          1       756              1859
+resteers: empty block                   0       0                0
+resteers: 16-bit branch written         1       184              306
+resteers lost to flush or mispredict    1       88               100
+blocks with a straddling first parcel   1       1751             360
+resolutions                             100     6614             3872
+mispredicts                             50      2453             1745
+mispredicts on a wrong path             1       161              36
+mispredicted returns                    1       302              282
+mispredicted 16-bit indirect calls      1       152              117
+mispredicts lost to a flush             1       132              103
+flushes                                 10      528              576
+flushes to a function entry             2       108              116
+back-to-back flushes                    1       187              215
+flushes with no live entry              1       190              218
+partial block commits                   10      9334             7282
+commits of several blocks               10      435              212
+resolved directions (res_valid)         10      2670             1064
+alt kept by a correction                0       1199             152
+cycles with the FTQ full                100     5938             3751
+cycles with the FTQ empty               1       482              545
+redirects with the FTQ full             1       602              221
+redirects with no live entry            1       187              215
+redirects in an enqueue cycle           100     3558             4158
+resets under traffic                    1       1                1
+L2-BTB override kills a block in P2, P3 1       3394, 3409       7229, 7289
+flush kills a block in P2, P3, P4       1       270, 225, 197    287, 196, 131
+mispredict kills a block in P2, P3, P4  1       1822, 1607, 1511 1284, 1007, 724
+resteer kills a block in P2, P3, P4     1       1225, 1098, 973  2248, 1672, 1177
+======================================= ======= ================ ================
+
+Figures
+-------
+
+Measured at the ports of the two units, printed as ``FIGURE <name> <value>`` lines. A sample
+is kept only when the FTQ accepted in every cycle it spans and no other redirect intervened,
+so that it measures the prediction unit alone. The test fails when a figure has no sample or
+is past its target.
+
+=================================== ============================================= ==== ====== ======
+figure                              definition                                    edge sensor target
+=================================== ============================================= ==== ====== ======
+``bpu_l1_taken_pred_per_cycle``     predictions per cycle in the last 300 cycles  1.00 1.00   1.00
+                                    of the L1-BTB taken-hit loop (all taken)
+``bpu_l2_hit_bubbles``              L1-BTB miss with an L2-BTB taken hit: cycles  3    3      <= 3
+                                    between the missed block's enqueue and its
+                                    successor's, minus one (maximum)
+``bpu_<kind>_bubbles``, kind =      cycle of the first enqueue of the redirect    1    1      <= 1
+``flush``, ``mispredict``,          PC minus the redirect cycle (the redirect
+``resteer``                         cycle's prediction slot is lost; maximum)
+``bpu_<kind>_to_fetch_cycles``      cycle of the first fetch request of that      2    2      <= 2
+                                    block minus the redirect cycle (maximum)
+=================================== ============================================= ==== ====== ======
+
+The L2-BTB target is the requirement (at most three bubbles); the others are the prediction
+unit section's timing (a redirect in cycle *r* is predicted in *r+1* and offered to fetch in
+*r+2*). The means equal the maxima in both runs.
+
+Planted faults
+--------------
+
+Each fault was applied to a copy of the RTL in a build folder and run with ``test-bpu``:
+
+==================================== ========================================= ===============
+fault                                change                                    first detection
+==================================== ========================================= ===============
+P4 override does not kill P3         ``wk_bpu``: ``kill_p3`` without           checker
+                                     ``squash_p4``                             ``a_p4_empties``
+                                                                               (cycle 1316)
+alternate bit lost on a rewrite      ``wk_bpu_l1btb``: ``new_data.alt``        model, enqueue
+                                     without the old entry's bit               (cycle 6669)
+return address ignores the size      ``wk_bpu_pkg``: ``bpu_ret_pc`` always     model, enqueue
+                                     adds 4                                    checkpoint
+                                                                               (cycle 6442)
+P2 lookup granted with a full queue  ``wk_bpu_l2btb``: ``p2_grant_o`` without  checker
+                                     ``!q_full``                               ``a_one_op``
+                                                                               (cycle 4840)
+resteer size dropped in the FTQ      ``wk_ftq``: ``corr_new.br_rvc`` tied to   model, training
+                                     0                                         (cycle 6397)
+==================================== ========================================= ===============
+
+The full-queue fault is found in the write-pressure phase; an edge-application run without
+that phase had no lookup meeting a full write queue.
+
+Not covered
+-----------
+
+* The P3 override is tied to "no override" in this release (no TAGE predictor); its path in
+  ``wk_bpu`` is not exercised. The indirect target predictor and the L1-BTB prefetcher ports
+  are not built.
+* The bimodal's RAM implementation (more than 4,096 bits) is not used by either configuration
+  and not run here; the model takes its sizes from the configuration package.
+* The fetch unit, decoder and branch unit are behavioural here; their own behaviour is
+  checked by their unit tests and at the top level.
+* An indirect call that also pops (``jalr`` with both link registers) is not generated.
+* Code coverage of the RTL is not collected by this test.

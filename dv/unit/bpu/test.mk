@@ -1,0 +1,18 @@
+# Reference-model unit test of the prediction unit and the FTQ (see doc/testplan_bpu.rst): bpu on
+# edge-application, bpu_sensor on sensor-gateway, whatever CFG is.
+UNIT_TESTS += bpu bpu_sensor
+
+BPU_TB_RTL := rtl/bpu/wk_bpu_pkg.sv $(filter-out rtl/bpu/wk_bpu_pkg.sv,$(wildcard rtl/bpu/*.sv)) \
+              $(wildcard rtl/ifu/wk_ftq*.sv)
+BPU_TB_SOURCES = rtl/pkg/wk_pkg.sv $(COMMON_TB_SOURCES) $(BPU_TB_RTL) \
+                 -f dv/assertions/bpu/wk_bpu_sva.f -f dv/assertions/ftq/wk_ftq_sva.f \
+                 +incdir+dv/agents +incdir+dv/unit/bpu dv/unit/bpu/wk_bpu_tb_pkg.sv \
+                 dv/unit/bpu/tb_bpu.sv
+
+test-bpu:
+	@$(call verilator_test,bpu,tb_bpu,rtl/pkg/wk_cfg_pkg_edge.sv $(BPU_TB_SOURCES),\
+	  +verilator+seed+41 +bpu_seed=41)
+
+test-bpu_sensor:
+	@$(call verilator_test,bpu_sensor,tb_bpu,rtl/pkg/wk_cfg_pkg_sensor.sv $(BPU_TB_SOURCES),\
+	  +verilator+seed+42 +bpu_seed=42)

@@ -1,0 +1,132 @@
+// wk_bpu_model_l1btb: reference model of the L1-BTB. Per set and way: valid, the block start PC
+// (the tag and the set together recover it, so equal start PCs is a tag hit), the entry data and
+// the L2-BTB way hint; per set the round-robin victim pointer. update() applies one U-stage
+// request (WRITE, ALT, NONE) with the victim rules and reports the victim for the L2-BTB.
+class wk_bpu_model_l1btb;
+  bit                      valid           [L1Sets] [L1Ways];
+  logic             [63:0] start           [L1Sets] [L1Ways];
+  wk_bpu_btb_data_t        data            [L1Sets] [L1Ways];
+  bit                      hint_valid      [L1Sets] [L1Ways];
+  int unsigned             hint_way        [L1Sets] [L1Ways];
+  int unsigned             rr              [L1Sets];
+
+  // Victim of the last update(), for the L2-BTB write queue
+  bit                      vict_valid;
+  logic             [63:0] vict_start;
+  wk_bpu_btb_data_t        vict_data;
+  bit                      vict_hint_valid;
+  int unsigned             vict_hint_way;
+
+  // Event counts
+  int unsigned             n_writes;
+  int unsigned             n_alt_set;
+  int unsigned             n_negative;
+  int unsigned             n_victims;
+  int unsigned             n_rr_victims;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    for (int s = 0; s < L1Sets; s++) begin
+      rr[s] = 0;
+      for (int w = 0; w < L1Ways; w++) begin
+        valid[s][w] = 0;
+        hint_valid[s][w] = 0;
+        hint_way[s][w] = 0;
+        start[s][w] = '0;
+        data[s][w] = '0;
+      end
+    end
+    vict_valid = 0;
+  endfunction
+
+  function int unsigned set_of(logic [63:0] pc);
+    return tb_index(pc, L1SetW);
+  endfunction
+
+  // Way that holds the block starting at pc, or -1.
+  function int lookup(logic [63:0] pc);
+    int unsigned s;
+    s = set_of(pc);
+    for (int w = 0; w < L1Ways; w++) begin
+      if (valid[s][w] && start[s][w] == pc) return w;
+    end
+    return -1;
+  endfunction
+
+  function void update(wk_bpu_upd_kind_e kind, logic [63:0] pc, wk_bpu_btb_data_t d, bit has_hint,
+                       int unsigned hint);
+    int unsigned s;
+    int w;
+    int unsigned v;
+    s = set_of(pc);
+    w = lookup(pc);
+    vict_valid = 0;
+    if (tb_trace)
+      $display(
+          "TRACE %0d L1 %s %h set %0d way %0d: %s off%0d %h hint %0d/%0d",
+          tb_cycle,
+          kind.name(),
+          pc,
+          s,
+          w,
+          d.br_type.name(),
+          d.br_off,
+          {
+            d.target, 1'b0
+          },
+          has_hint,
+          hint
+      );
+    if (kind == UPD_ALT) begin
+      // Only a hit on a conditional at the same offset sets the bit.
+      if (w >= 0 && data[s][w].br_type == BR_COND && data[s][w].br_off == d.br_off) begin
+        data[s][w].alt = 1'b1;
+        n_alt_set++;
+      end
+      return;
+    end
+    if (kind == UPD_NONE) begin
+      d = '0;
+      d.br_type = BR_NONE;
+      has_hint = 0;
+      n_negative++;
+    end
+    n_writes++;
+    if (w >= 0) begin
+      if (data[s][w].br_type == BR_COND && d.br_type == BR_COND && data[s][w].br_off == d.br_off)
+        d.alt = d.alt | data[s][w].alt;
+      data[s][w] = d;
+      if (has_hint) begin
+        hint_valid[s][w] = 1;
+        hint_way[s][w]   = hint;
+      end
+      return;
+    end
+    // Miss: the lowest invalid way, else the set's round-robin way (which then advances)
+    v = L1Ways;
+    for (int i = L1Ways - 1; i >= 0; i--) begin
+      if (!valid[s][i]) v = i;
+    end
+    if (v == L1Ways) begin
+      v = rr[s];
+      rr[s] = (rr[s] + 1) % L1Ways;
+      n_rr_victims++;
+    end
+    if (valid[s][v] && data[s][v].br_type != BR_NONE) begin
+      vict_valid = 1;
+      vict_start = start[s][v];
+      vict_data = data[s][v];
+      vict_hint_valid = hint_valid[s][v];
+      vict_hint_way = hint_way[s][v];
+      n_victims++;
+    end
+    valid[s][v] = 1;
+    start[s][v] = pc;
+    data[s][v] = d;
+    hint_valid[s][v] = has_hint;
+    hint_way[s][v] = hint;
+  endfunction
+endclass

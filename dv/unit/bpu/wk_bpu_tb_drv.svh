@@ -1,0 +1,46 @@
+// wk_bpu_tb_drv: the inputs the testbench drives into wk_bpu and wk_ftq in one cycle (the
+// fetch unit, decode, the branch unit and the ROB), decided at the end of the cycle before.
+class wk_bpu_tb_drv;
+  logic           rst_n;
+  logic           fetch_ready;
+  logic           pf_ready;
+  wk_resteer_t    resteer;
+  logic           resteer_rvc;  // with the resteer: the decoded branch is 16-bit
+  wk_br_update_t  br_update;
+  wk_ftq_commit_t commit;
+  wk_flush_t      flush;
+  wk_ftq_idx_t    exu_rd_idx;
+  wk_ftq_idx_t    rob_rd_idx                                                     [CommitW];
+  // Whether the read indices name live entries (only then is the read data compared)
+  bit             exu_rd_live;
+  bit             rob_rd_live                                                    [CommitW];
+
+  function new();
+    rst_n = 1'b0;
+    clear();
+  endfunction
+
+  function void clear();
+    fetch_ready = 1'b0;
+    pf_ready = 1'b0;
+    resteer = '0;
+    resteer_rvc = 1'b0;
+    br_update = '0;
+    commit = '0;
+    flush = '0;
+    exu_rd_idx = '0;
+    exu_rd_live = 0;
+    foreach (rob_rd_idx[i]) begin
+      rob_rd_idx[i]  = '0;
+      rob_rd_live[i] = 0;
+    end
+  endfunction
+
+  // The redirect that wins in the FTQ: flush, mispredict, resteer.
+  function int unsigned winner();
+    if (flush.valid) return RedFlush;
+    if (br_update.valid && br_update.mispredict) return RedMispredict;
+    if (resteer.valid) return RedResteer;
+    return RedNone;
+  endfunction
+endclass

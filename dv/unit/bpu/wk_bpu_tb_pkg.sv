@@ -1,0 +1,186 @@
+// wk_bpu_tb_pkg: reference model, agents and stimulus of the prediction-unit testbench (tb_bpu).
+// The model of wk_bpu and wk_ftq is written from the prediction-unit, FTQ and interfaces
+// sections of the specification: it follows both units cycle by cycle and predicts every output.
+// The agents are a behavioural fetch unit with its decode stage and a behavioural back end that
+// resolves, commits and flushes, running a random program whose outcomes an architectural
+// oracle gives. One class per included file.
+package wk_bpu_tb_pkg;
+
+  import wk_pkg::*;
+  import wk_bpu_pkg::*;
+
+  // ---- Sizes of the configuration under test (from wk_cfg_pkg, as the units default them)
+  localparam int unsigned L1Ways = wk_cfg_pkg::L1BTB_WAYS;
+  localparam int unsigned L1Sets = wk_cfg_pkg::L1BTB_ENTRIES / L1Ways;
+  localparam int unsigned L1SetW = $clog2(L1Sets);
+  localparam int unsigned L2Ways = wk_cfg_pkg::L2BTB_WAYS;
+  localparam int unsigned L2Sets = wk_cfg_pkg::L2BTB_ENTRIES / L2Ways;
+  localparam int unsigned L2SetW = $clog2(L2Sets);
+  localparam int unsigned PtagW = wk_cfg_pkg::L2BTB_PTAG_W;
+  localparam int unsigned BimEntries = wk_cfg_pkg::BIMODAL_ENTRIES;
+  localparam int unsigned BimW = $clog2(BimEntries);
+  localparam int unsigned RasEntries = wk_cfg_pkg::RAS_ENTRIES;
+  localparam int unsigned FtqEntries = wk_cfg_pkg::FTQ_ENTRIES;
+  localparam int unsigned CommitW = wk_cfg_pkg::COMMIT_W;
+  localparam int unsigned L2QueueDepth = 4;  // L2-BTB write queue
+  localparam int unsigned PtrMod = 2 * FtqEntries;  // FTQ ring pointers: index and wrap bit
+
+  // Redirect sources as the FTQ ranks them (0: none)
+  localparam int unsigned RedNone = 0;
+  localparam int unsigned RedFlush = 1;
+  localparam int unsigned RedMispredict = 2;
+  localparam int unsigned RedResteer = 3;
+
+  // ---- Model records
+  // One L2-BTB word: valid, partial tag, entry data.
+  typedef struct packed {
+    logic             valid;
+    logic [PtagW-1:0] ptag;
+    wk_bpu_btb_data_t data;
+  } tb_l2_word_t;
+
+  typedef tb_l2_word_t [L2Ways-1:0] tb_l2_set_t;
+
+  // A pending L2-BTB write: set, way, word.
+  typedef struct packed {
+    logic [15:0] set;
+    logic [7:0]  way;
+    tb_l2_word_t word;
+  } tb_l2_write_t;
+
+  // A block in P2, P3 or P4 of the prediction pipeline.
+  typedef struct packed {
+    logic         valid;
+    logic [63:0]  start;
+    wk_ftq_idx_t  idx;
+    logic         l1_hit;  // P1 found an L1-BTB entry (also a negative one): no L2 lookup
+    logic [1:0]   ctr;
+    wk_bpu_ckpt_t ckpt;
+    logic         made;    // the L2-BTB lookup was made in P2; rd holds the four ways
+    tb_l2_set_t   rd;
+  } tb_stage_t;
+
+  // An L1-BTB update request for the U stage.
+  typedef struct packed {
+    logic             valid;
+    wk_bpu_upd_kind_e kind;
+    logic [63:0]      pc;
+    wk_bpu_btb_data_t data;
+    logic             has_hint;
+    logic [7:0]       hint;
+  } tb_ureq_t;
+
+  // One FTQ entry.
+  typedef struct packed {
+    logic [63:0]  start_pc;
+    wk_bpu_br_t   br;
+    logic [1:0]   ctr;
+    wk_bpu_ckpt_t ckpt;
+    logic         corrected;
+    logic         res_valid;
+  } tb_ftq_entry_t;
+
+  // ---- Error reporting (any error fails the test)
+  longint unsigned tb_cycle = 0;
+  int unsigned tb_errors = 0;
+  localparam int unsigned MaxErrors = 20;
+  bit tb_trace;  // +bpu_trace: log the model's table updates
+
+  function automatic void tb_error(string msg);
+    tb_errors++;
+    $display("ERROR cycle %0d: %s", tb_cycle, msg);
+    if (tb_errors >= MaxErrors) $fatal(1, "tb_bpu: too many errors");
+  endfunction
+
+  // ---- Index, tag and address functions, written from the specification's definitions
+  // Table index: bit i is pc[5+i] ^ pc[1+i] for i < 4, pc[5+i] above.
+  function automatic int unsigned tb_index(logic [63:0] pc, int unsigned w);
+    int unsigned r;
+    r = 0;
+    for (int unsigned i = 0; i < w; i++) begin
+      logic b;
+      b = pc[5+i];
+      if (i < 4) b = b ^ pc[1+i];
+      if (b) r = r | (32'd1 << i);
+    end
+    return r;
+  endfunction
+
+  // L2-BTB partial tag: the PTAG_W bits above the set index.
+  function automatic logic [PtagW-1:0] tb_ptag(logic [63:0] pc);
+    return PtagW'(pc >> (5 + L2SetW));
+  endfunction
+
+  // Start of the next 32-byte region (fall-through of a block).
+  function automatic logic [63:0] tb_region_next(logic [63:0] pc);
+    return {pc[63:5] + 59'd1, 5'd0};
+  endfunction
+
+  function automatic logic [63:0] tb_region_base(logic [63:0] pc);
+    return {pc[63:5], 5'd0};
+  endfunction
+
+  // Parcel offset of a PC in its region.
+  function automatic int unsigned tb_off(logic [63:0] pc);
+    return int'(pc[4:1]);
+  endfunction
+
+  // ---- Masked compares: fields that the specification leaves open are not compared
+  // A branch: type, offset, size bit and alt only when br_valid, the target only when taken.
+  function automatic bit tb_br_eq(wk_bpu_br_t a, wk_bpu_br_t b);
+    if (a.br_valid !== b.br_valid || a.taken !== b.taken) return 0;
+    if (a.br_valid && (a.br_type !== b.br_type || a.br_off !== b.br_off ||
+                       a.br_rvc !== b.br_rvc || a.alt !== b.alt))
+      return 0;
+    if (a.taken && a.target !== b.target) return 0;
+    return 1;
+  endfunction
+
+  // A checkpoint: the return-stack word only when its valid bit is set.
+  function automatic bit tb_ckpt_eq(wk_bpu_ckpt_t a, wk_bpu_ckpt_t b);
+    if (a.ras_ptr !== b.ras_ptr || a.ras_top_valid !== b.ras_top_valid) return 0;
+    if (a.ghist !== b.ghist) return 0;
+    if (a.ras_top_valid && a.ras_top !== b.ras_top) return 0;
+    return 1;
+  endfunction
+
+  function automatic string tb_br_str(wk_bpu_br_t b);
+    return $sformatf(
+        "{v%0d %s off%0d rvc%0d alt%0d t%0d %h}",
+        b.br_valid,
+        b.br_type.name(),
+        b.br_off,
+        b.br_rvc,
+        b.alt,
+        b.taken,
+        b.target
+    );
+  endfunction
+
+  function automatic string tb_ckpt_str(wk_bpu_ckpt_t c);
+    return $sformatf("{ptr%0d v%0d top %h gh %h}", c.ras_ptr, c.ras_top_valid, {c.ras_top, 1'b0},
+                     c.ghist);
+  endfunction
+
+  `include "wk_rng.svh"
+  `include "wk_bpu_tb_obs.svh"
+  `include "wk_bpu_tb_drv.svh"
+  `include "wk_bpu_model_l1btb.svh"
+  `include "wk_bpu_model_l2btb.svh"
+  `include "wk_bpu_model_bimodal.svh"
+  `include "wk_bpu_model_ras.svh"
+  `include "wk_bpu_model.svh"
+  `include "wk_ftq_model.svh"
+  `include "wk_bpu_prog_insn.svh"
+  `include "wk_bpu_prog.svh"
+  `include "wk_bpu_oracle.svh"
+  `include "wk_bpu_tb_op.svh"
+  `include "wk_bpu_tb_block.svh"
+  `include "wk_bpu_scoreboard.svh"
+  `include "wk_bpu_fetch_agent.svh"
+  `include "wk_bpu_backend.svh"
+  `include "wk_bpu_figures.svh"
+  `include "wk_bpu_phase.svh"
+  `include "wk_bpu_env.svh"
+
+endpackage
