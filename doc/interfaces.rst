@@ -90,12 +90,16 @@ Front end
 ``ftq`` to ``ifu``: fetch request ``wk_fetch_req_t``, valid/ready
   One fetch block per transfer: FTQ index, start PC, the predicted branch (offset, type,
   direction, target). The block covers the parcels from ``start_pc`` up to and including the
-  predicted branch, or up to the next 32-byte boundary. A 4-byte instruction that starts in
-  the last parcel of a block belongs to that block; the fetch unit fetches its upper half from
-  the next 32-byte region even when the next block is elsewhere.
+  predicted branch, or up to the next 32-byte boundary. Until the block is taken, an override
+  may still correct its predicted branch in place (same index and start PC). A 4-byte
+  instruction that starts in the last parcel of a block belongs to that block; the fetch unit
+  fetches its upper half from the next 32-byte region even when the next block is elsewhere.
 
 ``ftq`` to ``ifu``: prefetch probe ``wk_prefetch_req_t``, valid/ready
-  The start PC of a block ahead of the fetch pointer, for fetch-directed prefetch.
+  The start PC of a block ahead of the fetch pointer, for fetch-directed prefetch. A probe is
+  a hint: unlike other valid/ready requests it may move or be withdrawn before it is taken,
+  when the demand fetch takes a block (the probe stays ahead of the fetch pointer), when an
+  override drops the block, or on a redirect.
 
 ``ifu`` to ``dec``: instruction group ``wk_fetch_insn_t [DECODE_W]``
   ``ifu_dec_valid_o[DECODE_W]`` and ``dec_ifu_ready_i``: the whole group moves when ready.

@@ -124,15 +124,19 @@ WK_MON_SV := dv/coverage/wk_retire_cov.sv dv/monitor/wk_retire_monitor.sv \
 # testbench builds without it and every program fails on the watchdog.
 WK_TB_BIND := $(if $(wildcard rtl/rob/wk_rob.sv),$(WK_MON_SV) dv/monitor/wk_retire_monitor_bind.sv)
 WK_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv)
+# Every unit's checkers and bind files, compiled into the top-level testbench.
+WK_SVA_DEPS := $(wildcard dv/assertions/*.f dv/assertions/*/*.f dv/assertions/*/*.sv)
 WK_VLT_TB := $(VERILATOR_TB_FLAGS) -Wno-lint -Wno-style -Idv/agents
 # The top-level testbench also collects the covergroups of dv/coverage (--coverage-user).
 WK_VLT_TB_TOP := $(WK_VLT_TB) --coverage-user
 
 define wk_tb_build
 WK_TB_BIN_$(1) := $(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top
-$(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top: $(WK_COSIM_LIB) $(WK_TB_SV) $(WK_MON_SV) $(WK_RTL_DEPS)
+$(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top: $(WK_COSIM_LIB) $(WK_TB_SV) $(WK_MON_SV) $(WK_RTL_DEPS) \
+    $(WK_SVA_DEPS)
 	@$$(call run_check,tb_$(1),$(VERILATOR) $(WK_VLT_TB_TOP) --Mdir $(BUILD_DIR)/tb_$(1)/obj \
-	  --top-module wk_tb_top -f rtl/wk_$(1).f $(WK_TB_SV) $(WK_TB_BIND) \
+	  --top-module wk_tb_top -f rtl/wk_$(1).f -f dv/assertions/wk_core_sva.f $(WK_TB_SV) \
+	  $(WK_TB_BIND) \
 	  -LDFLAGS '$(WK_COSIM_LDFLAGS)')
 endef
 $(foreach c,$(CONFIGS),$(eval $(call wk_tb_build,$(c))))

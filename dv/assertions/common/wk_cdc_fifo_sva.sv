@@ -58,8 +58,8 @@ module wk_cdc_fifo_sva #(
   always @(posedge wr_clk_i) wr_started <= 1'b1;
   always @(posedge rd_clk_i) rd_started <= 1'b1;
 
-  assign wr_off = !wr_side_rst_n || !wr_live_q;
-  assign rd_off = !rd_side_rst_n || !rd_live_q;
+  assign wr_off = !wr_started || !wr_side_rst_n || !wr_live_q;
+  assign rd_off = !rd_started || !rd_side_rst_n || !rd_live_q;
   assign wr_occupancy = wr_ptr_q - gray_to_bin(wr_rd_gray);
   assign rd_occupancy = gray_to_bin(rd_wr_gray) - rd_ptr_q;
 

@@ -16,13 +16,21 @@ module wk_rst_sync_sva (
     else if (edges_released != 2'd2) edges_released <= edges_released + 2'd1;
   end
 
+  // From the second clock edge on: a reset input that starts low from random initial state
+  // in simulation shows no falling edge, so the count above takes its reset value only at the
+  // first clock edge (in silicon the reset is level-sensitive and clears it at once).
+  int unsigned clk_edges = 0;
+  always @(posedge clk_i) if (clk_edges < 2) clk_edges <= clk_edges + 1;
+  logic started;
+  assign started = clk_edges >= 1;
+
   a_in_reset :
-  assert property (@(posedge clk_i) !test_mode_i && edges_released != 2'd2 |-> !rst_no);
+  assert property (@(posedge clk_i) started && !test_mode_i && edges_released != 2'd2 |-> !rst_no);
 
   a_released :
-  assert property (@(posedge clk_i) !test_mode_i && edges_released == 2'd2 |-> rst_no);
+  assert property (@(posedge clk_i) started && !test_mode_i && edges_released == 2'd2 |-> rst_no);
 
   a_bypass :
-  assert property (@(posedge clk_i) test_mode_i |-> rst_no == rst_ni);
+  assert property (@(posedge clk_i) started && test_mode_i |-> rst_no == rst_ni);
 
 endmodule

@@ -30,19 +30,20 @@ module wk_ifu_sva
   assign kill = rob_flush_i.valid || (exu_br_update_i.valid && exu_br_update_i.mispredict)
                 || ftq_ifu_squash_valid_i || ifu_ftq_resteer_o.valid;
 
-  // The FTQ keeps a request until it is taken, unless a redirect removes it.
+  // The FTQ keeps a request (the same block; an override may still correct its predicted
+  // branch until it is taken) until taken, unless a redirect removes it: a
+  // flush, mispredict or resteer in the same cycle, or the squash that follows an override of
+  // a block fetch holds (the FTQ drops its requests in the squash cycle, or in the resteer
+  // cycle that withholds that squash). A prefetch probe is a hint: the FTQ moves or withdraws
+  // it whenever demand fetch or an override passes it, so it has no such rule.
+  logic removed;
+  assign removed = ftq_ifu_squash_valid_i || ifu_ftq_resteer_o.valid;
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ftq_ifu_req_valid_i && !ifu_ftq_req_ready_o && !kill
-                   |=> ftq_ifu_req_valid_i && $stable(
-      ftq_ifu_req_i
-  ));
-  a_pf_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ftq_ifu_pf_valid_i && !ifu_ftq_pf_ready_o
-                   |=> ftq_ifu_pf_valid_i && $stable(
-      ftq_ifu_pf_i
-  ));
+                   |=> removed || (ftq_ifu_req_valid_i && $stable(
+      {ftq_ifu_req_i.ftq_idx, ftq_ifu_req_i.start_pc}
+  )));
   // No block is taken in a redirect cycle.
   a_no_take_on_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kill |-> !ifu_ftq_req_ready_o);
