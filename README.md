@@ -1,0 +1,110 @@
+# Wicklow-CPU
+
+Wicklow-CPU is a three-wide out-of-order RV64GC application core in SystemVerilog for an
+industrial edge SoC: Sv39, M/S/U privilege, 32 KiB non-blocking L1 caches, a two-level branch
+target buffer with an alternate-path L1-BTB prefetcher, one 128-bit AXI4 master with an
+asynchronous crossing to the bus clock, clock gating and an AMBA LPI Q-Channel. This
+repository holds the RTL, its testbench and its specification (`doc/`, reStructuredText).
+
+The status below says what is built and what runs today; `doc/known_issues.rst` lists every
+feature not yet built, every failing test and every missed target, each with its reason.
+
+## Block diagram
+
+```
+  wk_bpu (L1-BTB, bimodal, return stack, L2-BTB override) --> wk_ftq (16 blocks)
+      |                                                         |  fetch / prefetch probes
+      |<------------- decode-time resteer ------------------ wk_ifu (I-cache, align, RVC)
+                                                                |  3 instructions/cycle
+  wk_decode --> wk_rename (maps, free lists, checkpoints) --> wk_dispatch --> wk_rob, wk_csr
+                                                                |
+                              wk_isu: int IQ (3 ports), mem IQ, FP IQ, register files, bypass
+                                |                 |
+                  wk_exu: ALU0/CSR, ALU1/MUL/DIV, BRU      wk_lsu (LQ, SQ) -- wk_dcache
+                                                                |
+        I-cache fills, D-cache fills/write-backs, device --> wk_biu --> wk_axi_cdc --> AXI4
+```
+
+## Configurations
+
+| parameter | edge-application (main) | sensor-gateway (smallest) |
+|---|---|---|
+| decode / rename / commit width | 3 | 2 |
+| ROB | 64 | 24 |
+| int / FP physical registers | 96 / 64 | 64 / 48 |
+| rename checkpoints | 8 | 4 |
+| LQ / SQ | 16 / 12 | 8 / 6 |
+| int / mem / FP issue queue | 20 / 12 / 12 | 10 / 6 / 6 |
+| L1 I and D | 32 KiB 4-way, 2 I-MSHR, 4 D-MSHR | 4 KiB 2-way, 1 MSHR each |
+| L1-BTB / L2-BTB | 64 4-way / 2K 4-way | 16 / 256 |
+| return stack | 16 | 8 |
+
+`rtl/wk_edge.f` and `rtl/wk_sensor.f` are the file lists of the two configurations.
+
+## Test command
+
+```
+make lint test elab
+```
+
+`.ci/run` installs what the checks use on a new Debian machine (the RISC-V GCC tool chain
+from Debian, Spike from PyPI into a virtual environment in the build folder), runs that
+command and prints `N passed, N failed`. One check: `make test-<name>`, `make lint-slang-edge`,
+`make elab-sensor`; all results: `make summary`.
+
+## What works now
+
+- The whole integer core retires RV64IMAC code end to end in both configurations: prediction
+  (L1-BTB, bimodal, return stack, L2-BTB override at P4), the 16-block FTQ, fetch-directed
+  I-cache fetch with RVC expansion and decode-time resteer, rename with branch checkpoints,
+  dispatch, the integer and memory issue queues with speculative load wakeup, two ALUs, the
+  branch unit, multiplier and divider, the LSU with store-to-load forwarding, the
+  write-back D-cache with its MSHRs and write-back buffer, the ROB with precise traps, the CSR
+  file with M, S and U modes, delegation and interrupts, and the AXI4 bus interface with its
+  clock crossing.
+- Every top-level test compares each retired instruction with Spike in lockstep, under random
+  AXI latency, backpressure, out-of-order responses, injected errors and a random clock ratio.
+
+Not built yet (each in `doc/known_issues.rst` with what the core does instead): the
+TAGE-class and indirect predictors, the L1-BTB prefetcher, the MMU (translation is Bare), the
+FPU (F and D raise illegal instruction), the power controller (no clock gating, the Q-Channel
+never accepts), the trace port, and memory-ordering violation replay (a load waits for older
+store addresses).
+
+## Measured results
+
+Measured in cycles by the programs and unit tests named; the requirements' acceptance is on
+edge-application. Top-level figures come from `make test-top_<cfg>_<program>` (the program prints
+`PERF <name> <figure> <unit> target <target>`), unit figures from the unit test's `FIGURE`
+lines.
+
+| figure | target | edge-application | sensor-gateway | make target |
+|---|---|---|---|---|
+| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.954 | 1.832 | `test-top_<cfg>_perf_fletcher` |
+| cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.996 | `test-top_<cfg>_perf_branch` |
+| predictions per cycle on L1-BTB taken hits (unit) | 1 | 1.00 | 1.00 | `test-bpu`, `test-bpu_sensor` |
+| bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 2.995 | 3.002 | `test-top_<cfg>_perf_l2btb` |
+| load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
+| streaming read, AXI read bandwidth used (200 MHz AXI, always-ready slave) | >= 80 % | 90.8 % | 27.6 % (one MSHR) | `test-top_<cfg>_perf_stream_fast` |
+| misses in flight during that stream (Little's law, errs low) | 4 | 3.24 | 1.01 | `test-top_<cfg>_perf_stream_fast` |
+| integer issues per cycle, independent ops (unit) | 3 | 3.000 | 2.000 (two-wide dispatch) | `test-iq`, `test-iq_sensor` |
+| issues per cycle along a dependent chain (unit) | 1 | 1.000 | 1.000 | `test-iq`, `test-iq_sensor` |
+
+Not measured: the L1-BTB prefetcher's miss reduction (no prefetcher yet), the WFI wake latency
+and idle clock enables (no power controller yet), timing at 2.5 ns (no `make synth` yet; an
+exploratory synthesis is summarized in the known issues).
+
+## Known issues
+
+`doc/known_issues.rst` holds the full list. In short:
+
+- No check fails in the last full run of `make lint test elab`.
+- Not built yet: TAGE-class and indirect predictors, the L1-BTB prefetcher, the MMU (an Sv39
+  satp write is accepted but translation stays Bare), the FPU, the power controller and
+  Q-Channel, the trace port, memory-ordering violation replay; the closure targets (coverage,
+  formal, mutants, synth, pnr).
+- Timing is not signed off; an exploratory pre-placement synthesis of sensor-gateway failed the
+  EX1 multiplier path by 118 ps.
+- A committed store whose refill returns a bus error hangs the store drain.
+- The streaming-read bandwidth falls below 80 % when the memory latency exceeds about four AXI
+  cycles.
