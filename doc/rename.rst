@@ -57,7 +57,8 @@ Size in edge-application (both modules, Yosys generic mapping): about 5,500 flop
 about 3,400 checkpoint storage without reset) and 35,000 gates.
 
 Combinational paths from inputs to outputs: ``exu_br_update_i``/``rob_flush_i`` (kill) to
-``ren_dec_ready_o`` and the ``dis_*_valid_o``; ``dis_ren_ready_i`` to ``ren_dec_ready_o``; the
+``ren_dec_ready_o`` and the ``dis_*_valid_o``; ``dis_ren_ready_i`` to ``ren_dec_ready_o`` (one
+AND; the group's valids and payload do not reach ``ren_dec_ready_o``); the
 free counts to ``dis_ren_ready_o`` and the ``dis_*_valid_o``.
 
 wk_rename
@@ -92,13 +93,21 @@ Handshakes
 
   - the output register is empty or dispatch takes its group in this cycle
     (``!ren_dis_valid_o[0] || dis_ren_ready_i``),
-  - the integer free list holds at least as many registers as the group has integer
-    destinations, the FP free list likewise,
-  - at least as many checkpoints are free as the group has ops with ``br_alloc``,
+  - the integer free list holds at least DECODE_W registers, the FP free list likewise,
+  - at least DECODE_W checkpoints are free,
   - and there is no flush or mispredict in this cycle.
 
-  It depends on the group's payload (its destination and checkpoint counts), not on
-  ``dec_ren_valid_i``. In a flush or mispredict cycle nothing moves and the decoder drops its
+  It does not depend on the group at all (neither ``dec_ren_valid_i`` nor the payload): the
+  free-list and checkpoint terms are computed from registers only (the free-list head and
+  committed-head pointers, the checkpoint held bits), and DECODE_W of each covers any group.
+  This keeps the group's request count and its compare with the free counts out of the
+  ready, which was an input-to-output path of rename too long for the 40% port budgets of a
+  unit-by-unit layout. The cost is a stall in a cycle where fewer than DECODE_W registers of
+  a file or checkpoints are free although the group needs fewer; such a cycle is rare for the
+  registers (the free lists are 64 and 32 entries in edge-application, 32 and 16 in
+  sensor-gateway) and happens for the checkpoints when more than BR_CHECKPOINTS-DECODE_W
+  branches are in flight (more than 5 of 8 in edge-application, more than 2 of 4 in
+  sensor-gateway). In a flush or mispredict cycle nothing moves and the decoder drops its
   group.
 * Rename to dispatch: ``ren_dis_valid_o`` and ``ren_dis_uop_o`` come from the R1 output
   register and hold until ``dis_ren_ready_i``; a flush or mispredict clears the register. The
@@ -172,7 +181,8 @@ Checkpoints
   gets the *j*-th lowest free one). The checkpoint holds the speculative maps and free-list
   heads as they are after that op, including its own destination (a ``jalr`` link register),
   and its older-mask is the op's ``br_mask``. Several checkpointed ops in one group are
-  allowed when enough checkpoints are free; otherwise the whole group stalls.
+  allowed; the group is taken only while at least DECODE_W checkpoints are free (see
+  `Handshakes`_), otherwise it stalls.
 * **Correct resolution** (``exu_br_update_i.valid`` without ``mispredict``): checkpoint
   ``br_tag`` is free again from the next cycle, and its bit is cleared in every older-mask and
   in the ``br_mask`` of the ops in R1 and in the output register in the same cycle.
@@ -307,8 +317,9 @@ issued branches in any order with random mispredicts, and random flushes. It che
   checkpoints, untouched decoder fields);
 * every allocated register was free and every checkpoint taken was free;
 * the free counts and held checkpoints of the design equal the model's every cycle;
-* ``ren_dec_ready_o`` exactly: a stall only when registers, checkpoints or the output register
-  demand it, and stalls for registers and for checkpoints are each seen;
+* ``ren_dec_ready_o`` exactly: a stall only when fewer than DECODE_W registers of a file or
+  checkpoints are free (see `Handshakes`_) or the output register is held, and stalls for
+  registers and for checkpoints are each seen;
 * every dispatch against the dispatch rule model: how many ops go, the ROB, LQ and SQ
   pointers, the routing, the serialize rule;
 * after the run, with every op drained and a final flush: both free lists hold exactly

@@ -147,6 +147,13 @@ Each cycle the candidates are the register, the six completions with ``exc_valid
 replay request (``lsu_rob_replay_valid_i`` with ``lsu_rob_replay_ptr_i``) and the oldest
 allocation event; the oldest by ``rob_older`` wins, ties keep the earlier source in that
 order. The register is cleared by a flush and by a mispredict older than its op.
+The choice is made in one step: every pair of candidates is compared by pointer in parallel
+(both orders of each of the 36 pairs of the nine candidates), a candidate is selected when it
+is valid and wins over every other valid candidate, and one AND-OR mux takes the selected
+candidate. Every valid candidate names a live entry, on which ``rob_older`` is a
+strict order, so exactly one valid candidate is selected, the same one a chain of pairwise
+choices in candidate order would give. The valids (which carry the mispredict kill of the
+register and of the completions) enter only after the pointer compares.
 
 Invariant: the register holds the oldest flagged live entry. An entry younger than the
 register's may also be flagged and is forgotten, but it can only reach the head after the
@@ -369,8 +376,8 @@ Estimated paths at the slow corner (a 32-bit add is about 1.1 ns):
   registers and the enables of the commit output registers: about 1.2 ns.
 * Trace PC: head slot ``ftq_idx`` mux, FTQ read (16:1 mux of 59 bits) in the FTQ, PC
   concatenation into a register: about 1.0 ns plus the FTQ's share.
-* Event: seven candidate pointers reduced by three levels of 7-bit age compares with 2:1
-  muxes of about 80 bits: about 1.3 ns.
+* Event: nine candidate pointers compared pairwise in parallel (7-bit age compares), the
+  select AND of the valids, one 9:1 AND-OR mux of about 80 bits into the register.
 * Trap vector (``TRAP`` state, all inputs registered): delegation bit select, ``xtvec``
   select, 64-bit add of four times the code, flush-PC mux into a register: about 1.6 ns.
 * CSR read for ALU0: address decode and an AND-OR mux of about 130 sources: about 0.8 ns of the

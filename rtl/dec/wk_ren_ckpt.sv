@@ -3,7 +3,8 @@
 // Combinational (R1): the j-th requesting slot of the group gets the j-th lowest free checkpoint
 // (wk_find_first_n over the free bits, no search loop); alloc_ok_o says every request is met;
 // alloc_mask_o[k] is slot k's br_mask: the held checkpoints, less the one resolved in this
-// cycle, plus those taken by older slots. At the edge:
+// cycle, plus those taken by older slots. alloc_room_o says at least REN_W checkpoints are
+// free (from the held bits only). At the edge:
 // - alloc_fire_i: the requests' checkpoints become held, with their masks as older-masks;
 // - resolve_i: checkpoint resolve_tag_i is released and its bit cleared in every older-mask;
 //   with mispredict_i, every held checkpoint whose older-mask has that bit is released too;
@@ -20,6 +21,7 @@ module wk_ren_ckpt #(
     input  logic [REN_W-1:0]            alloc_req_i,    // slot takes a checkpoint
     input  logic                        alloc_fire_i,   // the group is renamed at this edge
     output logic                        alloc_ok_o,     // enough free for every request
+    output logic                        alloc_room_o,   // at least REN_W free (held bits only)
     output logic [REN_W-1:0][ TagW-1:0] alloc_tag_o,    // checkpoint of each requesting slot
     output logic [REN_W-1:0][CKPTS-1:0] alloc_mask_o,   // br_mask of each slot
     output logic [CKPTS-1:0]            held_o,         // checkpoints held
@@ -118,7 +120,11 @@ module wk_ren_ckpt #(
     end
   end
 
-  assign alloc_ok_o = &slot_ok;
+  assign alloc_ok_o   = &slot_ok;
+
+  // At least REN_W free checkpoints, whatever the group asks: a function of held_q alone, so
+  // that rename's ready does not wait for this cycle's requests.
+  assign alloc_room_o = free_valid[REN_W-1];
 
   // ---- Release
   logic [CKPTS-1:0] release_set;

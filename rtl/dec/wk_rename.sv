@@ -4,8 +4,9 @@
 // dependencies inside the group, takes registers from the free lists and checkpoints for ops
 // with br_alloc; the renamed group is in the output register (ren_dis_valid_o/ren_dis_uop_o)
 // from the next cycle until dis_ren_ready_i. ren_dec_ready_o is low while the output register
-// is held, while the free lists or the free checkpoints are too few for the group, and in a
-// flush or mispredict cycle. Latency: one cycle.
+// is held, while either free list or the free checkpoints hold fewer than DECODE_W (whatever
+// the group needs: the ready depends on registers, not on this cycle's group), and in a flush
+// or mispredict cycle. Latency: one cycle.
 // Recovery at the edge: a mispredict restores the maps and free-list heads from checkpoint
 // br_tag and frees the younger checkpoints; a flush restores them from the committed state.
 // Both clear the output register. A resolution clears its bit from every br_mask in R1 and in
@@ -85,13 +86,22 @@ module wk_rename
   end
 
   // ---- Handshake
+  // The ready does not look at the group: it needs DECODE_W free registers in each list and
+  // DECODE_W free checkpoints, counted from registers only, which covers any group (a group
+  // needs at most DECODE_W of each). Looking at the group's requests put the decode valids, the
+  // request count and the compare with the free count in front of the ready, an in-to-out path
+  // of rename. The cost is a stall when fewer than DECODE_W are free and the group needs fewer.
+  // The per-group checks (int_ok_r1 and the others) still hold whenever the group is renamed.
   logic fire_r1;  // the group is renamed at this edge
   logic int_ok_r1;
   logic fp_ok_r1;
   logic ckpt_ok_r1;
+  logic int_room_r1;  // at least DECODE_W free integer registers
+  logic fp_room_r1;  // at least DECODE_W free FP registers
+  logic ckpt_room_r1;  // at least DECODE_W free checkpoints
   logic out_free_r1;  // the output register can take a group at this edge
   assign out_free_r1 = !ren_dis_valid_o[0] || dis_ren_ready_i;
-  assign ren_dec_ready_o = out_free_r1 && int_ok_r1 && fp_ok_r1 && ckpt_ok_r1 && !kill;
+  assign ren_dec_ready_o = out_free_r1 && int_room_r1 && fp_room_r1 && ckpt_room_r1 && !kill;
   assign fire_r1 = dec_ren_valid_i[0] && ren_dec_ready_o;
 
   // ---- Checkpoint tags
@@ -108,6 +118,7 @@ module wk_rename
       .alloc_req_i  (br_req_r1),
       .alloc_fire_i (fire_r1),
       .alloc_ok_o   (ckpt_ok_r1),
+      .alloc_room_o (ckpt_room_r1),
       .alloc_tag_o  (br_tag_r1),
       .alloc_mask_o (br_mask_r1),
       .held_o       (ckpt_held),
@@ -188,6 +199,9 @@ module wk_rename
       .commit_we_i  (cmt_fp_we),
       .commit_old_i (cmt_fp_old)
   );
+
+  assign int_room_r1 = (int_free_count >= $bits(int_free_count)'(DECODE_W));
+  assign fp_room_r1  = (fp_free_count >= $bits(fp_free_count)'(DECODE_W));
 
   // ---- New destination of each slot (zero when it writes none)
   wk_preg_t [DECODE_W-1:0] pdst_r1;
@@ -343,10 +357,11 @@ module wk_rename
   end
 
   // ---- Fields not used here: the decoder's placeholders for rename's fields, the rest of the
-  // resolution and flush messages, the commit fields that only the ROB and LSU need, and the
-  // upper bits of a commit's register numbers (the registers of a file fit its width).
+  // resolution and flush messages, the commit fields that only the ROB and LSU need, the
+  // upper bits of a commit's register numbers (the registers of a file fit its width), and
+  // the per-group allocation checks (implied by the room flags; the checkers use them).
   logic unused_inputs;
   assign unused_inputs = ^{exu_br_update_i, rob_flush_i, rob_ren_commit_i, ckpt_held,
-                           int_free_count, fp_free_count};
+                           int_ok_r1, fp_ok_r1, ckpt_ok_r1};
 
 endmodule

@@ -45,13 +45,6 @@ module wk_rob_event
     $error("wk_rob_event: DISPATCH_W must be at least 1");
   end
 
-  // Of two candidates, a unless b is valid and strictly older (or a is invalid).
-  function automatic wk_rob_event_t older_of(wk_rob_event_t a, wk_rob_event_t b);
-    if (!a.valid) return b;
-    if (b.valid && rob_older(b.rob_ptr, a.rob_ptr)) return b;
-    return a;
-  endfunction
-
   // ---------------------------------------------------------------------------------------
   // Encoding of the CSR op in the ROB
   // ---------------------------------------------------------------------------------------
@@ -170,22 +163,56 @@ module wk_rob_event
   end
 
   // ---------------------------------------------------------------------------------------
-  // Oldest of the candidates: a tree of age compares, the earlier candidate on the left
+  // Oldest of the candidates: pairwise age compares and one one-hot select
   // ---------------------------------------------------------------------------------------
-  wk_rob_event_t l1_0, l1_1, l1_2, l1_3;
-  wk_rob_event_t l2_0, l2_1;
-  wk_rob_event_t l3_0;
-  wk_rob_event_t ev_d;
+  // Candidate order (earlier wins a tie): the register, the completion ports, the replay, the
+  // allocation. The age compares use only the pointers, so they run in parallel with the
+  // valids (the mispredict kill of the register and of the completions arrives late); the
+  // valids enter only the final AND terms and the AND-OR mux.
+  // Every valid candidate is a live ROB entry, so rob_older is a strict order on them and
+  // exactly one valid candidate wins: the oldest, the earliest of equal pointers. This is the
+  // result of comparing them one after the other in candidate order.
+  localparam int unsigned NumCand = CPL_PORTS + 3;
+  localparam int unsigned CandReplay = CPL_PORTS + 1;
+  localparam int unsigned CandAlloc = CPL_PORTS + 2;
+
+  wk_rob_event_t [NumCand-1:0]              cand;
+  logic          [NumCand-1:0]              cand_valid;
+  logic          [NumCand-1:0][NumCand-1:0] cand_beats;  // [i][j]: i wins over j if both valid
+  logic          [NumCand-1:0]              cand_sel;  // one-hot or zero
+  wk_rob_event_t                            ev_d;
 
   always_comb begin
-    l1_0 = older_of(ev_held, ev_cpl[0]);
-    l1_1 = older_of(ev_cpl[1], ev_cpl[2]);
-    l1_2 = older_of(ev_cpl[3], ev_cpl[4]);
-    l1_3 = older_of(ev_cpl[5], ev_replay);
-    l2_0 = older_of(l1_0, l1_1);
-    l2_1 = older_of(l1_2, l1_3);
-    l3_0 = older_of(l2_0, l2_1);
-    ev_d = older_of(l3_0, ev_alloc);
+    cand[0] = ev_held;
+    for (int unsigned p = 0; p < CPL_PORTS; p++) cand[1+p] = ev_cpl[p];
+    cand[CandReplay] = ev_replay;
+    cand[CandAlloc]  = ev_alloc;
+    for (int unsigned i = 0; i < NumCand; i++) cand_valid[i] = cand[i].valid;
+  end
+
+  // An earlier candidate wins unless the later one is strictly older; a later one wins only
+  // if it is strictly older.
+  always_comb begin
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      for (int unsigned j = 0; j < NumCand; j++) begin
+        if (j == i) cand_beats[i][j] = 1'b1;
+        else if (j < i) cand_beats[i][j] = rob_older(cand[i].rob_ptr, cand[j].rob_ptr);
+        else cand_beats[i][j] = !rob_older(cand[j].rob_ptr, cand[i].rob_ptr);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      cand_sel[i] = cand_valid[i] && (&(~cand_valid | cand_beats[i]));
+    end
+  end
+
+  always_comb begin
+    ev_d = '0;
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      ev_d = ev_d | (cand[i] & {$bits(wk_rob_event_t) {cand_sel[i]}});
+    end
     if (flush_i) ev_d.valid = 1'b0;
   end
 

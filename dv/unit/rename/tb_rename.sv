@@ -262,8 +262,9 @@ module tb_rename;
     res_oh = '0;
     if (br_op != null) res_oh[br_op.uop.br_tag] = 1'b1;
     wk_ren_ref_model::needs(grp, grp_n, n_int, n_fp, n_br);
-    exp_ready = !kill && (n_int <= ref_m.int_free_count()) && (n_fp <= ref_m.fp_free_count()) &&
-        (n_br <= ref_m.ckpt_free_count()) && (!ren_dis_valid[0] || dis_ren_ready);
+    exp_ready = !kill && (DECODE_W <= ref_m.int_free_count()) &&
+        (DECODE_W <= ref_m.fp_free_count()) && (DECODE_W <= ref_m.ckpt_free_count()) &&
+        (!ren_dis_valid[0] || dis_ren_ready);
     if (grp_valid) begin
       if (ren_dec_ready != exp_ready) begin
         error($sformatf(
