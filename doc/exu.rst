@@ -167,16 +167,23 @@ Three pipelined stages, one op per cycle, for ``OP_MUL`` (with ``word``: MULW), 
 the operation) and split into four 16-bit digits, the top digit 17 bits signed.
 
 ==== ========================================================================================
-EX1  sixteen 17 x 17 signed digit products (a 16 x 16 multiply is about 1.5 ns), registered
-     (16 x 34 bits)
-EX2  carry-save reduction of the sixteen shifted products to two 128-bit vectors (six levels
-     of 3:2 compressors), registered
+EX1  sixteen 17 x 17 signed digit products, each left in carry-save form: its 17
+     partial-product rows (modified Baugh-Wooley: the bits with exactly one sign bit inverted,
+     plus a constant 2^17 row) reduced by six levels of 3:2 compressors to two 34-bit vectors
+     whose sum is the product plus 2^33; no carry-propagate add; registered (16 x 2 x 34 bits)
+EX2  carry-save reduction of the 32 shifted vectors and one constant (minus the sixteen 2^33
+     offsets at their digit positions, modulo 2^128) to two 128-bit vectors (eight levels of
+     3:2 compressors), registered
 EX3  128-bit carry-propagate add; select ``[63:0]``, ``[127:64]`` or the sign-extended
      ``[31:0]``; into the bus-1 result register
 ==== ========================================================================================
 
-The product is exact modulo 2^128, which gives every upper half. The issue unit wakes a
-multiply's consumers itself (three cycles after its select) and keeps bus 1 free for it.
+The product is exact modulo 2^128, which gives every upper half. A digit product plus 2^33 lies
+in [0, 2^34), so its two vectors lose no carry at 34 bits and are added as unsigned values in
+EX2. EX1 has no carry-propagate add because its operands arrive late: they are selected by the
+EX1 bypass from result buses whose valid carries the kill of the same cycle (a 17 x 17 multiply
+with its own add is about 1.5 ns). The issue unit wakes a multiply's consumers itself (three
+cycles after its select) and keeps bus 1 free for it.
 
 Divider (wk_div)
 ----------------

@@ -1,9 +1,10 @@
 // wk_mul: 64 x 64 multiplier, three pipelined stages, one op per cycle.
 // MUL, MULH, MULHSU, MULHU and MULW (OP_MUL with word). The operands are extended to 65-bit
 // signed values and split into four 16-bit digits (the top digit 17 bits, signed).
-// EX1: sixteen 17 x 17 signed digit products, registered. EX2: carry-save reduction of the
-// shifted products to two 128-bit vectors (3:2 compressors, six levels), registered. EX3:
-// 128-bit add and result select; res_o is combinational in EX3 and wk_exu registers it onto
+// EX1: sixteen 17 x 17 signed digit products, each reduced to two 34-bit carry-save vectors
+// (no carry-propagate add), registered. EX2: carry-save reduction of the 32 shifted vectors and
+// one constant to two 128-bit vectors (3:2 compressors), registered. EX3: 128-bit add and
+// result select; res_o is combinational in EX3 and wk_exu registers it onto
 // result bus 1 (an op in EX1 in cycle e is on the bus in e+3). The product is exact modulo
 // 2**128. Every stage drops ops killed by mask or flush and clears resolved mask bits.
 module wk_mul
@@ -26,26 +27,47 @@ module wk_mul
 
   localparam int unsigned DIGITS = 4;
   localparam int unsigned DIGIT_W = 16;
+  localparam int unsigned DIGIT_N = DIGIT_W + 1;  // bits of a signed digit
   localparam int unsigned PP_N = DIGITS * DIGITS;
-  localparam int unsigned PP_W = 2 * (DIGIT_W + 1);  // signed 17 x 17 product
+  localparam int unsigned PP_W = 2 * DIGIT_N;  // signed 17 x 17 product
+  localparam int unsigned PP_ROWS = DIGIT_N + 1;  // partial-product rows and the constant row
+  localparam int unsigned X2_ROWS = 2 * PP_N + 1;  // two vectors per product and the offset
   localparam int unsigned PROD_W = 2 * XLEN;
 
   // Operands per digit count of a 3:2 reduction level: N -> 2 * (N / 3) + N % 3.
-  function automatic int unsigned level_count(int unsigned level);
+  function automatic int unsigned level_count(int unsigned rows, int unsigned level);
     int unsigned n;
-    n = PP_N;
+    n = rows;
     for (int unsigned l = 0; l < level; l++) n = 2 * (n / 3) + (n % 3);
     return n;
   endfunction
 
-  function automatic int unsigned level_total();
+  function automatic int unsigned level_total(int unsigned rows);
     int unsigned l;
     l = 0;
-    while (level_count(l) > 2) l++;
+    while (level_count(rows, l) > 2) l++;
     return l;
   endfunction
 
-  localparam int unsigned LEVELS = level_total();
+  localparam int unsigned PP_LEVELS = level_total(PP_ROWS);
+  localparam int unsigned LEVELS = level_total(X2_ROWS);
+
+  // A digit product a * b (17-bit signed digits) is registered as the two vectors of the
+  // unsigned value a * b + 2**(PP_W-1), which lies in [0, 2**PP_W) (modified Baugh-Wooley form,
+  // see EX1). EX2 adds this constant: minus the sum of those offsets at the digit positions,
+  // modulo 2**128 (an offset shifted past bit 127 is zero).
+  function automatic logic [PROD_W-1:0] offset_fix();
+    logic [PROD_W-1:0] k;
+    k = '0;
+    for (int unsigned i = 0; i < DIGITS; i++) begin
+      for (int unsigned j = 0; j < DIGITS; j++) begin
+        k = k - (PROD_W'(1) << (PP_W - 1 + DIGIT_W * (i + j)));
+      end
+    end
+    return k;
+  endfunction
+
+  localparam logic [PROD_W-1:0] OFFSET_FIX = offset_fix();
 
   typedef struct packed {
     logic        rd_we;
@@ -57,13 +79,14 @@ module wk_mul
   } mul_meta_t;
 
   // ---------------------------------------------------------------------------------------
-  // EX1: digit products
+  // EX1: digit products in carry-save form
   // ---------------------------------------------------------------------------------------
   logic                           a_signed;
   logic                           b_signed;
   logic      [  XLEN:0]           a_ext;
   logic      [  XLEN:0]           b_ext;
-  logic      [PP_N-1:0][PP_W-1:0] pp_x1;
+  logic      [PP_N-1:0][PP_W-1:0] pp_sum_x1;
+  logic      [PP_N-1:0][PP_W-1:0] pp_carry_x1;
   mul_meta_t                      meta_x1;
 
   assign a_signed = (req_i.uop.op == OP_MULH) || (req_i.uop.op == OP_MULHSU);
@@ -79,15 +102,60 @@ module wk_mul
     return v;
   endfunction
 
+  // For signed 17-bit digits a and b (n = 17):
+  //   a * b = sum over r, c < 16 of a[r] b[c] 2**(r+c) + a[16] b[16] 2**32
+  //           - sum over c < 16 of a[16] b[c] 2**(16+c) - sum over r < 16 of a[r] b[16] 2**(16+r),
+  // and -x 2**k = ~x 2**k - 2**k for a bit x, so a * b + 2**33 is the sum of the bits a[r] b[c]
+  // at r + c, inverted where exactly one of r and c is 16, plus 2**17. That sum is below 2**34,
+  // so the 3:2 reduction of its rows to two vectors loses no carry at 34 bits.
   for (genvar i = 0; i < DIGITS; i++) begin : g_row
     for (genvar j = 0; j < DIGITS; j++) begin : g_col
-      logic signed [DIGIT_W:0] a_digit;
-      logic signed [DIGIT_W:0] b_digit;
-      logic signed [ PP_W-1:0] digit_product;  // operands signed: extended to PP_W first
+      logic signed [  DIGIT_W:0]                        a_digit;
+      logic signed [  DIGIT_W:0]                        b_digit;
+      logic        [PP_ROWS-1:0][   PP_W-1:0]           pp_bits;
+      logic        [PP_LEVELS:0][PP_ROWS-1:0][PP_W-1:0] pp_row;
       assign a_digit = digit(a_ext, i);
       assign b_digit = digit(b_ext, j);
-      assign digit_product = a_digit * b_digit;
-      assign pp_x1[i*DIGITS+j] = digit_product;
+
+      // Row r holds a[r] b[c] at bit r + c; the last row holds the constant 2**17.
+      always_comb begin
+        pp_bits = '0;
+        for (int unsigned r = 0; r < DIGIT_N; r++) begin
+          for (int unsigned c = 0; c < DIGIT_N; c++) begin
+            pp_bits[r][r+c] = (a_digit[r] & b_digit[c]) ^ ((r == DIGIT_W) != (c == DIGIT_W));
+          end
+        end
+        pp_bits[DIGIT_N][DIGIT_N] = 1'b1;
+      end
+
+      assign pp_row[0] = pp_bits;
+
+      // 3:2 levels as in EX2; leftovers pass.
+      for (genvar l = 0; l < PP_LEVELS; l++) begin : g_pp_level
+        localparam int unsigned N = level_count(PP_ROWS, l);
+        localparam int unsigned NEXT = level_count(PP_ROWS, l + 1);
+        for (genvar g = 0; g < N / 3; g++) begin : g_csa
+          logic [PP_W-1:0] x, y, z;
+          assign x = pp_row[l][3*g];
+          assign y = pp_row[l][3*g+1];
+          assign z = pp_row[l][3*g+2];
+          assign pp_row[l+1][2*g] = x ^ y ^ z;
+          assign pp_row[l+1][2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+        end
+        for (genvar r = 0; r < N % 3; r++) begin : g_pass
+          assign pp_row[l+1][2*(N/3)+r] = pp_row[l][3*(N/3)+r];
+        end
+        for (genvar u = NEXT; u < PP_ROWS; u++) begin : g_unused
+          assign pp_row[l+1][u] = '0;
+        end
+      end
+
+      assign pp_sum_x1[i*DIGITS+j]   = pp_row[PP_LEVELS][0];
+      assign pp_carry_x1[i*DIGITS+j] = pp_row[PP_LEVELS][1];
+
+      // Level outputs beyond the last level's two vectors are zero by construction.
+      logic unused_pp_row;
+      assign unused_pp_row = ^pp_row;
     end
   end
 
@@ -105,7 +173,8 @@ module wk_mul
   // ---------------------------------------------------------------------------------------
   logic                           x2_valid_q;
   mul_meta_t                      x2_meta_q;
-  logic      [PP_N-1:0][PP_W-1:0] x2_pp_q;
+  logic      [PP_N-1:0][PP_W-1:0] x2_pp_sum_q;
+  logic      [PP_N-1:0][PP_W-1:0] x2_pp_carry_q;
   logic                           x2_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,30 +184,34 @@ module wk_mul
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      x2_meta_q <= meta_x1;
-      x2_pp_q   <= pp_x1;
+      x2_meta_q     <= meta_x1;
+      x2_pp_sum_q   <= pp_sum_x1;
+      x2_pp_carry_q <= pp_carry_x1;
     end
   end
 
   assign x2_live = x2_valid_q && !op_kill(x2_meta_q.br_mask, br_update_i, flush_i);
 
-  // Level 0: each signed product, sign-extended and shifted to its digit position.
-  logic [LEVELS:0][PP_N-1:0][PROD_W-1:0] csa;
+  // Level 0: both vectors of each product, zero-extended and shifted to its digit position,
+  // and the constant that removes the offsets.
+  logic [LEVELS:0][X2_ROWS-1:0][PROD_W-1:0] csa;
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_place_row
     for (genvar j = 0; j < DIGITS; j++) begin : g_place_col
-      logic signed [  PP_W-1:0] p;
-      logic signed [PROD_W-1:0] p_ext;
-      assign p = x2_pp_q[i*DIGITS+j];
-      assign p_ext = PROD_W'(p);
-      assign csa[0][i*DIGITS+j] = p_ext << (DIGIT_W * (i + j));
+      logic [PROD_W-1:0] s_ext;
+      logic [PROD_W-1:0] c_ext;
+      assign s_ext = PROD_W'(x2_pp_sum_q[i*DIGITS+j]);
+      assign c_ext = PROD_W'(x2_pp_carry_q[i*DIGITS+j]);
+      assign csa[0][2*(i*DIGITS+j)] = s_ext << (DIGIT_W * (i + j));
+      assign csa[0][2*(i*DIGITS+j)+1] = c_ext << (DIGIT_W * (i + j));
     end
   end
+  assign csa[0][X2_ROWS-1] = OFFSET_FIX;
 
   // Each level compresses groups of three into a sum and a shifted carry; leftovers pass.
   for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    localparam int unsigned N = level_count(l);
-    localparam int unsigned NEXT = level_count(l + 1);
+    localparam int unsigned N = level_count(X2_ROWS, l);
+    localparam int unsigned NEXT = level_count(X2_ROWS, l + 1);
     for (genvar g = 0; g < N / 3; g++) begin : g_csa
       logic [PROD_W-1:0] x, y, z;
       assign x = csa[l][3*g];
@@ -150,7 +223,7 @@ module wk_mul
     for (genvar r = 0; r < N % 3; r++) begin : g_pass
       assign csa[l+1][2*(N/3)+r] = csa[l][3*(N/3)+r];
     end
-    for (genvar u = NEXT; u < PP_N; u++) begin : g_unused
+    for (genvar u = NEXT; u < X2_ROWS; u++) begin : g_unused
       assign csa[l+1][u] = '0;
     end
   end
