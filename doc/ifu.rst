@@ -399,6 +399,16 @@ combinational from the registers). The free count is registered; F3 writes only 
 count before this cycle's read is at least its bound. A flush or mispredict empties it; a
 squash truncates it at the first entry of a dropped block.
 
+Timing of the write: the buffer keeps a tail register next to the head and the count (always
+head + count, wrapped at ``IBUF_ENTRIES``; after a squash head + kept entries + written slots),
+so each entry's slot select is a compare of the tail register with a constant and does not
+wait for head + count or for the squash. The entry's data is an AND-OR of the slots it may
+take and its enable is the select with the slot-used bits (``wr_valid_i``, ``wr_count_i``).
+On the F3 side the slots are an AND-OR of the items, selected by the prefix count of the
+emitted items, not a chain of muxes. The squash still acts in its own cycle (the decode group
+of that cycle and the count), as the interface requires; it reaches the write only through
+``wr_valid_i``.
+
 Error behaviour
 ---------------
 

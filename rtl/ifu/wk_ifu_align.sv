@@ -345,17 +345,37 @@ module wk_ifu_align
     end
   end
 
+  // Slot r takes the emitted item with r emitted items before it. The ranks are prefix counts
+  // of emit, and each slot takes at most one item, so the slots are an AND-OR of the items:
+  // the late emit bits select, and the item data does not pass a chain of muxes.
+  wk_ifu_cnt_t [Items-1:0] rank;  // emitted items before item j
+  logic [MAX_SLOTS-1:0][Items-1:0] slot_take;  // slot r takes item j
   always_comb begin
-    wk_ifu_cnt_t rank;
-    rank = '0;
-    wr_slot_o = '0;
+    wk_ifu_cnt_t emitted;
+    emitted = '0;
     for (int j = 0; j < Items; j++) begin
-      if (emit[j]) begin
-        wr_slot_o[rank] = item[j];
-        rank = rank + 1'b1;
+      rank[j] = emitted;
+      emitted = emitted + wk_ifu_cnt_t'(emit[j]);
+    end
+    wr_count_o = emitted;
+  end
+
+  always_comb begin
+    for (int r = 0; r < MAX_SLOTS; r++) begin
+      for (int j = 0; j < Items; j++) begin
+        // an item never has a slot below its position
+        slot_take[r][j] = (j >= r) && emit[j] && (rank[j] == wk_ifu_cnt_t'(r));
       end
     end
-    wr_count_o = rank;
+  end
+
+  always_comb begin
+    wr_slot_o = '0;
+    for (int r = 0; r < MAX_SLOTS; r++) begin
+      for (int j = 0; j < Items; j++) begin
+        if (slot_take[r][j]) wr_slot_o[r] = wr_slot_o[r] | item[j];
+      end
+    end
   end
 
   logic f3_adv;  // the F3 access is done (written, or discarded after a fault)

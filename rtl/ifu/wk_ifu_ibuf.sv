@@ -75,33 +75,78 @@ module wk_ifu_ibuf
   end
 
   // ---------------------------------------------------------------------------------------
-  // Pointers and storage
+  // Pointers
   // ---------------------------------------------------------------------------------------
+  // tail_q is always wrap_add(head_q, count_q). It is kept as a register so that the write
+  // selects below come from registered state only and do not wait for head + count or for the
+  // squash (keep). A squash can only drop a suffix of the buffer, and its new tail is
+  // head + keep; keep + wr_n never passes IBUF_ENTRIES (the write fits in free_o).
   count_t wr_n;
-  idx_t   tail;
+  idx_t   tail_d;
+  idx_t   tail_q;
   assign wr_n   = wr_valid_i ? count_t'(wr_count_i) : '0;
-  assign tail   = wrap_add(head_q, (IdxW + 1)'(count_q));
+  assign tail_d = wrap_add(head_q, (IdxW + 1)'(keep + wr_n));
   assign free_o = count_t'(IBUF_ENTRIES) - count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
       count_q <= '0;
+      tail_q  <= '0;
     end else if (kill_all_i) begin
       head_q  <= '0;
       count_q <= '0;
+      tail_q  <= '0;
     end else begin
       head_q  <= wrap_add(head_q, (IdxW + 1)'(pop));
       // keep is count_q without a squash; F3 writes only blocks that survive it
       count_q <= keep - pop + wr_n;
+      tail_q  <= tail_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Storage: entry e takes write slot k when e is k positions after tail_q. The select is a
+  // compare of tail_q with a constant; each entry takes at most one slot (MAX_SLOTS is at most
+  // IBUF_ENTRIES), so the data is an AND-OR of the slots and the late write data and count
+  // meet only the last mux and the enable.
+  // ---------------------------------------------------------------------------------------
+  logic [IBUF_ENTRIES-1:0][MAX_SLOTS-1:0] wr_sel;  // entry e takes slot k
+  logic [MAX_SLOTS-1:0] wr_used;  // slot k carries an instruction
+  logic [IBUF_ENTRIES-1:0] wr_en;
+  wk_fetch_insn_t [IBUF_ENTRIES-1:0] wr_data;
+
+  always_comb begin
+    for (int k = 0; k < MAX_SLOTS; k++) begin
+      wr_used[k] = wr_valid_i && (k < int'(wr_count_i));
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < IBUF_ENTRIES; e++) begin
+      for (int k = 0; k < MAX_SLOTS; k++) begin
+        int unsigned pos;  // tail position at which slot k lands in entry e
+        pos = e + IBUF_ENTRIES - k;
+        if (pos >= IBUF_ENTRIES) pos = pos - IBUF_ENTRIES;
+        wr_sel[e][k] = (tail_q == idx_t'(pos));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < IBUF_ENTRIES; e++) begin
+      wr_en[e]   = |(wr_sel[e] & wr_used);
+      wr_data[e] = '0;
+      for (int k = 0; k < MAX_SLOTS; k++) begin
+        if (wr_sel[e][k]) wr_data[e] = wr_data[e] | wr_slot_i[k];
+      end
     end
   end
 
   // A write in a squash cycle comes only from a block that survives it, so it is kept.
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < MAX_SLOTS; k++) begin
-      if (wr_valid_i && (k < int'(wr_count_i)))
-        entry_q[wrap_add(tail, (IdxW+1)'(k))] <= wr_slot_i[k];
+    for (int e = 0; e < IBUF_ENTRIES; e++) begin
+      if (wr_en[e]) entry_q[e] <= wr_data[e];
     end
   end
 
