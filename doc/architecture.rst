@@ -53,7 +53,7 @@ Units
 ============ ============================================================ ===================
 folder       unit                                                         section
 ============ ============================================================ ===================
-rtl/pkg      shared definitions (wk_pkg, wk_cfg_pkg per configuration)   ``interfaces.rst``
+rtl/pkg      shared definitions (wk_pkg, wk_cfg_pkg per configuration)    ``interfaces.rst``
 rtl/common   RAM wrappers, clock gate, synchronizers, FIFOs, arbiters     ``common.rst``
 rtl/bpu      prediction unit                                              ``bpu.rst``
 rtl/btbpf    L1-BTB prefetcher                                            (not built yet)

@@ -132,7 +132,8 @@ port                            dir   meaning
 ``biu_dc_wr_valid_o``           out   write-back completion ``biu_dc_wr_rsp_o``
 ``dc_biu_dev_valid_i/ready_o``  in/o  device access, ``dc_biu_dev_req_i``
 ``biu_dc_dev_valid_o``          out   device response ``biu_dc_dev_rsp_o``
-``mmu_biu_walk_valid_i/ready_o``in/o  per walker: PTE read at ``mmu_biu_walk_paddr_i``
+``mmu_biu_walk_valid_i``        in    per walker: PTE read at ``mmu_biu_walk_paddr_i``,
+``biu_mmu_walk_ready_o``        out   with its ready
 ``biu_mmu_walk_valid_o``        out   per walker: PTE response ``biu_mmu_walk_rsp_o``
 ``biu_csr_buserr_valid_o``      out   write-back error: ``_resp_o``, ``_id_o``, ``_addr_o``
 ``biu_pmu_idle_o``              out   nothing outstanding or held

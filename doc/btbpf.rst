@@ -34,16 +34,16 @@ An **initial trigger** is a demand lookup that hits the L2-BTB (at P4) or the pr
 set, or a call (direct or indirect). A **chain trigger** is a prefetch-buffer fill, carrying
 the chain tag of its request. Addresses, following Table I of the reference:
 
-================================ ======================================== ======================
-branch of the entry              initial trigger                          chain trigger
-================================ ======================================== ======================
-conditional, alternate bit set   the direction not predicted: fall-through both taken target and
-                                 when predicted taken, target when not    fall-through
-conditional, alternate bit clear none                                     taken target
-call (direct or indirect)        fall-through (the return point)          BTB target
-jump (direct or indirect)        none                                     BTB target
-return                           none                                     none
-================================ ======================================== ======================
+================================ ============================================ ======================
+branch of the entry              initial trigger                              chain trigger
+================================ ============================================ ======================
+conditional, alternate bit set   the direction not predicted: fall-through    both taken target and
+                                 when predicted taken, target when not        fall-through
+conditional, alternate bit clear none                                         taken target
+call (direct or indirect)        fall-through (the return point)              BTB target
+jump (direct or indirect)        none                                         BTB target
+return                           none                                         none
+================================ ============================================ ======================
 
 The fall-through of a block is the address after its branch (branch PC plus the branch
 length, which the BTB entry's offset and type give), or the next 32-byte boundary for a block

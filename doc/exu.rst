@@ -108,17 +108,17 @@ cycle. They are registered (enable: ``isu_exu_bru_rr_valid_i``) and meet the op 
 
 EX1. ``pc`` = {``start_pc[63:5]``, ``pc_off``, 0}; ``imm`` sign-extended.
 
-=========== ======================= ============================== ====================
-op          taken                   taken target                   result (bus 2)
-=========== ======================= ============================== ====================
-``OP_BEQ``  ``rs1 == rs2``          ``pc + imm``                   none
-...         (BNE, BLT, BGE, BLTU,
-            BGEU likewise)
-``OP_JAL``  always                  ``pc + imm``                   ``pc + 2`` or ``+4``
-``OP_JALR`` always                  ``(rs1 + imm)`` with bit 0     ``pc + 2`` or ``+4``
-                                    cleared
-``OP_AUIPC`` --                     --                             ``pc + imm``
-=========== ======================= ============================== ====================
+============ ======================= ============================== ====================
+op           taken                   taken target                   result (bus 2)
+============ ======================= ============================== ====================
+``OP_BEQ``   ``rs1 == rs2``          ``pc + imm``                   none
+...          (BNE, BLT, BGE, BLTU,
+             BGEU likewise)
+``OP_JAL``   always                  ``pc + imm``                   ``pc + 2`` or ``+4``
+``OP_JALR``  always                  ``(rs1 + imm)`` with bit 0     ``pc + 2`` or ``+4``
+                                     cleared
+``OP_AUIPC``  --                     --                             ``pc + imm``
+============ ======================= ============================== ====================
 
 The link adds 2 for a compressed op (``is_rvc``), else 4. The correct next PC is the taken
 target when taken, else the link value (the fall-through).
@@ -273,12 +273,5 @@ a dropped carry in the compressor tree, a missing kill, a wrong W extension, a r
 early, a wrong zero-divisor result; a wrong carry in the target compare, a missing target check,
 a wrong SRAW extension). After the divider's bit count became a priority tree, the muldiv test
 (edge) was run on copies with a wrong bit of the tree and with a wrong INIT shift, and failed on
-both. The top-level testbench does not compile these checkers yet;
-a build of it with ``wk_exu_sva.f`` and ``wk_isu_sva.f`` added ran, in edge-application,
-``isa_alu``, ``isa_muldiv``, ``isa_ldst``, ``isa_amo``, ``isa_rvc``, ``br_patterns``,
-``lsu_forward``, ``perf_branch``, ``perf_fletcher``, ``perf_ptrchase``, ``rand_int_1``,
-``rand_int_2``, ``rand_br_1``, ``rand_br_2``, ``rand_mem_1``, ``rand_mem_2``, ``rand_csr_1``,
-``rand_mix_1`` and ``rand_mix_2``, and in sensor-gateway ``isa_alu``, ``isa_muldiv``,
-``isa_ldst``, ``isa_amo``, ``br_patterns``, ``lsu_forward``, ``perf_ptrchase``, ``rand_int_1``,
-``rand_int_2``, ``rand_br_1``, ``rand_mem_1`` and ``rand_mix_2`` (one seed each): every program
-passed and no checker failed.
+both. The top-level testbench compiles these checkers with every other unit's
+(``dv/assertions/wk_core_sva.f``), so every top-level program runs with them.

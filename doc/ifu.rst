@@ -371,9 +371,10 @@ parcel                                             block holds no instruction
    (``ftq_last``); an "always" candidate drops every later slot of the access already in F3,
    so no instruction after it enters the buffer. ``pred_taken`` is set on the predicted taken
    branch and on a candidate whose correction is taken.
+
 5. ``ftq_last`` is set on the last slot of the block's last access, on a pending half carried
-   from the previous block, and on a truncating candidate or fault; ``pc``, ``pc_off``, ``ftq_idx``, ``raw``, ``is_rvc`` and the fault fields
-   are filled for every slot.
+   from the previous block, and on a truncating candidate or fault; ``pc``, ``pc_off``,
+   ``ftq_idx``, ``raw``, ``is_rvc`` and the fault fields are filled for every slot.
 6. The access is written into the instruction buffer when it has room for the access's bound
    (its start parcels, plus one for a completed pending half); else F3 holds and the pipeline
    behind it stalls.

@@ -192,7 +192,7 @@ bus   source (in the cycle of the wakeup)                           fp       sha
 ===== ============================================================ ======== =========
 
 *s* is the RR register's speculation bit (below). The three sources of bus 1 never coincide:
-they are the three users of result bus 1, and `Result bus 1`_ gives each its own cycle (the
+they are the three users of result bus 1, and the execution unit's section (Result bus 1) gives each its own cycle (the
 checker asserts it). The multiplier tracker is a register loaded from the port 1 EX1 output
 when it holds a valid ``FU_MUL`` op with ``rd_we``: a multiply selected in *t* wakes in *t+3*
 and is on bus 1 in *t+5*. The RR-stage wakeups of buses 0 to 2 are driven from the RR register

@@ -77,13 +77,21 @@ bandwidth                           The D-cache unit test shows the figure falls
 timing at 2.5 ns                    Not signed off: ``make synth`` and ``make pnr`` do not exist
                                     yet. An exploratory synthesis of the whole sensor-gateway
                                     core (Yosys with the flow's abc speed script, OpenROAD
-                                    buffering before placement, OpenSTA, slow corner) failed
-                                    only the EX1 multiplier path, by 118 ps (from the registered
-                                    branch kill through the result-bus kill and the EX1 bypass
-                                    into the digit products); timed as their own tops with 40 %
-                                    port budgets, the ROB event register, the fetch unit's
-                                    instruction-buffer write, the FTQ flush redirect, the LSU's
-                                    M1 cache request and rename's ready fail by 80 to 310 ps.
+                                    buffering before placement, OpenSTA, slow corner, no wires)
+                                    failed only the EX1 multiplier path, by 118 ps; the
+                                    multiplier now registers carry-save products (that stage
+                                    alone: -23 -> +740 ps; the whole core was not run again).
+                                    Timed as their own tops with 1 ns port budgets, the ROB's
+                                    event register, rename's ready and the instruction-buffer
+                                    write were fixed (+659, +284, +692 ps now); still failing
+                                    as own tops: the fetch unit's squash path into the
+                                    instruction buffer (-220 ps), the FTQ's flush redirect to
+                                    the prediction unit (-149 ps, input to output), the LSU's
+                                    M1 cache request after the branch kill (-128 ps, input to
+                                    output) and the CSR response of the ROB (-133 ps). Slack
+                                    left before placement is small on the divider operand and
+                                    result-bus paths from the registered branch kill (+357 to
+                                    +585 ps in the whole core).
 =================================== ===========================================================
 
 Weaknesses found by review

@@ -53,6 +53,12 @@ random streams (fixed seeds)     ``rand_int_1``, ``rand_int_2``,               a
                                  ``rand_mem_1``, ``rand_mem_2``,
                                  ``rand_csr_1``, ``rand_mix_1``,
                                  ``rand_mix_2``
+every trap cause, delegation,    ``trap_fetch``, ``trap_edge``,                trap cause x
+mret/sret with MPRV, CSR rules,  ``trap_illegal``, ``trap_tvm``, ``trap_mem``, priv,
+interrupt priority, WFI with TW, ``trap_xret``, ``csr_rules``, ``irq_prio``,   interrupt
+fences, exact counters           ``irq_wfi_tw``, ``irq_storm``,                causes
+                                 ``fence_order``, ``csr_counters`` (table in
+                                 the ROB section)
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per

@@ -80,7 +80,7 @@ lines.
 
 | figure | target | edge-application | sensor-gateway | make target |
 |---|---|---|---|---|
-| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.954 | 1.832 | `test-top_<cfg>_perf_fletcher` |
+| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.954 | 1.823 | `test-top_<cfg>_perf_fletcher` |
 | cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.996 | `test-top_<cfg>_perf_branch` |
 | predictions per cycle on L1-BTB taken hits (unit) | 1 | 1.00 | 1.00 | `test-bpu`, `test-bpu_sensor` |
 | bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 2.995 | 3.002 | `test-top_<cfg>_perf_l2btb` |
@@ -104,7 +104,8 @@ exploratory synthesis is summarized in the known issues).
   Q-Channel, the trace port, memory-ordering violation replay; the closure targets (coverage,
   formal, mutants, synth, pnr).
 - Timing is not signed off; an exploratory pre-placement synthesis of sensor-gateway failed the
-  EX1 multiplier path by 118 ps.
+  EX1 multiplier path by 118 ps (since reworked), and four unit-boundary paths still fail when
+  the units are timed as their own tops.
 - A committed store whose refill returns a bus error hangs the store drain.
 - The streaming-read bandwidth falls below 80 % when the memory latency exceeds about four AXI
   cycles.
