@@ -60,6 +60,11 @@ Requirement figures not met or not measured
 =================================== ===========================================================
 figure                              status
 =================================== ===========================================================
+L2-BTB hit costs at most three      Met on edge-application (2.995). Sensor-gateway measures
+bubbles                             3.002 (``make test-top_sensor_perf_l2btb``): two of 95
+                                    iterations take 1 and 4 cycles more, when the L2-BTB's
+                                    replacement pointer, shared by all sets, evicts a block of
+                                    the chain.
 prefetcher removes 25 % of L1-BTB   Not measured: the prefetcher is not built.
 demand misses
 fetch within 12 cycles of a wake    Not measured: the power controller is not built.

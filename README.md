@@ -90,6 +90,10 @@ lines.
 | integer issues per cycle, independent ops (unit) | 3 | 3.000 | 2.000 (two-wide dispatch) | `test-iq`, `test-iq_sensor` |
 | issues per cycle along a dependent chain (unit) | 1 | 1.000 | 1.000 | `test-iq`, `test-iq_sensor` |
 
+The branch, pointer-chase, L2-BTB and stream programs report the difference of a run of N and
+one of 2N, so fixed costs cancel; that difference carries a few cycles of noise, which is why
+sensor-gateway can read 0.996 and 2.999.
+
 Not measured: the L1-BTB prefetcher's miss reduction (no prefetcher yet), the WFI wake latency
 and idle clock enables (no power controller yet), timing at 2.5 ns (no `make synth` yet; an
 exploratory synthesis is summarized in the known issues).
