@@ -498,23 +498,14 @@ module wk_decoder
     dec = r;
   end
 
-  // BTB type of a branch or jump, with the return-stack hints of the ISA: x1 and x5 are link
-  // registers; a jump that writes one is a call, a jalr that reads one and writes none a
-  // return (the BRU reports it with a mispredict, and the BTB entry is written with it).
-  function automatic logic is_link(logic [4:0] r);
-    return (r == 5'd1) || (r == 5'd5);
-  endfunction
-
+  // BTB type of a branch or jump (the link-register rule is wk_pkg::jump_br_type); the branch
+  // unit reports it with its resolution, and a mispredict writes it into the BTB.
   wk_br_type_e br_type;
   always_comb begin
     case (dec.uop.op)
       OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU: br_type = BR_COND;
-      OP_JAL: br_type = is_link(dec.uop.ldst) ? BR_CALL : BR_JUMP;
-      OP_JALR: begin
-        if (is_link(dec.uop.ldst)) br_type = BR_ICALL;
-        else if (is_link(dec.uop.lrs1)) br_type = BR_RET;
-        else br_type = BR_IJUMP;
-      end
+      OP_JAL: br_type = jump_br_type(1'b0, dec.uop.ldst, dec.uop.lrs1);
+      OP_JALR: br_type = jump_br_type(1'b1, dec.uop.ldst, dec.uop.lrs1);
       default: br_type = BR_NONE;
     endcase
   end

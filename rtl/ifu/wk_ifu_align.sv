@@ -145,10 +145,6 @@ module wk_ifu_align
     end
   end
 
-  function automatic logic is_link(logic [4:0] r);
-    return (r == 5'd1) || (r == 5'd5);
-  endfunction
-
   logic [Items-1:0] is_jal;
   logic [Items-1:0] is_br;
   logic [Items-1:0] is_jalr;
@@ -162,11 +158,10 @@ module wk_ifu_align
       is_jal[j] = (x[6:0] == {OPC_JAL, 2'b11});
       is_jalr[j] = (x[6:0] == {OPC_JALR, 2'b11}) && (x[14:12] == 3'b000);
       is_br[j] = (x[6:0] == {OPC_BRANCH, 2'b11}) && (x[14:13] != 2'b01);
-      if (is_jal[j]) found_type[j] = is_link(x[11:7]) ? BR_CALL : BR_JUMP;
+      if (is_jal[j]) found_type[j] = jump_br_type(1'b0, x[11:7], x[19:15]);
       else if (is_br[j]) found_type[j] = BR_COND;
-      else if (is_jalr[j]) begin
-        found_type[j] = is_link(x[11:7]) ? BR_ICALL : is_link(x[19:15]) ? BR_RET : BR_IJUMP;
-      end else found_type[j] = BR_NONE;
+      else if (is_jalr[j]) found_type[j] = jump_br_type(1'b1, x[11:7], x[19:15]);
+      else found_type[j] = BR_NONE;
       if (is_jal[j]) item_imm[j] = {x[31], x[19:12], x[20], x[30:21], 1'b0};
       else item_imm[j] = {{8{x[31]}}, x[31], x[7], x[30:25], x[11:8], 1'b0};
     end

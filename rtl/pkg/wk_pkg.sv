@@ -374,6 +374,20 @@ package wk_pkg;
                       // the other link register)
   } wk_br_type_e;
 
+  // BTB type of a jal (is_jalr 0) or jalr from its rd and rs1 fields, with the ISA's
+  // return-address hints: x1 and x5 are link registers; a jump that writes one is a call, a
+  // jalr that reads one and writes none a return. Pre-decode and the decoder both use it, so
+  // the type a resteer writes into the BTB is the type the branch unit reports.
+  function automatic wk_br_type_e jump_br_type(logic is_jalr, logic [4:0] rd, logic [4:0] rs1);
+    logic rd_link;
+    logic rs1_link;
+    rd_link  = (rd == 5'd1) || (rd == 5'd5);
+    rs1_link = (rs1 == 5'd1) || (rs1 == 5'd5);
+    if (!is_jalr) return rd_link ? BR_CALL : BR_JUMP;
+    if (rd_link) return BR_ICALL;
+    return rs1_link ? BR_RET : BR_IJUMP;
+  endfunction
+
   // The micro-op. The decoder fills the operation, architectural registers, front-end fields
   // and decode exception; rename fills the physical registers and checkpoint fields; dispatch
   // fills the ROB, LQ and SQ pointers.

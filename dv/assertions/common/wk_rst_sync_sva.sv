@@ -19,10 +19,8 @@ module wk_rst_sync_sva (
   // From the second clock edge on: a reset input that starts low from random initial state
   // in simulation shows no falling edge, so the count above takes its reset value only at the
   // first clock edge (in silicon the reset is level-sensitive and clears it at once).
-  int unsigned clk_edges = 0;
-  always @(posedge clk_i) if (clk_edges < 2) clk_edges <= clk_edges + 1;
-  logic started;
-  assign started = clk_edges >= 1;
+  bit started = 1'b0;
+  always @(posedge clk_i) started <= 1'b1;
 
   a_in_reset :
   assert property (@(posedge clk_i) started && !test_mode_i && edges_released != 2'd2 |-> !rst_no);
