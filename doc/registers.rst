@@ -216,7 +216,7 @@ Performance events
 ~~~~~~~~~~~~~~~~~~
 
 ``mhpmevent3`` to ``mhpmevent(2 + HPM_N)`` (``HPM_N`` = 8: ``mhpmevent3`` to ``mhpmevent10``)
-hold an event number in [4:0]; a write of a number at or above 13 stores 0 (no event). Counter
+hold an event number in [4:0]; a write of a number at or above 18 stores 0 (no event). Counter
 ``mhpmcounter(3+n)`` adds one in each cycle in which its event occurs.
 
 ====== ======================== ==============================================================
@@ -235,6 +235,11 @@ number event                    counted when
 10     ordering replay          a memory-ordering violation replay
 11     resteer                  a decode-time resteer
 12     load replay              a load-shadow cancel and replay in the issue queues
+13     indirect override        the indirect target predictor overrode the BTB target
+14     BTB prefetch issued      the L1-BTB prefetcher issued an L2-BTB read
+15     D-cache prefetch issued  the stream prefetcher issued a line prefetch
+16     D-cache prefetch hit     a demand access hit a line a stream prefetch brought
+17     read-MSHR occupancy      adds the number of occupied D-cache read MSHRs each cycle
 ====== ======================== ==============================================================
 
 Each unit drives its own bit of the event vector; the events of units that are not built yet
@@ -254,9 +259,13 @@ bits    field             reset behaviour
 0       BTB_PREFETCH      1     L1-BTB prefetcher enable
 1       STREAM_PREFETCH   1     D-cache stream prefetcher enable
 2       FETCH_PREFETCH    1     fetch-directed I-cache prefetch enable
+3       TAGE              1     TAGE-class direction predictor enable (off: bimodal only)
+4       ITTAGE            1     indirect target predictor enable (off: the BTB entry's target)
+5       LOAD_WAIT         1     load-wait predictor enable (off: every load issues
+                                speculatively past older unknown store addresses)
 ======= ================= ===== ===============================================================
 
-Read/write; bits [63:3] read zero. The enables reach the units in ``wk_csr_state_t.wkctrl``
+Read/write; bits [63:6] read zero. The enables reach the units in ``wk_csr_state_t.wkctrl``
 after the write commits.
 
 wkbuserr (0x7C1)

@@ -16,8 +16,12 @@
 #define WK_WKCTRL_BTB_PREFETCH (1UL << 0)    /* L1-BTB prefetcher */
 #define WK_WKCTRL_STREAM_PREFETCH (1UL << 1) /* D-cache stream prefetcher */
 #define WK_WKCTRL_FETCH_PREFETCH (1UL << 2)  /* fetch-directed I-cache prefetch */
-#define WK_WKCTRL_ALL \
-  (WK_WKCTRL_BTB_PREFETCH | WK_WKCTRL_STREAM_PREFETCH | WK_WKCTRL_FETCH_PREFETCH)
+#define WK_WKCTRL_TAGE (1UL << 3)            /* TAGE-class direction predictor */
+#define WK_WKCTRL_ITTAGE (1UL << 4)          /* indirect target predictor */
+#define WK_WKCTRL_LOAD_WAIT (1UL << 5)       /* load-wait predictor */
+#define WK_WKCTRL_ALL                                                                  \
+  (WK_WKCTRL_BTB_PREFETCH | WK_WKCTRL_STREAM_PREFETCH | WK_WKCTRL_FETCH_PREFETCH |   \
+   WK_WKCTRL_TAGE | WK_WKCTRL_ITTAGE | WK_WKCTRL_LOAD_WAIT)
 
 /* wkbuserr fields */
 #define WK_WKBUSERR_PENDING (1UL << 0)  /* an error is recorded; write 1 to clear (also OVERFLOW) */

@@ -218,7 +218,10 @@ package wk_pkg;
   localparam int unsigned WKCTRL_BTB_PREFETCH_BIT = 0;  // L1-BTB prefetcher
   localparam int unsigned WKCTRL_STREAM_PREFETCH_BIT = 1;  // D-cache stream prefetcher
   localparam int unsigned WKCTRL_FETCH_PREFETCH_BIT = 2;  // fetch-directed I-cache prefetch
-  localparam int unsigned WKCTRL_W = 3;
+  localparam int unsigned WKCTRL_TAGE_BIT = 3;  // TAGE-class direction predictor (P3 override)
+  localparam int unsigned WKCTRL_ITTAGE_BIT = 4;  // indirect target predictor (P3 override)
+  localparam int unsigned WKCTRL_LOAD_WAIT_BIT = 5;  // load-wait predictor of the LSU
+  localparam int unsigned WKCTRL_W = 6;
 
   // Bus-error status fields (CSR_WKBUSERR). PENDING drives the bus-error interrupt output and
   // is cleared by writing one to it; RESP and ID hold the first error since the last clear.
@@ -246,10 +249,19 @@ package wk_pkg;
     EVT_ORDER_REPLAY      = 5'd10,
     EVT_RESTEER           = 5'd11,  // decode-time resteer
     EVT_LOAD_REPLAY       = 5'd12,  // load-shadow cancel and replay in the issue queues
-    EVT_COUNT             = 5'd13
+    EVT_ITTAGE_OVERRIDE   = 5'd13,  // the indirect target predictor overrode the BTB target
+    EVT_BTB_PF_ISSUE      = 5'd14,  // the L1-BTB prefetcher issued an L2-BTB read
+    EVT_DC_PF_ISSUE       = 5'd15,  // the D-cache stream prefetcher issued a line prefetch
+    EVT_DC_PF_HIT         = 5'd16,  // a demand access hit a line a stream prefetch brought
+    EVT_DC_MSHR_OCC       = 5'd17,  // adds the number of occupied read MSHRs (EVT_OCC_W bits)
+    EVT_COUNT             = 5'd18
   } wk_event_e;
 
   typedef logic [EVT_COUNT-1:0] wk_events_t;  // bit n is event number n (bit 0 unused)
+  // The one event that counts more than one per cycle (EVT_DC_MSHR_OCC) has its count beside
+  // the vector; its bit in wk_events_t is set when the count is non-zero.
+  localparam int unsigned EVT_OCC_W = 3;
+  typedef logic [EVT_OCC_W-1:0] wk_evt_count_t;
 
   // ==========================================================================================
   // Micro-op format
