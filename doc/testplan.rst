@@ -73,25 +73,31 @@ Requirement figures
 -------------------
 
 Each performance program prints its figure and the requirement's target as
-``PERF <name> <figure> <unit> target <target>``; the figure is printed, not judged against
-the design.
+``PERF <name> <figure> <unit> target <relation> <target>`` (``wk_report`` prints ``>=``,
+``wk_report_max`` ``<=``; ``target none`` is a figure printed only). Every top-level run goes
+through ``dv/tests/wk_progs.py top``, which echoes the run and then judges each PERF line: on
+edge-application a figure that misses its target fails the test, and so does a PERF line it
+cannot read; on sensor-gateway, for which the specification sets no target, the figures are
+printed only. The rule is in the test flow, not in the programs, so a new program is judged
+as soon as it prints its PERF lines. The targets are typed into the programs from the
+requirements. The unit tests judge their FIGURE lines themselves (``test-iq``, ``test-bpu``).
 
 ======================================== ================== ================= =============
 requirement                              program            figure            target
 ======================================== ================== ================= =============
-IPC on an L1-resident integer checksum   ``perf_fletcher``  ipc x1000         1600
+IPC on an L1-resident integer checksum   ``perf_fletcher``  ipc x1000         >= 1600
 kernel (Fletcher-64, 4 KiB, C at -O2)
-one prediction per cycle, no bubble on   ``perf_branch``    cycles per taken  1000
+one prediction per cycle, no bubble on   ``perf_branch``    cycles per taken  <= 1000
 L1-BTB taken hits                                           branch x1000
-load-to-use on a hit                     ``perf_ptrchase``  cycles per load   3000
+load-to-use on a hit                     ``perf_ptrchase``  cycles per load   <= 3000
                                                             x1000
-L1-BTB miss hitting the L2-BTB: at most  ``perf_l2btb``     bubbles per       3000
+L1-BTB miss hitting the L2-BTB: at most  ``perf_l2btb``     bubbles per       <= 3000
 three bubbles                                               L2-BTB hit x1000
 prefetcher removes 25 % of L1-BTB demand not yet written    miss reduction    25 %
 misses on the region-transition kernel
-four misses in flight at 80 % of AXI     ``perf_stream``    read bandwidth    800; 4000
+four misses in flight at 80 % of AXI     ``perf_stream``    read bandwidth    >= 800;
 read bandwidth (streaming read)          (fast AXI profile) use x1000; misses
-                                                            in flight x1000
+                                                            in flight x1000   >= 4000
 fetch within 12 core cycles of a wake    ``irq_wfi``        functional only;  12 cycles
 interrupt after WFI                                         figure not yet
 ======================================== ================== ================= =============

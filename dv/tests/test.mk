@@ -148,10 +148,12 @@ WK_TOP_ARGS = +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) +isa=$(WK_
 # from its name so that adding a test changes no other test's seed.
 WK_TEST_SEED = $(shell echo $$(( $$(printf '%s' '$(1)' | cksum | cut -d' ' -f1) % 99991 \
                + $(WK_SEED) )))
+# Every run passes through wk_progs.py top, which judges the PERF lines of the program against
+# the targets they print (on edge-application; sensor-gateway's are printed only).
 define wk_top_test
 TOP_TESTS += top_$(1)_$(2)
 test-top_$(1)_$(2): $$(WK_TB_BIN_$(1)) $(call WK_ELF,$(3))
-	@$$(call run_check,top_$(1)_$(2),$$(WK_TB_BIN_$(1)) \
+	@$$(call run_check,top_$(1)_$(2),$(WK_PROGS_PY) top --cfg $(1) -- $$(WK_TB_BIN_$(1)) \
 	  $$(call WK_TOP_ARGS,$(1),$(call WK_TEST_SEED,top_$(1)_$(2))) +elf=$(call WK_ELF,$(3)) \
 	  +verilator+coverage+file+$(BUILD_DIR)/top_$(1)_$(2)/coverage.dat \
 	  +retire_log=$(BUILD_DIR)/top_$(1)_$(2)/retire.log \

@@ -5,6 +5,9 @@
       Runs each ELF on standalone Spike; each must end with tohost = 1.
   wk_progs.py run --expect pass|fail [--grep TEXT] -- COMMAND...
       Runs COMMAND; checks its exit status and, with --grep, that its output has TEXT.
+  wk_progs.py top --cfg CFG -- COMMAND...
+      Runs a top-level test COMMAND and judges the PERF lines the program prints (see
+      judge_perf); the test passes if COMMAND passes and every judged figure meets its target.
   wk_progs.py xcheck --spike BIN [spike options] [--mutate] ELF RETIRE_LOG
       Runs ELF on standalone Spike with --log-commits and compares its commit trace with the
       retire log of the testbench up to the store to tohost. --mutate corrupts one record of
@@ -18,6 +21,14 @@ import sys
 SPIKE_LINE = re.compile(r"^core\s+\d+:\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
 RETIRE_LINE = re.compile(r"^\s*(\d+)\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
 BOOT_PC = 0x80000000
+
+# "PERF <name> <figure> <unit> target <relation> <target>" on the testbench console
+# (wk_report and wk_report_max of the programs' library); "target none" is printed only, and a
+# bare "target <N>" reads as ">= N".
+PERF_LINE = re.compile(r"^\[console\] PERF (\S+) (\d+) (\S+) target (?:(none)|(>=|<=)? ?(\d+))$")
+# The requirements' acceptance figures are on edge-application; the specification sets no
+# sensor-gateway targets, so that configuration's figures are printed only.
+JUDGED_CFGS = ("edge",)
 
 
 def spike_cmd(args, elf, commits):
@@ -144,6 +155,37 @@ def compare(spike, core):
     return True
 
 
+def judge_perf(lines, judged):
+    """Judges the PERF lines of a test's output; returns the number of failures. A console line
+    that starts a PERF line but does not parse is a failure (a figure that can't be read is
+    never a pass)."""
+    bad = 0
+    for line in lines:
+        if not line.startswith("[console] PERF"):
+            continue
+        m = PERF_LINE.match(line.rstrip("\n"))
+        if not m:
+            print(f"perf: unparsed line: {line.rstrip()}")
+            bad += 1
+            continue
+        name, fig, unit, none, rel, target = m.groups()
+        fig = int(fig)
+        if none or int(target) == 0 and rel != "<=":
+            print(f"perf: {name} {fig} {unit}: printed only (no target)")
+            continue
+        rel = rel or ">="
+        target = int(target)
+        what = f"perf: {name} {fig} {unit}, target {rel} {target}"
+        if not judged:
+            print(f"{what}: printed only (no target for this configuration)")
+        elif fig >= target if rel == ">=" else fig <= target:
+            print(f"{what}: met")
+        else:
+            print(f"{what}: MISSED")
+            bad += 1
+    return bad
+
+
 def tohost_of(elf):
     out = subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True, text=True,
                          check=True).stdout
@@ -169,6 +211,9 @@ def main():
     sub.choices["xcheck"].add_argument("--mutate", action="store_true")
     sub.choices["xcheck"].add_argument("elf")
     sub.choices["xcheck"].add_argument("retire_log")
+    p = sub.add_parser("top")
+    p.add_argument("--cfg", required=True)
+    p.add_argument("command", nargs=argparse.REMAINDER)
     p = sub.add_parser("run")
     p.add_argument("--expect", choices=("pass", "fail"), required=True)
     p.add_argument("--grep")
@@ -199,6 +244,26 @@ def main():
             print(f"run: output lacks '{args.grep}'")
             return 1
         print(f"run: {args.expect} as expected")
+        return 0
+
+    if args.cmd == "top":
+        cmd = args.command[1:] if args.command and args.command[0] == "--" else args.command
+        # The output is passed through as it comes, so that a run killed by its time limit
+        # still leaves its log.
+        lines = []
+        with subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, errors="replace") as proc:
+            for line in proc.stdout:
+                sys.stdout.write(line)
+                sys.stdout.flush()
+                lines.append(line)
+        bad = judge_perf(lines, args.cfg in JUDGED_CFGS)
+        if proc.returncode != 0:
+            print(f"top: test exit status {proc.returncode}")
+            return 1
+        if bad:
+            print(f"top: {bad} figure(s) missed or unparsed")
+            return 1
         return 0
 
     tohost = tohost_of(args.elf)

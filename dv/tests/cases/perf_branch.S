@@ -3,7 +3,8 @@
  * an L1-BTB taken hit once warm. After a warm-up run the program times a run of ITER and one
  * of 2 * ITER iterations with mcycle; their difference is ITER iterations without the fixed
  * cost of the call, the return, the loop exit and the counter reads. It prints the cycles per
- * taken branch (x1000) with the requirement's target of one prediction per cycle. */
+ * taken branch (x1000) with the requirement's target of at most one cycle per taken branch
+ * (one prediction per cycle). */
 #include "wk_test.h"
 
 #define ITER 200
@@ -54,7 +55,7 @@ main:
   la a0, name_cpb
   la a2, unit_cpb
   li a3, 1000
-  call wk_report
+  call wk_report_max
   ld ra, 0(sp)
   ld s0, 8(sp)
   ld s1, 16(sp)

@@ -3,7 +3,7 @@
  * load's data. The program times a chase of LAPS laps and one of 2 * LAPS laps with mcycle;
  * their difference is LAPS laps without the fixed cost of the call, the return, the loop
  * exit and the counter reads. It prints the cycles per load (x1000) with the requirement's
- * target of three cycles. */
+ * target of at most three cycles. */
 #include "wk_test.h"
 
 #define NODES 16
@@ -81,7 +81,7 @@ main:
   la a0, name_cpl
   la a2, unit_cpl
   li a3, 3000
-  call wk_report
+  call wk_report_max
   ld ra, 0(sp)
   ld s0, 8(sp)
   ld s1, 16(sp)

@@ -205,7 +205,10 @@
 void wk_putc(int c);
 void wk_puts(const char *s);
 void wk_putu(uint64_t v);
+/* PERF lines: wk_report judges figure >= target (0: printed only), wk_report_max
+   figure <= target; the top-level test flow judges them (see wk_lib.c). */
 void wk_report(const char *name, uint64_t figure, const char *unit, uint64_t target);
+void wk_report_max(const char *name, uint64_t figure, const char *unit, uint64_t target);
 void wk_fail(uint64_t code) __attribute__((noreturn));
 void wk_pass(void) __attribute__((noreturn));
 
