@@ -3,6 +3,8 @@
 #   make lint test elab    the CI checks (.ci/run adds -k and -j), then: make summary
 #   make test-<name>       one registered test (likewise lint-verilator-edge, elab-sensor, ...)
 #   make summary           every check's result, last line "N passed, N failed"
+#   make synth             synthesis and pre-placement timing of edge-application (outside CI;
+#                          needs FLOW_HOME, the OpenROAD flow's folder)
 #
 #   BUILD_DIR=<dir>        build products (default build)
 #   CFG=edge|sensor        configuration of the tests that need one (default edge); lint and
@@ -100,6 +102,24 @@ lint-format:
 $(ELAB_CHECKS): elab-%:
 	@$(call run_check,$@,ELAB_FLIST=rtl/wk_$*.f ELAB_TOP=$(TOP) ELAB_OUT=$(BUILD_DIR)/$@ \
 	  $(YOSYS) -q -l $(BUILD_DIR)/$@/yosys.log -c lint/elab.tcl)
+
+# Synthesis with the OpenROAD flow (syn/config.mk, syn/wk_core.sdc) into $(BUILD_DIR)/synth, then
+# slow-corner timing of the netlist before placement (syn/wk_sta.tcl) and its summary
+# (syn/wk_synth_report.py). Not part of CI. SYNTH_CORES threads for the flow's tools.
+SYNTH_CFG ?= edge
+SYNTH_CORES ?= 2
+SYNTH_WORK = $(abspath $(BUILD_DIR))/synth
+SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/wk_core_$(SYNTH_CFG)/base
+SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+             WK_CFG=$(SYNTH_CFG) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
+
+.PHONY: synth
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME is not the OpenROAD flow"; exit 1; }
+	rm -f $(SYNTH_REPORTS)/wk_sta_*.rpt
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/wk_sta.tcl) RUN_LOG_NAME_STEM=wk_sta
+	python3 syn/wk_synth_report.py $(SYNTH_REPORTS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -9,6 +9,7 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    architecture
    interfaces
    integration
+   synthesis
    common
    bpu
    ftq

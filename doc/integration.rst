@@ -51,8 +51,8 @@ clk_core_i  400 MHz   2.5 ns  every unit, the core side of the crossing
 clk_axi_i   200 MHz   5 ns    the AXI side of ``wk_axi_cdc`` only
 =========== ========= ======= =================================================
 
-The two clocks are asynchronous; ``syn/wk_core.sdc`` declares them as asynchronous clock
-groups. The crossing is one ``wk_cdc_fifo`` per AXI channel. At 128 bits per AXI beat the bus
+The two clocks are asynchronous; ``syn/wk_core.sdc`` bounds every path between them with its
+own exception (``synthesis.rst``). The crossing is one ``wk_cdc_fifo`` per AXI channel. At 128 bits per AXI beat the bus
 matches one 64-bit access per core cycle.
 
 Resets

@@ -10,14 +10,23 @@ export DESIGN_NICKNAME = wk_core_$(WK_CFG)
 export PLATFORM = asap7
 
 # Source files of a .f list (comments removed, nested -f lists expanded), as absolute paths.
-wk_flist = $(foreach w,$(shell sed -e 's:[[:space:]]*//.*::' -e 's:^-f[[:space:]]*:@:' \
-             $(WK_ROOT)/$(1)),$(if $(filter @%,$(w)),$(call wk_flist,$(w:@%=%)),$(WK_ROOT)/$(w)))
+# (Empty without an argument: the flow exports every variable, this one included.)
+wk_flist = $(if $(1),$(foreach w,$(shell sed -e 's:[[:space:]]*//.*::' -e 's:^-f[[:space:]]*:@:' \
+             $(WK_ROOT)/$(1)),$(if $(filter @%,$(w)),$(call wk_flist,$(w:@%=%)),$(WK_ROOT)/$(w))))
 
 export VERILOG_FILES = $(call wk_flist,rtl/wk_$(WK_CFG).f)
 export SDC_FILE = $(WK_ROOT)/syn/wk_core.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# The flow reads the clock period from the SDC only when it is a literal; give it the core's.
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+
+# Arrays that the RTL builds from flops on purpose are inferred as memories before they are
+# mapped to flops: the L1-BTB's data array (16 sets of four 72-bit entries, 4,608 bits) is read
+# and compared in one cycle, which no RAM macro allows. The flow's 4,096-bit limit is meant for
+# arrays that belong in RAM macros; the RAM wrappers keep every flop array under it.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # Slow corner for setup, fast corner for hold; the RAM macros' views join both.
 export CORNER = WC

@@ -8,10 +8,6 @@ set axi_period 5000
 create_clock -name clk_core -period $core_period [get_ports clk_core_i]
 create_clock -name clk_axi -period $axi_period [get_ports clk_axi_i]
 
-# The two clocks come from unrelated sources. Every signal between them passes a wk_cdc_fifo
-# (Gray pointers through two-flop synchronizers, storage read one or more destination cycles
-# after it was written) or a wk_rst_sync, so no path between the domains is timed.
-set_clock_groups -asynchronous -group {clk_core} -group {clk_axi}
 
 # I/O budget: the logic outside the core uses 40% of the period on each side of a port; the core
 # keeps 60% for its path to or from its port register.
@@ -56,6 +52,81 @@ set_output_delay $core_io_delay -clock clk_core $core_outputs
 # Functional timing only: scan mode is not run at speed.
 set_case_analysis 0 [get_ports test_en_i]
 
-# Reset release is timed from the reset synchronizers' outputs; the path from a reset port to a
-# synchronizer's own flops is asynchronous by design (its first flop may go metastable).
-set_false_path -from [get_ports {rst_core_ni rst_axi_ni}]
+# ------------------------------------------------------------------------------------------
+# Clock-domain crossings
+# ------------------------------------------------------------------------------------------
+# The two clocks come from unrelated sources, and no path between them may be timed as a
+# synchronous one. Instead of asynchronous clock groups (which would leave the crossings
+# unconstrained), each crossing has its own exception below; a path between the clocks that
+# none covers is reported by make synth. Every crossing is an exception of
+#   set_max_delay <bound> -ignore_clock_latency,
+# OpenSTA's form of a datapath-only maximum delay (it has no -datapath_only and no
+# set_bus_skew): the bound is measured from the launching flop's clock pin, whatever the two
+# clocks' edges, and never includes clock insertion delay. A bound B on a group of bits is also a
+# bound on their skew (no bit can arrive before it was launched), so a Gray pointer bounded by
+# the core period changes at most one bit per capture window of either side. Hold is not
+# checked across unrelated clocks: the first synchronizer flop may sample either value.
+
+# Cells of a pattern; an exception whose cells are missing would silently time nothing, so a
+# pattern that matches none stops the constraints.
+proc wk_cells {pattern} {
+  set cells [get_cells $pattern]
+  if {[llength $cells] == 0} {
+    error "wk_core.sdc: no cell matches $pattern"
+  }
+  return $cells
+}
+
+set cdc u_axi_cdc
+set cdc_fifos {aw_fifo clk_axi w_fifo clk_axi ar_fifo clk_axi b_fifo clk_core r_fifo clk_core}
+foreach {fifo rd_clk} $cdc_fifos {
+  set f $cdc.u_$fifo
+  set wr_clk [expr {$rd_clk eq "clk_axi" ? "clk_core" : "clk_axi"}]
+  set rd_period [expr {$rd_clk eq "clk_axi" ? $axi_period : $core_period}]
+  set storage [wk_cells $f.mem_q*]
+  # First stage of each pointer synchronizer (the second stage is named after q_o). Their
+  # inputs are the other side's Gray pointer register, which synthesis may share with a bit of
+  # the binary pointer, hence "from the other clock".
+  set wr_ptr_sync [wk_cells $f.u_wr_ptr_sync.sync_q*]
+  set rd_ptr_sync [wk_cells $f.u_rd_ptr_sync.sync_q*]
+
+  # Gray write pointer into the read side's synchronizer, and the read pointer back: within the
+  # core period, which is one period of the faster side (so within one destination period) and
+  # keeps the skew between pointer bits below one period of the launching side.
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks $wr_clk] -to $wr_ptr_sync
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks $rd_clk] -to $rd_ptr_sync
+  set_false_path -hold -from [get_clocks $wr_clk] -to $wr_ptr_sync
+  set_false_path -hold -from [get_clocks $rd_clk] -to $rd_ptr_sync
+
+  # Storage (written in the write clock) read combinationally at the read pointer into the
+  # read side: an entry is written at the edge that advances the write pointer, which then
+  # needs two read edges in the synchronizer before the read side may use the entry; bounding
+  # the data by one read period makes it settle before then.
+  set_max_delay $rd_period -ignore_clock_latency -from $storage -to [get_clocks $rd_clk]
+  set_false_path -hold -from $storage -to [get_clocks $rd_clk]
+}
+
+# Reset of the FIFOs: the AND of both domains' resets clears each FIFO's two reset
+# synchronizers (asynchronous assertion, release re-timed by the synchronizer; synthesis merges
+# the identical synchronizers of the five FIFOs). The other domain's reset only needs to arrive
+# within one core period.
+set rst_sync_out [wk_cells {u_core_rst_sync.sync_q* u_axi_rst_sync.sync_q*}]
+set fifo_rst_sync [wk_cells $cdc.u_*_fifo.u_*_rst_sync.sync_q*]
+set_max_delay $core_period -ignore_clock_latency -from $rst_sync_out -to $fifo_rst_sync
+set_false_path -hold -from $rst_sync_out -to $fifo_rst_sync
+
+# Reset ports into their domain's wk_rst_sync: assertion is asynchronous and the release is
+# re-timed by the two flops (the first may go metastable), so the port only needs a bounded
+# wire: one period of the domain.
+set_max_delay $core_period -ignore_clock_latency -from [get_ports rst_core_ni] \
+  -to [wk_cells u_core_rst_sync.sync_q*]
+set_max_delay $axi_period -ignore_clock_latency -from [get_ports rst_axi_ni] \
+  -to [wk_cells u_axi_rst_sync.sync_q*]
+set_false_path -hold -from [get_ports {rst_core_ni rst_axi_ni}]
+
+# Interrupt lines into the two-flop wk_sync of the CSR file (asynchronous level inputs): within
+# one core period, so that a change is seen at the next or second core edge.
+set irq_ports [get_ports {irq_m_ext_i irq_s_ext_i irq_m_timer_i irq_m_soft_i}]
+set_max_delay $core_period -ignore_clock_latency -from $irq_ports \
+  -to [wk_cells u_rob.u_csr.u_irq.u_sync.sync_q*]
+set_false_path -hold -from $irq_ports

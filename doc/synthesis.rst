@@ -1,0 +1,85 @@
+Synthesis and timing
+====================
+
+How edge-application is synthesized and timed before placement, the timing exceptions and
+their reasons, and the figures of the last run. Layout (``make pnr``, on sensor-gateway) is
+not built yet.
+
+Running it
+----------
+
+``make synth`` (outside CI; ``FLOW_HOME`` names the OpenROAD flow's folder) runs three steps
+and stops at the first that fails:
+
+1. The stock OpenROAD flow's ``synth`` step on the configuration ``SYNTH_CFG`` (default
+   ``edge``) with ``syn/config.mk`` and ``syn/wk_core.sdc``, on ASAP7: the slang front end,
+   Yosys's coarse synthesis without its own ABC run (``SYNTH_ARGS = -noabc``), then the flow's
+   flop mapping and its ABC mapping to the standard cells. RAM arrays over 4,096 bits are RAM
+   macros (``fakeram*``, ``fakeregfile*``) placed by the RAM wrappers ``wk_ram_1p`` and
+   ``wk_ram_1r1w`` (``common.rst``); the flow takes their liberty and LEF views and treats them
+   as black boxes. ``SYNTH_CORES`` (default 2) threads.
+2. ``syn/wk_sta.tcl`` through the flow's ``run`` target: OpenSTA at the slow corner (WC), ideal
+   clocks, no wire load, after the flow's pre-placement buffering of high-fanout nets
+   (``repair_design -pre_placement``). Setup is checked on data pins only: the reset nets are
+   not buffered before placement, so recovery and removal checks are left to layout. It writes
+   ``wk_sta_*.rpt`` into the flow's reports folder.
+3. ``syn/wk_synth_report.py`` reads those reports and prints the cell count (before and after
+   buffering), the macro count, the worst and total negative setup slack per clock, the
+   number of clock-domain crossings that no exception covers, and the 20 worst paths with the
+   unit of their start and end point (the top-level instance of the flattened name; ``port``
+   for a port). A missing report or a line it cannot read fails it.
+
+Everything goes under ``$(BUILD_DIR)/synth``; nothing of it is committed.
+
+Flow settings
+-------------
+
+``syn/config.mk`` holds the flow settings, each with its reason. Two differ from the flow's
+defaults for this design: ``ABC_CLOCK_PERIOD_IN_PS`` is 2500, because the flow reads the period
+from the SDC only when it is a literal; ``SYNTH_MEMORY_MAX_BITS`` is 8192, because the L1-BTB's
+data array (16 sets of four 72-bit entries, 4,608 bits) is built from flops on purpose (it is
+read and compared in one cycle) and Yosys infers it as a memory before mapping it to flops.
+
+Clock-domain crossings
+----------------------
+
+The two clocks are unrelated, and ``syn/wk_core.sdc`` has no asynchronous clock groups: every
+crossing has its own exception, so that its delay is bounded, and a path between the clocks
+that no exception covers is timed as a synchronous one and counted by ``make synth``. OpenSTA
+has neither ``set_max_delay -datapath_only`` nor ``set_bus_skew``: each exception is
+``set_max_delay <bound> -ignore_clock_latency`` (measured from the launching flop, whatever the
+clock edges, without clock insertion delay), and a maximum delay on a group of bits also
+bounds their skew, as no bit arrives before it is launched. Hold is not checked on a crossing.
+
+================================= ============ ===============================================
+path                              bound        reason
+================================= ============ ===============================================
+``wk_cdc_fifo`` Gray write        2.5 ns       one period of the faster clock: within one
+pointer into the read side's                   destination period, and the skew between the
+``wk_sync``; Gray read pointer                 pointer bits stays below one period of the
+into the write side's ``wk_sync``              launching side, so a synchronized pointer is
+                                               always a value the pointer had
+``wk_cdc_fifo`` storage (write    one read     an entry is written at the edge that advances
+clock) to every read-clock        period       the write pointer, which needs two read edges
+endpoint (read combinationally                 in the synchronizer before the read side uses
+at the read pointer)                           the entry: data within one read period has
+                                               settled by then
+core and AXI reset synchronizer   2.5 ns       each FIFO's two ``wk_rst_sync`` are cleared by
+outputs into each FIFO's                       the AND of both domains' resets; assertion is
+``wk_rst_sync``                                asynchronous, release is re-timed by the
+                                               synchronizer, so the other domain's reset only
+                                               needs a bounded delay
+``rst_core_ni``, ``rst_axi_ni``   one period   port into its domain's ``wk_rst_sync``: the
+into their ``wk_rst_sync``        of the       first flop may go metastable on release, the
+                                  domain       second re-times it
+interrupt lines into the CSR      2.5 ns       asynchronous level inputs: a change is seen at
+file's ``wk_sync``                             the next or second core edge
+================================= ============ ===============================================
+
+The remaining timing exceptions of the SDC: ``test_en_i`` is held at 0 (scan mode is not timed
+at speed), and every port has a delay of 40 % of its clock's period on the outside.
+
+Results
+-------
+
+No complete run is recorded yet.
