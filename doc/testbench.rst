@@ -17,8 +17,9 @@ folder              contents
                     scoreboard, reference core), its SystemVerilog imports, scoreboard self-test
 ``dv/coverage``     retire-trace covergroups
 ``dv/gen``          random instruction program generator
-``dv/tests``        ``test.mk`` (test registry), ``wk_progs.py`` (standalone Spike runs and the
-                    cross-check), ``cases/`` (programs, start-up code, linker script, headers)
+``dv/tests``        ``test.mk`` (test registry), ``wk_progs.py`` (standalone Spike runs, the
+                    cross-check, the judge of the PERF lines), ``cases/`` (programs, start-up
+                    code, linker script, headers)
 =================== ==========================================================================
 
 Structure
@@ -181,7 +182,10 @@ Watchdog and result
 passes only if the program stored 1 to ``tohost`` in step with Spike, the agent ended idle and
 balanced, no assertion fired and no bus-error interrupt was raised (``+allow_bus_error``
 accepts one). The log ends with ``[tb] TEST PASSED`` or ``[tb] TEST FAILED: <reason>`` and the
-exit status follows.
+exit status follows. Every top-level run goes through ``wk_progs.py top``, which then judges
+the program's PERF lines (``testplan.rst``, Requirement figures): the check fails if the
+testbench fails, if a figure misses its target on edge-application or if a PERF line cannot
+be read.
 
 Test programs
 -------------
