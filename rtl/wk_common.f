@@ -112,6 +112,7 @@ rtl/lsu/wk_lsu.sv
 rtl/dcache/wk_dc_tag.sv
 rtl/dcache/wk_dc_data.sv
 rtl/dcache/wk_dc_mshr.sv
+rtl/dcache/wk_dc_pf.sv
 rtl/dcache/wk_dc_wbb.sv
 rtl/dcache/wk_dc_clean.sv
 rtl/dcache/wk_dc_amo.sv

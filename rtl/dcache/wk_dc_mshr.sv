@@ -1,11 +1,13 @@
 // wk_dc_mshr: miss status holding registers of the L1 data cache, with their line buffers.
-// Each MSHR: alias probe (synonym bits only), alias eviction, write-back-buffer check, line
-// read, victim eviction, fill writes of arrived beats, install; ops that need the arrays are
-// requested from the M2 slot arbiter (one op of an MSHR in flight at a time). Allocation and
-// the line match are for the access in M3 (combinational from the MSHR state). Fill beats
-// (no ready) are captured and reported in their arrival cycle; beats copied from the
-// write-back buffer are reported in later cycles without a bus beat. Line read requests are
-// valid/ready with the payload locked until accepted.
+// Each MSHR: alias eviction (when M3 found the line in the alias set), write-back-buffer copy
+// (when M3 found it there), line read, victim eviction, fill writes of arrived beats,
+// install; ops that need the arrays are requested from the M2 slot arbiter (one op of an MSHR
+// in flight at a time). Allocation and the line match are for the access in M3
+// (combinational from the MSHR state); an allocation that needs neither the alias eviction
+// nor the copy presents its line read from the next cycle. Fill beats (no ready) are captured
+// and reported in their arrival cycle; beats copied from the write-back buffer are reported in
+// later cycles without a bus beat. Line read requests are valid/ready with the payload locked
+// until accepted. An MSHR allocated by a prefetch is marked until a demand access matches it.
 module wk_dc_mshr
   import wk_pkg::*;
   import wk_dc_pkg::*;
@@ -34,13 +36,20 @@ module wk_dc_mshr
     output logic m3_line_ok_o,  // all beats arrived, none in error
     output logic [63:0] m3_fb_word_o,
     output logic [WAYS-1:0] m3_reserved_o,  // victim ways of MSHRs of m3_set_i
+    output logic m3_pf_o,  // the matching MSHR is an unclaimed prefetch
+    input logic m3_claim_i,  // a demand access matched it: clear the mark
     output logic free_o,  // an MSHR is free
+    output logic free2_o,  // at least two MSHRs are free
     output logic [IdxW-1:0] free_idx_o,
     input logic alloc_i,  // allocate free_idx_o
     input logic [5:0] alloc_crit_i,  // paddr[5:0] of the miss
     input logic [WayW-1:0] alloc_way_i,  // victim way
     input logic alloc_vneed_i,  // the victim way holds a line
     input logic alloc_priv_i,
+    input logic alloc_alias_i,  // the alias set holds the line: evict it first
+    input logic [WayW-1:0] alloc_alias_way_i,
+    input logic alloc_wbb_i,  // the write-back buffer holds the line: copy it
+    input logic alloc_pf_i,  // allocated by a prefetch
     // Install op (M2 slot)
     output logic inst_req_o,
     output logic [IdxW-1:0] inst_idx_o,
@@ -50,16 +59,7 @@ module wk_dc_mshr
     input logic inst_gnt_i,
     input logic inst_m2_i,  // the install of inst_m2_idx_i is in M2
     input logic [IdxW-1:0] inst_m2_idx_i,
-    // Alias probe op
-    output logic probe_req_o,
-    output logic [IdxW-1:0] probe_idx_o,
-    output logic [SetW-1:0] probe_set_o,
-    output logic [TAG_W-1:0] probe_tag_o,
-    input logic probe_gnt_i,
-    input logic probe_done_i,  // M3 result
-    input logic [IdxW-1:0] probe_done_idx_i,
-    input logic probe_found_i,
-    input logic [WayW-1:0] probe_way_i,
+    output logic inst_m2_pf_o,  // that install is of an unclaimed prefetch
     // Eviction op (alias copy or victim)
     output logic evict_req_o,
     output logic [IdxW-1:0] evict_idx_o,
@@ -92,6 +92,7 @@ module wk_dc_mshr
     output wk_dc_fill_t fill_evt_o,
     output logic [MSHRS-1:0] mshr_free_o,
     output logic [MSHRS-1:0] mshr_err_o,
+    output wk_evt_count_t occ_o,  // number of valid MSHRs
     output logic busy_o
 );
 
@@ -106,7 +107,6 @@ module wk_dc_mshr
   end
 
   typedef enum logic [2:0] {
-    PH_PROBE = 3'd0,  // alias probe to do
     PH_ALIAS = 3'd1,  // alias copy found: evict it
     PH_WBB   = 3'd2,  // check the write-back buffer
     PH_REQ   = 3'd3,  // line read to send
@@ -123,6 +123,7 @@ module wk_dc_mshr
   logic        [MSHRS-1:0][  WayW-1:0]        alias_way_q;
   logic        [MSHRS-1:0]                    vneed_q;
   logic        [MSHRS-1:0]                    priv_q;
+  logic        [MSHRS-1:0]                    pf_q;
   logic        [MSHRS-1:0]                    inflight_q;
   logic        [MSHRS-1:0][       3:0]        arrived_q;
   logic        [MSHRS-1:0][       3:0]        err_q;
@@ -147,6 +148,7 @@ module wk_dc_mshr
     end
   end
 
+  assign m3_pf_o = pf_q[m3_match_idx_o];
   assign m3_beat_arrived_o = arrived_q[m3_match_idx_o][m3_beat_i];
   assign m3_beat_err_o = err_q[m3_match_idx_o][m3_beat_i];
   assign m3_line_ok_o = (arrived_q[m3_match_idx_o] == 4'hF) && (err_q[m3_match_idx_o] == 4'h0);
@@ -164,9 +166,16 @@ module wk_dc_mshr
     end
   end
 
+  // Count of valid MSHRs (at most four: an adder of four bits) and the two-free flag
+  always_comb begin
+    occ_o = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) occ_o = occ_o + wk_evt_count_t'(valid_q[m]);
+  end
+
+  assign free2_o = (int'(occ_o) + 2 <= MSHRS);
+
   // ---- Op requests, lowest MSHR first within each kind
   logic [MSHRS-1:0] inst_cand;
-  logic [MSHRS-1:0] probe_cand;
   logic [MSHRS-1:0] alias_cand;
   logic [MSHRS-1:0] victim_cand;
   logic [MSHRS-1:0] errfree_cand;
@@ -176,7 +185,6 @@ module wk_dc_mshr
     assign idle = valid_q[m] && !inflight_q[m];
     assign inst_cand[m] = idle && (phase_q[m] == PH_FILL) && (written_q[m] == 4'hF)
         && (emit_q[m] == 4'h0);
-    assign probe_cand[m] = idle && (phase_q[m] == PH_PROBE);
     assign alias_cand[m] = idle && (phase_q[m] == PH_ALIAS);
     assign victim_cand[m] = idle && vneed_q[m]
         && ((phase_q[m] == PH_REQ) || (phase_q[m] == PH_FILL)) && (err_q[m] == 4'h0);
@@ -187,8 +195,6 @@ module wk_dc_mshr
   always_comb begin
     inst_req_o = 1'b0;
     inst_idx_o = '0;
-    probe_req_o = 1'b0;
-    probe_idx_o = '0;
     evict_req_o = 1'b0;
     evict_idx_o = '0;
     evict_check_o = 1'b0;
@@ -196,10 +202,6 @@ module wk_dc_mshr
       if (inst_cand[m-1]) begin
         inst_req_o = 1'b1;
         inst_idx_o = IdxW'(m - 1);
-      end
-      if (probe_cand[m-1]) begin
-        probe_req_o = 1'b1;
-        probe_idx_o = IdxW'(m - 1);
       end
     end
     // alias evictions before victim evictions: they are on the path to the line read
@@ -226,14 +228,13 @@ module wk_dc_mshr
     return r;
   endfunction
 
-  assign inst_set_o  = set_q[inst_idx_o];
-  assign inst_way_o  = way_q[inst_idx_o];
-  assign inst_tag_o  = line_q[inst_idx_o][LineAW-1-:TAG_W];
-  assign probe_set_o = alias_set(set_q[probe_idx_o]);
-  assign probe_tag_o = line_q[probe_idx_o][LineAW-1-:TAG_W];
-  assign evict_set_o = evict_check_o ? alias_set(set_q[evict_idx_o]) : set_q[evict_idx_o];
-  assign evict_way_o = evict_check_o ? alias_way_q[evict_idx_o] : way_q[evict_idx_o];
-  assign evict_tag_o = line_q[evict_idx_o][LineAW-1-:TAG_W];
+  assign inst_set_o   = set_q[inst_idx_o];
+  assign inst_way_o   = way_q[inst_idx_o];
+  assign inst_tag_o   = line_q[inst_idx_o][LineAW-1-:TAG_W];
+  assign inst_m2_pf_o = pf_q[inst_m2_idx_i] && !(m3_claim_i && m3_match_idx_o == inst_m2_idx_i);
+  assign evict_set_o  = evict_check_o ? alias_set(set_q[evict_idx_o]) : set_q[evict_idx_o];
+  assign evict_way_o  = evict_check_o ? alias_way_q[evict_idx_o] : way_q[evict_idx_o];
+  assign evict_tag_o  = line_q[evict_idx_o][LineAW-1-:TAG_W];
 
   // ---- Write-back-buffer check: the lowest MSHR in PH_WBB, one per cycle
   logic            wbb_chk;
@@ -252,12 +253,16 @@ module wk_dc_mshr
 
   assign wbb_look_line_o = line_q[wbb_idx];
 
-  // ---- Line read request, locked until accepted
+  // ---- Line read request, locked until accepted. An MSHR waiting in PH_REQ goes first; else
+  // an allocation that goes straight to PH_REQ is presented from the cycle after it.
   logic            rd_pres_q;
   logic [IdxW-1:0] rd_idx_q;
   logic            rd_next;
   logic [IdxW-1:0] rd_next_idx;
   logic            rd_taken;
+  logic            alloc_direct;
+
+  assign alloc_direct = alloc_i && !alloc_alias_i && !alloc_wbb_i;
 
   always_comb begin
     rd_next = 1'b0;
@@ -282,8 +287,8 @@ module wk_dc_mshr
       rd_pres_q <= 1'b0;
       rd_idx_q  <= '0;
     end else if (!rd_pres_q || dc_biu_rd_ready_i) begin
-      rd_pres_q <= rd_next;
-      rd_idx_q  <= rd_next_idx;
+      rd_pres_q <= rd_next || alloc_direct;
+      rd_idx_q  <= rd_next ? rd_next_idx : free_idx_o;
     end
   end
 
@@ -353,7 +358,6 @@ module wk_dc_mshr
     logic beat_here;
     logic wbb_here;
     logic gnt_here;
-    logic probe_here;
     logic evict_here;
 
     assign alloc_here = alloc_i && (free_idx_o == IdxW'(m));
@@ -362,9 +366,7 @@ module wk_dc_mshr
     assign beat_here = bus_beat && (IdxW'(biu_dc_rd_beat_i.mshr) == IdxW'(m));
     assign wbb_here = wbb_chk && (wbb_idx == IdxW'(m));
     assign gnt_here = (inst_gnt_i && inst_idx_o == IdxW'(m))
-        || (probe_gnt_i && probe_idx_o == IdxW'(m))
         || (evict_gnt_i && evict_idx_o == IdxW'(m));
-    assign probe_here = probe_done_i && (probe_done_idx_i == IdxW'(m));
     assign evict_here = evict_done_i && (evict_done_idx_i == IdxW'(m));
 
     assign mshr_free_o[m] = valid_q[m] && (inst_free || err_free);
@@ -374,6 +376,7 @@ module wk_dc_mshr
       if (!rst_ni) begin
         valid_q[m] <= 1'b0;
         phase_q[m] <= PH_WBB;
+        pf_q[m] <= 1'b0;
         vneed_q[m] <= 1'b0;
         inflight_q[m] <= 1'b0;
         arrived_q[m] <= '0;
@@ -382,7 +385,8 @@ module wk_dc_mshr
         emit_q[m] <= '0;
       end else if (alloc_here) begin
         valid_q[m] <= 1'b1;
-        phase_q[m] <= (SYN_W > 0) ? PH_PROBE : PH_WBB;
+        phase_q[m] <= alloc_alias_i ? PH_ALIAS : (alloc_wbb_i ? PH_WBB : PH_REQ);
+        pf_q[m] <= alloc_pf_i;
         vneed_q[m] <= alloc_vneed_i;
         inflight_q[m] <= 1'b0;
         arrived_q[m] <= '0;
@@ -391,10 +395,10 @@ module wk_dc_mshr
         emit_q[m] <= '0;
       end else begin
         if (inst_free || err_free) valid_q[m] <= 1'b0;
+        if (m3_claim_i && m3_match_idx_o == IdxW'(m)) pf_q[m] <= 1'b0;
         // one op in flight: set at its grant, cleared at its M3 result (an install frees)
         if (gnt_here) inflight_q[m] <= 1'b1;
-        else if (probe_here || evict_here) inflight_q[m] <= 1'b0;
-        if (probe_here) phase_q[m] <= probe_found_i ? PH_ALIAS : PH_WBB;
+        else if (evict_here) inflight_q[m] <= 1'b0;
         if (evict_here && !evict_retry_i) begin
           if (phase_q[m] == PH_ALIAS) phase_q[m] <= PH_WBB;
           else vneed_q[m] <= 1'b0;
@@ -420,11 +424,11 @@ module wk_dc_mshr
       if (alloc_here) begin
         line_q[m] <= m3_line_i;
         crit_q[m] <= alloc_crit_i;
-        set_q[m]  <= m3_set_i;
-        way_q[m]  <= alloc_way_i;
+        set_q[m] <= m3_set_i;
+        way_q[m] <= alloc_way_i;
         priv_q[m] <= alloc_priv_i;
+        alias_way_q[m] <= alloc_alias_way_i;
       end
-      if (probe_here && probe_found_i) alias_way_q[m] <= probe_way_i;
     end
 
     for (genvar j = 0; j < 4; j++) begin : g_beat

@@ -1,10 +1,11 @@
 // wk_dc_pipe: access pipeline of the L1 data cache: M2 slot arbitration (M1), the M2 array
-// access, the M3 compare, outcome and state updates, the M4 AMO stage and the write buffer.
-// One access per cycle; fixed priority install, alias probe, eviction, clean read, LSU
-// (lsu_dc_req_gnt_o from registered state only). An LSU access granted in cycle t has its
-// physical address and kill in t+1 (M2) and its response in t+2 (M3). Evictions and clean
-// reads wait until no store write or AMO is in M2 to M4 or the write buffer. The write
-// buffer writes one word when its bank is free (wk_dc_data) and then pulses dc_lsu_done_o.
+// access, the M3 compare (own set and alias set), outcome, allocation and state updates, the
+// M4 AMO stage and the write buffer. One access per cycle; fixed priority install, eviction,
+// clean read, prefetch, LSU (lsu_dc_req_gnt_o from registered state only). An LSU access
+// granted in cycle t has its physical address and kill in t+1 (M2) and its response in t+2
+// (M3); a prefetch likewise, with its address from the prefetcher. Evictions and clean reads
+// wait until no store write or AMO is in M2 to M4 or the write buffer. The write buffer
+// writes one word when its bank is free (wk_dc_data) and then pulses dc_lsu_done_o.
 module wk_dc_pipe
   import wk_pkg::*;
   import wk_dc_pkg::*;
@@ -31,6 +32,7 @@ module wk_dc_pipe
     output logic        [      63:0]            dc_lsu_fbdata_m3_o,
     output wk_dc_done_t                         dc_lsu_done_o,
     output logic                                miss_evt_o,
+    output logic                                pf_hit_evt_o,
     output logic                                busy_o,
     // Tag array and state (wk_dc_tag)
     output logic                                tag_req_o,
@@ -39,9 +41,12 @@ module wk_dc_pipe
     output logic        [  WayW-1:0]            tag_way_o,
     output logic        [ TAG_W-1:0]            tag_wdata_o,
     input  logic        [  WAYS-1:0][TAG_W-1:0] tag_rdata_i,
+    input  logic        [  WAYS-1:0][TAG_W-1:0] tag_alias_rdata_i,
     output logic        [  SetW-1:0]            st_set_o,
     input  logic        [  WAYS-1:0]            st_valid_i,
     input  logic        [  WAYS-1:0]            st_dirty_i,
+    input  logic        [  WAYS-1:0]            st_pf_i,
+    input  logic        [  WAYS-1:0]            st_alias_valid_i,
     output logic        [  WAYS-1:0]            victim_reserved_o,
     input  logic        [  WayW-1:0]            victim_way_i,
     input  logic                                victim_valid_i,
@@ -63,6 +68,10 @@ module wk_dc_pipe
     output logic                                touch_b_o,
     output logic        [  SetW-1:0]            touch_b_set_o,
     output logic        [  WayW-1:0]            touch_b_way_o,
+    output logic                                pf_set_o,
+    output logic                                pf_clr_o,
+    output logic        [  SetW-1:0]            pf_clr_set_o,
+    output logic        [  WayW-1:0]            pf_clr_way_o,
     // Data array (wk_dc_data)
     output logic                                rd_valid_o,
     output logic                                rd_line_o,
@@ -89,13 +98,20 @@ module wk_dc_pipe
     input  logic                                m3_line_ok_i,
     input  logic        [      63:0]            m3_fb_word_i,
     input  logic        [  WAYS-1:0]            m3_reserved_i,
+    input  logic                                m3_pf_i,
+    output logic                                m3_claim_o,
     input  logic                                mshr_free_i,
+    input  logic                                mshr_free2_i,
     input  logic        [  IdxW-1:0]            mshr_free_idx_i,
     output logic                                alloc_o,
     output logic        [       5:0]            alloc_crit_o,
     output logic        [  WayW-1:0]            alloc_way_o,
     output logic                                alloc_vneed_o,
     output logic                                alloc_priv_o,
+    output logic                                alloc_alias_o,
+    output logic        [  WayW-1:0]            alloc_alias_way_o,
+    output logic                                alloc_wbb_o,
+    output logic                                alloc_pf_o,
     input  logic                                inst_req_i,
     input  logic        [  IdxW-1:0]            inst_idx_i,
     input  logic        [  SetW-1:0]            inst_set_i,
@@ -104,15 +120,7 @@ module wk_dc_pipe
     output logic                                inst_gnt_o,
     output logic                                inst_m2_o,
     output logic        [  IdxW-1:0]            inst_m2_idx_o,
-    input  logic                                probe_req_i,
-    input  logic        [  IdxW-1:0]            probe_idx_i,
-    input  logic        [  SetW-1:0]            probe_set_i,
-    input  logic        [ TAG_W-1:0]            probe_tag_i,
-    output logic                                probe_gnt_o,
-    output logic                                probe_done_o,
-    output logic        [  IdxW-1:0]            probe_done_idx_o,
-    output logic                                probe_found_o,
-    output logic        [  WayW-1:0]            probe_way_o,
+    input  logic                                inst_m2_pf_i,
     input  logic                                evict_req_i,
     input  logic        [  IdxW-1:0]            evict_idx_i,
     input  logic        [  SetW-1:0]            evict_set_i,
@@ -129,6 +137,21 @@ module wk_dc_pipe
     input  logic        [  WayW-1:0]            clean_way_i,
     output logic                                clean_gnt_o,
     output logic                                clean_done_o,
+    // Stream prefetcher (wk_dc_pf): line prefetch op and its M3 result; demand training
+    input  logic                                pf_req_i,
+    input  logic        [ TAG_W-1:0]            pf_tag_i,
+    input  logic        [  SetW-1:0]            pf_set_i,
+    input  logic        [       5:0]            pf_crit_i,
+    input  logic                                pf_priv_i,
+    output logic                                pf_gnt_o,
+    output logic                                pf_done_o,           // the op left M3 ...
+    output logic                                pf_retry_o,          // ... without a free MSHR
+    output logic                                dm_valid_o,          // M3 demand access to a line
+    output logic                                dm_new_o,            // ... no MSHR held the line
+    output logic        [LineAW-1:0]            dm_line_o,
+    output logic                                dm_syn_o,            // ... its synonym bit
+    output logic                                dm_priv_o,
+    output logic                                dm_wait_o,           // a demand miss waits
     // Write-back buffer (wk_dc_wbb)
     input  logic                                wbb_free_i,
     output logic                                wbb_push_o,
@@ -142,12 +165,16 @@ module wk_dc_pipe
   localparam int unsigned LowW = TagLsb - LINE_OFF_W;  // physical set bits below the tag
 
   typedef enum logic [2:0] {
-    PO_LSU     = 3'd0,
-    PO_INSTALL = 3'd1,
-    PO_PROBE   = 3'd2,
-    PO_EVICT   = 3'd3,
-    PO_CLEAN   = 3'd4
+    PO_LSU      = 3'd0,
+    PO_INSTALL  = 3'd1,
+    PO_PREFETCH = 3'd2,
+    PO_EVICT    = 3'd3,
+    PO_CLEAN    = 3'd4
   } pipe_op_e;
+
+  // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
+  localparam int unsigned SynW = (SetW + LINE_OFF_W > PAGE_OFF_W) ? 1 : 0;
+  localparam int unsigned SynBit = (SynW > 0) ? (PAGE_OFF_W - LINE_OFF_W) : 0;
 
   // ---- M1: slot arbitration
   logic m2_valid_q;
@@ -199,9 +226,9 @@ module wk_dc_pipe
   logic line_op_busy;
   logic evict_ok;
   logic gnt_inst;
-  logic gnt_probe;
   logic gnt_evict;
   logic gnt_clean;
+  logic gnt_pf;
   logic gnt_lsu;
 
   assign writes_pending = (m2_valid_q && is_write(
@@ -214,22 +241,31 @@ module wk_dc_pipe
   assign evict_ok = !writes_pending && !line_op_busy && wbb_free_i;
 
   assign gnt_inst = inst_req_i;
-  assign gnt_probe = !gnt_inst && probe_req_i;
-  assign gnt_evict = !gnt_inst && !gnt_probe && evict_req_i && evict_ok;
-  assign gnt_clean = !gnt_inst && !gnt_probe && !(evict_req_i && evict_ok) && clean_req_i
-      && evict_ok;
-  assign lsu_dc_req_gnt_o = !gnt_inst && !gnt_probe && !(evict_req_i && evict_ok)
-      && !(clean_req_i && evict_ok);
+  assign gnt_evict = !gnt_inst && evict_req_i && evict_ok;
+  assign gnt_clean = !gnt_inst && !(evict_req_i && evict_ok) && clean_req_i && evict_ok;
+  assign gnt_pf = !gnt_inst && !(evict_req_i && evict_ok) && !(clean_req_i && evict_ok) && pf_req_i;
+  assign lsu_dc_req_gnt_o = !gnt_inst && !(evict_req_i && evict_ok)
+      && !(clean_req_i && evict_ok) && !pf_req_i;
   assign gnt_lsu = lsu_dc_req_gnt_o && lsu_dc_req_valid_i;
 
   assign inst_gnt_o = gnt_inst;
-  assign probe_gnt_o = gnt_probe;
   assign evict_gnt_o = gnt_evict;
   assign clean_gnt_o = gnt_clean;
+  assign pf_gnt_o = gnt_pf;
 
   // ---- M2 register
   logic m2_load;
-  assign m2_load = gnt_inst || gnt_probe || gnt_evict || gnt_clean || gnt_lsu;
+  logic m2_pf;
+  wk_dc_req_t pf_req;
+  assign m2_load = gnt_inst || gnt_evict || gnt_clean || gnt_pf || gnt_lsu;
+
+  // A prefetch carries its line's critical offset in vidx and its privilege in priv.
+  always_comb begin
+    pf_req = '0;
+    pf_req.kind = DC_LOAD;
+    pf_req.vidx = {pf_set_i, pf_crit_i};
+    pf_req.priv = pf_priv_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,8 +277,8 @@ module wk_dc_pipe
       // a store write granted while an older one is refused at M3 is refused too
       m2_squash_q <= gnt_lsu && (lsu_dc_req_i.kind == DC_STWRITE) && m3_stwrite_fail;
       if (gnt_inst) m2_op_q <= PO_INSTALL;
-      else if (gnt_probe) m2_op_q <= PO_PROBE;
       else if (gnt_evict) m2_op_q <= PO_EVICT;
+      else if (gnt_pf) m2_op_q <= PO_PREFETCH;
       else if (gnt_clean) m2_op_q <= PO_CLEAN;
       else m2_op_q <= PO_LSU;
     end
@@ -250,18 +286,13 @@ module wk_dc_pipe
 
   always_ff @(posedge clk_i) begin
     if (m2_load) begin
-      m2_req_q   <= lsu_dc_req_i;
+      m2_req_q   <= gnt_pf ? pf_req : lsu_dc_req_i;
       m2_check_q <= gnt_evict && evict_check_i;
       if (gnt_inst) begin
         m2_set_q  <= inst_set_i;
         m2_way_q  <= inst_way_i;
         m2_mshr_q <= inst_idx_i;
         m2_tag_q  <= inst_tag_i;
-      end else if (gnt_probe) begin
-        m2_set_q  <= probe_set_i;
-        m2_way_q  <= '0;
-        m2_mshr_q <= probe_idx_i;
-        m2_tag_q  <= probe_tag_i;
       end else if (gnt_evict) begin
         m2_set_q  <= evict_set_i;
         m2_way_q  <= evict_way_i;
@@ -272,6 +303,11 @@ module wk_dc_pipe
         m2_way_q  <= clean_way_i;
         m2_mshr_q <= '0;
         m2_tag_q  <= '0;
+      end else if (gnt_pf) begin
+        m2_set_q  <= pf_set_i;
+        m2_way_q  <= '0;
+        m2_mshr_q <= '0;
+        m2_tag_q  <= pf_tag_i;
       end else begin
         m2_set_q  <= lsu_dc_req_i.vidx[DC_VIDX_W-1:LINE_OFF_W];
         m2_way_q  <= '0;
@@ -288,6 +324,7 @@ module wk_dc_pipe
   logic m2_line;
 
   assign m2_lsu = m2_valid_q && (m2_op_q == PO_LSU);
+  assign m2_pf = m2_valid_q && (m2_op_q == PO_PREFETCH);
   assign m2_lsu_reads = m2_lsu && (m2_req_q.kind != DC_STPROBE);
   assign m2_install = m2_valid_q && (m2_op_q == PO_INSTALL);
   assign m2_line = m2_valid_q && (m2_op_q == PO_EVICT || m2_op_q == PO_CLEAN);
@@ -305,8 +342,10 @@ module wk_dc_pipe
   assign rd_way_o = m2_way_q;
 
   // The install writes the tag, sets valid, makes the way most recent and frees its MSHR, all
-  // at this edge. Its way is invalid, so its dirty bit is already clear.
+  // at this edge. Its way is invalid, so its dirty bit is already clear. A line that a
+  // prefetch brought and no demand access has used is marked prefetched.
   assign valid_set_o = m2_install;
+  assign pf_set_o = inst_m2_pf_i;
   assign valid_set_set_o = m2_set_q;
   assign valid_set_way_o = m2_way_q;
   assign touch_b_o = m2_install;
@@ -316,6 +355,15 @@ module wk_dc_pipe
   assign inst_m2_idx_o = m2_mshr_q;
 
   // ---- M3 register
+  function automatic wk_paddr_t pf_paddr(logic [TAG_W-1:0] tag, logic [SetW-1:0] set,
+                                         logic [LINE_OFF_W-1:0] off);
+    logic [PADDR_W-1:0] r;
+    r = '0;
+    r[PADDR_W-1:TagLsb] = tag;
+    for (int unsigned i = 0; i < LowW; i++) r[LINE_OFF_W+i] = set[i];
+    r[LINE_OFF_W-1:0] = off;
+    return r;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,22 +388,31 @@ module wk_dc_pipe
       m3_mshr_q <= m2_mshr_q;
       m3_check_q <= m2_check_q;
       m3_tag_q <= m2_tag_q;
-      m3_pa_q <= lsu_dc_paddr_m2_i;
+      // a prefetch's physical address: its tag, the set bits below the tag, its offset
+      m3_pa_q <= m2_pf ? pf_paddr(
+          m2_tag_q, m2_set_q, m2_req_q.vidx[LINE_OFF_W-1:0]
+      ) : lsu_dc_paddr_m2_i;
     end
   end
 
   // ---- M3: compare and way select
   logic             m3_lsu;
+  logic             m3_pf;
   logic [TAG_W-1:0] cmp_tag;
   logic [ WAYS-1:0] tag_eq;
   logic [ WAYS-1:0] hit_vec;
   logic             hit;
   logic [ WayW-1:0] hit_way;
+  logic [ WAYS-1:0] alias_vec;
+  logic             alias_hit;
+  logic [ WayW-1:0] alias_way;
   logic [      2:0] word;
   logic [     63:0] rdata;
 
   assign m3_lsu = m3_valid_q && (m3_op_q == PO_LSU);
-  assign cmp_tag = (m3_op_q == PO_LSU) ? m3_pa_q[PADDR_W-1:TagLsb] : m3_tag_q;
+  assign m3_pf = m3_valid_q && (m3_op_q == PO_PREFETCH);
+  assign cmp_tag = (m3_op_q == PO_LSU || m3_op_q == PO_PREFETCH) ? m3_pa_q[PADDR_W-1:TagLsb]
+                                                                   : m3_tag_q;
   assign word = m3_req_q.vidx[5:3];
   assign st_set_o = m3_set_q;
 
@@ -374,6 +431,19 @@ module wk_dc_pipe
       if (hit_vec[w]) hit_way = WayW'(w);
     end
   end
+
+  // The alias set (other synonym bit) read in the same M2 cycle: a valid way there with the
+  // same tag is the one other place the physical line can be.
+  always_comb begin
+    alias_vec = '0;
+    alias_way = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      alias_vec[w] = (SynW > 0) && st_alias_valid_i[w] && (tag_alias_rdata_i[w] == cmp_tag);
+      if (alias_vec[w]) alias_way = WayW'(w);
+    end
+  end
+
+  assign alias_hit = |alias_vec;
 
   // Bank b holds word k of way b^k: rotate the hit vector into eight bank selects.
   always_comb begin
@@ -447,25 +517,78 @@ module wk_dc_pipe
     if (alloc) rsp_mshr = mshr_free_idx_i;
   end
 
+  // ---- M3: outcome of a prefetch. A line present in its set or its alias set, or held by an
+  // MSHR, needs nothing. Otherwise the prefetch takes a free MSHR, but the last free one only
+  // while no demand miss waits for an MSHR: from a demand access answered DC_FULL until the
+  // next demand allocation (dm_wait_q). Without an MSHR the prefetcher offers the line again.
+  logic pf_alloc;
+  logic pf_mshr_ok;
+  logic dm_wait_q;
+
+  assign pf_mshr_ok = mshr_free_i && (mshr_free2_i || !dm_wait_q);
+  assign pf_alloc   = m3_pf && !hit && !alias_hit && !m3_match && pf_mshr_ok;
+  assign pf_done_o  = m3_pf;
+  assign dm_wait_o  = dm_wait_q;
+  assign pf_retry_o = m3_pf && !hit && !alias_hit && !m3_match && !pf_mshr_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dm_wait_q <= 1'b0;
+    else if (m3_lsu && alloc) dm_wait_q <= 1'b0;
+    else if (m3_lsu && outcome == DC_FULL) dm_wait_q <= 1'b1;
+  end
+
   assign dc_lsu_rsp_m3_o.valid = m3_lsu;
   assign dc_lsu_rsp_m3_o.outcome = outcome;
   assign dc_lsu_rsp_m3_o.mshr = DCACHE_MSHR_W'(rsp_mshr);
 
   assign m3_stwrite_fail = m3_lsu && (m3_req_q.kind == DC_STWRITE) && !write_hit;
 
-  assign alloc_o = m3_lsu && alloc;
+  // An allocation knows at M3 whether the alias set holds the line (the MSHR evicts that copy
+  // first) and whether the write-back buffer holds it (the MSHR copies it from there): only
+  // with neither does the MSHR present its line read in the next cycle. No other op can put
+  // the line into the alias set or the write-back buffer while the MSHR holds it: only its
+  // MSHR installs the line, and the alias copy, which is not there, is the only source of a
+  // push of the line.
+  assign alloc_o = (m3_lsu && alloc) || pf_alloc;
   assign alloc_crit_o = m3_pa_q[5:0];
   assign alloc_way_o = victim_way_i;
   assign alloc_vneed_o = victim_valid_i;
   assign alloc_priv_o = m3_req_q.priv;
-  assign miss_evt_o = alloc_o;
+  assign alloc_alias_o = alias_hit;
+  assign alloc_alias_way_o = alias_way;
+  assign alloc_wbb_o = wbb_dup_i;
+  assign alloc_pf_o = pf_alloc;
+  assign miss_evt_o = m3_lsu && alloc;
 
   // Pseudo-LRU: an LSU hit makes its way most recent.
   assign touch_a_o = m3_lsu && hit && (outcome == DC_HIT);
   assign touch_a_set_o = m3_set_q;
   assign touch_a_way_o = hit_way;
 
-  // ---- M3: evictions, clean reads and probes
+  // ---- M3: use of prefetched lines and training of the prefetcher. The first demand access
+  // to a line a prefetch brought (a hit on a way marked prefetched, or a match on an MSHR that
+  // a prefetch allocated and no demand access has matched yet) counts EVT_DC_PF_HIT and clears
+  // the mark. Loads and store probes that miss the cache, or hit a prefetched line, train it.
+  logic dm_kind;
+  logic dm_pf_way;
+  logic dm_pf_mshr;
+
+  assign dm_kind = (m3_req_q.kind == DC_LOAD) || (m3_req_q.kind == DC_STPROBE);
+  assign dm_pf_way = m3_lsu && hit && (outcome == DC_HIT) && st_pf_i[hit_way];
+  assign dm_pf_mshr = m3_lsu && !hit && m3_match && m3_pf_i && (outcome != DC_RETRY);
+  assign pf_clr_o = dm_pf_way;
+  assign pf_clr_set_o = m3_set_q;
+  assign pf_clr_way_o = hit_way;
+  assign m3_claim_o = dm_pf_mshr;
+  assign pf_hit_evt_o = dm_pf_way || dm_pf_mshr;
+
+  assign dm_valid_o = m3_lsu && dm_kind && (outcome != DC_RETRY) && (!hit || st_pf_i[hit_way]);
+  assign dm_new_o = !hit && !m3_match;
+  assign dm_line_o = m3_line_o;
+  assign dm_syn_o = (SynW > 0) ? m3_set_q[SynBit] : 1'b0;
+  assign dm_priv_o = m3_req_q.priv;
+
+  // ---- M3: evictions and clean reads
   logic              m3_evict;
   logic              m3_clean;
   logic              line_valid;
@@ -495,7 +618,8 @@ module wk_dc_pipe
   end
 
   assign push_need = (m3_evict || m3_clean) && line_valid && line_dirty && tag_ok;
-  assign wbb_dup_line_o = victim_line;
+  // The duplicate check serves the line of an eviction or clean read, else the access's line.
+  assign wbb_dup_line_o = (m3_op_q == PO_EVICT || m3_op_q == PO_CLEAN) ? victim_line : m3_line_o;
   assign wbb_push_o = push_need && !wbb_dup_i;
   assign wbb_push_line_o = victim_line;
   assign wbb_push_data_o = line_data;
@@ -509,10 +633,6 @@ module wk_dc_pipe
   assign evict_retry_o = push_need && wbb_dup_i;
   assign clean_done_o = m3_clean;
 
-  assign probe_done_o = m3_valid_q && (m3_op_q == PO_PROBE);
-  assign probe_done_idx_o = m3_mshr_q;
-  assign probe_found_o = hit;
-  assign probe_way_o = hit_way;
 
   // ---- Dirty bits: set by an accepted write, cleared by an eviction or clean read
   assign dirty_set_o = m3_lsu && write_hit;

@@ -1,14 +1,18 @@
-// wk_dc_tag: tag array (one wk_ram_1p per way) and the valid, dirty and tree pseudo-LRU flops
-// of the L1 data cache.
+// wk_dc_tag: tag array and the valid, dirty, prefetched and tree pseudo-LRU flops of the L1
+// data cache.
 // Tags: one access per cycle in M2 (read every way of a set, or write one way); read data in
-// M3. Valid, dirty and pseudo-LRU bits: combinational reads of the current state (the M3 set
-// and the clean engine's set), updates at the edge. Victim choice for an allocation at M3:
-// the first invalid way not reserved, else the pseudo-LRU way if not reserved, else the first
-// way not reserved.
+// M3. With a synonym bit (SYN_W 1) each way's tags sit in two wk_ram_1p banks split by that
+// set-index bit, and a read also returns the other synonym set (the alias set), so the alias
+// check of a miss is made at M3 with the hit check. Valid, dirty, prefetched and pseudo-LRU
+// bits: combinational reads of the current state (the M3 set, its alias set and the clean
+// engine's set), updates at the edge. Victim choice for an allocation at M3: the first
+// invalid way not reserved, else the pseudo-LRU way if not reserved, else the first way not
+// reserved.
 module wk_dc_tag #(
     parameter  int unsigned SETS  = wk_dc_pkg::DC_SETS,
     parameter  int unsigned WAYS  = wk_cfg_pkg::DCACHE_WAYS,
     parameter  int unsigned TAG_W = 44,
+    parameter  int unsigned SYN_W = 1,
     localparam int unsigned SetW  = (SETS > 1) ? $clog2(SETS) : 1,
     localparam int unsigned WayW  = (WAYS > 1) ? $clog2(WAYS) : 1
 ) (
@@ -21,10 +25,13 @@ module wk_dc_tag #(
     input  logic [ WayW-1:0]            tag_way_i,
     input  logic [TAG_W-1:0]            tag_wdata_i,
     output logic [ WAYS-1:0][TAG_W-1:0] tag_rdata_o,        // M3
-    // State of one set (M3)
+    output logic [ WAYS-1:0][TAG_W-1:0] tag_alias_rdata_o,  // M3: the alias set (SYN_W 1)
+    // State of one set and its alias set (M3)
     input  logic [ SetW-1:0]            rd_set_i,
     output logic [ WAYS-1:0]            rd_valid_o,
     output logic [ WAYS-1:0]            rd_dirty_o,
+    output logic [ WAYS-1:0]            rd_pf_o,            // way holds an unused prefetch
+    output logic [ WAYS-1:0]            rd_alias_valid_o,
     // Victim for an allocation in rd_set_i
     input  logic [ WAYS-1:0]            victim_reserved_i,
     output logic [ WayW-1:0]            victim_way_o,
@@ -51,7 +58,13 @@ module wk_dc_tag #(
     input  logic [ WayW-1:0]            touch_a_way_i,
     input  logic                        touch_b_i,          // install
     input  logic [ SetW-1:0]            touch_b_set_i,
-    input  logic [ WayW-1:0]            touch_b_way_i
+    input  logic [ WayW-1:0]            touch_b_way_i,
+    // Prefetched bit: set by the install of a prefetched line no demand access has used,
+    // cleared by the first demand hit (pf_clr) or the install of any other line
+    input  logic                        pf_set_i,           // with valid_set_i
+    input  logic                        pf_clr_i,
+    input  logic [ SetW-1:0]            pf_clr_set_i,
+    input  logic [ WayW-1:0]            pf_clr_way_i
 );
 
   localparam int unsigned PlruW = WAYS - 1;
@@ -59,6 +72,19 @@ module wk_dc_tag #(
   if (WAYS < 2 || (1 << WayW) != WAYS) begin : g_bad_ways
     $error("wk_dc_tag: WAYS must be a power of two of at least 2");
   end
+  if (SYN_W > 1 || (SYN_W == 1 && SETS < 4)) begin : g_bad_syn
+    $error("wk_dc_tag: SYN_W must be 0 or 1, and 1 needs at least four sets");
+  end
+
+  // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
+  localparam int unsigned SynBit = (SYN_W > 0) ? (wk_pkg::PAGE_OFF_W - wk_pkg::LINE_OFF_W) : 0;
+
+  function automatic logic [SetW-1:0] alias_set(logic [SetW-1:0] s);
+    logic [SetW-1:0] r;
+    r = s;
+    if (SYN_W > 0) r[SynBit] = ~s[SynBit];
+    return r;
+  endfunction
 
   // ---- Tree pseudo-LRU. Node n has children 2n+1 and 2n+2; way w is leaf w+WAYS-1. A node
   // bit of 0 sends the victim search to the left child.
@@ -87,31 +113,80 @@ module wk_dc_tag #(
   endfunction
 
   // ---- Tag RAMs
-  for (genvar w = 0; w < WAYS; w++) begin : g_tag
-    logic req;
-    logic we;
-    assign we  = tag_we_i && (tag_way_i == WayW'(w));
-    assign req = tag_req_i && (!tag_we_i || we);
-    wk_ram_1p #(
-        .WIDTH(TAG_W),
-        .DEPTH(SETS)
-    ) u_tag (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (req),
-        .we_i   (we),
-        .addr_i (tag_set_i),
-        .wdata_i(tag_wdata_i),
-        .rdata_o(tag_rdata_o[w])
-    );
+  if (SYN_W == 0) begin : g_tag_one
+    for (genvar w = 0; w < WAYS; w++) begin : g_tag
+      logic req;
+      logic we;
+      assign we  = tag_we_i && (tag_way_i == WayW'(w));
+      assign req = tag_req_i && (!tag_we_i || we);
+      wk_ram_1p #(
+          .WIDTH(TAG_W),
+          .DEPTH(SETS)
+      ) u_tag (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .req_i  (req),
+          .we_i   (we),
+          .addr_i (tag_set_i),
+          .wdata_i(tag_wdata_i),
+          .rdata_o(tag_rdata_o[w])
+      );
+    end
+    assign tag_alias_rdata_o = '0;
+  end else begin : g_tag_syn
+    // Bank b of a way holds the sets whose synonym bit is b, at the other index bits. A read
+    // reads both banks at the same address (the set and its alias set); a write writes the
+    // bank of its set only. The M2 set's synonym bit, registered, selects at M3.
+    localparam int unsigned BankSets = SETS / 2;
+    localparam int unsigned BankW = SetW - 1;
+    logic [BankW-1:0]                 bank_addr;
+    logic                             syn_m3_q;
+    logic [ WAYS-1:0][1:0][TAG_W-1:0] bank_rdata;
+
+    always_comb begin
+      bank_addr = '0;
+      for (int unsigned i = 0; i < SetW; i++) begin
+        if (i < SynBit) bank_addr[i] = tag_set_i[i];
+        else if (i > SynBit) bank_addr[i-1] = tag_set_i[i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (tag_req_i && !tag_we_i) syn_m3_q <= tag_set_i[SynBit];
+    end
+
+    for (genvar w = 0; w < WAYS; w++) begin : g_tag
+      for (genvar b = 0; b < 2; b++) begin : g_bank
+        logic req;
+        logic we;
+        assign we  = tag_we_i && (tag_way_i == WayW'(w)) && (tag_set_i[SynBit] == 1'(b));
+        assign req = tag_req_i && (!tag_we_i || we);
+        wk_ram_1p #(
+            .WIDTH(TAG_W),
+            .DEPTH(BankSets)
+        ) u_tag (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .req_i  (req),
+            .we_i   (we),
+            .addr_i (bank_addr),
+            .wdata_i(tag_wdata_i),
+            .rdata_o(bank_rdata[w][b])
+        );
+      end
+      assign tag_rdata_o[w] = bank_rdata[w][syn_m3_q];
+      assign tag_alias_rdata_o[w] = bank_rdata[w][!syn_m3_q];
+    end
   end
 
   // ---- Valid, dirty and pseudo-LRU flops
   logic [SETS-1:0][ WAYS-1:0] valid_q;
   logic [SETS-1:0][ WAYS-1:0] dirty_q;
+  logic [SETS-1:0][ WAYS-1:0] pf_q;
   logic [SETS-1:0][PlruW-1:0] plru_q;
   logic [SETS-1:0][ WAYS-1:0] valid_d;
   logic [SETS-1:0][ WAYS-1:0] dirty_d;
+  logic [SETS-1:0][ WAYS-1:0] pf_d;
   logic [SETS-1:0][PlruW-1:0] plru_d;
 
   always_comb begin
@@ -126,6 +201,13 @@ module wk_dc_tag #(
     if (dirty_set_i) dirty_d[dirty_set_set_i][dirty_set_way_i] = 1'b1;
   end
 
+  // The install of a line sets or clears its way's prefetched bit; a demand hit clears it.
+  always_comb begin
+    pf_d = pf_q;
+    if (pf_clr_i) pf_d[pf_clr_set_i][pf_clr_way_i] = 1'b0;
+    if (valid_set_i) pf_d[valid_set_set_i][valid_set_way_i] = pf_set_i;
+  end
+
   // Two touches in one set in one cycle: the install's touch applies after the hit's.
   always_comb begin
     plru_d = plru_q;
@@ -137,10 +219,12 @@ module wk_dc_tag #(
     if (!rst_ni) begin
       valid_q <= '0;
       dirty_q <= '0;
+      pf_q    <= '0;
       plru_q  <= '0;
     end else begin
       valid_q <= valid_d;
       dirty_q <= dirty_d;
+      pf_q    <= pf_d;
       plru_q  <= plru_d;
     end
   end
@@ -148,6 +232,8 @@ module wk_dc_tag #(
   // ---- Reads
   assign rd_valid_o = valid_q[rd_set_i];
   assign rd_dirty_o = dirty_q[rd_set_i];
+  assign rd_pf_o = pf_q[rd_set_i];
+  assign rd_alias_valid_o = (SYN_W > 0) ? valid_q[alias_set(rd_set_i)] : '0;
   assign clean_dirty_o = dirty_q[clean_set_i];
 
   for (genvar s = 0; s < SETS; s++) begin : g_set_dirty

@@ -6,5 +6,6 @@ rtl/dcache/wk_dc_tag.sv
 rtl/dcache/wk_dc_wbb.sv
 rtl/dcache/wk_dc_clean.sv
 rtl/dcache/wk_dc_mshr.sv
+rtl/dcache/wk_dc_pf.sv
 rtl/dcache/wk_dc_pipe.sv
 rtl/dcache/wk_dcache.sv

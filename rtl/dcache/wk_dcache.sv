@@ -1,6 +1,6 @@
 // wk_dcache: L1 data cache of Wicklow-CPU: VIPT, write-back, write-allocate, pseudo-LRU, eight
 // banks of 64-bit words, MSHRs with line buffers (hit under miss, miss under miss, secondary
-// misses merged), alias probe on fill, write-back buffer and clean engine.
+// misses merged), alias check at M3, stream prefetcher, write-back buffer and clean engine.
 // LSU access: offer in M1 (lsu_dc_req_valid_i, granted by lsu_dc_req_gnt_o from registered
 // state), physical address and kill in M2, response in M3; store writes and AMOs report
 // completion with dc_lsu_done_o. Bus interface: line reads and write-backs valid/ready, fill
@@ -10,9 +10,11 @@ module wk_dcache
   import wk_dc_pkg::*;
 #(
     parameter int unsigned BYTES = wk_cfg_pkg::DCACHE_BYTES,
-    parameter int unsigned WAYS  = wk_cfg_pkg::DCACHE_WAYS,
+    parameter int unsigned WAYS = wk_cfg_pkg::DCACHE_WAYS,
     parameter int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS,
-    parameter int unsigned WBB   = wk_cfg_pkg::WBB_ENTRIES
+    parameter int unsigned WBB = wk_cfg_pkg::WBB_ENTRIES,
+    parameter int unsigned PF_STREAMS = 4,  // streams the prefetcher tracks
+    parameter int unsigned PF_DIST = 4  // lines a prefetch runs ahead of demand at most
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -46,8 +48,10 @@ module wk_dcache
     output wk_line_wr_req_t              dc_biu_wr_req_o,
     input  logic                         biu_dc_wr_valid_i,
     input  wk_line_wr_rsp_t              biu_dc_wr_rsp_i,
-    // Performance events and power controller
+    // Control, performance events and power controller
+    input  logic                         csr_dc_pf_en_i,       // stream prefetcher enable
     output wk_events_t                   dc_csr_events_o,
+    output wk_evt_count_t                dc_csr_occ_o,         // valid MSHRs (EVT_DC_MSHR_OCC)
     output logic                         dc_pmu_busy_o
 );
 
@@ -89,9 +93,16 @@ module wk_dcache
   logic [WayW-1:0]           tag_way;
   logic [TagW-1:0]           tag_wdata;
   logic [WAYS-1:0][TagW-1:0] tag_rdata;
+  logic [WAYS-1:0][TagW-1:0] tag_alias_rdata;
   logic [SetW-1:0]           st_set;
   logic [WAYS-1:0]           st_valid;
   logic [WAYS-1:0]           st_dirty;
+  logic [WAYS-1:0]           st_pf;
+  logic [WAYS-1:0]           st_alias_valid;
+  logic                      pf_set;
+  logic                      pf_clr;
+  logic [SetW-1:0]           pf_clr_set;
+  logic [WayW-1:0]           pf_clr_way;
   logic [WAYS-1:0]           victim_reserved;
   logic [WayW-1:0]           victim_way;
   logic                      victim_valid;
@@ -120,7 +131,8 @@ module wk_dcache
   wk_dc_tag #(
       .SETS (Sets),
       .WAYS (WAYS),
-      .TAG_W(TagW)
+      .TAG_W(TagW),
+      .SYN_W(SynW)
   ) u_tag (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -130,9 +142,12 @@ module wk_dcache
       .tag_way_i        (tag_way),
       .tag_wdata_i      (tag_wdata),
       .tag_rdata_o      (tag_rdata),
+      .tag_alias_rdata_o(tag_alias_rdata),
       .rd_set_i         (st_set),
       .rd_valid_o       (st_valid),
       .rd_dirty_o       (st_dirty),
+      .rd_pf_o          (st_pf),
+      .rd_alias_valid_o (st_alias_valid),
       .victim_reserved_i(victim_reserved),
       .victim_way_o     (victim_way),
       .victim_valid_o   (victim_valid),
@@ -156,7 +171,11 @@ module wk_dcache
       .touch_a_way_i    (touch_a_way),
       .touch_b_i        (touch_b),
       .touch_b_set_i    (touch_b_set),
-      .touch_b_way_i    (touch_b_way)
+      .touch_b_way_i    (touch_b_way),
+      .pf_set_i         (pf_set),
+      .pf_clr_i         (pf_clr),
+      .pf_clr_set_i     (pf_clr_set),
+      .pf_clr_way_i     (pf_clr_way)
   );
 
   // ---- Data array
@@ -208,55 +227,55 @@ module wk_dcache
   );
 
   // ---- MSHRs
-  logic [LineAW-1:0] m3_line;
-  logic [  SetW-1:0] m3_set;
-  logic [       1:0] m3_beat;
-  logic              m3_word;
-  logic [ MSHRS-1:0] m3_match;
-  logic [  IdxW-1:0] m3_match_idx;
-  logic              m3_beat_arrived;
-  logic              m3_beat_err;
-  logic              m3_line_ok;
-  logic [      63:0] m3_fb_word;
-  logic [  WAYS-1:0] m3_reserved;
-  logic              mshr_free;
-  logic [  IdxW-1:0] mshr_free_idx;
-  logic              alloc;
-  logic [       5:0] alloc_crit;
-  logic [  WayW-1:0] alloc_way;
-  logic              alloc_vneed;
-  logic              alloc_priv;
-  logic              inst_req;
-  logic [  IdxW-1:0] inst_idx;
-  logic [  SetW-1:0] inst_set;
-  logic [  WayW-1:0] inst_way;
-  logic [  TagW-1:0] inst_tag;
-  logic              inst_gnt;
-  logic              inst_m2;
-  logic [  IdxW-1:0] inst_m2_idx;
-  logic              probe_req;
-  logic [  IdxW-1:0] probe_idx;
-  logic [  SetW-1:0] probe_set;
-  logic [  TagW-1:0] probe_tag;
-  logic              probe_gnt;
-  logic              probe_done;
-  logic [  IdxW-1:0] probe_done_idx;
-  logic              probe_found;
-  logic [  WayW-1:0] probe_way;
-  logic              evict_req;
-  logic [  IdxW-1:0] evict_idx;
-  logic [  SetW-1:0] evict_set;
-  logic [  WayW-1:0] evict_way;
-  logic              evict_check;
-  logic [  TagW-1:0] evict_tag;
-  logic              evict_gnt;
-  logic              evict_done;
-  logic [  IdxW-1:0] evict_done_idx;
-  logic              evict_retry;
-  logic [LineAW-1:0] wbb_look_line;
-  logic              wbb_look_hit;
-  logic [LINE_W-1:0] wbb_look_data;
-  logic              mshr_busy;
+  logic          [LineAW-1:0] m3_line;
+  logic          [  SetW-1:0] m3_set;
+  logic          [       1:0] m3_beat;
+  logic                       m3_word;
+  logic          [ MSHRS-1:0] m3_match;
+  logic          [  IdxW-1:0] m3_match_idx;
+  logic                       m3_beat_arrived;
+  logic                       m3_beat_err;
+  logic                       m3_line_ok;
+  logic          [      63:0] m3_fb_word;
+  logic          [  WAYS-1:0] m3_reserved;
+  logic                       m3_pf;
+  logic                       m3_claim;
+  logic                       mshr_free;
+  logic                       mshr_free2;
+  logic          [  IdxW-1:0] mshr_free_idx;
+  logic                       alloc;
+  logic          [       5:0] alloc_crit;
+  logic          [  WayW-1:0] alloc_way;
+  logic                       alloc_vneed;
+  logic                       alloc_priv;
+  logic                       alloc_alias;
+  logic          [  WayW-1:0] alloc_alias_way;
+  logic                       alloc_wbb;
+  logic                       alloc_pf;
+  logic                       inst_req;
+  logic          [  IdxW-1:0] inst_idx;
+  logic          [  SetW-1:0] inst_set;
+  logic          [  WayW-1:0] inst_way;
+  logic          [  TagW-1:0] inst_tag;
+  logic                       inst_gnt;
+  logic                       inst_m2;
+  logic          [  IdxW-1:0] inst_m2_idx;
+  logic                       inst_m2_pf;
+  logic                       evict_req;
+  logic          [  IdxW-1:0] evict_idx;
+  logic          [  SetW-1:0] evict_set;
+  logic          [  WayW-1:0] evict_way;
+  logic                       evict_check;
+  logic          [  TagW-1:0] evict_tag;
+  logic                       evict_gnt;
+  logic                       evict_done;
+  logic          [  IdxW-1:0] evict_done_idx;
+  logic                       evict_retry;
+  logic          [LineAW-1:0] wbb_look_line;
+  logic                       wbb_look_hit;
+  logic          [LINE_W-1:0] wbb_look_data;
+  logic                       mshr_busy;
+  wk_evt_count_t              mshr_occ;
 
   wk_dc_mshr #(
       .MSHRS(MSHRS),
@@ -278,13 +297,20 @@ module wk_dcache
       .m3_line_ok_o     (m3_line_ok),
       .m3_fb_word_o     (m3_fb_word),
       .m3_reserved_o    (m3_reserved),
+      .m3_pf_o          (m3_pf),
+      .m3_claim_i       (m3_claim),
       .free_o           (mshr_free),
+      .free2_o          (mshr_free2),
       .free_idx_o       (mshr_free_idx),
       .alloc_i          (alloc),
       .alloc_crit_i     (alloc_crit),
       .alloc_way_i      (alloc_way),
       .alloc_vneed_i    (alloc_vneed),
       .alloc_priv_i     (alloc_priv),
+      .alloc_alias_i    (alloc_alias),
+      .alloc_alias_way_i(alloc_alias_way),
+      .alloc_wbb_i      (alloc_wbb),
+      .alloc_pf_i       (alloc_pf),
       .inst_req_o       (inst_req),
       .inst_idx_o       (inst_idx),
       .inst_set_o       (inst_set),
@@ -293,15 +319,7 @@ module wk_dcache
       .inst_gnt_i       (inst_gnt),
       .inst_m2_i        (inst_m2),
       .inst_m2_idx_i    (inst_m2_idx),
-      .probe_req_o      (probe_req),
-      .probe_idx_o      (probe_idx),
-      .probe_set_o      (probe_set),
-      .probe_tag_o      (probe_tag),
-      .probe_gnt_i      (probe_gnt),
-      .probe_done_i     (probe_done),
-      .probe_done_idx_i (probe_done_idx),
-      .probe_found_i    (probe_found),
-      .probe_way_i      (probe_way),
+      .inst_m2_pf_o     (inst_m2_pf),
       .evict_req_o      (evict_req),
       .evict_idx_o      (evict_idx),
       .evict_set_o      (evict_set),
@@ -329,6 +347,7 @@ module wk_dcache
       .fill_evt_o       (dc_lsu_fill_o),
       .mshr_free_o      (dc_lsu_mshr_free_o),
       .mshr_err_o       (dc_lsu_mshr_err_o),
+      .occ_o            (mshr_occ),
       .busy_o           (mshr_busy)
   );
 
@@ -393,8 +412,62 @@ module wk_dcache
       .op_done_i   (clean_op_done)
   );
 
+  // ---- Stream prefetcher
+  logic              pf_req;
+  logic [  TagW-1:0] pf_tag;
+  logic [  SetW-1:0] pf_set_idx;
+  logic [       5:0] pf_crit;
+  logic              pf_priv;
+  logic              pf_gnt;
+  logic              pf_done;
+  logic              pf_retry;
+  logic              pf_busy;
+  logic              pf_mshr_ok;
+  logic              dm_valid;
+  logic              dm_new;
+  logic [LineAW-1:0] dm_line;
+  logic              dm_syn;
+  logic              dm_priv;
+  logic              dm_wait;
+
+  // A prefetch offered now reaches M3 two cycles later: it may count the MSHR that the install
+  // in M2 frees at this edge. The last free MSHR only while no demand miss waits (dm_wait).
+  always_comb begin
+    int unsigned nfree;
+    nfree = MSHRS - int'(mshr_occ) + int'(inst_m2);
+    pf_mshr_ok = (nfree >= 2) || (nfree == 1 && !dm_wait);
+  end
+
+  wk_dc_pf #(
+      .STREAMS(PF_STREAMS),
+      .DIST   (PF_DIST),
+      .SETS   (Sets),
+      .TAG_W  (TagW)
+  ) u_pf (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (csr_dc_pf_en_i),
+      .clean_i   (lsu_dc_clean_req_i),
+      .mshr_ok_i (pf_mshr_ok),
+      .dm_valid_i(dm_valid),
+      .dm_new_i  (dm_new),
+      .dm_line_i (dm_line),
+      .dm_syn_i  (dm_syn),
+      .dm_priv_i (dm_priv),
+      .pf_req_o  (pf_req),
+      .pf_tag_o  (pf_tag),
+      .pf_set_o  (pf_set_idx),
+      .pf_crit_o (pf_crit),
+      .pf_priv_o (pf_priv),
+      .pf_gnt_i  (pf_gnt),
+      .pf_done_i (pf_done),
+      .pf_retry_i(pf_retry),
+      .busy_o    (pf_busy)
+  );
+
   // ---- Access pipeline
   logic miss_evt;
+  logic pf_hit_evt;
   logic pipe_busy;
 
   wk_dc_pipe #(
@@ -415,6 +488,7 @@ module wk_dcache
       .dc_lsu_fbdata_m3_o(dc_lsu_fbdata_m3_o),
       .dc_lsu_done_o     (dc_lsu_done_o),
       .miss_evt_o        (miss_evt),
+      .pf_hit_evt_o      (pf_hit_evt),
       .busy_o            (pipe_busy),
       .tag_req_o         (tag_req),
       .tag_we_o          (tag_we),
@@ -422,9 +496,12 @@ module wk_dcache
       .tag_way_o         (tag_way),
       .tag_wdata_o       (tag_wdata),
       .tag_rdata_i       (tag_rdata),
+      .tag_alias_rdata_i (tag_alias_rdata),
       .st_set_o          (st_set),
       .st_valid_i        (st_valid),
       .st_dirty_i        (st_dirty),
+      .st_pf_i           (st_pf),
+      .st_alias_valid_i  (st_alias_valid),
       .victim_reserved_o (victim_reserved),
       .victim_way_i      (victim_way),
       .victim_valid_i    (victim_valid),
@@ -446,6 +523,10 @@ module wk_dcache
       .touch_b_o         (touch_b),
       .touch_b_set_o     (touch_b_set),
       .touch_b_way_o     (touch_b_way),
+      .pf_set_o          (pf_set),
+      .pf_clr_o          (pf_clr),
+      .pf_clr_set_o      (pf_clr_set),
+      .pf_clr_way_o      (pf_clr_way),
       .rd_valid_o        (rd_valid),
       .rd_line_o         (rd_line),
       .rd_set_o          (rd_set),
@@ -470,13 +551,20 @@ module wk_dcache
       .m3_line_ok_i      (m3_line_ok),
       .m3_fb_word_i      (m3_fb_word),
       .m3_reserved_i     (m3_reserved),
+      .m3_pf_i           (m3_pf),
+      .m3_claim_o        (m3_claim),
       .mshr_free_i       (mshr_free),
+      .mshr_free2_i      (mshr_free2),
       .mshr_free_idx_i   (mshr_free_idx),
       .alloc_o           (alloc),
       .alloc_crit_o      (alloc_crit),
       .alloc_way_o       (alloc_way),
       .alloc_vneed_o     (alloc_vneed),
       .alloc_priv_o      (alloc_priv),
+      .alloc_alias_o     (alloc_alias),
+      .alloc_alias_way_o (alloc_alias_way),
+      .alloc_wbb_o       (alloc_wbb),
+      .alloc_pf_o        (alloc_pf),
       .inst_req_i        (inst_req),
       .inst_idx_i        (inst_idx),
       .inst_set_i        (inst_set),
@@ -485,15 +573,7 @@ module wk_dcache
       .inst_gnt_o        (inst_gnt),
       .inst_m2_o         (inst_m2),
       .inst_m2_idx_o     (inst_m2_idx),
-      .probe_req_i       (probe_req),
-      .probe_idx_i       (probe_idx),
-      .probe_set_i       (probe_set),
-      .probe_tag_i       (probe_tag),
-      .probe_gnt_o       (probe_gnt),
-      .probe_done_o      (probe_done),
-      .probe_done_idx_o  (probe_done_idx),
-      .probe_found_o     (probe_found),
-      .probe_way_o       (probe_way),
+      .inst_m2_pf_i      (inst_m2_pf),
       .evict_req_i       (evict_req),
       .evict_idx_i       (evict_idx),
       .evict_set_i       (evict_set),
@@ -509,6 +589,20 @@ module wk_dcache
       .clean_way_i       (clean_way),
       .clean_gnt_o       (clean_gnt),
       .clean_done_o      (clean_op_done),
+      .pf_req_i          (pf_req),
+      .pf_tag_i          (pf_tag),
+      .pf_set_i          (pf_set_idx),
+      .pf_crit_i         (pf_crit),
+      .pf_priv_i         (pf_priv),
+      .pf_gnt_o          (pf_gnt),
+      .pf_done_o         (pf_done),
+      .pf_retry_o        (pf_retry),
+      .dm_valid_o        (dm_valid),
+      .dm_new_o          (dm_new),
+      .dm_line_o         (dm_line),
+      .dm_syn_o          (dm_syn),
+      .dm_priv_o         (dm_priv),
+      .dm_wait_o         (dm_wait),
       .wbb_free_i        (wbb_free),
       .wbb_push_o        (wbb_push),
       .wbb_push_line_o   (wbb_push_line),
@@ -518,8 +612,16 @@ module wk_dcache
   );
 
   // ---- Events and status
-  assign dc_csr_events_o = wk_events_t'(miss_evt) << EVT_DCACHE_MISS;
+  always_comb begin
+    dc_csr_events_o = '0;
+    dc_csr_events_o[int'(EVT_DCACHE_MISS)] = miss_evt;
+    dc_csr_events_o[int'(EVT_DC_PF_ISSUE)] = alloc && alloc_pf;
+    dc_csr_events_o[int'(EVT_DC_PF_HIT)] = pf_hit_evt;
+    dc_csr_events_o[int'(EVT_DC_MSHR_OCC)] = mshr_busy;
+  end
 
-  assign dc_pmu_busy_o   = mshr_busy || !wbb_empty || clean_busy || pipe_busy;
+  assign dc_csr_occ_o  = mshr_occ;
+
+  assign dc_pmu_busy_o = mshr_busy || !wbb_empty || clean_busy || pipe_busy || pf_busy;
 
 endmodule

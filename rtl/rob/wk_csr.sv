@@ -38,6 +38,7 @@ module wk_csr
     output wk_vaddr_t csr_rob_trap_pc_o,  // vector of rob_csr_trap_i, combinational
     // Performance events
     input wk_events_t evt_csr_events_i,
+    input wk_evt_count_t evt_csr_occ_i,  // busy read MSHRs (EVT_DC_MSHR_OCC)
     // Write-back errors from the bus interface
     input logic biu_csr_buserr_valid_i,
     input logic [1:0] biu_csr_buserr_resp_i,
@@ -637,16 +638,17 @@ module wk_csr
   wk_csr_counters #(
       .HPM_N(HPM_N)
   ) u_counters (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .retired_i (rob_csr_cmt_i.retired),
-      .events_i  (evt_csr_events_i),
-      .wr_valid_i(wr_en),
-      .wr_addr_i (hw_addr_q),
-      .wr_data_i (hw_data_q),
-      .rd_addr_i (rd_addr),
-      .rd_hit_o  (cnt_hit),
-      .rd_data_o (cnt_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .retired_i   (rob_csr_cmt_i.retired),
+      .events_i    (evt_csr_events_i),
+      .events_occ_i(evt_csr_occ_i),
+      .wr_valid_i  (wr_en),
+      .wr_addr_i   (hw_addr_q),
+      .wr_data_i   (hw_data_q),
+      .rd_addr_i   (rd_addr),
+      .rd_hit_o    (cnt_hit),
+      .rd_data_o   (cnt_data)
   );
 
   wk_csr_pmp #(

@@ -1,7 +1,8 @@
 // wk_csr_counters: mcycle, minstret, mhpmcounter3 upward, mhpmevent3 upward, mcountinhibit.
 // mcycle adds one per clk_i cycle, minstret the ops retired this cycle (retired_i, one cycle
 // after their commit), mhpmcounter(3+n) one in each cycle in which the event numbered by
-// mhpmevent(3+n) is set in events_i; each stops while its mcountinhibit bit is set. A write
+// mhpmevent(3+n) is set in events_i (EVT_DC_MSHR_OCC adds events_occ_i, the number of busy
+// read MSHRs, instead); each stops while its mcountinhibit bit is set. A write
 // (wr_valid_i at commit) takes precedence over the increment of the same cycle. Counters
 // from 3 + HPM_N upward and their events read zero. Reads are combinational from rd_addr_i,
 // including the unprivileged views (cycle, instret, hpmcounterN; time is not here).
@@ -11,19 +12,20 @@ module wk_csr_counters
 #(
     parameter int unsigned HPM_N = HPM_COUNTERS
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Counting
-    input  logic       [RETIRE_CNT_W-1:0] retired_i,
-    input  wk_events_t                    events_i,
+    input  logic          [RETIRE_CNT_W-1:0] retired_i,
+    input  wk_events_t                       events_i,
+    input  wk_evt_count_t                    events_occ_i,  // count of EVT_DC_MSHR_OCC
     // Write at commit
-    input  logic                          wr_valid_i,
-    input  logic       [            11:0] wr_addr_i,
-    input  wk_xlen_t                      wr_data_i,
+    input  logic                             wr_valid_i,
+    input  logic          [            11:0] wr_addr_i,
+    input  wk_xlen_t                         wr_data_i,
     // Read
-    input  logic       [            11:0] rd_addr_i,
-    output logic                          rd_hit_o,
-    output wk_xlen_t                      rd_data_o
+    input  logic          [            11:0] rd_addr_i,
+    output logic                             rd_hit_o,
+    output wk_xlen_t                         rd_data_o
 );
 
   if (HPM_N > 29) begin : g_bad_hpm
@@ -106,8 +108,12 @@ module wk_csr_counters
       wk_xlen_t            count_q;
       logic     [EvtW-1:0] event_q;
       logic                event_hit;
+      wk_xlen_t            event_inc;
 
       assign event_hit = events_ext[event_q];
+      // the occupancy event adds its count, every other event one
+      assign event_inc = (event_q == EvtW'(EVT_DC_MSHR_OCC)) ? XLEN'(events_occ_i)
+                                                             : XLEN'(event_hit);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -115,7 +121,7 @@ module wk_csr_counters
         end else if (wr_mcounter && (wr_num == 5'(NumHpm3 + n))) begin
           count_q <= wr_data_i;
         end else if (event_hit && !inhibit_q[NumHpm3+n]) begin
-          count_q <= count_q + XLEN'(1);
+          count_q <= count_q + event_inc;
         end
       end
 

@@ -70,6 +70,7 @@ module wk_rob
     output wk_pmp_addr_t   [PMP_ENTRIES-1:0] csr_mmu_pmp_addr_o,
     // Performance events
     input  wk_events_t                       evt_csr_events_i,
+    input  wk_evt_count_t                    evt_csr_occ_i,            // busy read MSHRs
     // Write-back errors from the bus interface
     input  logic                             biu_csr_buserr_valid_i,
     input  logic           [            1:0] biu_csr_buserr_resp_i,
@@ -220,6 +221,7 @@ module wk_rob
       .csr_rob_o             (csr_rob),
       .csr_rob_trap_pc_o     (csr_rob_trap_pc),
       .evt_csr_events_i      (evt_csr_events_i),
+      .evt_csr_occ_i         (evt_csr_occ_i),
       .biu_csr_buserr_valid_i(biu_csr_buserr_valid_i),
       .biu_csr_buserr_resp_i (biu_csr_buserr_resp_i),
       .biu_csr_buserr_id_i   (biu_csr_buserr_id_i),

@@ -247,6 +247,7 @@ module wk_core
   logic lsu_dc_clean_req;
   logic dc_lsu_clean_done;
   wk_events_t dc_evt;
+  wk_evt_count_t dc_occ;  // busy read MSHRs of the D-cache, for EVT_DC_MSHR_OCC
   logic dc_pmu_busy;
 
   // Bus interface
@@ -604,7 +605,9 @@ module wk_core
       .dc_biu_wr_req_o    (dc_biu_wr_req),
       .biu_dc_wr_valid_i  (biu_dc_wr_valid),
       .biu_dc_wr_rsp_i    (biu_dc_wr_rsp),
+      .csr_dc_pf_en_i     (csr_state.wkctrl[WKCTRL_STREAM_PREFETCH_BIT]),
       .dc_csr_events_o    (dc_evt),
+      .dc_csr_occ_o       (dc_occ),
       .dc_pmu_busy_o      (dc_pmu_busy)
   );
 
@@ -650,6 +653,7 @@ module wk_core
       .csr_mmu_pmp_cfg_o      (),
       .csr_mmu_pmp_addr_o     (),
       .evt_csr_events_i       (core_events),
+      .evt_csr_occ_i          (dc_occ),
       .biu_csr_buserr_valid_i (biu_csr_buserr_valid),
       .biu_csr_buserr_resp_i  (biu_csr_buserr_resp),
       .biu_csr_buserr_id_i    (biu_csr_buserr_id),

@@ -25,7 +25,6 @@ module wk_dc_mshr_sva
     input logic                                      biu_dc_rd_valid_i,
     input wk_line_rd_beat_t                          biu_dc_rd_beat_i,
     input logic                                      inst_gnt_i,
-    input logic                                      probe_gnt_i,
     input logic                                      evict_gnt_i
 );
 
@@ -65,9 +64,7 @@ module wk_dc_mshr_sva
   ));
 
   a_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {inst_gnt_i, probe_gnt_i, evict_gnt_i}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({inst_gnt_i, evict_gnt_i}));
 
   logic unused;
   assign unused = ^m3_line_i;

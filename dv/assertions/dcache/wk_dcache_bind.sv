@@ -36,7 +36,6 @@ bind wk_dc_mshr wk_dc_mshr_sva #(
     .biu_dc_rd_valid_i(biu_dc_rd_valid_i),
     .biu_dc_rd_beat_i (biu_dc_rd_beat_i),
     .inst_gnt_i       (inst_gnt_i),
-    .probe_gnt_i      (probe_gnt_i),
     .evict_gnt_i      (evict_gnt_i)
 );
 

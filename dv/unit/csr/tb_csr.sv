@@ -56,6 +56,7 @@ module tb_csr;
   wk_pmp_cfg_t    [wk_cfg_pkg::PMP_REGIONS-1:0] pmp_cfg;
   wk_pmp_addr_t   [wk_cfg_pkg::PMP_REGIONS-1:0] pmp_addr;
   wk_events_t                                   events;
+  wk_evt_count_t                                occ;
   logic                                         bus_error_irq;
   logic                                         wfi_idle;
   logic                                         wake;
@@ -109,6 +110,7 @@ module tb_csr;
       .csr_mmu_pmp_cfg_o      (pmp_cfg),
       .csr_mmu_pmp_addr_o     (pmp_addr),
       .evt_csr_events_i       (events),
+      .evt_csr_occ_i          (occ),
       .biu_csr_buserr_valid_i (be_valid),
       .biu_csr_buserr_resp_i  (be_resp),
       .biu_csr_buserr_id_i    (be_id),
@@ -730,6 +732,7 @@ module tb_csr;
 
     sq_empty <= (committed_stores == 0);
     events <= wk_events_t'({$urandom()});
+    occ <= wk_evt_count_t'($urandom());
     time_v <= 64'(cycle);
   endtask
 
@@ -766,6 +769,7 @@ module tb_csr;
     {irq_m_ext, irq_s_ext, irq_m_timer, irq_m_soft} = '0;
     sq_empty = 1'b1;
     events = '0;
+    occ = '0;
     time_v = '0;
     env_reset();
     repeat (5) @(posedge clk);

@@ -128,6 +128,8 @@ module tb_dcache;
   logic biu_dc_wr_valid;
   wk_line_wr_rsp_t biu_dc_wr_rsp;
   wk_events_t dc_evt;
+  wk_evt_count_t dc_occ;
+  logic dc_pf_en = 1'b0;  // stream prefetcher enable (wkctrl bit), set by the phases
   logic dc_pmu_busy;
 
   logic ic_biu_rd_valid;
@@ -234,7 +236,9 @@ module tb_dcache;
       .dc_biu_wr_req_o    (dc_biu_wr_req),
       .biu_dc_wr_valid_i  (biu_dc_wr_valid),
       .biu_dc_wr_rsp_i    (biu_dc_wr_rsp),
+      .csr_dc_pf_en_i     (dc_pf_en),
       .dc_csr_events_o    (dc_evt),
+      .dc_csr_occ_o       (dc_occ),
       .dc_pmu_busy_o      (dc_pmu_busy)
   );
 

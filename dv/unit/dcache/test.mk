@@ -10,6 +10,7 @@ DCACHE_TB_RTL := rtl/dcache/wk_dc_pkg.sv \
                  rtl/rob/wk_csr_counters.sv rtl/rob/wk_csr_pmp.sv rtl/rob/wk_csr.sv
 DCACHE_TB_SOURCES = rtl/pkg/wk_pkg.sv $(COMMON_TB_SOURCES) $(DCACHE_TB_RTL) \
                     dv/assertions/biu/wk_biu_sva.sv dv/assertions/biu/wk_biu_bind.sv \
+                    -f dv/assertions/dcache/wk_dcache_sva.f \
                     dv/agents/wk_axi4_sva.sv +incdir+dv/agents +incdir+$(DCACHE_TB_DIR) \
                     $(DCACHE_TB_DIR)/wk_dcache_tb_pkg.sv \
                     $(DCACHE_TB_DIR)/wk_dcache_tb_axi_slave.sv \

@@ -173,7 +173,9 @@ module tb_lsu_smoke;
       .dc_biu_wr_req_o    (dc_biu_wr_req),
       .biu_dc_wr_valid_i  (biu_dc_wr_valid),
       .biu_dc_wr_rsp_i    (biu_dc_wr_rsp),
+      .csr_dc_pf_en_i     (1'b1),
       .dc_csr_events_o    (dc_csr_events),
+      .dc_csr_occ_o       (),
       .dc_pmu_busy_o      (dc_pmu_busy)
   );
 
@@ -308,15 +310,18 @@ module tb_lsu_smoke;
   int unsigned n_miss_evt;
   always @(posedge clk) begin
     if (!rst_n) n_miss_evt <= 0;
-    else if (dc_csr_events[int'(EVT_DCACHE_MISS)]) n_miss_evt <= n_miss_evt + 1;
+    // a line read comes from a demand miss or from a stream prefetch
+    else if (dc_csr_events[int'(EVT_DCACHE_MISS)] || dc_csr_events[int'(EVT_DC_PF_ISSUE)]) begin
+      n_miss_evt <= n_miss_evt + 1;
+    end
   end
 
   initial begin
     @(posedge rst_n);
     wait (done === 1'b1);
     @(posedge clk);
-    $display("lsu_smoke: %0d line reads, %0d write-backs, %0d device accesses, %0d miss events",
-             n_reads, n_writebacks, n_dev, n_miss_evt);
+    $display("lsu_smoke: %0d line reads, %0d write-backs, %0d device accesses, %0d miss and %s",
+             n_reads, n_writebacks, n_dev, n_miss_evt, "prefetch events");
     $display("lsu_smoke: forwards %0d, waits for address %0d / data %0d / partial overlap %0d",
              cov_fwd, cov_wait_addr, cov_wait_data, cov_wait_leave);
     $display("lsu_smoke: fill-buffer hits %0d, write-back-buffer hits %0d", cov_fillbuf,
