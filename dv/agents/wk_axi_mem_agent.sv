@@ -5,8 +5,12 @@
 // IDs leave in any order, responses of one ID in request order. INCR, WRAP and FIXED bursts,
 // narrow transfers with strobes. Errors: addresses of the SLVERR/DECERR windows (+axi_slverr,
 // +axi_decerr, "lo-hi,..." hex) and every unmapped address answer with that response.
-// Profile: +axi_profile=fast|default|slow|stress, refined by +axi_ready_pct, +axi_gap_pct,
-// +axi_lat_min, +axi_lat_max, +axi_interleave (read beats of different IDs interleaved).
+// Profile: +axi_profile=fast|default|slow|stress|lat8, refined by +axi_ready_pct,
+// +axi_gap_pct, +axi_lat_min, +axi_lat_max, +axi_interleave (read beats of different IDs
+// interleaved). lat8: always ready, no gaps, the first R beat of every read handshaken exactly
+// 8 AXI cycles after its AR handshake (fixed latency), the burst's beats back to back.
+// +perf_judge: a console line "PERF <name> <value> <unit> target <t>" with value below a
+// non-zero t counts in perf_below (the testbench fails the test on it).
 // +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
 // W beats are accepted only for a write address already accepted. drain_i stops accepting
 // new requests; idle_o is high when nothing is outstanding, balanced_o when every accepted
@@ -97,6 +101,8 @@ module wk_axi_mem_agent
   bit interleave;
   string fault;
   bit fault_done = 0;
+  bit perf_judge = 0;
+  int unsigned perf_below = 0;
   longint unsigned cycle = 0;
 
   burst_t aw_q[$];
@@ -160,6 +166,15 @@ module wk_axi_mem_agent
         lat_max = 150;
         interleave = 1;
       end
+      // A read whose AR handshake is at edge c has due = c + latency: its first R beat is
+      // driven after edge c + latency and handshaken at edge c + latency + 1.
+      "lat8": begin
+        ready_pct = 100;
+        gap_pct = 0;
+        lat_min = 7;
+        lat_max = 7;
+        interleave = 0;
+      end
       default: begin
         ready_pct = 70;
         gap_pct = 20;
@@ -174,6 +189,7 @@ module wk_axi_mem_agent
     if ($value$plusargs("axi_lat_max=%d", v)) lat_max = v;
     if ($value$plusargs("axi_interleave=%d", v)) interleave = v != 0;
     if (lat_max < lat_min) lat_max = lat_min;
+    perf_judge = $test$plusargs("perf_judge");
     if (ready_pct == 0) ready_pct = 1;
     if (!$value$plusargs("axi_slverr=%s", slverr)) slverr = "F0000000-F000FFFF";
     if (!$value$plusargs("axi_decerr=%s", decerr)) begin
@@ -250,6 +266,22 @@ module wk_axi_mem_agent
     endcase
   endfunction
 
+  // A PERF line below its target (the program prints the requirement's figure as target).
+  function automatic void judge_line(string line);
+    string name;
+    string unit;
+    longint unsigned value;
+    longint unsigned target;
+    if (!perf_judge || line.len() < 5 || line.substr(0, 4) != "PERF ") return;
+    if ($sscanf(line, "PERF %s %d %s target %d", name, value, unit, target) != 4) begin
+      $display("[axi mem] PERF line not understood: %s", line);
+      perf_below++;
+    end else if (target != 0 && value < target) begin
+      $display("[axi mem] %s %0d %s is below its target %0d", name, value, unit, target);
+      perf_below++;
+    end
+  endfunction
+
   function automatic void dev_write(longint unsigned off, logic [63:0] data, logic [7:0] strb);
     wk_irq_cmd_t cmd;
     case (int'(off))
@@ -258,6 +290,7 @@ module wk_axi_mem_agent
           if (strb[i]) begin
             if (data[8*i+:8] == 8'h0a) begin
               $display("[console] %s", console_line);
+              judge_line(console_line);
               console_line = "";
             end else begin
               console_line = {console_line, $sformatf("%c", data[8*i+:8])};

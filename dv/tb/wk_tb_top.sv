@@ -7,7 +7,8 @@
 // cycles in all, or +max_idle core cycles without a retirement. Then the AXI agent stops
 // accepting requests, must become idle with every request answered once, and the result is
 // printed as "[tb] TEST PASSED" or "[tb] TEST FAILED: <reason>" (exit status non-zero). A
-// raised bus-error interrupt fails the test unless +allow_bus_error is given.
+// raised bus-error interrupt fails the test unless +allow_bus_error is given, and with
+// +perf_judge a performance figure the program printed below its target fails it too.
 module wk_tb_top;
   import wk_tb_pkg::*;
   timeunit 1ps; timeprecision 1ps;
@@ -256,6 +257,10 @@ module wk_tb_top;
     @(posedge clk_axi);
     if (reason == "" && !axi_idle) reason = "AXI requests still outstanding after the drain";
     if (reason == "" && !axi_balanced) reason = "AXI requests and responses do not balance";
+    if (reason == "" && u_axi_mem.perf_below != 0) begin
+      reason = $sformatf("%0d performance figures below their targets (+perf_judge)",
+                         u_axi_mem.perf_below);
+    end
     if (reason == "" && bus_error_irq && !allow_bus_error) begin
       reason = "bus-error interrupt raised (+allow_bus_error accepts it)";
     end

@@ -158,10 +158,16 @@ test-top_$(1)_$(2): $$(WK_TB_BIN_$(1)) $(call WK_ELF,$(3))
 	  +spike_log=$(BUILD_DIR)/top_$(1)_$(2)/spike.log $(4))
 endef
 
-# Programs on the default AXI profile, then the special runs: the whole load/store and
-# error programs under the stress and slow profiles, and a reset under traffic.
+# Programs on the default AXI profile, then the special runs: the streaming-read kernel at a
+# fixed first-beat latency of 8 AXI cycles (AXI clock at half the core clock; its targets
+# judged on edge-application) and with an always-ready slave, the whole load/store and error
+# programs under the stress and slow profiles, and a reset under traffic.
+WK_STREAM_ARGS := +axi_profile=lat8 +axi_period_ps=5000
 define wk_top_tests
-$(foreach p,$(WK_PROGS) $(WK_TOP_ONLY),$(eval $(call wk_top_test,$(1),$(p),$(p),)))
+$(foreach p,$(filter-out perf_stream,$(WK_PROGS)) $(WK_TOP_ONLY),$(eval $(call \
+  wk_top_test,$(1),$(p),$(p),)))
+$(eval $(call wk_top_test,$(1),perf_stream,perf_stream,$(WK_STREAM_ARGS) \
+  $(if $(filter edge,$(1)),+perf_judge)))
 $(eval $(call wk_top_test,$(1),axi_stress_ldst,isa_ldst,+axi_profile=stress))
 $(eval $(call wk_top_test,$(1),axi_stress_mem,rand_mem_1,+axi_profile=stress))
 $(eval $(call wk_top_test,$(1),perf_stream_fast,perf_stream,+axi_profile=fast +axi_period_ps=5000))

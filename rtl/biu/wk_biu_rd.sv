@@ -1,10 +1,13 @@
 // wk_biu_rd: read side of the bus interface.
 // Arbitrates the read requesters (device read, page-table walkers, D-cache and I-cache line
-// fills) round-robin into one registered AR channel, assigns each its fixed AXI ID, and
+// fills) round-robin into the AR FIFO of the crossing, assigns each its fixed AXI ID, and
 // routes the registered R beats back by ID with their line quarter index or byte lane.
-// Latency: a granted request is in the AR register the next cycle; an R beat reaches its
-// requester one cycle after it leaves the crossing. R is always ready; fill beats and
-// responses have no ready and must be taken. One transaction per ID at a time.
+// Latency: a granted request is written into the crossing's AR FIFO at the edge of its grant
+// (the FIFO's entry is the AR register; its ready depends only on its own state, and the
+// FIFO holds ARVALID and its payload stable on the AXI side); an R beat reaches its requester
+// one cycle after it leaves the crossing. The offer toward the FIFO may change while the FIFO
+// is full. R is always ready; fill beats and responses have no ready and must be taken. One
+// transaction per ID at a time.
 module wk_biu_rd
   import wk_pkg::*;
 #(
@@ -133,8 +136,8 @@ module wk_biu_rd
       .gnt_o   (src_gnt)
   );
 
-  // The AR register takes a new request when it is empty or drains in this cycle.
-  assign ar_free = !biu_axi_ar_valid_o || axi_biu_ar_ready_i;
+  // The crossing's AR FIFO takes the granted request when it has room.
+  assign ar_free = axi_biu_ar_ready_i;
   assign ar_load = ar_free && (|src_gnt);
 
   always_comb begin : p_ar_mux
@@ -151,24 +154,9 @@ module wk_biu_rd
     assign mmu_biu_walk_ready_o[w] = ar_free && src_gnt[SRC_WALK0+w];
   end
 
-  // ---- AR output register -----------------------------------------------------------------
-  logic ar_valid_q;
-  wk_axi_ax_t ar_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ar_valid
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_free) begin
-      ar_valid_q <= ar_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_ar_data
-    if (ar_load) ar_q <= ar_next;
-  end
-
-  assign biu_axi_ar_valid_o = ar_valid_q;
-  assign biu_axi_ar_o = ar_q;
+  // ---- AR offer to the crossing ------------------------------------------------------------
+  assign biu_axi_ar_valid_o = |src_gnt;
+  assign biu_axi_ar_o = ar_next;
 
   // ---- Per-ID state -----------------------------------------------------------------------
   // busy: a transaction of this ID is outstanding. beat: quarter index of the next beat of a
@@ -260,6 +248,7 @@ module wk_biu_rd
     dev_rd_rsp_o.rdata = r_lane_data;
   end
 
-  assign rd_idle_o = !(|rd_busy_q) && !ar_valid_q && !r_valid_q;
+  // A request in the AR FIFO has its ID busy from the edge it was written.
+  assign rd_idle_o = !(|rd_busy_q) && !r_valid_q;
 
 endmodule

@@ -292,32 +292,46 @@ module wk_dc_mshr
     end
   end
 
-  // ---- Fill writes: the lowest arrived, unwritten beat of an MSHR whose victim is evicted
+  // ---- Fill writes: the lowest arrived, unwritten beat of an MSHR whose victim is evicted;
+  // when none waits, the bus beat of this cycle is written in its arrival cycle (from the bus
+  // interface's R register), if its MSHR may write and the beat has no error.
+  logic            fw_buf;
+  logic [IdxW-1:0] fw_buf_idx;
+  logic [     1:0] fw_buf_beat;
+  logic            fw_bus;
+  logic [IdxW-1:0] bus_idx;
   logic            fw_valid;
   logic [IdxW-1:0] fw_idx;
   logic [     1:0] fw_beat;
 
   always_comb begin
-    fw_valid = 1'b0;
-    fw_idx   = '0;
-    fw_beat  = '0;
+    fw_buf      = 1'b0;
+    fw_buf_idx  = '0;
+    fw_buf_beat = '0;
     for (int unsigned m = MSHRS; m > 0; m--) begin
       for (int unsigned j = 4; j > 0; j--) begin
         if (valid_q[m-1] && phase_q[m-1] == PH_FILL && !vneed_q[m-1] && err_q[m-1] == 4'h0
             && arrived_q[m-1][j-1] && !written_q[m-1][j-1]) begin
-          fw_valid = 1'b1;
-          fw_idx   = IdxW'(m - 1);
-          fw_beat  = 2'(j - 1);
+          fw_buf      = 1'b1;
+          fw_buf_idx  = IdxW'(m - 1);
+          fw_buf_beat = 2'(j - 1);
         end
       end
     end
   end
 
+  assign bus_idx = IdxW'(biu_dc_rd_beat_i.mshr);
+  assign fw_bus = !fw_buf && biu_dc_rd_valid_i && valid_q[bus_idx] && phase_q[bus_idx] == PH_FILL
+      && !vneed_q[bus_idx] && (err_q[bus_idx] == 4'h0) && !biu_dc_rd_beat_i.err;
+  assign fw_valid = fw_buf || fw_bus;
+  assign fw_idx = fw_buf ? fw_buf_idx : bus_idx;
+  assign fw_beat = fw_buf ? fw_buf_beat : biu_dc_rd_beat_i.beat;
+
   assign fill_valid_o = fw_valid;
-  assign fill_set_o   = set_q[fw_idx];
-  assign fill_way_o   = way_q[fw_idx];
-  assign fill_beat_o  = fw_beat;
-  assign fill_data_o  = buf_q[fw_idx][fw_beat];
+  assign fill_set_o = set_q[fw_idx];
+  assign fill_way_o = way_q[fw_idx];
+  assign fill_beat_o = fw_beat;
+  assign fill_data_o = fw_buf ? buf_q[fw_buf_idx][fw_buf_beat] : biu_dc_rd_beat_i.data;
 
   // ---- Fill events: the bus beat, else one beat copied from the write-back buffer
   logic            bus_beat;

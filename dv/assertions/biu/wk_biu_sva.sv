@@ -1,5 +1,6 @@
 // wk_biu_sva: checker bound into wk_biu.
-// Handshake rules on the channels toward the crossing, one transaction per ID, responses
+// Handshake rules on the channels toward the crossing (AR: held, its payload may change while
+// the FIFO is full), one transaction per ID, responses
 // only for outstanding IDs, and the write engine's beat count.
 module wk_biu_sva
   import wk_pkg::*;
@@ -42,11 +43,12 @@ module wk_biu_sva
     end
   end
 
-  a_ar_stable :
+  // The AR offer goes from the arbiter straight into the crossing's FIFO: while the FIFO is
+  // full a requester nearer the arbiter's pointer may take the offer over, but some request
+  // stays offered (every requester holds its request until accepted).
+  a_ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      biu_axi_ar_valid_o && !axi_biu_ar_ready_i |=> biu_axi_ar_valid_o && $stable(
-      biu_axi_ar_o
-  ));
+      biu_axi_ar_valid_o && !axi_biu_ar_ready_i |=> biu_axi_ar_valid_o);
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       biu_axi_aw_valid_o && !axi_biu_aw_ready_i |=> biu_axi_aw_valid_o && $stable(

@@ -1,51 +1,70 @@
-/* Streaming read bandwidth: one 8-byte load per 64-byte line over memory that no run reads
- * twice, eight independent loads per loop iteration (no load's address or use depends on
- * another load), so every load is a D-cache miss and the misses can fill every MSHR. The
- * memory lies above the program image and the stack (from _end, rounded up to 4 KiB): the
- * program never writes it and it reads zero, so the lines it evicts are clean.
+/* Streaming read bandwidth: a kernel that loads every 8-byte word of a 128 KiB buffer (four
+ * times the edge-application D-cache, 32 times the sensor-gateway one) in address order and
+ * sums it, eight loads per 64-byte line into four sums. The buffer holds the word index i at
+ * word i (assembled into .data), so the sum is known: N * (N - 1) / 2.
  *
- * After a warm-up run of LINES lines the program times a run of LINES and one of 2 * LINES
- * lines with mcycle, each over new lines; their difference is LINES lines without the fixed
- * costs. It prints the read bandwidth used, as bytes per core cycle over the 8 bytes per core
- * cycle of the 128-bit AXI port at half the core clock (x1000), with the requirement's target
- * of 80 %. mhpmcounter3 counts the D-cache misses of the timed runs (misses per line, x1000;
- * 1000 when every load misses as intended).
- *
- * Misses in flight: a dependent chase over new lines (each load's address is computed from
- * the previous load's data) gives the latency of one miss to its use, W cycles. By Little's
- * law the misses in flight of the stream are about W over the cycles per line of the stream
- * (x1000); the latency under load is at least W, so this estimates the occupancy from below.
- * The AXI clock of the run must be half the core clock for the bandwidth figure to hold. */
+ * The first WARM_LINES lines are read untimed (code, branch predictors, the prefetcher's
+ * stream); the remaining TIMED_LINES lines are timed with mcycle, and the hpm counters count
+ * over the same span:
+ *   mhpmcounter3  EVT_DCACHE_MISS   demand misses that allocated an MSHR
+ *   mhpmcounter4  EVT_DC_MSHR_OCC   sum over the cycles of the busy read MSHRs
+ *   mhpmcounter5  EVT_DC_PF_ISSUE   line prefetches issued
+ *   mhpmcounter6  EVT_DC_PF_HIT     first demand uses of prefetched lines
+ * Printed (PERF lines; the target is the requirement's figure, 0 where there is none):
+ *   stream_axi_read_use       bytes read per core cycle over the 8 bytes per core cycle of the
+ *                             128-bit AXI port at half the core clock, x1000, target 800
+ *                             (valid only for a run with the AXI clock at half the core clock)
+ *   stream_misses_in_flight   mean busy read MSHRs (occupancy counter over cycles), x1000,
+ *                             target 3500 (four misses in flight: 3.5 of the four MSHRs)
+ *   stream_cycles_per_line    x1000; stream_line_reads_per_line (misses and prefetches per
+ *                             timed line, x1000); stream_prefetch_hits_per_line (x1000)
+ * The testbench judges the targets only on the run that asks for it (+perf_judge). */
 #include "wk_test.h"
 
-#define LINES 512
-#define CHASE 64
 #define LINE_BYTES 64
-#define GROUP 8
+#define BUF_BYTES (128 * 1024)
+#define BUF_WORDS (BUF_BYTES / 8)
+#define BUF_LINES (BUF_BYTES / LINE_BYTES)
+#define WARM_LINES 128
+#define TIMED_LINES (BUF_LINES - WARM_LINES)
 #define EVT_DCACHE_MISS 6
+#define EVT_DC_PF_ISSUE 15
+#define EVT_DC_PF_HIT 16
+#define EVT_DC_MSHR_OCC 17
+/* N * (N - 1) / 2 for N = BUF_WORDS */
+#define BUF_SUM (BUF_WORDS * (BUF_WORDS - 1) / 2)
 
   .section .rodata
 name_cyc:
   .string "stream_cycles"
-name_bpc:
-  .string "stream_bytes_per_cycle"
+name_cpl:
+  .string "stream_cycles_per_line"
 name_use:
   .string "stream_axi_read_use"
-name_miss:
-  .string "stream_dcache_misses_per_line"
-name_lat:
-  .string "stream_miss_latency"
 name_mif:
   .string "stream_misses_in_flight"
+name_rd:
+  .string "stream_line_reads_per_line"
+name_pfh:
+  .string "stream_prefetch_hits_per_line"
 unit_cyc:
   .string "cycles"
 unit_x1000:
   .string "x1000"
 
+  .data
+  .balign 4096
+buf:
+  .set wk_word, 0
+  .rept BUF_WORDS
+  .dword wk_word
+  .set wk_word, wk_word + 1
+  .endr
+
   .text
   .globl main
 main:
-  addi sp, sp, -64
+  addi sp, sp, -80
   sd ra, 0(sp)
   sd s0, 8(sp)
   sd s1, 16(sp)
@@ -53,108 +72,91 @@ main:
   sd s3, 32(sp)
   sd s4, 40(sp)
   sd s5, 48(sp)
+  sd s6, 56(sp)
+  sd s7, 64(sp)
   li t0, EVT_DCACHE_MISS
   csrw mhpmevent3, t0
-  /* s4: the next unread line, from _end rounded up to 4 KiB. */
-  la s4, _end
-  li t0, 4095
-  add s4, s4, t0
-  srli s4, s4, 12
-  slli s4, s4, 12
-  /* Warm-up run. */
-  mv a0, s4
-  li a1, LINES / GROUP
+  li t0, EVT_DC_MSHR_OCC
+  csrw mhpmevent4, t0
+  li t0, EVT_DC_PF_ISSUE
+  csrw mhpmevent5, t0
+  li t0, EVT_DC_PF_HIT
+  csrw mhpmevent6, t0
+  /* Untimed lines, then the timed ones; the sum (a2) runs over both. */
+  la a0, buf
+  li t0, WARM_LINES * LINE_BYTES
+  add a1, a0, t0
+  li a2, 0
   call stream
-  mv s4, a0
-  /* Run of LINES lines: cycles in s1, misses in s2. */
-  csrr s2, mhpmcounter3
-  mv a0, s4
-  li a1, LINES / GROUP
   csrr s0, mcycle
+  csrr s2, mhpmcounter3
+  csrr s3, mhpmcounter4
+  csrr s4, mhpmcounter5
+  csrr s5, mhpmcounter6
+  la a1, buf
+  li t0, BUF_BYTES
+  add a1, a1, t0
   call stream
   csrr s1, mcycle
   csrr t1, mhpmcounter3
-  mv s4, a0
+  csrr t2, mhpmcounter4
+  csrr t3, mhpmcounter5
+  csrr t4, mhpmcounter6
   sub s1, s1, s0
   sub s2, t1, s2
-  /* Run of 2 * LINES lines; the differences are LINES lines. */
-  csrr s3, mhpmcounter3
-  mv a0, s4
-  li a1, 2 * LINES / GROUP
-  csrr s0, mcycle
-  call stream
-  csrr t0, mcycle
-  csrr t1, mhpmcounter3
-  mv s4, a0
-  sub t0, t0, s0
-  sub s1, t0, s1
-  sub t1, t1, s3
-  sub s2, t1, s2
-  /* Dependent chase: a warm-up run of CHASE lines, then runs of CHASE and 2 * CHASE lines;
-     the difference of their cycles (s5) is CHASE dependent misses. */
-  mv a0, s4
-  li a1, CHASE
-  call chase
-  li a1, CHASE
-  csrr s0, mcycle
-  call chase
-  csrr s5, mcycle
-  sub s5, s5, s0
-  li a1, 2 * CHASE
-  csrr s0, mcycle
-  call chase
-  csrr t0, mcycle
-  sub t0, t0, s0
-  sub s5, t0, s5
+  sub s3, t2, s3
+  sub s4, t3, s4
+  sub s5, t4, s5
+  /* The sum of every word. */
+  li t0, BUF_SUM
+  CHECK_REG a2, t0, 1
   la a0, name_cyc
   mv a1, s1
   la a2, unit_cyc
   li a3, 0
   call wk_report
-  /* Bytes per cycle (x1000): 1000 * 64 * LINES / cycles, rounded. */
-  li t0, 1000 * LINE_BYTES * LINES
-  srli a1, s1, 1
-  add a1, a1, t0
-  divu a1, a1, s1
-  la a0, name_bpc
+  /* Cycles per line (x1000). */
+  li t0, 1000
+  mul a1, s1, t0
+  li t0, TIMED_LINES
+  divu a1, a1, t0
+  la a0, name_cpl
   la a2, unit_x1000
-  li a3, 6400
+  li a3, 0
   call wk_report
-  /* Use of the 8 bytes per cycle (x1000): 1000 * 8 * LINES / cycles, rounded. */
-  li t0, 1000 * (LINE_BYTES / 8) * LINES
-  srli a1, s1, 1
-  add a1, a1, t0
-  divu a1, a1, s1
+  /* AXI read use (x1000): 1000 * 8 cycles per line at full use * lines / cycles. */
+  li t0, 1000 * (LINE_BYTES / 8) * TIMED_LINES
+  divu a1, t0, s1
   la a0, name_use
   la a2, unit_x1000
   li a3, 800
   call wk_report
+  /* Mean busy read MSHRs (x1000): occupancy sum / cycles. */
   li t0, 1000
-  mul a1, s2, t0
-  li t0, LINES
-  divu a1, a1, t0
-  la a0, name_miss
+  mul a1, s3, t0
+  divu a1, a1, s1
+  la a0, name_mif
   la a2, unit_x1000
-  li a3, 1000
+  li a3, 3500
   call wk_report
-  /* Latency of one dependent miss (x1000). */
+  /* Line reads (demand misses and prefetches) per timed line (x1000). */
+  add a1, s2, s4
   li t0, 1000
-  mul a1, s5, t0
-  li t0, CHASE
+  mul a1, a1, t0
+  li t0, TIMED_LINES
   divu a1, a1, t0
-  la a0, name_lat
+  la a0, name_rd
   la a2, unit_x1000
   li a3, 0
   call wk_report
-  /* Misses in flight (x1000): W / (cycles / LINES) = 1000 * s5 * LINES / (CHASE * s1). */
-  li t0, 1000 * LINES
+  /* Prefetched lines used by demand per timed line (x1000). */
+  li t0, 1000
   mul a1, s5, t0
-  li t0, CHASE
-  mul t0, t0, s1
+  li t0, TIMED_LINES
   divu a1, a1, t0
-  la a0, name_mif
+  la a0, name_pfh
   la a2, unit_x1000
-  li a3, 4000
+  li a3, 0
   call wk_report
   ld ra, 0(sp)
   ld s0, 8(sp)
@@ -163,32 +165,38 @@ main:
   ld s3, 32(sp)
   ld s4, 40(sp)
   ld s5, 48(sp)
-  addi sp, sp, 64
+  ld s6, 56(sp)
+  ld s7, 64(sp)
+  addi sp, sp, 80
   li a0, 0
   ret
 
-/* stream(a0 = first line, a1 = groups of 8 lines): returns the line after the last in a0. The
-   eight loads write eight registers that nothing reads. */
+/* stream(a0 = first line, a1 = end, a2 = sum): adds every word of [a0, a1) to a2; returns
+   a0 = a1. Eight loads per line into four sums, so no add waits on more than two loads. */
 stream:
-  ld t0, 0 * LINE_BYTES(a0)
-  ld t1, 1 * LINE_BYTES(a0)
-  ld t2, 2 * LINE_BYTES(a0)
-  ld t3, 3 * LINE_BYTES(a0)
-  ld t4, 4 * LINE_BYTES(a0)
-  ld t5, 5 * LINE_BYTES(a0)
-  ld a6, 6 * LINE_BYTES(a0)
-  ld a7, 7 * LINE_BYTES(a0)
-  addi a0, a0, GROUP * LINE_BYTES
-  addi a1, a1, -1
-  bnez a1, stream
-  ret
-
-/* chase(a0 = first line, a1 = lines): each load's address is the previous load's data (zero)
-   plus the next line; returns the line after the last in a0. */
-chase:
+  li t5, 0
+  li t6, 0
+  li a3, 0
+1:
   ld t0, 0(a0)
+  ld t1, 8(a0)
+  ld t2, 16(a0)
+  ld t3, 24(a0)
+  ld t4, 32(a0)
+  ld a4, 40(a0)
+  ld a5, 48(a0)
+  ld a6, 56(a0)
+  add a2, a2, t0
+  add t5, t5, t1
+  add t6, t6, t2
+  add a3, a3, t3
+  add a2, a2, t4
+  add t5, t5, a4
+  add t6, t6, a5
+  add a3, a3, a6
   addi a0, a0, LINE_BYTES
-  add a0, a0, t0
-  addi a1, a1, -1
-  bnez a1, chase
+  bne a0, a1, 1b
+  add a2, a2, t5
+  add t6, t6, a3
+  add a2, a2, t6
   ret
