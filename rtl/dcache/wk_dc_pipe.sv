@@ -460,6 +460,7 @@ module wk_dc_pipe
 
   // ---- M3: outcome of an LSU access
   logic                      m3_match;
+  logic                      victim_drop;  // the allocation invalidates its clean victim
   logic                      accept_ok;
   logic                      alloc;
   logic                      write_hit;
@@ -519,8 +520,10 @@ module wk_dc_pipe
 
   // ---- M3: outcome of a prefetch. A line present in its set or its alias set, or held by an
   // MSHR, needs nothing. Otherwise the prefetch takes a free MSHR, but the last free one only
-  // while no demand miss waits for an MSHR: from a demand access answered DC_FULL until the
-  // next demand allocation (dm_wait_q). Without an MSHR the prefetcher offers the line again.
+  // while no demand miss waits for an MSHR (dm_wait_q): from a demand access answered DC_FULL
+  // until the next demand allocation, or until an MSHR has been free for DmKeep cycles without
+  // one (the refused access went elsewhere: it was flushed, or it matched a line in flight).
+  // Without an MSHR the prefetcher offers the line again.
   logic pf_alloc;
   logic pf_mshr_ok;
   logic dm_wait_q;
@@ -531,10 +534,23 @@ module wk_dc_pipe
   assign dm_wait_o  = dm_wait_q;
   assign pf_retry_o = m3_pf && !hit && !alias_hit && !m3_match && !pf_mshr_ok;
 
+  localparam int unsigned DmKeep = 8;  // the LSU offers a refused access again within it
+  logic [3:0] dm_keep_q;  // cycles an MSHR has been free while dm_wait_q
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) dm_wait_q <= 1'b0;
-    else if (m3_lsu && alloc) dm_wait_q <= 1'b0;
-    else if (m3_lsu && outcome == DC_FULL) dm_wait_q <= 1'b1;
+    if (!rst_ni) begin
+      dm_wait_q <= 1'b0;
+      dm_keep_q <= '0;
+    end else if (m3_lsu && alloc) begin
+      dm_wait_q <= 1'b0;
+      dm_keep_q <= '0;
+    end else if (m3_lsu && outcome == DC_FULL) begin
+      dm_wait_q <= 1'b1;
+      dm_keep_q <= '0;
+    end else if (dm_wait_q && mshr_free_i) begin
+      dm_wait_q <= (dm_keep_q != 4'(DmKeep - 1));
+      dm_keep_q <= dm_keep_q + 4'd1;
+    end
   end
 
   assign dc_lsu_rsp_m3_o.valid = m3_lsu;
@@ -552,7 +568,11 @@ module wk_dc_pipe
   assign alloc_o = (m3_lsu && alloc) || pf_alloc;
   assign alloc_crit_o = m3_pa_q[5:0];
   assign alloc_way_o = victim_way_i;
-  assign alloc_vneed_o = victim_valid_i;
+  // A clean victim is invalidated at the allocation (no accepted write can dirty it later: an
+  // accepted write sets the dirty bit at its own M3, before this one, and a write behind this
+  // access sees the way invalid at its M3); only a dirty victim needs the eviction op.
+  assign alloc_vneed_o = victim_valid_i && st_dirty_i[victim_way_i];
+  assign victim_drop = alloc_o && victim_valid_i && !st_dirty_i[victim_way_i];
   assign alloc_priv_o = m3_req_q.priv;
   assign alloc_alias_o = alias_hit;
   assign alloc_alias_way_o = alias_way;
@@ -624,9 +644,10 @@ module wk_dc_pipe
   assign wbb_push_line_o = victim_line;
   assign wbb_push_data_o = line_data;
 
-  assign valid_clr_o = m3_evict && line_valid && tag_ok && !(line_dirty && wbb_dup_i);
+  assign valid_clr_o = (m3_evict && line_valid && tag_ok && !(line_dirty && wbb_dup_i))
+      || victim_drop;
   assign valid_clr_set_o = m3_set_q;
-  assign valid_clr_way_o = m3_way_q;
+  assign valid_clr_way_o = m3_evict ? m3_way_q : victim_way_i;
 
   assign evict_done_o = m3_evict;
   assign evict_done_idx_o = m3_mshr_q;

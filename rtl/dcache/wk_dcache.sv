@@ -14,7 +14,7 @@ module wk_dcache
     parameter int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS,
     parameter int unsigned WBB = wk_cfg_pkg::WBB_ENTRIES,
     parameter int unsigned PF_STREAMS = 4,  // streams the prefetcher tracks
-    parameter int unsigned PF_DIST = 4  // lines a prefetch runs ahead of demand at most
+    parameter int unsigned PF_DIST = 8  // lines a prefetch runs ahead of demand at most
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,

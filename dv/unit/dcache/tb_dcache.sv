@@ -29,6 +29,8 @@ module tb_dcache;
   // 80 % of the R channel (0.2 lines per cycle) only if a read takes at most 4 / 0.2 = 20
   // cycles from AR to its last beat, which is 16 cycles of latency and four beats.
   localparam int unsigned StreamLatFigure = 16;
+  localparam int unsigned StreamLatPf = 8;
+  longint unsigned stream_fresh = StreamBase;  // first page no stream has read
   localparam int unsigned StreamLat[7] = '{0, 2, 4, 6, 8, 12, 32};
 
   // ---------------------------------------------------------------------------------------
@@ -379,6 +381,7 @@ module tb_dcache;
       .csr_rob_o             (),
       .csr_rob_trap_pc_o     (),
       .evt_csr_events_i      (dc_evt),
+      .evt_csr_occ_i         (dc_occ),
       .biu_csr_buserr_valid_i(biu_csr_buserr_valid),
       .biu_csr_buserr_resp_i (biu_csr_buserr_resp),
       .biu_csr_buserr_id_i   (biu_csr_buserr_id),
@@ -466,6 +469,14 @@ module tb_dcache;
     obs.buserr_resp = biu_csr_buserr_resp;
     obs.buserr_id = biu_csr_buserr_id;
     obs.buserr_addr = biu_csr_buserr_addr;
+    obs.pf_en = dc_pf_en;
+    obs.pf_alloc = u_dcache.alloc && u_dcache.alloc_pf;
+    obs.pf_idx = DCACHE_MSHR_W'(u_dcache.mshr_free_idx);
+    obs.pf_pa = u_dcache.u_pipe.m3_pa_q;
+    obs.pf_vidx = {u_dcache.u_pipe.m3_set_q, u_dcache.u_pipe.m3_pa_q[LINE_OFF_W-1:0]};
+    obs.pf_priv = u_dcache.u_pipe.m3_req_q.priv;
+    obs.pf_kept = u_dcache.u_pipe.pf_retry_o;
+    obs.occ = dc_occ;
   end
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -595,6 +606,8 @@ module tb_dcache;
       side.rate_pct = tb_rng.chance(25) ? 0 : tb_rng.range(2, 30);
       dev.enable = 1;
       side.enable = 1;
+      // the stream prefetcher on in most chunks, switched in between (its enable bit)
+      dc_pf_en = tb_rng.chance(70);
       lsu.ops_left += chunk;
       while (lsu.ops_left > 0) @(posedge clk_core);
       if (tb_rng.chance(30)) lsu.clean_wanted = 1;
@@ -681,10 +694,13 @@ module tb_dcache;
   // the load queue, offered oldest first every cycle, no other requester. Returns the R channel
   // use by the D-cache in percent and the mean line reads in flight x100 (AXI port), and the
   // mean busy MSHRs x100 (the cache's answers).
-  task automatic stream(int unsigned lat, longint unsigned stride, int unsigned lines,
+  task automatic stream(int unsigned lat, longint signed stride, int unsigned lines, bit pf,
                         output int unsigned bw_pct, output int unsigned open_x100,
                         output int unsigned occ_x100, output int unsigned occ_max);
     longint unsigned axi_span;
+    longint unsigned pf_before;
+    longint unsigned abs_stride;
+    abs_stride = stride < 0 ? 64'(-stride) : 64'(stride);
     profile_locked = 1;
     axi_clk_nominal = 1;
     profile.name = "stream";
@@ -702,8 +718,13 @@ module tb_dcache;
     lsu.oldest_pct = 100;
     lsu.kill_pct = 0;
     stim.stream_mode = 1;
-    stim.stream_stride = stride;
-    stim.stream_pa = line_of(stim.stream_pa + 64'h1000);
+    stim.stream_stride = 64'(stride);
+    // fresh lines: pages no stream has read, started at the top for a descending stream
+    stim.stream_pa = stream_fresh;
+    if (stride < 0) stim.stream_pa += 64'(lines) * 64 - 64'(abs_stride);
+    stream_fresh += 64'(lines) * 64 + 64'h2000;
+    dc_pf_en = pf;
+    pf_before = lsu.n_pf_alloc;
     bw_started = 0;
     bw_beats = 0;
     bw_open = 0;
@@ -714,22 +735,27 @@ module tb_dcache;
     lsu.occ_max = 0;
     bw_on = 1;
     lsu.measure = 1;
-    lsu.ops_left = 64'(lines) * 64 / stride;
+    lsu.ops_left = 64'(lines) * 64 / abs_stride;
     while (!lsu.idle() || lsu.ops_left > 0) @(posedge clk_core);
     lsu.measure = 0;
+    dc_pf_en = 1'b0;
     core_cycles(20);
     bw_on = 0;
     stim.stream_mode = 0;
+    if (!pf && lsu.n_pf_alloc != pf_before) lsu.fail("stream: a prefetch with the prefetcher off");
+    if (pf && lsu.n_pf_alloc == pf_before && MSHRS > 1) lsu.fail("stream: no prefetch");
     axi_span = bw_last - bw_first + 1;
     bw_pct = int'(bw_beats * 100 / axi_span);
     open_x100 = int'((bw_open_sum_last - bw_open_sum_first) * 100 / axi_span);
     occ_x100 = int'(lsu.occ_sum * 100 / (lsu.occ_cycles == 0 ? 1 : lsu.occ_cycles));
     occ_max = lsu.occ_max;
-    if (bw_beats != 64'(lines) * 4) begin
+    // prefetches may read up to PfDist lines past the stream's end, inside its page
+    if (bw_beats < 64'(lines) * 4 || bw_beats > 64'(lines + (pf ? 8 : 0)) * 4) begin
       lsu.fail($sformatf("stream: %0d R beats for %0d line fills", bw_beats, lines));
     end
-    $display("[dcache tb] stream latency %0d stride %0d: %0d beats in %0d AXI cycles, reads in",
-             lat, stride, bw_beats, axi_span);
+    $display("[dcache tb] stream latency %0d stride %0d prefetch %0d: %0d beats in %0d AXI", lat,
+             stride, pf, bw_beats, axi_span);
+    $display("[dcache tb]   cycles, %0d prefetches", lsu.n_pf_alloc - pf_before);
     $display("[dcache tb]   flight %0d.%02d (max %0d), busy MSHRs %0d.%02d (max %0d)",
              open_x100 / 100, open_x100 % 100, bw_open_max, occ_x100 / 100, occ_x100 % 100,
              occ_max);
@@ -744,7 +770,7 @@ module tb_dcache;
     int unsigned occ_max;
     int lat_80 = -1;
     // The requirement's streaming read: every line missed.
-    stream(StreamLatFigure, 64, 512, bw, open, occ, occ_max);
+    stream(StreamLatFigure, 64, 512, 0, bw, open, occ, occ_max);
     $display("FIGURE dc_stream_rd_bw_pct %0d", bw);
     $display("FIGURE dc_stream_misses_in_flight_x100 %0d", open);
     $display("FIGURE dc_stream_misses_in_flight_max %0d", bw_open_max);
@@ -752,16 +778,30 @@ module tb_dcache;
     // The same at other slave latencies: the longest at which the R channel use reaches 80 %,
     // and with every double word loaded (eight loads per line).
     foreach (StreamLat[i]) begin
-      stream(StreamLat[i], 64, 256, bw, open, occ, occ_max);
+      stream(StreamLat[i], 64, 256, 0, bw, open, occ, occ_max);
       $display("FIGURE dc_stream_lat%0d_rd_bw_pct %0d", StreamLat[i], bw);
       $display("FIGURE dc_stream_lat%0d_misses_in_flight_x100 %0d", StreamLat[i], open);
       $display("FIGURE dc_stream_lat%0d_mshr_busy_x100 %0d", StreamLat[i], occ);
       if (bw >= 80 && (lat_80 < 0 || int'(StreamLat[i]) > lat_80)) lat_80 = int'(StreamLat[i]);
     end
     $display("FIGURE dc_stream_max_lat_80pct %0d", lat_80);
-    stream(StreamLatFigure, 8, 256, bw, open, occ, occ_max);
+    stream(StreamLatFigure, 8, 256, 0, bw, open, occ, occ_max);
     $display("FIGURE dc_stream_dw_rd_bw_pct %0d", bw);
     $display("FIGURE dc_stream_dw_misses_in_flight_x100 %0d", open);
+    // The same with the stream prefetcher: every double word, ascending and descending, at
+    // the top-level kernel's latency (8) and at 16; then ascending with the prefetcher off.
+    stream(StreamLatPf, 8, 256, 1, bw, open, occ, occ_max);
+    $display("FIGURE dc_stream_pf_lat%0d_rd_bw_pct %0d", StreamLatPf, bw);
+    $display("FIGURE dc_stream_pf_lat%0d_misses_in_flight_x100 %0d", StreamLatPf, open);
+    $display("FIGURE dc_stream_pf_lat%0d_mshr_busy_x100 %0d", StreamLatPf, occ);
+    stream(StreamLatPf, -8, 256, 1, bw, open, occ, occ_max);
+    $display("FIGURE dc_stream_pf_desc_lat%0d_rd_bw_pct %0d", StreamLatPf, bw);
+    $display("FIGURE dc_stream_pf_desc_lat%0d_mshr_busy_x100 %0d", StreamLatPf, occ);
+    stream(StreamLatFigure, 8, 256, 1, bw, open, occ, occ_max);
+    $display("FIGURE dc_stream_pf_lat%0d_rd_bw_pct %0d", StreamLatFigure, bw);
+    $display("FIGURE dc_stream_pf_lat%0d_mshr_busy_x100 %0d", StreamLatFigure, occ);
+    stream(StreamLatPf, 8, 128, 0, bw, open, occ, occ_max);
+    $display("FIGURE dc_stream_pf_off_lat%0d_rd_bw_pct %0d", StreamLatPf, bw);
     $display("FIGURE dc_clean_one_dirty_first_wb_cycles %0d", fig_clean_first_wb);
     $display("FIGURE dc_clean_no_dirty_cycles %0d", fig_clean_empty);
   endtask

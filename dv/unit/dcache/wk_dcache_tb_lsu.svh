@@ -128,6 +128,31 @@ class wk_dcache_tb_lsu;
   bit amo_in_m4 = 0;  // an AMO was accepted at M3 in the previous cycle
   bit amo_accepted = 0;
   // MSHR occupancy (MSHRs the answers say are busy), summed per core cycle while measuring
+  // Stream prefetcher (data cache section): the rules the model checks on each prefetch
+  // allocation. A prefetch takes the lowest free MSHR for a line no MSHR holds, at most
+  // PfDist lines from a demand line of the same 4 KiB page (so never across a page boundary
+  // demand has not crossed), with the first beat of its walk as critical offset (0 or 0x30),
+  // and the last free MSHR only while no demand access waits for one (dm_wait: answered
+  // DC_FULL since the last demand allocation, for at most DmKeep cycles with an MSHR free);
+  // none a few cycles after the enable went low.
+  localparam int unsigned PfDist = 8;
+  localparam int unsigned PfHist = 64;
+  localparam int unsigned PfOffSlack = 3;  // ops already in M2 or M3 at the disable
+  bit pf_mshr[MSHRS];
+  bit dm_wait = 0;
+  localparam int unsigned DmKeep = 8;
+  int unsigned dm_keep = 0;
+  bit dm_touched = 0;  // an M3 answer of this cycle set or cleared dm_wait
+  int unsigned pf_nfree_start = 0;
+  int unsigned pf_off_cycles = PfOffSlack + 1;
+  longint unsigned dm_hist[$];
+  longint unsigned n_pf_alloc = 0;
+  longint unsigned n_pf_issue_evt = 0;
+  longint unsigned n_pf_hit_evt = 0;
+  longint unsigned n_pf_kept_last = 0;  // a prefetch refused the last MSHR for a waiting demand
+  longint unsigned n_pf_page_end = 0;  // a prefetch of the last or first line of a page
+  longint unsigned n_pf_desc = 0;  // a descending prefetch (critical offset 0x30)
+
   bit measure = 0;
   longint unsigned occ_sum = 0;
   longint unsigned occ_cycles = 0;
@@ -182,6 +207,10 @@ class wk_dcache_tb_lsu;
     m2_kill = 0;
     m3_killed = 0;
     for (int m = 0; m < MSHRS; m++) mshr_active[m] = 0;
+    for (int m = 0; m < MSHRS; m++) pf_mshr[m] = 0;
+    dm_wait = 0;
+    dm_keep = 0;
+    dm_hist.delete();
     avail_expected = 1;
     resident_set.delete();
     req_valid = 0;
@@ -352,6 +381,87 @@ class wk_dcache_tb_lsu;
     end
   endfunction
 
+  // The prefetch allocation of this cycle (the prefetch op in M3, so no LSU access is there),
+  // the occupancy count and the enable. Uses the model's state at the start of the cycle.
+  local function void pf_process(tb_dc_obs_t o);
+    int unsigned busy = 0;
+    int unsigned nfree;
+    int m;
+    longint unsigned l;
+    bit near = 0;
+    for (int k = 0; k < MSHRS; k++) if (mshr_active[k]) busy++;
+    nfree = MSHRS - busy;
+    pf_nfree_start = nfree;
+    dm_touched = 0;
+    // The occupancy count is registered state: the MSHRs busy at the start of the cycle.
+    if (int'(o.occ) != int'(busy)) begin
+      fail($sformatf("MSHR occupancy count %0d, the model has %0d busy", o.occ, busy));
+    end
+    if (o.events[EVT_DC_MSHR_OCC] != (busy != 0)) fail("EVT_DC_MSHR_OCC bit against the count");
+    if (o.events[EVT_DC_PF_ISSUE] != o.pf_alloc) fail("EVT_DC_PF_ISSUE without an allocation");
+    if (o.events[EVT_DC_PF_ISSUE]) n_pf_issue_evt++;
+    if (o.events[EVT_DC_PF_HIT]) n_pf_hit_evt++;
+    if (o.pf_kept && dm_wait && nfree == 1) n_pf_kept_last++;
+    pf_off_cycles = o.pf_en ? 0 : pf_off_cycles + 1;
+    if (!o.pf_alloc) return;
+    if (m3_op != null && !m3_killed) fail("prefetch allocation with an LSU access in M3");
+    m = int'(o.pf_idx);
+    l = 64'(o.pf_pa) >> LINE_OFF_W;
+    if (pf_off_cycles > PfOffSlack) fail("prefetch allocation with the prefetcher disabled");
+    if (m >= MSHRS || mshr_active[m] || m != lowest_free()) begin
+      fail($sformatf("prefetch allocates MSHR %0d, lowest free is %0d", m, lowest_free()));
+    end
+    if (own_mshr(l << LINE_OFF_W) >= 0) begin
+      fail($sformatf("prefetch of line %h, which MSHR %0d holds", l, own_mshr(l << LINE_OFF_W)));
+    end
+    if (dm_wait && nfree < 2) begin
+      fail("prefetch took the last free MSHR while a demand miss waits for one");
+    end
+    foreach (dm_hist[i]) begin
+      if ((dm_hist[i] >> 6) == (l >> 6) && (dm_hist[i] + 64'(PfDist) >= l)
+          && (l + 64'(PfDist) >= dm_hist[i])) begin
+        near = 1;
+      end
+    end
+    if (!near) begin
+      fail($sformatf("prefetch of line %h: no demand line of its page within %0d lines", l, PfDist
+           ));
+    end
+    if (o.pf_pa[LINE_OFF_W-1:0] != 6'h00 && o.pf_pa[LINE_OFF_W-1:0] != 6'h30) begin
+      fail($sformatf("prefetch critical offset %h", o.pf_pa[LINE_OFF_W-1:0]));
+    end
+    if (o.pf_pa[LINE_OFF_W-1:0] == 6'h30) n_pf_desc++;
+    if (l[5:0] == 6'h3F || l[5:0] == 6'h00) n_pf_page_end++;
+    if (m < MSHRS) begin
+      mshr_active[m] = 1;
+      mshr_line[m] = l << LINE_OFF_W;
+      mshr_set[m] = set_of(o.pf_vidx);
+      mshr_crit[m] = 64'(o.pf_pa);
+      mshr_priv[m] = o.pf_priv;
+      mshr_seen[m] = 0;
+      mshr_errs[m] = 0;
+      mshr_reads[m] = 0;
+      mshr_bus_beats[m] = 0;
+      pf_mshr[m] = 1;
+    end
+    n_pf_alloc++;
+  endfunction
+
+  // After the M3 answer: a waiting demand access keeps the last MSHR for DmKeep cycles with an
+  // MSHR free (counted from the start of each cycle) unless an M3 answer renewed or ended it.
+  local function void dm_wait_age();
+    if (dm_touched || !dm_wait || pf_nfree_start == 0) return;
+    if (dm_keep == DmKeep - 1) dm_wait = 0;
+    dm_keep++;
+  endfunction
+
+  // A demand line the prefetcher may be trained with (loads and store probes).
+  local function void note_demand(wk_dcache_tb_op op);
+    if (op.kind != wk_dcache_tb_op::K_LOAD && op.kind != wk_dcache_tb_op::K_PROBE) return;
+    dm_hist.push_back(op.line() >> LINE_OFF_W);
+    if (dm_hist.size() > PfHist) void'(dm_hist.pop_front());
+  endfunction
+
   local function void m3_process(tb_dc_obs_t o);
     wk_dcache_tb_op op = m3_op;
     int own;
@@ -392,6 +502,17 @@ class wk_dcache_tb_lsu;
     end
     if (o.rsp.outcome == DC_MISS && own >= 0) n_secondary++;
     if (o.rsp.outcome == DC_MISS && own < 0 && n_busy > 0) n_miss_under_miss++;
+    if (o.rsp.outcome != DC_RETRY) note_demand(op);
+    if (o.rsp.outcome == DC_FULL) begin
+      dm_wait = 1;
+      dm_keep = 0;
+      dm_touched = 1;
+    end
+    if (o.rsp.outcome == DC_MISS && own < 0) begin
+      dm_wait = 0;
+      dm_keep = 0;
+      dm_touched = 1;
+    end
     case (o.rsp.outcome)
       DC_RETRY: begin
         n_retry++;
@@ -484,6 +605,7 @@ class wk_dcache_tb_lsu;
             mshr_errs[m] = 0;
             mshr_reads[m] = 0;
             mshr_bus_beats[m] = 0;
+            pf_mshr[m] = 0;
             n_alloc++;
             n_alloc_since_reset++;
           end
@@ -813,7 +935,9 @@ class wk_dcache_tb_lsu;
     end
     amo_in_m4 = amo_accepted;
     amo_accepted = 0;
+    pf_process(o);
     m3_process(o);
+    dm_wait_age();
     if (m2_op != null && !m2_kill) begin
       if (m2_op.kind == wk_dcache_tb_op::K_LOAD || m2_op.kind == wk_dcache_tb_op::K_AMO) begin
         m2_op.snap = ref_done.read_dw(m2_op.pa);
@@ -969,6 +1093,13 @@ class wk_dcache_tb_lsu;
     if (SYN_BITS > 0 && n_alias == 0) fail("cover: no access at the other synonym index");
     if (n_clean_wbs == 0) fail("cover: no write-back by the clean engine");
     if (n_buserr == 0) fail("cover: no write-back error recorded");
+    if (n_pf_alloc == 0 || n_pf_hit_evt == 0) fail("cover: no prefetch, or no prefetch used");
+    if (MSHRS > 1 && (n_pf_desc == 0 || n_pf_page_end == 0)) begin
+      fail("cover: no descending prefetch, or none at a page end");
+    end
+    if (MSHRS > 1 && n_pf_kept_last == 0) begin
+      fail("cover: no prefetch that left the last MSHR to a waiting demand miss");
+    end
   endfunction
 
   function void summary();

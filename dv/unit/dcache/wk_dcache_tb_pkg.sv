@@ -64,32 +64,42 @@ package wk_dcache_tb_pkg;
   // What the load-store unit's side sees of wk_dcache (and of wk_biu's bus-error record) in one
   // core cycle, sampled at the clock edge that ends it.
   typedef struct packed {
-    logic             gnt;
-    wk_dc_rsp_t       rsp;
-    logic [63:0]      rdata;
-    logic [63:0]      fbdata;
-    wk_dc_done_t      done;
-    wk_dc_fill_t      fill;
-    logic [MSHRS-1:0] mshr_free;
-    logic [MSHRS-1:0] mshr_err;
-    logic             mshr_avail;
-    logic             clean_done;
-    logic             rd_valid;
-    logic             rd_ready;
-    wk_line_rd_req_t  rd_req;
-    logic             beat_valid;
-    wk_line_rd_beat_t beat;
-    logic             wr_valid;
-    logic             wr_ready;
-    wk_line_wr_req_t  wr_req;
-    logic             wr_rsp_valid;
-    wk_line_wr_rsp_t  wr_rsp;
-    wk_events_t       events;
-    logic             busy;
-    logic             buserr_valid;
-    logic [1:0]       buserr_resp;
-    logic [3:0]       buserr_id;
-    wk_paddr_t        buserr_addr;
+    logic                     gnt;
+    wk_dc_rsp_t               rsp;
+    logic [63:0]              rdata;
+    logic [63:0]              fbdata;
+    wk_dc_done_t              done;
+    wk_dc_fill_t              fill;
+    logic [MSHRS-1:0]         mshr_free;
+    logic [MSHRS-1:0]         mshr_err;
+    logic                     mshr_avail;
+    logic                     clean_done;
+    logic                     rd_valid;
+    logic                     rd_ready;
+    wk_line_rd_req_t          rd_req;
+    logic                     beat_valid;
+    wk_line_rd_beat_t         beat;
+    logic                     wr_valid;
+    logic                     wr_ready;
+    wk_line_wr_req_t          wr_req;
+    logic                     wr_rsp_valid;
+    wk_line_wr_rsp_t          wr_rsp;
+    wk_events_t               events;
+    logic                     busy;
+    logic                     buserr_valid;
+    logic [1:0]               buserr_resp;
+    logic [3:0]               buserr_id;
+    wk_paddr_t                buserr_addr;
+    // Stream prefetcher: its enable, and its MSHR allocations at M3 (observed inside the cache:
+    // the interface does not show them; the model checks them against the prefetch rules)
+    logic                     pf_en;
+    logic                     pf_alloc;
+    logic [DCACHE_MSHR_W-1:0] pf_idx;
+    wk_paddr_t                pf_pa;
+    logic [VIDX_W-1:0]        pf_vidx;
+    logic                     pf_priv;
+    logic                     pf_kept;       // a prefetch left M3 without an MSHR
+    wk_evt_count_t            occ;
   } tb_dc_obs_t;
 
   // A transaction a requester expects on the AXI bus (bus interface section, transactions).
