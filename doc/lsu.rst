@@ -11,10 +11,11 @@ and sequences the atomics. It runs on ``clk_i`` with the synchronized active-low
 LQ and SQ at least 2 entries and equal to the ``wk_cfg_pkg`` values that size
 ``wk_lq_ptr_t``/``wk_sq_ptr_t``, and the MSHR count equal to the cache's.
 
-Status: memory-ordering violation replay and the load-wait predictor are not built. Until
-they are, a load waits for every older store whose address is unknown (a performance limit,
-never a correctness one), ``lsu_rob_replay_valid_o`` is held low and
-``lsu_rob_replay_ptr_o`` at zero. Translation is Bare (M mode only) until the MMU lands.
+Loads execute speculatively past older stores whose addresses are unknown; a store whose
+address resolves searches the executed younger loads and a violation replays the oldest
+violating load through the ROB (`Memory-ordering violations`_). A PC-indexed load-wait
+predictor holds back the loads that have violated before (`Load-wait predictor`_).
+Translation is Bare (M mode only) until the MMU lands.
 
 .. contents::
    :local:
@@ -34,9 +35,12 @@ M2      DTLB (Bare: physical = VA[55:0]; VA[63:56] non-zero is an access fault);
         written into its SQ entry
 M3      D-cache tag compare and way select; forwarding multiplexer (select registered at M2),
         byte alignment and sign extension; outcome; ``lsu_isu_load_spec_o``; LQ, SQ and
-        atomic-sequencer updates; MSHR allocation in the cache
+        atomic-sequencer updates; MSHR allocation in the cache. For a store: the
+        store-address search of the LQ (its own logic cone from registers, result registered)
 W       registered result on result bus 3 (``lsu_isu_wb_o``) and completion on
-        ``lsu_rob_complete_o[0]``
+        ``lsu_rob_complete_o[0]``; for a store whose search found a violation, the registered
+        replay request ``lsu_rob_replay_valid_o``/``lsu_rob_replay_ptr_o`` and the
+        load-wait predictor's training write
 ======= ===================================================================================
 
 A load issued in M1 in cycle *t* that hits (in the cache or by forwarding) has its value on
@@ -90,7 +94,25 @@ in the data cache section). Arrival times at the stage registers:
 * Late path P1 (read of the LQ word, alignment, extension): 0.70 ns. Port paths (for example
   ``rob_lsu_head_i`` into the device-load selection): 1.41 ns including the 500 ps input delay.
 
-Every stage has more than a third of the cycle spare before placement; no split was needed.
+* **M3**, store-address search into the replay-request register (not yet measured; the
+  argument): every input is a register (the store's M3 stage registers ``m3a_pa_q`` and
+  ``m3a_uop_q.sq_ptr``, the LQ entries' physical address, size, ``sq_ptr``, executed and
+  forwarded flags, the LQ head). Per entry in parallel: a 53-bit equality (XOR and a six-level
+  AND tree), the 8-bit byte-mask overlap, two ring-pointer age compares (four-bit index and
+  wrap bit) and the mispredict kill of its mask; then the oldest-from-head priority over 16
+  candidates (two 16-bit priority encoders, as the LQ's other selections) and a 16:1
+  multiplexer of the ROB pointer and the predictor index. That is about 30 gate levels, the
+  depth of the M2 SQ search over 12 entries (1.15 ns), so it fits the 2.5 ns cycle with margin.
+  It is a separate stage of its own in the sense that matters for timing: it starts from the
+  M3 registers and ends in its own register at W, and no M3 outcome (the late D-cache response)
+  feeds it, so it adds nothing to the M3 result path. The request costs the ROB no time: it is
+  the request register's output, which the ROB's oldest-event selection already takes.
+* **M1**, load-wait predictor read: the issued op's ``lq_ptr`` indexes the LQ's predictor-index
+  field (16:1 of 6 bits), which indexes the 64 wait bits (64:1); the bit is registered into M2.
+  About 12 gate levels in parallel with the 64-bit address add.
+
+Every stage measured has more than a third of the cycle spare before placement; no split was
+needed.
 
 A check of the unit alone (edge-application, without the cache): Yosys with the slang front end
 and ABC with the flow's speed script on the ASAP7 RVT slow-corner libraries, then OpenSTA with
@@ -131,8 +153,11 @@ port                                 dir   meaning
 ``lsu_rob_sq_empty_o``               out   no committed store is left in the SQ
 ``rob_lsu_dclean_req_i``             in    ``fence.i``: clean the D-cache, held until done
 ``lsu_rob_dclean_done_o``            out   clean finished (one-cycle pulse)
-``lsu_rob_replay_valid_o``           out   ordering replay request (held low, not built)
-``lsu_rob_replay_ptr_o``             out   ``wk_rob_ptr_t`` of the replay (zero)
+``lsu_rob_replay_valid_o``           out   ordering replay request, one-cycle pulse (register)
+``lsu_rob_replay_ptr_o``             out   ``wk_rob_ptr_t`` of the oldest violating load
+``lsu_csr_buserr_valid_o``           out   a committed store was dropped at its drain after a
+                                           refill error (one-cycle pulse, register)
+``lsu_csr_buserr_addr_o``            out   ``wk_paddr_t`` of that store
 ``exu_br_update_i``                  in    ``wk_br_update_t``
 ``rob_flush_i``                      in    ``wk_flush_t``
 ``csr_lsu_state_i``                  in    ``wk_csr_state_t`` (privilege of accesses)
@@ -169,7 +194,9 @@ the previous edge.
 
 LQ entry: ``rob_ptr``, ``sq_ptr`` (first younger SQ entry), ``br_mask``, ``pdst``, ``rd_we``,
 ``rd_fp``, unsigned flag, size, VA, PA, a 64-bit data word (the aligned double-word image of the
-access), the wait reason and the state:
+access), the wait reason, the load-wait predictor index (from the uop's ``pc_low`` at
+dispatch), the *executed* and *forwarded* flags (`Memory-ordering violations`_) and the
+state:
 
 ============== ==============================================================================
 state          meaning
@@ -215,14 +242,20 @@ non-zero (``EXC_LOAD_ACCESS``); ``tval`` is the virtual address. Otherwise a phy
 outside ``pma_cacheable()`` makes the load a device load.
 
 SQ search (M2), over the older stores: SQ entries in [SQ head, the load's ``sq_ptr``), whether
-committed or not:
+committed or not. The load carries its *wait* bit from M1: the load-wait predictor's bit for
+the load's PC, forced to zero when ``wkctrl.LOAD_WAIT`` is clear.
 
-1. If an older store has no address yet: wait (``WAIT_ST ADDR`` on the youngest such store).
-2. Else take the youngest older store whose address is valid, not *no match*, in the same
-   double word (PA[55:3]) and with an overlapping byte mask. If it covers every byte of the
-   load: forward its data if valid, else ``WAIT_ST DATA`` on it. If it overlaps only partly:
+1. If the wait bit is set and an older store has no address yet: wait (``WAIT_ST ADDR`` on the
+   youngest such store), as every load did before speculation.
+2. Else older stores without an address are passed over (the load is *speculative* past them)
+   and the youngest older store whose address is valid, not *no match*, in the same double word
+   (PA[55:3]) and with an overlapping byte mask decides. If it covers every byte of the load:
+   forward its data if valid, else ``WAIT_ST DATA`` on it. If it overlaps only partly:
    ``WAIT_ST LEAVE`` on it (until it has been written into the cache and left the SQ).
 3. No match: the value comes from the cache.
+
+Forwarding and the partial-overlap stall are thus unchanged for speculative loads; a store that
+resolves later to an address the load reads is caught by the store-address search below.
 
 Forwarded value: the store's raw data shifted to its byte offset, then extracted at the
 load's offset. Load value: the bytes of the access, sign-extended (``OP_LOAD``, ``OP_LR``) or
@@ -259,6 +292,81 @@ becomes ``DATA``, or ``FAULT`` if the beat has ``err``. A ``DATA`` or ``FAULT`` 
 the late path (oldest first from the LQ head) and becomes ``DONE``; a fault completes with
 ``EXC_LOAD_ACCESS`` and ``tval`` the virtual address, without a bus write or a wakeup.
 
+Memory-ordering violations
+--------------------------
+
+*Executed* flag of an LQ entry: set by the M3 write of a pass whose SQ search gave no match or a
+forward and whose outcome takes a value from the cache or a store (first-pass ``DONE`` with its
+value, ``DATA``, ``WAIT_FILL``); cleared at dispatch and by every other M3 write (exception,
+device, ``WAIT_ST``, ``WAIT_MSHR``, ``REPLAY``). An executed load keeps the flag through the
+late path until it commits. The *forwarded* flag is set by a pass that forwarded; the
+forwarding store's pointer is then the entry's wait pointer.
+
+Store-address search (the store's M3 cycle). A first-pass ``OP_STORE`` in M3 that is not killed
+and has no exception searches the LQ with its physical address, byte mask and ``sq_ptr``. An
+LQ entry *violates* when all hold:
+
+* it is allocated, executed, and not killed in this cycle (its mask against the mispredict);
+* it is younger than the store: the store's pointer is older than the load's ``sq_ptr``;
+* same double word (PA[55:3]) and overlapping byte masks;
+* it did not forward from a store younger than the searching one (such a store covers every
+  byte of the load and is later in program order, so the load's value is right whatever the
+  searching store writes).
+
+The oldest violating entry (from the LQ head) is the victim. Unless a flush is in this cycle,
+the request register takes it: in the next cycle (the store's W) ``lsu_rob_replay_valid_o`` is
+high for one cycle with ``lsu_rob_replay_ptr_o`` the victim's ``rob_ptr``, and the load-wait
+predictor sets the victim's wait bit. The ROB records the request in its oldest-event register
+(an older event wins) and never commits the named op; when it reaches the ROB head the ROB
+sends ``FLUSH_REPLAY`` to the load's own PC: the load and every younger op are flushed and
+fetched again, and the FTQ and rename state are restored as for every ROB flush (see the ROB
+section). ``EVT_ORDER_REPLAY`` counts these flushes (the ordering replay is the only source of
+``FLUSH_REPLAY``). A victim killed by a mispredict in the request cycle is dropped by the ROB;
+the LSU does nothing else for a violation (the load's LQ state goes on; the flush removes it).
+
+Rules that make the search complete and timely:
+
+* **One store address per cycle.** Store addresses resolve only in M2 of the single AGU pipeline
+  (first pass of ``OP_STORE``; SC and AMOs are serializing and have no younger loads; SQ probe
+  replays do not resolve an address). Two stores therefore never resolve in one cycle, and the
+  search has one store at a time. The checker asserts that at most one SQ address write and at
+  most one search happen per cycle, and that a search follows every store address write one
+  cycle later unless the store was killed, faulted or left M2 with an exception.
+* **No load between address write and search.** A store resolves in M2 in cycle *t* and
+  searches in *t+1*. A load that passed M2 before *t* did so in *t-1* or earlier: its M3 (the
+  first-pass LQ write of PA, executed and forwarded flags) is in *t* or earlier, so the search
+  in *t+1* sees it. A load that passes M2 in *t+1* or later finds the store's address in the SQ
+  (written at the end of *t*). No load is in M3 in *t+1* (M3 holds the store). The checker
+  asserts that no LQ first-pass write happens in a search cycle.
+* **A load completing in the search cycle.** The search reads the LQ as registered; a load that
+  completes (port 0 or 1) in *t+1* or *t+2* is still found, since completion leaves the
+  executed flag set. The request is at *t+2*, the store's own earliest completion (port 0 at W).
+  The ROB commits in order and only complete ops, so neither the store nor the younger load can
+  have committed by *t+2*; the ROB does not commit an op named by a request in the request cycle
+  and holds the event from the next cycle. The checker asserts that at a request the victim's
+  LQ entry is allocated and the resolving store's SQ entry is not yet committed.
+* Several violations: each store raises its own request; the ROB keeps the oldest, and the
+  replay of the oldest load removes every younger victim.
+
+A load forwarded from a store that later faults: the store is older than the load and completes
+only once its exception is known (address exceptions at M3; a fill error of its line gives
+``SL_ERR`` before it completes), so it is never committed first; its trap flushes the load, which
+never retires with the forwarded value. Nothing in the violation path lets a load commit ahead
+of an older incomplete store.
+
+Load-wait predictor
+-------------------
+
+``wk_lsu_lwp``: 64 wait bits in flops, indexed by ``pc_low[5:0] ^ pc_low[11:6]`` (``pc_low`` is
+PC[12:1] of the load, from the decoder through the uop). The LQ keeps each load's 6-bit index
+from dispatch. Read in M1 for the pipeline op (the issued load by its ``lq_ptr``, else the LQ
+replay candidate), registered into M2; a write in the same cycle is not bypassed (the next
+read sees it). Training: a violation request sets the victim's bit. Clearing: every 16,384 cycles
+(a free-running counter, ``CLEAR_CYCLES``, a power of two) all bits are cleared, so a load that
+stopped conflicting goes ahead again; the bits and the counter reset to zero. ``wkctrl.LOAD_WAIT``
+clear forces every read to zero (every load speculates); training and clearing go on. The
+predictor is a performance hint only: any value is correct.
+
 Stores
 ------
 
@@ -284,7 +392,17 @@ Drain: the drain pointer offers the committed stores in order to the cache as ``
 (data shifted into its byte lanes, byte enables, ``sq_idx``). ``DC_HIT`` marks the entry
 accepted and the drain pointer moves on; any other outcome moves the drain pointer back to
 that entry (if it is older than the pointer) and waits: ``DC_RETRY`` one cycle, ``DC_FULL`` for
-``dc_lsu_mshr_avail_i``, ``DC_MISS`` for that MSHR's free event (then offers again, which hits).
+``dc_lsu_mshr_avail_i``, ``DC_MISS`` for that MSHR's free event (then offers again, which hits). If that free event
+carries the error flag (``dc_lsu_mshr_err_i``: the refill of the line failed), the store is
+dropped: the entry is marked accepted and written in that cycle, the drain pointer moves past
+it and the drain goes on with the next committed store (after every offer in flight has been
+answered, as after every refusal). ``lsu_csr_buserr_valid_o`` pulses one cycle later with the
+store's physical address; the CSR file records it in ``wkbuserr``/``wkbuserraddr`` and raises
+``bus_error_irq_o`` (registers section). The store is committed, so the error cannot be
+precise; its bytes never reach the cache, and loads that forwarded from it before it left keep
+their values. Such a refill happens only when the line was evicted after the store's probe (the
+probe fetches the line before the store completes, and a probe fill error is the store's
+precise access fault).
 ``dc_lsu_done_o`` marks the entry written. After a refusal the drain offers again only once every
 offer in flight (M2, M3) has been answered, since the cache refuses a store write granted while
 an older one is refused. Device stores and atomics are written when they are performed; the
@@ -341,13 +459,35 @@ Fences
 ------
 
 ``fence`` does not enter the LSU: the ROB performs it at its head (see the ROB section). It is
-serializing, so it is dispatched alone into an empty ROB (every older load has its value and
-every older device access has been performed) and younger ops wait for its commit; it commits
-only with ``lsu_rob_sq_empty_o`` high, that is when every older store has been written into the
-cache (its done pulse) or, for a device store, acknowledged on the bus. Every combination of
-the predecessor and successor bits (``r``, ``w``, ``i``, ``o``, and ``fence.tso``) is thus met;
-the bits are not decoded, and the order kept is the strongest one. ``fence.i`` adds the D-cache
-clean below; ``sfence.vma`` is an LSU op.
+serializing, so it is dispatched alone into an empty ROB and younger ops wait for its commit.
+When the fence is at the head, therefore:
+
+* every older load has been performed (it has its value), every older device access (load or
+  store) has been performed and acknowledged (a device store completes after its bus response),
+  and every older AMO, LR and SC has been performed at the head;
+* the only older accesses not yet performed are committed cacheable stores in the SQ, not yet
+  written into the cache.
+
+Younger accesses start after the fence commits. Committed stores are written into the cache in
+program order, and a device access (load or store) is performed only when no older store is in
+the SQ, so every order towards a younger store and towards every younger device access is kept
+without waiting. The only order at risk is an older cacheable store before a younger cacheable
+load (the load reads the cache, or forwards from the SQ, while the store is still in the SQ).
+Rule (from the RISC-V memory model, with the fence's predecessor set PI, PO, PR, PW and successor
+set SI, SO, SR, SW in ``insn[27:20]``):
+
+* a fence with **PW and SR** set, other than ``fence.tso`` (``fm`` = 1000, predecessor and
+  successor RW, which does not order stores before loads), waits for ``lsu_rob_sq_empty_o``:
+  every older store written into the cache (its done pulse) before it commits. ``fence rw,rw``,
+  ``fence w,r``, ``fence rw,r``, ``fence w,rw``, ``fence iorw,iorw`` are of this kind;
+* every other fence (``fence r,rw``, ``fence w,w``, ``fence rw,w``, ``fence r,r``,
+  ``fence.tso``, ``fence w,o``, ``fence o,i`` ...) commits as soon as it is at the head: the
+  serialization alone keeps its order;
+* a fence with a reserved ``fm`` is treated as a normal fence of its bits, as the ISA requires.
+
+The ROB classifies the fence at dispatch (``RK_FENCE`` for the first kind, an ordinary op
+otherwise). ``fence.i`` keeps its full strength: it drains the SQ, then the D-cache clean
+below. ``sfence.vma`` is an LSU op.
 
 Kill, flush and clean
 ---------------------
@@ -382,12 +522,18 @@ A transaction-level model of the LSU with its cache sees, per op in program orde
 
 * a load returns the bytes of memory as written by every older store in program order (the
   cache and forwarding are invisible), sign- or zero-extended, NaN-boxed for a 4-byte FP load;
+* ordering replays: a store whose address resolves replays the oldest younger load that has
+  executed with an overlapping byte without having seen the store (executed flag above); which
+  loads execute speculatively depends on timing and on the load-wait predictor, so a model
+  checks the rule (every replay names such a load, no such load commits without a replay), not
+  a count;
 * a store writes memory after it commits, in program order; an SC writes only with a valid
   reservation at its address (set by the last LR, cleared by every SC, kept across traps); an
   AMO reads and writes atomically at the head;
 * exceptions as above, with ``tval`` the virtual address; a fill error is an access fault of
   every load whose data was in an erroring beat and of every store, SC or AMO that needed the
-  line;
+  line at its probe; a refill error at the drain of a committed store drops that store (memory
+  keeps its old bytes) and reports its address;
 * device accesses happen once each, in program order, after every older store;
 * observable timing: a first-pass load that hits has its value on bus 3 three cycles after M1;
   ``hit`` at M3 exactly then; every other value is preceded by a wakeup two cycles before it.
@@ -409,6 +555,15 @@ Bound checkers in ``dv/assertions/lsu`` (``wk_lsu_bind.sv``):
   at most one cache-access source taken per cycle; control outputs never unknown; the D-cache
   clean request rises only with no committed store in the SQ and is held until the cache's
   done; a device request is presented only with no committed store in the SQ.
+* ``wk_lsu_viol_sva`` (store-address search): at most one SQ address write per cycle; a search
+  exactly in the cycle after the address write of a store that survived M2 without an
+  exception, and never otherwise; no first-pass LQ write in a search cycle; the replay request
+  one cycle after a search that found a victim, never without one, and never in a flush cycle;
+  at a request the victim's LQ entry is allocated, executed, younger than the store and
+  overlapping it, and the store's SQ entry is not committed; no older entry than the victim
+  meets the violation condition; the predictor trains exactly at a request.
+* ``wk_lsu_sq_sva`` also: a drop happens only at the drain pointer's entry, waiting for the
+  erroring MSHR, and its bus-error report follows one cycle later with the entry's address.
 
 Unit test
 ---------
@@ -466,8 +621,6 @@ value checks alone do not see it).
 Known limitations
 -----------------
 
-* No memory-ordering violation replay and no load-wait predictor: a load waits for every older
-  store whose address is unknown. ``lsu_rob_replay_valid_o`` is held low.
 * Bare translation only (M mode); no PMP check; ``sfence.vma`` only completes.
 * A store completes only after its line is present (write-allocate at the address), which
   makes a store miss hold the ROB head like a load miss.
@@ -475,6 +628,7 @@ Known limitations
   co-simulation reference; standalone Spike fails it. A program with that sequence retires
   differently from standalone ``spike --log-commits``; no test program has it (the random
   programs put each SC right after its LR).
-* A committed store whose line was evicted after its probe fetches the line again when it
-  drains; should that fill fail (an error window that appeared after the probe), the drain
-  retries for ever and the SQ stays blocked (as in the data cache section).
+* A committed store whose refill fails at the drain is dropped (imprecise, reported in
+  ``wkbuserr``); a load that forwarded from it keeps the forwarded value.
+* The store-address search and the predictor read were not timed after synthesis; their
+  budget above is an argument from the gate depth.

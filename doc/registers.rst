@@ -274,17 +274,28 @@ wkbuserr (0x7C1)
 ======= ========= ===== ===================================================================
 bits    field     reset behaviour
 ======= ========= ===== ===================================================================
-0       PENDING   0     a write-back error was recorded; drives ``bus_error_irq_o``; write 1
-                        to clear (also clears OVERFLOW)
+0       PENDING   0     an imprecise bus error was recorded; drives ``bus_error_irq_o``; write
+                        1 to clear (also clears OVERFLOW)
 1       OVERFLOW  0     a further error arrived while PENDING was set; write 1 to clear
-3:2     RESP      0     BRESP of the recorded error (2 SLVERR, 3 DECERR), read-only
-7:4     ID        0     AXI write ID of the recorded error, read-only
+3:2     RESP      0     BRESP of a recorded write-back error (2 SLVERR, 3 DECERR); 0 for a
+                        store-drain error; read-only
+7:4     ID        0     AXI write ID of a recorded write-back error; 0 for a store-drain
+                        error; read-only
+8       DRAIN     0     the recorded error is a store-drain error (below); read-only
 ======= ========= ===== ===================================================================
 
-An error reported by the bus interface while PENDING is clear sets PENDING and records RESP,
-ID and the line address; while PENDING is set it only sets OVERFLOW, so the record is the first
-error since the last clear. An error in the same cycle as a clearing write is recorded after the
-clear, so it is never lost. The write value is formed as for every CSR (``CSRRW`` the operand,
+Two sources report imprecise errors: the bus interface, for a write-back whose write response
+is SLVERR or DECERR; and the load-store unit, for a committed store dropped at its drain because
+the refill of its line returned an error (the store had been probed, the line was evicted before
+the store drained, and the new fill failed; see the load-store unit section). The refill's read
+response is not kept, so a drain error records RESP and ID as 0 and sets DRAIN; the address is
+the dropped store's line.
+
+An error reported while PENDING is clear sets PENDING and records RESP, ID, DRAIN and the line
+address; while PENDING is set it only sets OVERFLOW, so the record is the first error since the
+last clear. When both sources report in the same cycle with PENDING clear, the bus interface's
+error is recorded and OVERFLOW is set. An error in the same cycle as a clearing write is
+recorded after the clear, so it is never lost. The write value is formed as for every CSR (``CSRRW`` the operand,
 ``CSRRS``/``CSRRC`` from the old value), and its one bits clear: software clears with ``csrw``.
 
 wkbuserraddr (0x7C2)

@@ -257,7 +257,14 @@ kind           condition to commit                      after the commit
                                                         refetches is a 32-bit instruction)
 ``FENCE``      ``lsu_rob_sq_empty_i``: no committed     none
                store left in the SQ (all older stores
-               are committed, so this orders them)
+               are committed, so this orders them).
+               Only a ``fence`` whose predecessor set
+               has W and successor set has R (not
+               ``fence.tso``) gets this kind; every
+               other ``fence`` is ``NONE``: its order
+               is kept by serialization and the SQ's
+               in-order drain (load-store unit
+               section, fences)
 ``FENCE_I``    first ``lsu_rob_sq_empty_i``, then the   ``FLUSH_FENCE_I`` to the next PC (the
                D-cache clean: ``rob_lsu_dclean_req_o``  I-cache invalidate, the FTQ and BTB
                high until ``lsu_rob_dclean_done_i``     prefetcher flush ride on that kind)
