@@ -530,6 +530,7 @@ module wk_decoder
     end
     uop_o.ftq_idx = fetch_i.ftq_idx;
     uop_o.pc_off = fetch_i.pc_off;
+    uop_o.pc_low = fetch_i.pc[PC_LOW_W:1];
     uop_o.is_rvc = fetch_i.is_rvc;
     uop_o.ftq_last = fetch_i.ftq_last;
     uop_o.pred_taken = fetch_i.pred_taken;

@@ -2,6 +2,8 @@
 rtl/lsu/wk_lsu_pkg.sv
 rtl/lsu/wk_lsu_dtlb.sv
 rtl/lsu/wk_lsu_sq_search.sv
+rtl/lsu/wk_lsu_lwp.sv
+rtl/lsu/wk_lsu_viol.sv
 rtl/lsu/wk_lsu_lq.sv
 rtl/lsu/wk_lsu_sq.sv
 rtl/lsu/wk_lsu_pipe.sv

@@ -1,6 +1,7 @@
 // wk_lsu: load-store unit of Wicklow-CPU: AGU pipeline (M1 address, M2 DTLB/cache read/SQ
 // search, M3 select and align, W result), load queue, store queue with forwarding and in-order
-// drain, late result path, device accesses at the ROB head, atomic sequencer, D-cache clean
+// drain, store-address search of the LQ with ordering-replay requests, load-wait predictor,
+// late result path, device accesses at the ROB head, atomic sequencer, D-cache clean
 // sequencing for fence.i and quiesce. Latency: a load hit is on result bus 3 three cycles after
 // M1; later results are preceded by a wakeup two cycles before the bus. The memory port and the
 // store-data port have no ready; dispatch uses the registered tails and free counts.
@@ -42,6 +43,9 @@ module wk_lsu
     output logic                             lsu_rob_dclean_done_o,
     output logic                             lsu_rob_replay_valid_o,
     output wk_rob_ptr_t                      lsu_rob_replay_ptr_o,
+    // CSR file: a committed store dropped at its drain after a refill error
+    output logic                             lsu_csr_buserr_valid_o,
+    output wk_paddr_t                        lsu_csr_buserr_addr_o,
     // Recovery and CSR state
     input  wk_br_update_t                    exu_br_update_i,
     input  wk_flush_t                        rob_flush_i,
@@ -94,6 +98,29 @@ module wk_lsu
   logic                                          sq_busy;
   logic                                          sq_full;
   logic                                          sq_empty;
+  // Store-address search, load-wait predictor
+  logic         [     LQ_IDX_W-1:0]              m1_lq_idx;
+  wk_lwp_idx_t                                   m1_lwp_idx;
+  logic                                          m1_lwait;
+  logic                                          lq_m3_exec;
+  logic                                          lq_m3_fwd;
+  logic                                          st_srch_valid;
+  logic         [      PADDR_W-1:3]              st_srch_dw;
+  logic         [              7:0]              st_srch_mask;
+  wk_sq_ptr_t                                    st_srch_sq_ptr;
+  logic         [         LQ_N-1:0]              lq_srch_live;
+  logic         [         LQ_N-1:0]              lq_srch_exec;
+  logic         [         LQ_N-1:0]              lq_srch_fwd;
+  wk_sq_ptr_t   [         LQ_N-1:0]              lq_srch_fwd_ptr;
+  wk_sq_ptr_t   [         LQ_N-1:0]              lq_srch_sq_ptr;
+  logic         [         LQ_N-1:0][PADDR_W-1:3] lq_srch_dw;
+  logic         [         LQ_N-1:0][        7:0] lq_srch_mask;
+  wk_br_mask_t  [         LQ_N-1:0]              lq_srch_br_mask;
+  wk_rob_ptr_t  [         LQ_N-1:0]              lq_srch_rob_ptr;
+  wk_lwp_idx_t  [         LQ_N-1:0]              lq_srch_lwp_idx;
+  wk_lwp_idx_t                                   viol_train_idx;
+  logic         [     LQ_IDX_W-1:0]              viol_victim_idx;
+  wk_sq_ptr_t                                    viol_store_ptr;
   // LQ replay
   logic                                          lq_rp_valid;
   logic         [     LQ_IDX_W-1:0]              lq_rp_idx;
@@ -273,6 +300,20 @@ module wk_lsu
       .m3_paddr_i      (lq_m3_paddr),
       .m3_vaddr_i      (lq_m3_vaddr),
       .m3_data_i       (lq_m3_data),
+      .m3_exec_i       (lq_m3_exec),
+      .m3_fwd_i        (lq_m3_fwd),
+      .m1_idx_i        (m1_lq_idx),
+      .m1_lwp_idx_o    (m1_lwp_idx),
+      .srch_live_o     (lq_srch_live),
+      .srch_exec_o     (lq_srch_exec),
+      .srch_fwd_o      (lq_srch_fwd),
+      .srch_fwd_ptr_o  (lq_srch_fwd_ptr),
+      .srch_sq_ptr_o   (lq_srch_sq_ptr),
+      .srch_dw_o       (lq_srch_dw),
+      .srch_mask_o     (lq_srch_mask),
+      .srch_br_mask_o  (lq_srch_br_mask),
+      .srch_rob_ptr_o  (lq_srch_rob_ptr),
+      .srch_lwp_idx_o  (lq_srch_lwp_idx),
       .lw_valid_o      (lq_lw_valid),
       .lw_idx_o        (lq_lw_idx),
       .lw_fault_o      (lq_lw_fault),
@@ -399,7 +440,9 @@ module wk_lsu
       .dev_rsp_i       (sq_dev_rsp),
       .dev_rsp_err_i   (sq_dev_rsp_err),
       .at_done_i       (at_sq_done),
-      .at_done_idx_i   (at_sq_done_idx)
+      .at_done_idx_i   (at_sq_done_idx),
+      .buserr_valid_o  (lsu_csr_buserr_valid_o),
+      .buserr_addr_o   (lsu_csr_buserr_addr_o)
   );
 
   // ---- AGU pipeline
@@ -425,6 +468,8 @@ module wk_lsu
       .lq_rp_sq_ptr_i    (lq_rp_sq_ptr),
       .lq_rp_br_mask_i   (lq_rp_br_mask),
       .lq_rp_take_o      (lq_rp_take),
+      .m1_lq_idx_o       (m1_lq_idx),
+      .m1_lwait_i        (m1_lwait),
       .sq_pr_valid_i     (sq_pr_valid),
       .sq_pr_idx_i       (sq_pr_idx),
       .sq_pr_vidx_i      (sq_pr_vidx),
@@ -492,6 +537,12 @@ module wk_lsu
       .lq_m3_paddr_o     (lq_m3_paddr),
       .lq_m3_vaddr_o     (lq_m3_vaddr),
       .lq_m3_data_o      (lq_m3_data),
+      .lq_m3_exec_o      (lq_m3_exec),
+      .lq_m3_fwd_o       (lq_m3_fwd),
+      .st_srch_valid_o   (st_srch_valid),
+      .st_srch_dw_o      (st_srch_dw),
+      .st_srch_mask_o    (st_srch_mask),
+      .st_srch_sq_ptr_o  (st_srch_sq_ptr),
       .at_cap_o          (at_cap),
       .at_cap_op_o       (at_cap_op),
       .at_cap_size_o     (at_cap_size),
@@ -675,11 +726,52 @@ module wk_lsu
 
   // ---- Status
   assign lsu_rob_sq_empty_o = sq_empty;
-  assign lsu_rob_replay_valid_o = 1'b0;
-  assign lsu_rob_replay_ptr_o = '0;
+  // ---- Store-address search of the LQ and load-wait predictor
+  wk_lsu_viol #(
+      .ENTRIES(LQ_N)
+  ) u_viol (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .br_i          (exu_br_update_i),
+      .flush_i       (rob_flush_i),
+      .st_valid_i    (st_srch_valid),
+      .st_dw_i       (st_srch_dw),
+      .st_mask_i     (st_srch_mask),
+      .st_sq_ptr_i   (st_srch_sq_ptr),
+      .lq_head_idx_i (lq_head.idx),
+      .lq_live_i     (lq_srch_live),
+      .lq_exec_i     (lq_srch_exec),
+      .lq_fwd_i      (lq_srch_fwd),
+      .lq_fwd_ptr_i  (lq_srch_fwd_ptr),
+      .lq_sq_ptr_i   (lq_srch_sq_ptr),
+      .lq_dw_i       (lq_srch_dw),
+      .lq_mask_i     (lq_srch_mask),
+      .lq_br_mask_i  (lq_srch_br_mask),
+      .lq_rob_ptr_i  (lq_srch_rob_ptr),
+      .lq_lwp_idx_i  (lq_srch_lwp_idx),
+      .replay_valid_o(lsu_rob_replay_valid_o),
+      .replay_ptr_o  (lsu_rob_replay_ptr_o),
+      .train_idx_o   (viol_train_idx),
+      .victim_idx_o  (viol_victim_idx),
+      .store_ptr_o   (viol_store_ptr)
+  );
+
+  wk_lsu_lwp u_lwp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (csr_lsu_state_i.wkctrl[WKCTRL_LOAD_WAIT_BIT]),
+      .rd_idx_i     (m1_lwp_idx),
+      .rd_wait_o    (m1_lwait),
+      .train_valid_i(lsu_rob_replay_valid_o),
+      .train_idx_i  (viol_train_idx)
+  );
+
   assign lsu_pmu_busy_o = lq_busy || sq_busy || pipe_busy || late_busy || dev_busy || at_busy;
 
   logic unused_lq;
-  assign unused_lq = ^{lq_head, lq_rd_state, lq_rd_sq_ptr, sq_dev_idx};
+  // The search's victim and store are for the bound checker only.
+  assign unused_lq = ^{
+    lq_head, lq_rd_state, lq_rd_sq_ptr, sq_dev_idx, viol_victim_idx, viol_store_ptr
+  };
 
 endmodule

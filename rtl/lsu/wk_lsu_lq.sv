@@ -4,7 +4,9 @@
 // the M3 outcome of each pass, waits on older stores, fill beats or MSHRs (level conditions
 // evaluated every cycle, plus the fill event of the M3 cycle), device access, late-path result.
 // Selections (combinational, oldest first from the head): the replay for M1, the late-path
-// result, the device load at the ROB head. Pointers, free count and tail are registers.
+// result, the device load at the ROB head. Each entry also keeps its load-wait predictor index
+// and the executed and forwarded flags that the store-address search (wk_lsu_viol) reads.
+// Pointers, free count and tail are registers.
 module wk_lsu_lq
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -15,91 +17,107 @@ module wk_lsu_lq
     parameter int unsigned DISPATCH_W = wk_cfg_pkg::DECODE_W,
     localparam int unsigned IdxW = LQ_IDX_W
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Dispatch
-    input  logic          [   DISPATCH_W-1:0] dis_valid_i,
+    input logic [DISPATCH_W-1:0] dis_valid_i,
     // The whole uop comes with the allocation; the LQ keeps a few of its fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wk_uop_t       [   DISPATCH_W-1:0] dis_uop_i,
+    input wk_uop_t [DISPATCH_W-1:0] dis_uop_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wk_lq_ptr_t                        tail_o,
-    output wk_lq_ptr_t                        head_o,
-    output logic          [     LQ_CNT_W-1:0] free_o,
-    output logic                              busy_o,
+    output wk_lq_ptr_t tail_o,
+    output wk_lq_ptr_t head_o,
+    output logic [LQ_CNT_W-1:0] free_o,
+    output logic busy_o,
     // Recovery and commit
     // Recovery broadcasts: only the kill, mask and pointer fields are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wk_br_update_t                     br_i,
-    input  wk_flush_t                         flush_i,
+    input wk_br_update_t br_i,
+    input wk_flush_t flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [ COMMIT_CNT_W-1:0] commit_i,
+    input logic [COMMIT_CNT_W-1:0] commit_i,
     // Store queue and cache state for the waits
-    input  wk_sq_ptr_t                        sq_head_i,
-    input  logic          [         SQ_N-1:0] sq_addr_valid_i,
-    input  logic          [         SQ_N-1:0] sq_data_valid_i,
-    input  logic                              mshr_avail_i,
-    input  wk_dc_fill_t                       fill_i,
+    input wk_sq_ptr_t sq_head_i,
+    input logic [SQ_N-1:0] sq_addr_valid_i,
+    input logic [SQ_N-1:0] sq_data_valid_i,
+    input logic mshr_avail_i,
+    input wk_dc_fill_t fill_i,
     // Replay into M1
-    output logic                              rp_valid_o,
-    output logic          [         IdxW-1:0] rp_idx_o,
-    input  logic                              rp_take_i,
+    output logic rp_valid_o,
+    output logic [IdxW-1:0] rp_idx_o,
+    input logic rp_take_i,
     // M3 write (first pass or replay)
-    input  logic                              m3_we_i,
-    input  logic          [         IdxW-1:0] m3_idx_i,
-    input  logic                              m3_first_i,        // also write the address
-    input  wk_lq_state_e                      m3_state_i,
-    input  wk_lsu_wait_e                      m3_wait_kind_i,
-    input  wk_sq_ptr_t                        m3_wait_ptr_i,
-    input  logic          [DCACHE_MSHR_W-1:0] m3_mshr_i,
-    input  logic          [      PADDR_W-1:0] m3_paddr_i,
-    input  wk_vaddr_t                         m3_vaddr_i,
-    input  wk_xlen_t                          m3_data_i,         // double-word image
+    input logic m3_we_i,
+    input logic [IdxW-1:0] m3_idx_i,
+    input logic m3_first_i,  // also write the address
+    input wk_lq_state_e m3_state_i,
+    input wk_lsu_wait_e m3_wait_kind_i,
+    input wk_sq_ptr_t m3_wait_ptr_i,
+    input logic [DCACHE_MSHR_W-1:0] m3_mshr_i,
+    input logic [PADDR_W-1:0] m3_paddr_i,
+    input wk_vaddr_t m3_vaddr_i,
+    input wk_xlen_t m3_data_i,  // double-word image
+    input logic m3_exec_i,  // the pass took a value
+    input logic m3_fwd_i,  // from the store m3_wait_ptr_i
+    // Load-wait predictor index of the pipeline op's entry (M1)
+    input logic [IdxW-1:0] m1_idx_i,
+    output wk_lwp_idx_t m1_lwp_idx_o,
+    // Entry fields for the store-address search
+    output logic [ENTRIES-1:0] srch_live_o,
+    output logic [ENTRIES-1:0] srch_exec_o,
+    output logic [ENTRIES-1:0] srch_fwd_o,
+    output wk_sq_ptr_t [ENTRIES-1:0] srch_fwd_ptr_o,
+    output wk_sq_ptr_t [ENTRIES-1:0] srch_sq_ptr_o,
+    output logic [ENTRIES-1:0][PADDR_W-1:3] srch_dw_o,
+    output logic [ENTRIES-1:0][7:0] srch_mask_o,
+    output wk_br_mask_t [ENTRIES-1:0] srch_br_mask_o,
+    output wk_rob_ptr_t [ENTRIES-1:0] srch_rob_ptr_o,
+    output wk_lwp_idx_t [ENTRIES-1:0] srch_lwp_idx_o,
     // Late path
-    output logic                              lw_valid_o,
-    output logic          [         IdxW-1:0] lw_idx_o,
-    output logic                              lw_fault_o,
-    input  logic                              lw_take_i,
+    output logic lw_valid_o,
+    output logic [IdxW-1:0] lw_idx_o,
+    output logic lw_fault_o,
+    input logic lw_take_i,
     // Device load at the ROB head
-    input  wk_rob_ptr_t                       rob_head_i,
-    input  logic                              rob_head_valid_i,
-    output logic                              dev_valid_o,
-    output logic          [         IdxW-1:0] dev_idx_o,
-    output logic          [      PADDR_W-1:0] dev_paddr_o,
-    output logic          [              1:0] dev_size_o,
-    input  logic                              dev_take_i,
-    input  logic                              dev_rsp_i,
-    input  logic          [         IdxW-1:0] dev_rsp_idx_i,
-    input  logic                              dev_rsp_err_i,
-    input  wk_xlen_t                          dev_rsp_data_i,    // double-word image
+    input wk_rob_ptr_t rob_head_i,
+    input logic rob_head_valid_i,
+    output logic dev_valid_o,
+    output logic [IdxW-1:0] dev_idx_o,
+    output logic [PADDR_W-1:0] dev_paddr_o,
+    output logic [1:0] dev_size_o,
+    input logic dev_take_i,
+    input logic dev_rsp_i,
+    input logic [IdxW-1:0] dev_rsp_idx_i,
+    input logic dev_rsp_err_i,
+    input wk_xlen_t dev_rsp_data_i,  // double-word image
     // LR done (atomic sequencer)
-    input  logic                              at_done_i,
-    input  logic          [         IdxW-1:0] at_done_idx_i,
+    input logic at_done_i,
+    input logic [IdxW-1:0] at_done_idx_i,
     // Entry read port (replay, late path, device), combinational
-    input  logic          [         IdxW-1:0] rd_idx_i,
-    output wk_lq_state_e                      rd_state_o,
-    output wk_vaddr_t                         rd_vaddr_o,
-    output logic          [              2:0] rd_off_o,
-    output wk_xlen_t                          rd_data_o,
-    output logic          [              1:0] rd_size_o,
-    output logic                              rd_zext_o,
-    output logic                              rd_fp_o,
-    output logic                              rd_we_o,
-    output wk_preg_t                          rd_pdst_o,
-    output wk_rob_ptr_t                       rd_rob_ptr_o,
-    output wk_sq_ptr_t                        rd_sq_ptr_o,
-    output wk_br_mask_t                       rd_br_mask_o,
+    input logic [IdxW-1:0] rd_idx_i,
+    output wk_lq_state_e rd_state_o,
+    output wk_vaddr_t rd_vaddr_o,
+    output logic [2:0] rd_off_o,
+    output wk_xlen_t rd_data_o,
+    output logic [1:0] rd_size_o,
+    output logic rd_zext_o,
+    output logic rd_fp_o,
+    output logic rd_we_o,
+    output wk_preg_t rd_pdst_o,
+    output wk_rob_ptr_t rd_rob_ptr_o,
+    output wk_sq_ptr_t rd_sq_ptr_o,
+    output wk_br_mask_t rd_br_mask_o,
     // Second read port: the replay candidate's fields
-    output wk_vaddr_t                         rp_vaddr_o,
-    output logic          [      PADDR_W-1:0] rp_paddr_o,
-    output logic          [              1:0] rp_size_o,
-    output logic                              rp_zext_o,
-    output logic                              rp_fp_o,
-    output logic                              rp_we_o,
-    output wk_preg_t                          rp_pdst_o,
-    output wk_rob_ptr_t                       rp_rob_ptr_o,
-    output wk_sq_ptr_t                        rp_sq_ptr_o,
-    output wk_br_mask_t                       rp_br_mask_o
+    output wk_vaddr_t rp_vaddr_o,
+    output logic [PADDR_W-1:0] rp_paddr_o,
+    output logic [1:0] rp_size_o,
+    output logic rp_zext_o,
+    output logic rp_fp_o,
+    output logic rp_we_o,
+    output wk_preg_t rp_pdst_o,
+    output wk_rob_ptr_t rp_rob_ptr_o,
+    output wk_sq_ptr_t rp_sq_ptr_o,
+    output wk_br_mask_t rp_br_mask_o
 );
 
   if (ENTRIES < 2 || ENTRIES != wk_cfg_pkg::LQ_ENTRIES) begin : g_bad_entries
@@ -171,6 +189,9 @@ module wk_lsu_lq
   wk_vaddr_t    [ENTRIES-1:0]                    vaddr_q;
   logic         [ENTRIES-1:0][      PADDR_W-1:0] paddr_q;
   wk_xlen_t     [ENTRIES-1:0]                    data_q;
+  logic         [ENTRIES-1:0]                    exec_q;  // took a value without a store wait
+  logic         [ENTRIES-1:0]                    fwd_q;  // forwarded from store wait_ptr_q
+  wk_lwp_idx_t  [ENTRIES-1:0]                    lwp_idx_q;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) live[e] = lq_idx_in(e, head_q, tail_q);
@@ -208,6 +229,25 @@ module wk_lsu_lq
   assign {dev_valid_o, dev_idx_o} = oldest(dev_cand, head_q.idx);
   assign dev_paddr_o = paddr_q[dev_idx_o];
   assign dev_size_o = size_q[dev_idx_o];
+
+  // ---- Store-address search and predictor index
+  assign m1_lwp_idx_o = lwp_idx_q[m1_idx_i];
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      srch_dw_o[e]   = paddr_q[e][PADDR_W-1:3];
+      srch_mask_o[e] = byte_mask(paddr_q[e][2:0], size_q[e]);
+    end
+  end
+
+  assign srch_live_o = live;
+  assign srch_exec_o = exec_q;
+  assign srch_fwd_o = fwd_q;
+  assign srch_fwd_ptr_o = wait_ptr_q;
+  assign srch_sq_ptr_o = sq_ptr_q;
+  assign srch_br_mask_o = br_mask_q;
+  assign srch_rob_ptr_o = rob_ptr_q;
+  assign srch_lwp_idx_o = lwp_idx_q;
 
   // ---- Read ports
   assign rd_state_o = state_q[rd_idx_i];
@@ -311,8 +351,17 @@ module wk_lsu_lq
       if (!rst_ni) begin
         state_q[e]   <= LQ_DONE;
         br_mask_q[e] <= '0;
+        exec_q[e]    <= 1'b0;
+        fwd_q[e]     <= 1'b0;
       end else begin
         state_q[e] <= st_d;
+        if (disp_here) begin
+          exec_q[e] <= 1'b0;
+          fwd_q[e]  <= 1'b0;
+        end else if (m3_here) begin
+          exec_q[e] <= m3_exec_i;
+          fwd_q[e]  <= m3_fwd_i;
+        end
         if (disp_here) begin
           br_mask_q[e] <= dis_uop_i[disp_slot].br_mask & ~br_clr;
         end else if (br_i.valid) begin
@@ -331,6 +380,7 @@ module wk_lsu_lq
         fp_q[e] <= dis_uop_i[disp_slot].rd_fp;
         zext_q[e] <= (dis_uop_i[disp_slot].op == OP_LOADU);
         size_q[e] <= dis_uop_i[disp_slot].mem_size;
+        lwp_idx_q[e] <= lwp_index(dis_uop_i[disp_slot].pc_low);
       end
       if (m3_here) begin
         wait_kind_q[e] <= m3_wait_kind_i;

@@ -1,10 +1,12 @@
 // wk_lsu_pipe: the AGU pipeline of the load-store unit. M1: address add and the choice of the
 // pipeline op (the issued op, else an LQ replay) and of the cache access (drain when the SQ is
 // full, else the issued load or store, else atomic, drain, LQ replay, SQ probe replay), offered
-// to the D-cache. M2: DTLB, exception and PMA checks, SQ search of a load, SQ address write of
-// a store. M3: outcome from the search and the cache response, forwarding and alignment,
-// load speculation report, LQ/SQ/atomic updates. W: registered result bus 3 and completion
-// port 0. Latency: an issued load hit is on bus 3 three cycles after M1.
+// to the D-cache; the load-wait bit of the op. M2: DTLB, exception and PMA checks, SQ search
+// of a load (speculative past unknown store addresses unless the load waits), SQ address write
+// of a store. M3: outcome from the search and the cache response, forwarding and alignment,
+// load speculation report, LQ/SQ/atomic updates, the store's LQ search request. W: registered
+// result bus 3 and completion port 0. Latency: an issued load hit is on bus 3 three cycles
+// after M1.
 module wk_lsu_pipe
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -37,6 +39,9 @@ module wk_lsu_pipe
     input  wk_sq_ptr_t                                     lq_rp_sq_ptr_i,
     input  wk_br_mask_t                                    lq_rp_br_mask_i,
     output logic                                           lq_rp_take_o,
+    // Load-wait predictor: the pipeline op's LQ entry in M1 and its wait bit
+    output logic          [     LQ_IDX_W-1:0]              m1_lq_idx_o,
+    input  logic                                           m1_lwait_i,
     // SQ probe replay candidate
     input  logic                                           sq_pr_valid_i,
     input  logic          [     SQ_IDX_W-1:0]              sq_pr_idx_i,
@@ -111,6 +116,13 @@ module wk_lsu_pipe
     output logic          [      PADDR_W-1:0]              lq_m3_paddr_o,
     output wk_vaddr_t                                      lq_m3_vaddr_o,
     output wk_xlen_t                                       lq_m3_data_o,
+    output logic                                           lq_m3_exec_o,
+    output logic                                           lq_m3_fwd_o,
+    // Store-address search of the LQ by the store in M3
+    output logic                                           st_srch_valid_o,
+    output logic          [      PADDR_W-1:3]              st_srch_dw_o,
+    output logic          [              7:0]              st_srch_mask_o,
+    output wk_sq_ptr_t                                     st_srch_sq_ptr_o,
     // Atomic sequencer: capture of an LR, SC or AMO at M3
     output logic                                           at_cap_o,
     output wk_op_e                                         at_cap_op_o,
@@ -148,6 +160,7 @@ module wk_lsu_pipe
     wk_rob_ptr_t rob_ptr;
     wk_lq_ptr_t  lq_ptr;
     wk_sq_ptr_t  sq_ptr;
+    logic        lwait;    // load-wait prediction: wait for older unknown store addresses
   } pipe_uop_t;
 
   typedef enum logic [2:0] {
@@ -246,6 +259,9 @@ module wk_lsu_pipe
   assign dr_take_o = gnt && (d_sel == D_DRAIN);
   assign at_take_o = gnt && (d_sel == D_ATOMIC);
 
+  // The LQ entry whose predictor bit the pipeline op takes (an issued non-load ignores it)
+  assign m1_lq_idx_o = isu_alive ? iu.lq_ptr.idx : lq_rp_idx_i;
+
   // Pipeline op of M1
   logic      a_valid_m1;
   logic      a_first_m1;
@@ -266,6 +282,7 @@ module wk_lsu_pipe
       a_uop_m1.rob_ptr = iu.rob_ptr;
       a_uop_m1.lq_ptr = iu.lq_ptr;
       a_uop_m1.sq_ptr = iu.sq_ptr;
+      a_uop_m1.lwait = m1_lwait_i;
       a_va_m1 = isu_va;
     end else begin
       a_uop_m1.op = lq_rp_zext_i ? OP_LOADU : OP_LOAD;
@@ -277,6 +294,7 @@ module wk_lsu_pipe
       a_uop_m1.rob_ptr = lq_rp_rob_ptr_i;
       a_uop_m1.lq_ptr = '{wrap: 1'b0, idx: lq_rp_idx_i};
       a_uop_m1.sq_ptr = lq_rp_sq_ptr_i;
+      a_uop_m1.lwait = m1_lwait_i;
       a_va_m1 = lq_rp_vaddr_i;
     end
   end
@@ -386,6 +404,7 @@ module wk_lsu_pipe
       .ld_dw_i     (a_pa_m2[PADDR_W-1:3]),
       .ld_mask_i   (byte_mask(a_pa_m2[2:0], m2a_uop_q.size)),
       .ld_sq_ptr_i (m2a_uop_q.sq_ptr),
+      .ld_wait_i   (m2a_uop_q.lwait),
       .sq_head_i   (sq_head_i),
       .addr_valid_i(sq_addr_valid_i),
       .nomatch_i   (sq_nomatch_i),
@@ -516,6 +535,8 @@ module wk_lsu_pipe
     lq_m3_we_o = 1'b0;
     lq_m3_state_o = LQ_REPLAY;
     lq_m3_data_o = hit_dw;
+    lq_m3_exec_o = 1'b0;
+    lq_m3_fwd_o = 1'b0;
     sq_m3_we_o = 1'b0;
     sq_m3_line_o = SL_RETRY;
     sq_m3_complete_o = 1'b0;
@@ -532,6 +553,8 @@ module wk_lsu_pipe
       end else if (m3a_srch_q.kind == SRCH_WAIT) begin
         lq_m3_state_o = LQ_WAIT_ST;
       end else if (m3a_srch_q.kind == SRCH_FWD || (a_dc && dc_lsu_rsp_m3_i.outcome == DC_HIT)) begin
+        lq_m3_exec_o = 1'b1;
+        lq_m3_fwd_o  = (m3a_srch_q.kind == SRCH_FWD);
         if (m3a_first_q && !m3a_bus_lost_q) begin
           w_load = m3a_uop_q.rd_we;
           w_cpl = 1'b1;
@@ -546,8 +569,12 @@ module wk_lsu_pipe
           DC_FILLBUF: begin
             lq_m3_state_o = LQ_DATA;
             lq_m3_data_o  = dc_lsu_fbdata_m3_i;
+            lq_m3_exec_o  = 1'b1;
           end
-          DC_MISS: lq_m3_state_o = LQ_WAIT_FILL;
+          DC_MISS: begin
+            lq_m3_state_o = LQ_WAIT_FILL;
+            lq_m3_exec_o  = 1'b1;
+          end
           DC_FULL: lq_m3_state_o = LQ_WAIT_MSHR;
           DC_FAULT: begin
             w_cpl = 1'b1;
@@ -632,6 +659,14 @@ module wk_lsu_pipe
   assign lq_m3_vaddr_o = m3a_va_q;
 
   assign sq_m3_idx_o = probe_alive ? m3d_idx_q : m3a_uop_q.sq_ptr.idx;
+
+  // Store-address search: a first-pass store that survived M2 without an exception, in its M3
+  // cycle (its address was written into the SQ at the end of M2). A kill in this cycle stops
+  // it (late term).
+  assign st_srch_valid_o = m3a_alive && m3a_first_q && m3a_is_st && !m3a_exc_q;
+  assign st_srch_dw_o = m3a_pa_q[PADDR_W-1:3];
+  assign st_srch_mask_o = byte_mask(m3a_pa_q[2:0], m3a_uop_q.size);
+  assign st_srch_sq_ptr_o = m3a_uop_q.sq_ptr;
   assign sq_m3_mshr_o = dc_lsu_rsp_m3_i.mshr;
 
   assign at_cap_op_o = m3a_uop_q.op;
@@ -707,6 +742,6 @@ module wk_lsu_pipe
   assign unused_rs = ^{isu_lsu_req_i.rs2, isu_lsu_req_i.rs3, iu.fu, iu.word, iu.mem_aq,
                        iu.mem_rl, iu.csr_imm, iu.csr_write, iu.fcvt_unsigned, iu.fp_dbl, iu.rm,
                        iu.rs2_used, iu.br_alloc, iu.br_tag, iu.ftq_idx, iu.pc_off, iu.is_rvc,
-                       iu.pred_taken, iu.br_type, m3a_uop_q.lq_ptr.wrap};
+                       iu.pred_taken, iu.br_type, m3a_uop_q.lq_ptr.wrap, m3a_uop_q.lwait};
 
 endmodule

@@ -10,6 +10,14 @@ package wk_lsu_pkg;
   localparam int unsigned SQ_CNT_W = $clog2(SQ_ENTRIES + 1);
   localparam int unsigned COMMIT_CNT_W = $clog2(COMMIT_W + 1);
 
+  // Load-wait predictor: 2**LWP_IDX_W wait bits indexed by a fold of the load's PC[12:1]
+  localparam int unsigned LWP_IDX_W = PC_LOW_W / 2;
+  typedef logic [LWP_IDX_W-1:0] wk_lwp_idx_t;
+
+  function automatic wk_lwp_idx_t lwp_index(wk_pc_low_t pc_low);
+    return pc_low[LWP_IDX_W-1:0] ^ pc_low[PC_LOW_W-1:LWP_IDX_W];
+  endfunction
+
   // LQ entry state
   typedef enum logic [3:0] {
     LQ_ALLOC     = 4'd0,   // dispatched, not yet executed

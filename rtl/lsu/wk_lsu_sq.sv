@@ -5,7 +5,10 @@
 // completes. Committed stores are offered in order as DC_STWRITE; a refused offer rewinds the
 // drain pointer and waits; the cache's done pulse marks the entry written and the head then
 // passes it. Selections (oldest first): probe replay, pending completion for the late port,
-// device store at the ROB head. Pointers, free count and tail are registers.
+// device store at the ROB head. A committed store whose drain refill fails (the free pulse of
+// its MSHR carries the error flag) is dropped: marked written, the drain goes on, and the
+// bus-error report (registered) carries its physical address. Pointers, free count and tail
+// are registers.
 module wk_lsu_sq
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -115,7 +118,10 @@ module wk_lsu_sq
     input logic dev_rsp_err_i,
     // Atomic done: written and completed
     input logic at_done_i,
-    input logic [IdxW-1:0] at_done_idx_i
+    input logic [IdxW-1:0] at_done_idx_i,
+    // Store dropped at the drain after a refill error (registers)
+    output logic buserr_valid_o,
+    output wk_paddr_t buserr_addr_o
 );
 
   if (ENTRIES < 2 || ENTRIES != wk_cfg_pkg::SQ_ENTRIES) begin : g_bad_entries
@@ -192,6 +198,7 @@ module wk_lsu_sq
   logic                            dr_entry;  // an entry is at the drain pointer
   logic                            dr_skip;  // it is already written (device store, atomic)
   logic                            dr_fail;
+  logic                            dr_drop;  // the waiting store's refill failed: drop it
 
   assign dr_entry = (drain_q != commit_q);
   assign dr_skip = dr_entry && (device_q[drain_q.idx] || atomic_q[drain_q.idx])
@@ -207,6 +214,11 @@ module wk_lsu_sq
 
   assign dr_fail = dr_rsp_i && (dr_rsp_outcome_i != DC_HIT);
 
+  // While the drain waits for the free pulse of an MSHR (DW_MSHR), the drain pointer is the
+  // refused entry: no offer is made, a younger refused offer does not rewind, and none is
+  // accepted behind a refused one. An error on that pulse means the line's refill failed.
+  assign dr_drop = (dwait_q == DW_MSHR) && mshr_free_i[dwait_mshr_q] && mshr_err_i[dwait_mshr_q];
+
   // The refused entry as a full pointer: it is a committed entry, in [head, head + ENTRIES).
   wk_sq_ptr_t dr_failed;
   wk_sq_ptr_t dr_next;
@@ -216,7 +228,7 @@ module wk_lsu_sq
   always_comb begin
     dr_failed.idx = dr_rsp_idx_i;
     dr_failed.wrap = (dr_rsp_idx_i >= head_q.idx) ? head_q.wrap : ~head_q.wrap;
-    dr_next = (dr_skip || (dr_valid_o && dr_take_i)) ? sq_ptr_add(drain_q, 1) : drain_q;
+    dr_next = (dr_skip || dr_drop || (dr_valid_o && dr_take_i)) ? sq_ptr_add(drain_q, 1) : drain_q;
     dr_rewind = dr_fail && sq_older(dr_failed, dr_next);
     dr_target = dr_rewind || (dr_fail && dr_failed == drain_q);
     drain_d = dr_rewind ? dr_failed : dr_next;
@@ -231,6 +243,7 @@ module wk_lsu_sq
     case (dwait_q)
       DW_RETRY: if (!dr_inflight_i) dwait_d = DW_NONE;
       DW_AVAIL: if (mshr_avail_i) dwait_d = DW_RETRY;
+      // also after a drop: the next store is offered once every offer in flight is answered
       DW_MSHR:  if (mshr_free_i[dwait_mshr_q]) dwait_d = DW_RETRY;
       default:  ;
     endcase
@@ -245,6 +258,22 @@ module wk_lsu_sq
       endcase
     end
   end
+
+  // Bus-error report of a dropped store, one cycle after the drop
+  logic      buserr_valid_q;
+  wk_paddr_t buserr_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) buserr_valid_q <= 1'b0;
+    else buserr_valid_q <= dr_drop;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dr_drop) buserr_addr_q <= wk_paddr_t'(paddr_q[drain_q.idx]);
+  end
+
+  assign buserr_valid_o = buserr_valid_q;
+  assign buserr_addr_o = buserr_addr_q;
 
   // ---- Pointer update
   assign pop = (head_q != commit_q) && written_q[head_q.idx];
@@ -448,6 +477,10 @@ module wk_lsu_sq
           accepted_q[e] <= 1'b1;
         end
         if (done_i.valid && !done_i.atomic && done_i.sq_idx == IdxW'(e)) written_q[e] <= 1'b1;
+        if (dr_drop && drain_q.idx == IdxW'(e)) begin
+          accepted_q[e] <= 1'b1;
+          written_q[e]  <= 1'b1;
+        end
         if (dev_take_i && dev_idx_o == IdxW'(e)) dev_busy_q[e] <= 1'b1;
         if (dev_rsp_i && dev_busy_q[e]) begin
           dev_busy_q[e] <= 1'b0;

@@ -1,6 +1,8 @@
 // wk_lsu_sq_search: store-queue search of a load in M2 (combinational).
-// Older stores are the SQ entries in [SQ head, the load's sq_ptr). If one of them has no
-// address yet the load waits for the youngest such store. Else the youngest older store with a
+// Older stores are the SQ entries in [SQ head, the load's sq_ptr). If the load is predicted to
+// wait and one of them has no address yet, the load waits for the youngest such store.
+// Otherwise stores without an address are passed over (the store-address search catches a
+// later conflict) and the youngest older store with a
 // valid, matching address (same double word, overlapping bytes) decides: it covers the load:
 // forward when its data is valid, else wait for the data; it overlaps partly: wait until it
 // leaves the SQ. No match: the value comes from the cache. "Youngest older" is the highest index
@@ -15,6 +17,7 @@ module wk_lsu_sq_search
     input  logic       [PADDR_W-1:3]              ld_dw_i,       // double-word address
     input  logic       [        7:0]              ld_mask_i,     // byte mask in the double word
     input  wk_sq_ptr_t                            ld_sq_ptr_i,   // first younger SQ entry
+    input  logic                                  ld_wait_i,     // load-wait prediction
     input  wk_sq_ptr_t                            sq_head_i,
     // Store entries
     input  logic       [ENTRIES-1:0]              addr_valid_i,
@@ -75,7 +78,7 @@ module wk_lsu_sq_search
     result_o.kind = SRCH_NONE;
     result_o.wait_kind = WAIT_ADDR;
     result_o.ptr = full_ptr(m_idx);
-    if (|unknown) begin
+    if (ld_wait_i && |unknown) begin
       result_o.kind = SRCH_WAIT;
       result_o.wait_kind = WAIT_ADDR;
       result_o.ptr = full_ptr(unk_idx);

@@ -27,6 +27,8 @@ package wk_pkg;
   typedef logic [VADDR_W-1:0] wk_vaddr_t;
   typedef logic [PADDR_W-1:0] wk_paddr_t;
   typedef logic [FETCH_OFF_W-1:0] wk_fetch_off_t;  // PC[4:1] of an instruction
+  localparam int unsigned PC_LOW_W = 12;
+  typedef logic [PC_LOW_W-1:0] wk_pc_low_t;  // PC[12:1] of an instruction
 
   // ==========================================================================================
   // Index widths derived from the configuration
@@ -229,6 +231,7 @@ package wk_pkg;
   localparam int unsigned WKBUSERR_OVERFLOW_BIT = 1;  // a further error arrived while pending
   localparam int unsigned WKBUSERR_RESP_LSB = 2;  // [3:2] BRESP
   localparam int unsigned WKBUSERR_ID_LSB = 4;  // [7:4] BID
+  localparam int unsigned WKBUSERR_DRAIN_BIT = 8;  // the record is a store dropped at its drain
 
   // Number of hardware performance counters beyond mcycle and minstret (mhpmcounter3..)
   localparam int unsigned HPM_COUNTERS = 8;
@@ -448,6 +451,7 @@ package wk_pkg;
     // Front end
     wk_ftq_idx_t   ftq_idx;
     wk_fetch_off_t pc_off;         // PC[4:1]; PC = {ftq start PC[63:5], pc_off, 1'b0}
+    wk_pc_low_t    pc_low;         // PC[12:1]: index of PC-indexed tables behind dispatch
     logic          is_rvc;         // 16-bit encoding
     logic          ftq_last;       // last instruction of its fetch block
     logic          pred_taken;     // the fetch block's predicted taken branch is this op

@@ -43,6 +43,9 @@ module wk_csr
     input logic [1:0] biu_csr_buserr_resp_i,
     input logic [AXI_ID_W-1:0] biu_csr_buserr_id_i,
     input wk_paddr_t biu_csr_buserr_addr_i,
+    // Committed store dropped at its drain after a refill error (load-store unit)
+    input logic lsu_csr_buserr_valid_i,
+    input wk_paddr_t lsu_csr_buserr_addr_i,
     output logic bus_error_irq_o,
     // State to the units
     output wk_csr_state_t csr_state_o,
@@ -142,6 +145,7 @@ module wk_csr
   logic     [                 1:0] buserr_resp_q;
   logic     [                 3:0] buserr_id_q;
   logic     [PADDR_W-1:LINE_OFF_W] buserr_line_q;
+  logic                            buserr_drain_q;
   logic     [                 4:0] fflags_q;
   logic     [                 2:0] frm_q;
 
@@ -222,6 +226,7 @@ module wk_csr
     buserr_rd[WKBUSERR_OVERFLOW_BIT] = buserr_overflow_q;
     buserr_rd[WKBUSERR_RESP_LSB+:2] = buserr_resp_q;
     buserr_rd[WKBUSERR_ID_LSB+:4] = buserr_id_q;
+    buserr_rd[WKBUSERR_DRAIN_BIT] = buserr_drain_q;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -598,11 +603,18 @@ module wk_csr
   end
 
   // Bus-error status: the first error since the last clear is recorded; an error in the
-  // cycle of a clearing write is recorded after the clear.
+  // cycle of a clearing write is recorded after the clear. Two sources: write-back errors
+  // (bus interface) and stores dropped at the drain (LSU); in one cycle the bus interface's is
+  // recorded and the other counts as a further error.
   logic buserr_clear;
   logic overflow_clear;
   logic pending_kept;
   logic overflow_kept;
+  logic buserr_any;
+  logic buserr_both;
+
+  assign buserr_any = biu_csr_buserr_valid_i || lsu_csr_buserr_valid_i;
+  assign buserr_both = biu_csr_buserr_valid_i && lsu_csr_buserr_valid_i;
 
   assign buserr_clear = we_of(wr_en, hw_addr_q, CSR_WKBUSERR) && w[WKBUSERR_PENDING_BIT];
   assign overflow_clear = buserr_clear || (we_of(
@@ -618,13 +630,20 @@ module wk_csr
       buserr_resp_q     <= '0;
       buserr_id_q       <= '0;
       buserr_line_q     <= '0;
+      buserr_drain_q    <= 1'b0;
     end else begin
-      buserr_pending_q  <= pending_kept || biu_csr_buserr_valid_i;
-      buserr_overflow_q <= overflow_kept || (biu_csr_buserr_valid_i && pending_kept);
+      buserr_pending_q  <= pending_kept || buserr_any;
+      buserr_overflow_q <= overflow_kept || (buserr_any && pending_kept) || buserr_both;
       if (biu_csr_buserr_valid_i && !pending_kept) begin
-        buserr_resp_q <= biu_csr_buserr_resp_i;
-        buserr_id_q   <= biu_csr_buserr_id_i;
-        buserr_line_q <= biu_csr_buserr_addr_i[PADDR_W-1:LINE_OFF_W];
+        buserr_resp_q  <= biu_csr_buserr_resp_i;
+        buserr_id_q    <= biu_csr_buserr_id_i;
+        buserr_line_q  <= biu_csr_buserr_addr_i[PADDR_W-1:LINE_OFF_W];
+        buserr_drain_q <= 1'b0;
+      end else if (lsu_csr_buserr_valid_i && !pending_kept) begin
+        buserr_resp_q  <= '0;
+        buserr_id_q    <= '0;
+        buserr_line_q  <= lsu_csr_buserr_addr_i[PADDR_W-1:LINE_OFF_W];
+        buserr_drain_q <= 1'b1;
       end
     end
   end
@@ -695,6 +714,7 @@ module wk_csr
   // Unused: the read side-effect flag (no CSR has read side effects), the offset of the line
   // address, bit 1 of xtvec (always zero).
   logic unused_inputs;
-  assign unused_inputs = ^{exu_csr_req_i.read, biu_csr_buserr_addr_i[LINE_OFF_W-1:0], trap_tvec[1]};
+  assign unused_inputs = ^{exu_csr_req_i.read, biu_csr_buserr_addr_i[LINE_OFF_W-1:0],
+                           lsu_csr_buserr_addr_i[LINE_OFF_W-1:0], trap_tvec[1]};
 
 endmodule

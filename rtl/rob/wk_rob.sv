@@ -75,6 +75,8 @@ module wk_rob
     input  logic           [            1:0] biu_csr_buserr_resp_i,
     input  logic           [   AXI_ID_W-1:0] biu_csr_buserr_id_i,
     input  wk_paddr_t                        biu_csr_buserr_addr_i,
+    input  logic                             lsu_csr_buserr_valid_i,   // store dropped at drain
+    input  wk_paddr_t                        lsu_csr_buserr_addr_i,
     output logic                             bus_error_irq_o,
     // Power controller
     output logic                             rob_pmu_wfi_idle_o,
@@ -224,6 +226,8 @@ module wk_rob
       .biu_csr_buserr_resp_i (biu_csr_buserr_resp_i),
       .biu_csr_buserr_id_i   (biu_csr_buserr_id_i),
       .biu_csr_buserr_addr_i (biu_csr_buserr_addr_i),
+      .lsu_csr_buserr_valid_i(lsu_csr_buserr_valid_i),
+      .lsu_csr_buserr_addr_i (lsu_csr_buserr_addr_i),
       .bus_error_irq_o       (bus_error_irq_o),
       .csr_state_o           (csr_state_o),
       .csr_mmu_pmp_cfg_o     (csr_mmu_pmp_cfg_o),

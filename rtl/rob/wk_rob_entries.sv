@@ -177,6 +177,16 @@ module wk_rob_entries
   // ---------------------------------------------------------------------------------------
   // Allocation: entry write selects from the registered tail + k
   // ---------------------------------------------------------------------------------------
+  // A fence waits for the SQ to drain only when it orders an older store before a younger load:
+  // predecessor W (insn[24]) and successor R (insn[21]), fence.tso excepted (fm 1000 with
+  // predecessor and successor RW does not order stores before loads). Every other order is
+  // kept by the serialization of the fence and the SQ's in-order drain (lsu section, fences).
+  function automatic logic fence_waits_sq(logic [31:20] fm_pred_succ);
+    logic is_tso;
+    is_tso = (fm_pred_succ[31:28] == 4'b1000) && (fm_pred_succ[27:20] == 8'b0011_0011);
+    return fm_pred_succ[24] && fm_pred_succ[21] && !is_tso;
+  endfunction
+
   // Fields of each allocated uop that commit keeps.
   wk_rob_cmt_t [DISPATCH_W-1:0] slot_cmt;
 
@@ -198,13 +208,14 @@ module wk_rob_entries
       slot_cmt[k].pc_off = dis_rob_uop_i[k].pc_off;
       slot_cmt[k].ftq_last = dis_rob_uop_i[k].ftq_last;
       case (dis_rob_uop_i[k].op)
-        OP_FENCE:   slot_cmt[k].kind = RK_FENCE;
+        OP_FENCE:
+        slot_cmt[k].kind = fence_waits_sq(dis_rob_uop_i[k].insn[31:20]) ? RK_FENCE : RK_NONE;
         OP_FENCE_I: slot_cmt[k].kind = RK_FENCE_I;
-        OP_SFENCE:  slot_cmt[k].kind = RK_SFENCE;
-        OP_MRET:    slot_cmt[k].kind = RK_MRET;
-        OP_SRET:    slot_cmt[k].kind = RK_SRET;
-        OP_WFI:     slot_cmt[k].kind = RK_WFI;
-        default:    slot_cmt[k].kind = (dis_rob_uop_i[k].fu == FU_CSR) ? RK_CSR : RK_NONE;
+        OP_SFENCE: slot_cmt[k].kind = RK_SFENCE;
+        OP_MRET: slot_cmt[k].kind = RK_MRET;
+        OP_SRET: slot_cmt[k].kind = RK_SRET;
+        OP_WFI: slot_cmt[k].kind = RK_WFI;
+        default: slot_cmt[k].kind = (dis_rob_uop_i[k].fu == FU_CSR) ? RK_CSR : RK_NONE;
       endcase
       // CSRRS/CSRRC write only with a non-zero rs1 field (register forms) or zimm.
       slot_cmt[k].csr_write = (dis_rob_uop_i[k].op == OP_CSRRW)

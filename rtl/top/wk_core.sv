@@ -227,6 +227,8 @@ module wk_core
   logic lsu_rob_dclean_done;
   logic lsu_rob_replay_valid;
   wk_rob_ptr_t lsu_rob_replay_ptr;
+  logic lsu_csr_buserr_valid;
+  wk_paddr_t lsu_csr_buserr_addr;
   logic lsu_pmu_dclean_done;
   logic lsu_pmu_busy;
 
@@ -304,6 +306,8 @@ module wk_core
     core_events[int'(EVT_BR_MISPREDICT)] = exu_br_update.valid && exu_br_update.mispredict;
     core_events[int'(EVT_RESTEER)] = ifu_ftq_resteer.valid;
     core_events[int'(EVT_LOAD_REPLAY)] = isu_evt_load_replay;
+    // The LSU's ordering-violation request is the only source of a replay flush.
+    core_events[int'(EVT_ORDER_REPLAY)] = rob_flush.valid && (rob_flush.kind == FLUSH_REPLAY);
   end
 
   // ==========================================================================================
@@ -548,6 +552,8 @@ module wk_core
       .lsu_rob_dclean_done_o  (lsu_rob_dclean_done),
       .lsu_rob_replay_valid_o (lsu_rob_replay_valid),
       .lsu_rob_replay_ptr_o   (lsu_rob_replay_ptr),
+      .lsu_csr_buserr_valid_o (lsu_csr_buserr_valid),
+      .lsu_csr_buserr_addr_o  (lsu_csr_buserr_addr),
       .exu_br_update_i        (exu_br_update),
       .rob_flush_i            (rob_flush),
       .csr_lsu_state_i        (csr_state),
@@ -654,6 +660,8 @@ module wk_core
       .biu_csr_buserr_resp_i  (biu_csr_buserr_resp),
       .biu_csr_buserr_id_i    (biu_csr_buserr_id),
       .biu_csr_buserr_addr_i  (biu_csr_buserr_addr),
+      .lsu_csr_buserr_valid_i (lsu_csr_buserr_valid),
+      .lsu_csr_buserr_addr_i  (lsu_csr_buserr_addr),
       .bus_error_irq_o        (bus_error_irq_o),
       .rob_pmu_wfi_idle_o     (),
       .csr_pmu_wake_o         (),

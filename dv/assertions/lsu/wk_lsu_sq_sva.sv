@@ -25,8 +25,31 @@ module wk_lsu_sq_sva
     input logic          [     ENTRIES-1:0] written_q,
     input logic                             pop,
     input logic                             done_valid,
-    input logic          [    SQ_IDX_W-1:0] done_idx
+    input logic          [    SQ_IDX_W-1:0] done_idx,
+    // Store dropped at the drain after a refill error
+    input logic                             dr_drop,
+    input logic          [     PADDR_W-1:0] dr_paddr,
+    input logic                             buserr_valid,
+    input wk_paddr_t                        buserr_addr
 );
+
+  a_drop_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_drop |-> (drain_q != commit_q) && !written_q[drain_q.idx])
+  else $error("store drop at a drain pointer without a committed, unwritten store");
+
+  a_drop_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buserr_valid |-> $past(
+      dr_drop
+  ) && (buserr_addr == wk_paddr_t'($past(
+      dr_paddr
+  ))))
+  else $error("bus-error report without a store drop, or with another address");
+
+  a_drop_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_drop |=> buserr_valid)
+  else $error("store drop not reported");
+
 
   // dist(a, b) is the number of entries in [a, b) when a is at or before b
   function automatic int unsigned d(wk_sq_ptr_t a, wk_sq_ptr_t b);

@@ -194,7 +194,17 @@ class wk_csr_prog;
     end else if (r < 882) begin
       d.kind   = K_FENCE;
       d.is_rvc = 1'b0;
-      d.insn   = 32'h0ff0_000f;
+      // fence iorw,iorw, rw,rw, w,r, r,rw, w,w, fence.tso
+      case ($urandom_range(
+          5, 0
+      ))
+        0: d.insn = 32'h0ff0_000f;
+        1: d.insn = 32'h0330_000f;
+        2: d.insn = 32'h0120_000f;
+        3: d.insn = 32'h0230_000f;
+        4: d.insn = 32'h0110_000f;
+        default: d.insn = 32'h8330_000f;
+      endcase
     end else if (r < 890) begin
       d.kind   = K_FENCE_I;
       d.is_rvc = 1'b0;

@@ -64,6 +64,8 @@ module tb_csr;
   logic           [                        1:0] be_resp;
   logic           [                        3:0] be_id;
   wk_paddr_t                                    be_addr;
+  logic                                         le_valid;  // store dropped at the LSU drain
+  wk_paddr_t                                    le_addr;
   logic                                         irq_m_ext;
   logic                                         irq_s_ext;
   logic                                         irq_m_timer;
@@ -113,6 +115,8 @@ module tb_csr;
       .biu_csr_buserr_resp_i  (be_resp),
       .biu_csr_buserr_id_i    (be_id),
       .biu_csr_buserr_addr_i  (be_addr),
+      .lsu_csr_buserr_valid_i (le_valid),
+      .lsu_csr_buserr_addr_i  (le_addr),
       .bus_error_irq_o        (bus_error_irq),
       .rob_pmu_wfi_idle_o     (wfi_idle),
       .csr_pmu_wake_o         (wake),
@@ -170,11 +174,11 @@ module tb_csr;
   int n_dclean_done;
   int n_replay_race;
   // Bus-error status model (registers.rst, wkbuserr): the first error since the last clear.
-  bit st_pending, st_overflow;
+  bit st_pending, st_overflow, st_drain;
   logic [ 1:0] st_resp;
   logic [ 3:0] st_id;
   logic [63:0] st_line;
-  int n_buserr, n_buserr_clear;
+  int n_buserr, n_buserr_clear, n_drain_err;
   int           n_ret_kind                                [16];
   int           n_trap_kind                               [16];
   int           n_priv                                    [ 4];
@@ -358,8 +362,9 @@ module tb_csr;
     wfi_cycles = 0;
     csr_pending = -1;
     n_dclean_done = 0;
-    {st_pending, st_overflow, st_resp, st_id, st_line} = '0;
+    {st_pending, st_overflow, st_drain, st_resp, st_id, st_line} = '0;
     be_valid <= 1'b0;
+    le_valid <= 1'b0;
     dis_valid <= '0;
     dis_uop <= '0;
     exu_cpl <= '0;
@@ -427,7 +432,14 @@ module tb_csr;
         end
         if (!trace[k].trap) begin
           case (inflight[0].f.d.kind)
-            K_FENCE: if (!sq_prev2) fail("fence committed with committed stores in the SQ");
+            // only a fence that orders stores before loads waits for the SQ (lsu section)
+            K_FENCE: begin
+              logic [31:0] fi = inflight[0].f.d.insn;
+              bit tso = (fi[31:28] == 4'b1000) && (fi[27:20] == 8'h33);
+              if (fi[24] && fi[21] && !tso && !sq_prev2) begin
+                fail("fence w,r committed with committed stores in the SQ");
+              end
+            end
             K_FENCE_I: begin
               if (!sq_prev2) fail("fence.i committed with committed stores in the SQ");
               if (n_dclean_done == 0) fail("fence.i committed without a D-cache clean");
@@ -466,15 +478,28 @@ module tb_csr;
     begin
       bit kept_pending = st_pending && !be_clear[0];
       bit kept_overflow = st_overflow && !be_clear[1];
-      st_overflow = kept_overflow || (be_valid && kept_pending);
+      bit any = be_valid || le_valid;
+      st_overflow = kept_overflow || (any && kept_pending) || (be_valid && le_valid);
       if (be_valid && !kept_pending) begin
-        st_resp = be_resp;
-        st_id   = be_id;
-        st_line = {8'b0, be_addr[55:6], 6'b0};
+        st_resp  = be_resp;
+        st_id    = be_id;
+        st_line  = {8'b0, be_addr[55:6], 6'b0};
+        st_drain = 1'b0;
+      end else if (le_valid && !kept_pending) begin
+        st_resp  = '0;
+        st_id    = '0;
+        st_line  = {8'b0, le_addr[55:6], 6'b0};
+        st_drain = 1'b1;
       end
-      st_pending = kept_pending || be_valid;
+      st_pending = kept_pending || any;
     end
     be_valid <= 1'b0;
+    le_valid <= 1'b0;
+    if ($urandom_range(0, 999) == 0) begin
+      le_valid <= 1'b1;
+      le_addr  <= wk_paddr_t'({$urandom(), $urandom()});
+      n_drain_err++;
+    end
     if ($urandom_range(0, 799) == 0) begin
       be_valid <= 1'b1;
       be_resp  <= 2'($urandom_range(2, 3));
@@ -607,7 +632,7 @@ module tb_csr;
       q.read = (d.rd != 0);
       q.write = (d.csr_op == OP_CSRRW) || (d.rs1 != 0);
       csr_req <= q;
-      inflight[0].dy.buserr_rd = {56'b0, st_id, st_resp, st_overflow, st_pending};
+      inflight[0].dy.buserr_rd = {55'b0, st_drain, st_id, st_resp, st_overflow, st_pending};
       inflight[0].dy.busaddr_rd = st_line;
       inflight[0].csr_sent = 1'b1;
       csr_pending = 0;
@@ -790,7 +815,8 @@ module tb_csr;
              model.n_csr, model.n_illegal_csr, model.n_xret, n_flush, n_mispredict, n_replay);
     $display("  %0d fence.i, %0d wfi wakes, %0d replays at a complete head op, %0d errors",
              n_fence_i, n_wfi_wake, n_replay_race, errors);
-    $display("  %0d bus errors reported, %0d bus-error status writes", n_buserr, n_buserr_clear);
+    $display("  %0d bus errors reported, %0d store-drain errors, %0d bus-error status writes",
+             n_buserr, n_drain_err, n_buserr_clear);
     for (int i = 0; i < 16; i++) begin
       $display("  %-10s retired %0d, trapped %0d", kind_e'(i), n_ret_kind[i], n_trap_kind[i]);
     end
@@ -804,7 +830,8 @@ module tb_csr;
              model.cov_vectored);
     if (model.n_retired < cycles / 10 || model.n_irqs == 0 || model.n_deleg == 0
         || model.n_illegal_csr == 0 || model.n_xret == 0 || n_replay == 0 || n_fence_i == 0
-        || n_mispredict == 0 || n_replay_race == 0 || n_buserr_clear == 0) begin
+        || n_mispredict == 0 || n_replay_race == 0 || n_buserr_clear == 0
+        || n_drain_err == 0) begin
       $fatal(1, "tb_csr: FAIL: too little progress or coverage");
     end
     if (model.coverage_hole() != "") begin

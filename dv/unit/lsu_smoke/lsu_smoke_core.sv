@@ -40,6 +40,7 @@ module lsu_smoke_core
     output logic                             pmu_lsu_dclean_req_o,
     input  logic                             lsu_pmu_dclean_done_i,
     input  logic                             lsu_rob_replay_valid_i,
+    input  wk_rob_ptr_t                      lsu_rob_replay_ptr_i,
     output wk_br_update_t                    exu_br_update_o,
     output wk_flush_t                        rob_flush_o,
     output wk_csr_state_t                    csr_lsu_state_o,
@@ -89,6 +90,8 @@ module lsu_smoke_core
     bit              wb_seen;
     longint unsigned wb_data;
     bit              dev;
+    bit              replay;         // named by an ordering-replay request: flushed at the head
+    int unsigned     pc_low;
     int unsigned     uid;
   } op_t;
 
@@ -121,6 +124,9 @@ module lsu_smoke_core
   int unsigned     n_exc;
   int unsigned     n_mispredicts;
   int unsigned     n_flushes;
+  int unsigned     n_order_req;  // ordering-replay requests
+  int unsigned     n_order_flush;  // replay flushes at the head
+  bit              lwp_enable;  // wkctrl.LOAD_WAIT, toggled in phases
   int unsigned     n_fwd_candidates;
   int unsigned     exp_dev;
   int              l2u_min;
@@ -314,6 +320,8 @@ module lsu_smoke_core
     int unsigned r;
     o = '{kind: K_LOAD, op: OP_NOP, exp_cause: EXC_LOAD_ACCESS, cpl: '0, default: 0};
     o.kind = K_LOAD;
+    // a few static PCs, so the load-wait predictor is trained and hit
+    o.pc_low = 37 * $urandom_range(15, 0);
     // A burst: more byte stores into one double word than the SQ holds, each followed by a
     // double-word load over them (a partial overlap: the load waits until the youngest of them
     // has left the SQ), so that the SQ fills while the ROB head load waits.
@@ -592,6 +600,9 @@ module lsu_smoke_core
       n_exc = 0;
       n_mispredicts = 0;
       n_flushes = 0;
+      n_order_req = 0;
+      n_order_flush = 0;
+      lwp_enable = 1'b1;
       exp_dev = 0;
       l2u_min = 1000;
       l2u_count = 0;
@@ -733,7 +744,21 @@ module lsu_smoke_core
         end
         wb_expect[key_of(lsu_isu_wakeup_i.fp, lsu_isu_wakeup_i.pdst)] = e;
       end
-      if (lsu_rob_replay_valid_i) fail("ordering replay requested (not built)");
+      // Ordering replay: the named op must be a live load (or die in this cycle); it is flushed
+      // with FLUSH_REPLAY when it reaches the head and never commits. A missed violation shows
+      // as a wrong committed load value against the reference memory.
+      if (lsu_rob_replay_valid_i) begin
+        int unsigned i;
+        i = rob_idx(lsu_rob_replay_ptr_i);
+        if (!alive(i) || rob[i].rob != lsu_rob_replay_ptr_i) begin
+          if (kill_cycle_of[i] != cycle) fail($sformatf("ordering replay of a dead op rob %0d", i));
+        end else if (rob[i].kind != K_LOAD) begin
+          fail($sformatf("ordering replay of a non-load rob %0d", i));
+        end else begin
+          rob[i].replay = 1'b1;
+          n_order_req++;
+        end
+      end
       // Tails must follow the model's allocation
       if (lsu_dis_lq_tail_i != lq_tail_h2 || lsu_dis_sq_tail_i != sq_tail_h2) begin
         fail($sformatf(
@@ -788,6 +813,14 @@ module lsu_smoke_core
           int unsigned i;
           if (rob_cnt == 0) break;
           i = rob_idx(rob_head);
+          if (rob[i].replay) begin
+            if (s == 0) begin
+              flush_d.valid = 1'b1;
+              flush_d.kind  = FLUSH_REPLAY;
+              n_order_flush++;
+            end
+            break;
+          end
           if (!rob[i].completed && rob[i].kind != K_FENCE) break;
           if (rob[i].kind == K_BR && !rob[i].completed) break;
           if (rob[i].kind == K_SC) sc_expect_exc(i);
@@ -833,7 +866,7 @@ module lsu_smoke_core
       if (flush_d.valid) begin
         // a trap leaves the reservation (as the co-simulation reference, Spike stepped one
         // instruction at a time)
-        if (resv_valid) begin
+        if (resv_valid && flush_d.kind == FLUSH_TRAP) begin
           n_resv_trap++;
           resv_trapped = 1'b1;
         end
@@ -942,6 +975,7 @@ module lsu_smoke_core
             u.rob_ptr = o.rob;
             u.lq_ptr = lq_tail;
             u.sq_ptr = sq_tail;
+            u.pc_low = PC_LOW_W'(o.pc_low);
             dis_lsu_valid_o[s] <= 1'b1;
             dis_lsu_uop_o[s]   <= u;
           end
@@ -1026,6 +1060,10 @@ module lsu_smoke_core
       rob_flush_o <= flush_d;
       csr_lsu_state_o.priv <= PRIV_M;
       csr_lsu_state_o.ld_st_priv <= PRIV_M;
+      // the load-wait predictor off for about a quarter of the run, in phases
+      if (cycle % 4096 == 0) lwp_enable = ($urandom_range(3, 0) != 0);
+      csr_lsu_state_o.wkctrl <= '0;
+      csr_lsu_state_o.wkctrl[WKCTRL_LOAD_WAIT_BIT] <= lwp_enable;
       lq_head_h2 = lq_head_h1;
       lq_tail_h2 = lq_tail_h1;
       sq_tail_h2 = sq_tail_h1;
@@ -1087,6 +1125,7 @@ module lsu_smoke_core
     if (n_pmu_cleans == 0) fail("no quiesce clean during the run");
     if (n_dev_i != exp_dev) fail($sformatf("%0d device accesses, expected %0d", n_dev_i, exp_dev));
     if (l2u_count == 0) fail("no first-pass load hit measured");
+    if (n_order_req == 0 || n_order_flush == 0) fail("no ordering replay during the run");
     if (n_sc_ok == 0 || n_sc_fail_line == 0 || n_sc_after_trap == 0) begin
       fail($sformatf(
            "SC cases missing: %0d successes, %0d fails in the line, %0d after a trap",
@@ -1099,6 +1138,8 @@ module lsu_smoke_core
              generated, n_commits, n_loads, n_stores, n_exc);
     $display("lsu_smoke: %0d interrupt flushes, %0d mispredicts, %0d cycles", n_flushes,
              n_mispredicts, cycle);
+    $display("lsu_smoke: %0d ordering-replay requests, %0d replay flushes", n_order_req,
+             n_order_flush);
     $display("lsu_smoke: %0d quiesce cleans during the run, %0d with the final clean",
              n_pmu_cleans, pmu_at_end);
     $display("lsu_smoke: SC %0d succeeded, %0d failed (%0d in the reserved line)", n_sc_ok,

@@ -47,6 +47,8 @@ module tb_lsu_smoke;
   logic                                lsu_rob_dclean_done;
   logic                                lsu_rob_replay_valid;
   wk_rob_ptr_t                         lsu_rob_replay_ptr;
+  logic                                lsu_csr_buserr_valid;
+  wk_paddr_t                           lsu_csr_buserr_addr;
   wk_br_update_t                       exu_br_update;
   wk_flush_t                           rob_flush;
   wk_csr_state_t                       csr_lsu_state;
@@ -117,6 +119,8 @@ module tb_lsu_smoke;
       .lsu_rob_dclean_done_o  (lsu_rob_dclean_done),
       .lsu_rob_replay_valid_o (lsu_rob_replay_valid),
       .lsu_rob_replay_ptr_o   (lsu_rob_replay_ptr),
+      .lsu_csr_buserr_valid_o (lsu_csr_buserr_valid),
+      .lsu_csr_buserr_addr_o  (lsu_csr_buserr_addr),
       .exu_br_update_i        (exu_br_update),
       .rob_flush_i            (rob_flush),
       .csr_lsu_state_i        (csr_lsu_state),
@@ -227,6 +231,7 @@ module tb_lsu_smoke;
       .pmu_lsu_dclean_req_o   (pmu_lsu_dclean_req),
       .lsu_pmu_dclean_done_i  (lsu_pmu_dclean_done),
       .lsu_rob_replay_valid_i (lsu_rob_replay_valid),
+      .lsu_rob_replay_ptr_i   (lsu_rob_replay_ptr),
       .exu_br_update_o        (exu_br_update),
       .rob_flush_o            (rob_flush),
       .csr_lsu_state_o        (csr_lsu_state),
@@ -436,7 +441,15 @@ module tb_lsu_smoke;
     end
   endtask
 
+  // The memory model's error lines fail at every read, so every store that needs one faults at
+  // its probe: no committed store can be dropped at its drain here.
+  always_ff @(posedge clk) begin
+    if (rst_n && lsu_csr_buserr_valid) begin
+      $error("store dropped at its drain (addr %h)", lsu_csr_buserr_addr);
+    end
+  end
+
   logic unused;
-  assign unused = ^{lsu_rob_replay_ptr, dc_pmu_busy};
+  assign unused = ^{dc_pmu_busy};
 
 endmodule
