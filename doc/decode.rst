@@ -94,7 +94,8 @@ Field rules:
   ``EXC_BREAKPOINT`` for ``ebreak`` and ``c.ebreak``. A faulting or illegal op is ``OP_NOP``
   with ``FU_NONE`` and no register use.
 * ``insn`` = the raw encoding; ``ftq_idx``, ``pc_off``, ``is_rvc``, ``ftq_last``, ``pred_taken``
-  from the fetch instruction.
+  from the fetch instruction; ``pc_low`` = PC[12:1] (the load-store unit's load-wait predictor
+  is indexed by it).
 
 Legality (the RV64GC encoding space, the privileged architecture's system instructions):
 

@@ -94,19 +94,19 @@ in the data cache section). Arrival times at the stage registers:
 * Late path P1 (read of the LQ word, alignment, extension): 0.70 ns. Port paths (for example
   ``rob_lsu_head_i`` into the device-load selection): 1.41 ns including the 500 ps input delay.
 
-* **M3**, store-address search into the replay-request register (not yet measured; the
-  argument): every input is a register (the store's M3 stage registers ``m3a_pa_q`` and
-  ``m3a_uop_q.sq_ptr``, the LQ entries' physical address, size, ``sq_ptr``, executed and
-  forwarded flags, the LQ head). Per entry in parallel: a 53-bit equality (XOR and a six-level
-  AND tree), the 8-bit byte-mask overlap, two ring-pointer age compares (four-bit index and
-  wrap bit) and the mispredict kill of its mask; then the oldest-from-head priority over 16
-  candidates (two 16-bit priority encoders, as the LQ's other selections) and a 16:1
-  multiplexer of the ROB pointer and the predictor index. That is about 30 gate levels, the
-  depth of the M2 SQ search over 12 entries (1.15 ns), so it fits the 2.5 ns cycle with margin.
-  It is a separate stage of its own in the sense that matters for timing: it starts from the
-  M3 registers and ends in its own register at W, and no M3 outcome (the late D-cache response)
-  feeds it, so it adds nothing to the M3 result path. The request costs the ROB no time: it is
-  the request register's output, which the ROB's oldest-event selection already takes.
+* **M3**, store-address search into the replay-request register: 0.70 ns. Measured on
+  ``wk_lsu_viol`` alone (edge-application, 16 entries), run by hand: Yosys with the slang
+  front end, ABC with the flow's speed script on the ASAP7 RVT slow-corner libraries, OpenSTA
+  with an ideal clock, no wires, zero input delay and 2 fF on every output. Every input is a
+  register: the store's M3 stage registers (``m3a_pa_q``, ``m3a_uop_q.sq_ptr``) and the LQ
+  entries' physical address, size, ``sq_ptr``, executed and forwarded flags and the LQ head.
+  Per entry in parallel: a 53-bit equality, the byte-mask overlap, two ring-pointer age
+  compares and the mispredict kill of its mask; then the oldest-from-head priority over 16
+  candidates (as the LQ's other selections) and a 16:1 multiplexer of the ROB pointer and the
+  predictor index. The search is a stage of its own: it starts from the M3 registers and ends
+  in its own register at W, and no M3 outcome (the late D-cache response) feeds it, so it adds
+  nothing to the M3 result path. The request costs the ROB no time: it is the request
+  register's output, which the ROB's oldest-event selection already takes.
 * **M1**, load-wait predictor read: the issued op's ``lq_ptr`` indexes the LQ's predictor-index
   field (16:1 of 6 bits), which indexes the 64 wait bits (64:1); the bit is registered into M2.
   About 12 gate levels in parallel with the 64-bit address add.
@@ -392,8 +392,8 @@ Drain: the drain pointer offers the committed stores in order to the cache as ``
 (data shifted into its byte lanes, byte enables, ``sq_idx``). ``DC_HIT`` marks the entry
 accepted and the drain pointer moves on; any other outcome moves the drain pointer back to
 that entry (if it is older than the pointer) and waits: ``DC_RETRY`` one cycle, ``DC_FULL`` for
-``dc_lsu_mshr_avail_i``, ``DC_MISS`` for that MSHR's free event (then offers again, which hits). If that free event
-carries the error flag (``dc_lsu_mshr_err_i``: the refill of the line failed), the store is
+``dc_lsu_mshr_avail_i``, ``DC_MISS`` for that MSHR's free event (then offers again, which
+hits). If that free event carries the error flag (``dc_lsu_mshr_err_i``: the refill of the line failed), the store is
 dropped: the entry is marked accepted and written in that cycle, the drain pointer moves past
 it and the drain goes on with the next committed store (after every offer in flight has been
 answered, as after every refusal). ``lsu_csr_buserr_valid_o`` pulses one cycle later with the
@@ -601,16 +601,27 @@ core around them and a memory model.
   together), and the device memory at the end. It fails if a mechanism was not exercised
   (forwarding, each wait reason, fill-buffer data, fill errors, preemption, AMO, SC success, SC
   failure in the reserved line, SC at the reserved address after a trap, a quiesce clean, a
-  cycle with a full LQ or SQ while the ROB head load waits for a store).
+  cycle with a full LQ or SQ while the ROB head load waits for a store, an ordering-replay
+  request and a replay flush).
+* Ordering replays: the core model gives each load one of 16 PCs (``pc_low``), so the
+  load-wait predictor is trained and read, and turns ``wkctrl.LOAD_WAIT`` off for about a
+  quarter of the run, in phases of 4,096 cycles. A replay request must name a live load (or one
+  killed in that cycle); the model never commits it and flushes with ``FLUSH_REPLAY`` when it
+  reaches the head. A violation the LSU missed shows as a committed load value that differs from
+  the reference memory; the bound checkers (``wk_lsu_viol_sva``) check the search rules.
+  The memory model's error lines fail on every read, so no store can be dropped at its drain;
+  the testbench fails on a bus-error report from the LSU.
 * It prints the measured load-to-use of a hit (bus 3 cycle minus M1 cycle): 3 cycles.
 
-Results (60,000 generated ops per configuration): edge-application seed 1 passes (20,400
-commits, 3,900 write-backs, 495 device accesses, 4,700 first-pass hits at three cycles, 18
-quiesce cleans, 1,760 partial-overlap waits, 8,400 cycles with a full LQ or SQ and the ROB head
-load waiting for a store, 15 successful and 34 failed SCs); sensor-gateway seed 2 passes (101
-quiesce cleans, one with the final clean); edge-application seeds 2 to 6 and sensor-gateway
-seeds 1, 3 and 4 pass as well. Planted one-line faults (edge-application, seed 1), each caught:
-eight run against an earlier version of the test (forwarding cover check, store merge bypass,
+Results with speculative loads (60,000 generated ops per configuration, ``make
+test-lsu_smoke_edge test-lsu_smoke_sensor``): edge-application seed 1 passes (18,215 commits,
+3,653 write-backs, 497 device accesses, 6,094 first-pass hits at three cycles, 15 quiesce
+cleans, 549 waits for a store address, 1,720 partial-overlap waits, 55 ordering-replay requests
+and 20 replay flushes, the others named loads already flushed by an older event); sensor-gateway
+seed 2 passes (8 requests, 5 replay flushes). Other seeds were not run again after speculation
+was built (before it, edge-application seeds 2 to 6 and sensor-gateway seeds 1, 3 and 4
+passed). Planted one-line faults (edge-application, seed 1), each caught before speculation was
+built: eight run against an earlier version of the test (forwarding cover check, store merge bypass,
 SQ pop condition, fill word select, eviction write-back, bank rotation, AMO min,
 unknown-address wait) and five against this one: the reservation kept on the line instead of
 the address, the reservation cleared by a flush, the clean started without waiting for the SQ
@@ -630,5 +641,5 @@ Known limitations
   programs put each SC right after its LR).
 * A committed store whose refill fails at the drain is dropped (imprecise, reported in
   ``wkbuserr``); a load that forwarded from it keeps the forwarded value.
-* The store-address search and the predictor read were not timed after synthesis; their
-  budget above is an argument from the gate depth.
+* The store-address search was timed alone (above), not inside the LSU; the predictor read
+  in M1 was not timed after synthesis (its budget above is an argument from the gate depth).

@@ -232,7 +232,8 @@ number event                    counted when
 7      branch mispredict        the branch unit reported a mispredict
 8      ITLB miss                an ITLB miss
 9      DTLB miss                a DTLB miss
-10     ordering replay          a memory-ordering violation replay
+10     ordering replay          the ROB's ``FLUSH_REPLAY`` flush of a load that a store's
+                                address search found in violation (one per replay)
 11     resteer                  a decode-time resteer
 12     load replay              a load-shadow cancel and replay in the issue queues
 13     indirect override        the indirect target predictor overrode the BTB target
