@@ -107,6 +107,11 @@ offset   name        acc  function
 0x30     SCRATCH     RW   8-byte scratch register, any access size
 0x38     QREQ        W    1 requests a quiesce (QREQn low), 0 releases it
 0x40     QSTATUS     R    {QACTIVE, QDENY, not QACCEPTn, not QREQn}
+0x48     BUSERR_IRQ  R    level of the core's ``bus_error_irq_o`` (bit 0)
+0x50     RDERR_SKIP  W    read bursts of the armed line answered normally before the error
+0x58     RDERR_LINE  W    arms one read burst of this line (address bits [55:6]) answered
+                          with SLVERR on every beat, after RDERR_SKIP normal ones: a
+                          transient read error (the store-drain error program)
 ======== =========== ==== =================================================================
 
 Line bits: 0 ``irq_m_ext_i``, 1 ``irq_s_ext_i``, 2 ``irq_m_timer_i``, 3 ``irq_m_soft_i``.

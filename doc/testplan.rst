@@ -43,6 +43,21 @@ WFI wake with and without trap   ``irq_wfi``                                   i
                                                                                mei
 store-to-load forwarding,        ``lsu_forward``, ``rand_mem_*``,              mem kind x size
 partial overlap                  ``axi_stress_mem``
+memory-ordering violations and   ``lsu_order_replay`` (ordering replays with   -
+the load-wait predictor          the predictor on and off, mhpmcounter3 on
+                                 event 10; fails unless the run without the
+                                 predictor replays in half of its 64
+                                 iterations and the predictor removes three
+                                 quarters of them), ``rand_alias_1`` (stores
+                                 whose address waits for a divide, loads of
+                                 the same bytes, on 128 bytes)
+forwarded store that faults      ``lsu_fwd_fault`` (whole, part, a load        trap store
+                                 speculating past the late store address, a    access
+                                 forwarded value feeding a branch and a load)
+store dropped at its drain       ``lsu_store_err`` (a transient SLVERR of one  -
+after a refill error             read burst armed through the testbench
+                                 device; wkbuserr, wkbuserraddr, the
+                                 interrupt level, later stores drain)
 AXI SLVERR/DECERR on fills and   ``axi_err``, ``axi_slow_err`` (slow profile), trap load/store
 stores, device DECERR            ``trap_sync``                                 access
 device accesses of every size,   ``dev_access``                                mem kind x size
@@ -52,7 +67,7 @@ random streams (fixed seeds)     ``rand_int_1``, ``rand_int_2``,               a
                                  ``rand_br_1``, ``rand_br_2``,
                                  ``rand_mem_1``, ``rand_mem_2``,
                                  ``rand_csr_1``, ``rand_mix_1``,
-                                 ``rand_mix_2``
+                                 ``rand_mix_2``, ``rand_alias_1``
 every trap cause, delegation,    ``trap_fetch``, ``trap_edge``,                trap cause x
 mret/sret with MPRV, CSR rules,  ``trap_illegal``, ``trap_tvm``, ``trap_mem``, priv,
 interrupt priority, WFI with TW, ``trap_xret``, ``csr_rules``, ``irq_prio``,   interrupt
@@ -107,7 +122,8 @@ demand miss for the same block and a mispredict  counters; unit testbench of the
 flush                                            unit)
 satp write or sfence.vma during a walk           not yet written (MMU programs come with Sv39)
 forwarded store that later faults                ``axi_err`` (store to an error window with a
-                                                 younger load of the same address)
+                                                 younger load of the same address),
+                                                 ``lsu_fwd_fault`` (four forms, eight lines)
 Q-Channel request in the cycle of a wake         not yet written (Q-Channel agent and checker
 interrupt with a write-back on AXI               are in place; needs the power controller)
 fence.i racing stale prefetched BTB entries      ``fencei_smc``

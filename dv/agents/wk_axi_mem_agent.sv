@@ -8,6 +8,8 @@
 // Profile: +axi_profile=fast|default|slow|stress, refined by +axi_ready_pct, +axi_gap_pct,
 // +axi_lat_min, +axi_lat_max, +axi_interleave (read beats of different IDs interleaved).
 // +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
+// The device's RDERR registers arm one SLVERR read burst of a chosen line after a number of
+// normal ones (a transient read error, for the store-drain error program).
 // W beats are accepted only for a write address already accepted. drain_i stops accepting
 // new requests; idle_o is high when nothing is outstanding, balanced_o when every accepted
 // request got exactly one response.
@@ -108,6 +110,9 @@ module wk_axi_mem_agent
   // Device registers.
   longint unsigned dev_irq_delay = 0;
   logic [63:0] dev_scratch = '0;
+  bit rderr_armed = 0;
+  longint unsigned rderr_line = 0;
+  longint unsigned rderr_skip = 0;
   string console_line = "";
 
   // Transaction counts.
@@ -246,6 +251,7 @@ module wk_axi_mem_agent
       RegIrqLevel: return 64'(irq_level);
       RegScratch: return dev_scratch;
       RegQstatus: return 64'(q_status);
+      RegBusErrIrq: return 64'(bus_error_irq);
       default: return '0;
     endcase
   endfunction
@@ -277,6 +283,11 @@ module wk_axi_mem_agent
         for (int i = 0; i < 8; i++) if (strb[i]) dev_scratch[8*i+:8] = data[8*i+:8];
       end
       RegQreq: qreq_cmd_q.push_back(data[0]);
+      RegRdErrSkip: rderr_skip = data;
+      RegRdErrLine: begin
+        rderr_line  = data >> 6;
+        rderr_armed = 1'b1;
+      end
       default: ;
     endcase
   endfunction
@@ -419,6 +430,14 @@ module wk_axi_mem_agent
         nb.beat = 0;
         nb.due = cycle + latency();
         nb.resp = resp_of(64'(s_axi_araddr));
+        if (rderr_armed && (64'(s_axi_araddr) >> 6) == rderr_line) begin
+          if (rderr_skip == 0) begin
+            nb.resp = RespSlverr;
+            rderr_armed = 1'b0;
+          end else begin
+            rderr_skip--;
+          end
+        end
         ar_q.push_back(nb);
         n_ar++;
       end

@@ -16,6 +16,9 @@ package wk_tb_pkg;
   localparam int unsigned RegScratch = 'h30;  // RW: 8-byte scratch register
   localparam int unsigned RegQreq = 'h38;  // W: 1 requests quiesce (QREQn low), 0 releases
   localparam int unsigned RegQstatus = 'h40;  // R: {qactive, qdeny, !qaccept_n, !qreq_n}
+  localparam int unsigned RegBusErrIrq = 'h48;  // R: level of the core's bus-error interrupt
+  localparam int unsigned RegRdErrSkip = 'h50;  // W: read bursts of the armed line served first
+  localparam int unsigned RegRdErrLine = 'h58;  // W: arms one SLVERR read burst of this line
 
   // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
   localparam int unsigned IrqLines = 4;
@@ -43,7 +46,8 @@ package wk_tb_pkg;
 
   // Shared testbench state. Written by one agent each: core_cycle by the clock generator,
   // irq_cmd_q and qreq_cmd_q by the memory agent's device, irq_level by the interrupt agent,
-  // q_status by the Q-Channel agent, test_status and retired by the retire monitor.
+  // q_status by the Q-Channel agent, test_status and retired by the retire monitor,
+  // bus_error_irq by the testbench top.
   longint unsigned core_cycle = 0;
   longint unsigned retired = 0;
   longint unsigned last_retire_cycle = 0;
@@ -51,6 +55,7 @@ package wk_tb_pkg;
   longint unsigned exit_code = 0;
   logic [IrqLines-1:0] irq_level = '0;
   logic [3:0] q_status = '0;
+  logic bus_error_irq = 1'b0;
   wk_irq_cmd_t irq_cmd_q[$];
   bit qreq_cmd_q[$];
 

@@ -262,4 +262,7 @@ module wk_tb_top;
     finish_test(reason == "", reason);
   end
 
+  // The bus-error interrupt level, readable by programs through the testbench device
+  always @(posedge clk_core) wk_tb_pkg::bus_error_irq = bus_error_irq;
+
 endmodule

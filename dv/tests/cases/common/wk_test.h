@@ -10,6 +10,9 @@
  *   0x30 SCRATCH   RW  8-byte scratch register, any access size
  *   0x38 QREQ      W   1 requests a quiesce (QREQn low), 0 releases it
  *   0x40 QSTATUS   R   {QACTIVE, QDENY, not QACCEPTn, not QREQn} in bits 3..0
+ *   0x48 BUSERR_IRQ R  level of the core's bus-error interrupt output (bit 0)
+ *   0x50 RDERR_SKIP W  read bursts of the armed line answered normally first
+ *   0x58 RDERR_LINE W  arms one SLVERR read burst (every beat) of this line address
  * Interrupt line bits: 0 machine external, 1 supervisor external, 2 machine timer,
  * 3 machine software.
  *
@@ -29,6 +32,9 @@
 #define WK_TBDEV_SCRATCH 0x30
 #define WK_TBDEV_QREQ 0x38
 #define WK_TBDEV_QSTATUS 0x40
+#define WK_TBDEV_BUSERR_IRQ 0x48
+#define WK_TBDEV_RDERR_SKIP 0x50
+#define WK_TBDEV_RDERR_LINE 0x58
 
 #define WK_IRQ_M_EXT 0x1
 #define WK_IRQ_S_EXT 0x2
