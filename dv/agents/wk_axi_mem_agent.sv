@@ -12,6 +12,8 @@
 // +perf_judge: a console line "PERF <name> <value> <unit> target <t>" with value below a
 // non-zero t counts in perf_below (the testbench fails the test on it).
 // +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
+// The device's RDERR registers arm one SLVERR read burst of a chosen line after a number of
+// normal ones (a transient read error, for the store-drain error program).
 // W beats are accepted only for a write address already accepted. drain_i stops accepting
 // new requests; idle_o is high when nothing is outstanding, balanced_o when every accepted
 // request got exactly one response.
@@ -114,6 +116,9 @@ module wk_axi_mem_agent
   // Device registers.
   longint unsigned dev_irq_delay = 0;
   logic [63:0] dev_scratch = '0;
+  bit rderr_armed = 0;
+  longint unsigned rderr_line = 0;
+  longint unsigned rderr_skip = 0;
   string console_line = "";
 
   // Transaction counts.
@@ -262,6 +267,7 @@ module wk_axi_mem_agent
       RegIrqLevel: return 64'(irq_level);
       RegScratch: return dev_scratch;
       RegQstatus: return 64'(q_status);
+      RegBusErrIrq: return 64'(bus_error_irq);
       default: return '0;
     endcase
   endfunction
@@ -310,6 +316,11 @@ module wk_axi_mem_agent
         for (int i = 0; i < 8; i++) if (strb[i]) dev_scratch[8*i+:8] = data[8*i+:8];
       end
       RegQreq: qreq_cmd_q.push_back(data[0]);
+      RegRdErrSkip: rderr_skip = data;
+      RegRdErrLine: begin
+        rderr_line  = data >> 6;
+        rderr_armed = 1'b1;
+      end
       default: ;
     endcase
   endfunction
@@ -452,6 +463,14 @@ module wk_axi_mem_agent
         nb.beat = 0;
         nb.due = cycle + latency();
         nb.resp = resp_of(64'(s_axi_araddr));
+        if (rderr_armed && (64'(s_axi_araddr) >> 6) == rderr_line) begin
+          if (rderr_skip == 0) begin
+            nb.resp = RespSlverr;
+            rderr_armed = 1'b0;
+          end else begin
+            rderr_skip--;
+          end
+        end
         ar_q.push_back(nb);
         n_ar++;
       end
