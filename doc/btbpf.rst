@@ -4,9 +4,10 @@ L1-BTB prefetcher
 The L1-BTB prefetcher (``rtl/btbpf``, top ``wk_btbpf``) moves BTB entries from the L2-BTB
 into a prefetch buffer ahead of demand, along the path a branch did not take. It implements
 the metadata-free scheme of "Prefetching for Hierarchical Branch Target Buffers", sections V.B
-to V.E, with this core's sizes. Status: specified; the RTL is not built yet (see
-``known_issues.rst``). The prediction unit's L2-BTB port and its P2 stage are built so that the
-prefetcher attaches to them without changing their timing.
+to V.E and Table I, with this core's sizes. ``wk_core`` instantiates it beside ``wk_bpu`` on
+the core clock; the prediction unit probes the buffer in P1, lends it the L2-BTB port and
+sends it its triggers and its L1-BTB writes. All sizes are parameters that default from
+``wk_cfg_pkg`` and are checked at elaboration.
 
 .. contents::
    :local:
@@ -14,127 +15,349 @@ prefetcher attaches to them without changing their timing.
 Parts and sizes
 ---------------
 
-=================== ================ ===============================================
-part                edge / sensor    holds
-=================== ================ ===============================================
-trigger generator   --               combinational, in the prefetcher's first stage
-chain table         4 / 2 slots      chain tag, counter (init ``CHAIN_DEPTH`` = 6)
-prefetch queue      8 / 4 entries    block address, chain tag, generation
-prefetch engine     --               shadow tags, PB reservation, L2-BTB requests
-prefetch buffer     16 / 4 entries   an L1-BTB entry plus reserved and arrived bits,
-                                     chain tag, generation; fully associative, LRU
-shadow tag arrays   --               compressed tags of the L1-BTB and the PB
-=================== ================ ===============================================
+==================== ============== ================================================== ==================
+part                 edge / sensor  holds                                              file
+==================== ============== ================================================== ==================
+trigger generator    --             trigger register (T1), candidate register (T2)     ``wk_btbpf_trig``
+chain table          4 / 2 slots    per slot: valid, lap bit, counter                  ``wk_btbpf_chain``
+prefetch queue       8 / 4 entries  block start PC[63:1], compressed tag, chain tag    ``wk_btbpf_pfq``
+prefetch engine      --             filter stage E1, issue register E2, two in-flight  ``wk_btbpf_engine``
+                                    stages R1 and R2, generation count
+L1-BTB shadow tags   64 / 16        valid and compressed tag per L1-BTB set and way    ``wk_btbpf_shadow_l1``
+PB shadow tags       16 / 4         valid and compressed tag per PB entry              ``wk_btbpf_shadow_pb``
+prefetch buffer (PB) 16 / 4 entries valid, arrived, tag PC[63:1], BTB data, L2 way;    ``wk_btbpf_pfb``
+                                    fully associative, true LRU
+==================== ============== ================================================== ==================
+
+Parameters of ``wk_btbpf``: ``PFQ_ENTRIES``, ``PFB_ENTRIES``, ``CHAIN_SLOTS`` (M),
+``CHAIN_DEPTH`` (N = 6), ``L1BTB_ENTRIES``, ``L1BTB_WAYS``. Checked: ``PFQ_ENTRIES`` >= 3,
+``PFB_ENTRIES`` and ``CHAIN_SLOTS`` powers of two, ``PFB_ENTRIES`` >= 2, ``CHAIN_SLOTS`` >= 2,
+``CHAIN_DEPTH`` from 1 to 7, the L1-BTB geometry equal to the one the package types use.
+
+Definitions
+-----------
+
+* A **block** is identified by its start PC ``S``; every structure of the prefetcher is keyed
+  by ``S[63:1]``. ``hi(S) = S[63:5]``.
+* **Compressed tag** ``ctag(S)``: 10 bits, the XOR of the seven 10-bit fields of ``S[63:1]``
+  taken from bit 1 upward (``S[10:1]``, ``S[20:11]``, ..., ``S[60:51]``, and ``S[63:61]``
+  zero-extended). Two different blocks can share a compressed tag: a false match only cancels
+  or suppresses a prefetch, never changes a prediction.
+* **Fall-through** of a block with branch ``e`` at ``br_pc = {hi(S), e.br_off, 1'b0}``:
+  for a call (``BR_CALL``, ``BR_ICALL``) the return address ``br_pc + (e.br_rvc ? 2 : 4)``
+  (the block that starts after the return); for every other type the next 32-byte boundary
+  ``{hi(S) + 1, 5'b0}`` (a not-taken conditional does not end its block, so the next block
+  the prediction unit looks up starts there).
+* **Target** of an entry: ``{e.target, 1'b0}`` (the BTB target, also for indirect calls and
+  jumps).
 
 Triggers and prefetch addresses
 -------------------------------
 
-An **initial trigger** is a demand lookup that hits the L2-BTB (at P4) or the prefetch buffer
-(at P2) with an entry whose branch is a conditional branch with the alternate-direction bit
-set, or a call (direct or indirect). A **chain trigger** is a prefetch-buffer fill, carrying
-the chain tag of its request. Addresses, following Table I of the reference:
+The prediction unit sends at most one **initial trigger** per cycle
+(``bpu_pf_trig_i``, ``wk_bpu_pf_trig_t``: block ``pc``, entry ``data``, predicted direction
+``taken``):
 
-================================ ============================================ ======================
+* from P4, for every block whose entry came at P4 (an L2-BTB demand hit or a reserved PB entry
+  the block waited for, see `Prefetch buffer and demand`_), with the final P4 direction (the
+  bimodal counter carried from P1 in this release; the TAGE direction once it drives P4);
+* else from P2, for a block that hit an arrived PB entry in P1, with the P1 (bimodal)
+  direction.
+
+Neither is sent in a cycle with an external redirect, nor for a P2 block killed by an override.
+A **chain trigger** is a fill of the prefetch buffer (an L2-BTB hit answering a prefetch of the
+current generation), with the chain tag of its request. With the control bit
+``WKCTRL.BTB_PREFETCH`` clear, no trigger of either kind is accepted.
+
+Addresses (Table I of the reference):
+
+================================ ============================================ =====================
 branch of the entry              initial trigger                              chain trigger
-================================ ============================================ ======================
-conditional, alternate bit set   the direction not predicted: fall-through    both taken target and
-                                 when predicted taken, target when not        fall-through
-conditional, alternate bit clear none                                         taken target
-call (direct or indirect)        fall-through (the return point)              BTB target
-jump (direct or indirect)        none                                         BTB target
-return                           none                                         none
-================================ ============================================ ======================
+================================ ============================================ =====================
+``BR_COND``, ``alt`` set         the direction not predicted: fall-through    target, then
+                                 when ``taken``, target when not               fall-through
+``BR_COND``, ``alt`` clear       none                                         target
+``BR_CALL``, ``BR_ICALL``        fall-through (the return address)            target
+``BR_JUMP``, ``BR_IJUMP``        none                                         target
+``BR_RET``, ``BR_NONE``          none                                         none
+================================ ============================================ =====================
 
-The fall-through of a block is the address after its branch (branch PC plus the branch
-length, which the BTB entry's offset and type give), or the next 32-byte boundary for a block
-without a branch. The predicted direction for an initial trigger at P4 is the final (TAGE
-where present) prediction; at P2 it is the bimodal prediction.
+An initial trigger that yields an address allocates a chain (below); one that yields none
+changes nothing. A chain trigger yields addresses only if its chain is alive (below).
+
+Trigger pipeline
+~~~~~~~~~~~~~~~~
+
+* **T1** (registers): the initial trigger of the previous cycle and the chain trigger (fill) of
+  the previous cycle. In T1 the addresses are formed (a 59-bit increment of ``hi`` or the 5-bit
+  return-address add, and the target), the chain table is consulted and updated, and up to
+  three candidates are registered into T2 in this order: the chain trigger's target, the chain
+  trigger's fall-through, the initial trigger's address.
+* **T2** (registers): the candidates with their chain tags and compressed tags. In T2 each
+  candidate is dropped when its compressed tag equals that of a valid queue entry, of the E2
+  issue register, of a valid PB shadow entry (reserved or arrived), or of an earlier candidate
+  of the same cycle (**duplicate suppression**). The survivors are written into the queue in
+  candidate order at the end of T2, as many as there are free entries at the start of the cycle
+(a read in the same cycle does not make room); the rest are dropped.
+
+A trigger that reaches T1 in cycle *t* has its addresses in the queue from *t + 2*.
 
 Chain table
 -----------
 
-``CHAIN_SLOTS`` (M) slots, each a chain tag and a counter. An initial trigger allocates the
-next slot round-robin (evicting whatever chain held it), takes the tag
-``(previous tag + 1) mod 2M`` and sets the counter to ``CHAIN_DEPTH``. The slot of a tag is
-``tag / 2`` (a shift). A chain trigger whose tag matches its slot's current tag decrements the
-counter and, if the counter was non-zero, generates its addresses with the same tag; a chain
-trigger whose slot was reallocated (tag mismatch) generates nothing. A chain extends only while
-its counter is non-zero, its entry was found in the L2-BTB and not the L1-BTB, and its branch
-is not a return.
+``CHAIN_SLOTS`` (M) slots, each ``valid``, a lap bit and a 3-bit counter; one register
+``last_tag`` (``log2(2M)`` bits, reset to ``2M - 1``). A **chain tag** ``c`` lies in
+``[0, 2M)``; its slot is ``c mod M`` (the low bits) and its lap bit ``c / M`` (the top bit).
 
-Prefetch queue and engine
--------------------------
+* **Allocation** (an initial trigger in T1 that yields an address): ``c = (last_tag + 1) mod
+  2M``; ``last_tag = c``; slot ``c mod M`` gets ``valid = 1``, lap ``c / M`` and counter
+  ``CHAIN_DEPTH``, whatever chain it held before (that chain has ended: its later chain
+  triggers find another lap bit). The trigger's address is queued with tag ``c``. Consecutive
+  initial triggers thus take the slots round-robin.
+* **Chain trigger** with tag ``c`` in T1: the chain is **alive** when slot ``c mod M`` is valid,
+  its lap bit is ``c / M`` and its counter is non-zero. An alive chain's counter is decremented
+  and the trigger's addresses are queued with tag ``c``; otherwise nothing is queued.
+* Both read the table as it was at the start of the cycle. An allocation and a decrement of the
+  same slot in one cycle: the allocation wins.
+* ``fence.i`` clears every ``valid`` bit and sets ``last_tag`` to ``2M - 1``.
 
-The queue holds up to ``PFQ_ENTRIES`` block addresses with their chain tags; a chain trigger
-of a bidirectional branch enqueues two. When full, new addresses are dropped (counted as a
-dropped prefetch). The engine takes the queue head when:
+So a chain yields at most ``1 + CHAIN_DEPTH`` generations of prefetches (the initial address,
+then up to ``CHAIN_DEPTH`` chain triggers of one or two addresses each) and ends early when a
+prefetch is cancelled by the filter, misses the L2-BTB, reaches a return, or its slot is
+reallocated. The reference gives both round-robin allocation with tags advancing as
+``(previous + 1) mod 2M`` and the index ``tag / 2``; the two agree only for M = 2, and with the
+index ``tag / 2`` two consecutive chains would share a slot, the second ending the first at
+once. This design keeps the tag sequence and the round-robin allocation and indexes by the low
+bits, as the reference's own storage estimate (the upper bits of the chain ID are the stored
+tag) does.
 
-1. the shadow tags say the block is in neither the L1-BTB nor the prefetch buffer (else the
-   prefetch is cancelled and the chain ends there); the shadow arrays have the same sets, ways
-   and replacement as the L1-BTB and the PB, store compressed tags (a 10-bit fold of the block
-   address tag) and are written with every L1-BTB and PB write, so they never miss an entry
-   that is present; a false match only cancels a prefetch;
-2. a prefetch-buffer entry can be reserved (an invalid one, or the LRU among arrived entries):
-   the engine reserves it with the block address before the L2-BTB read, so a demand lookup
-   of the same block in the meantime finds the reservation;
-3. the L2-BTB port is free of demand reads in that cycle: demand always wins the port.
+Prefetch queue
+--------------
 
-The L2-BTB read takes three cycles; the answer fills the reserved entry (arrived) and is fed
-back as a chain trigger. An L2-BTB miss (or a partial-tag miss) frees the reservation.
+A FIFO of ``PFQ_ENTRIES`` entries of ``{pc[63:1], ctag, chain tag}``, flops, up to three
+writes (T2) and one read (E1) per cycle; a write into a full queue is dropped. The head is
+the oldest entry. ``fence.i`` empties it. The compressed tags of all valid entries are
+compared with the T2 candidates (duplicate suppression).
+
+Prefetch engine
+---------------
+
+* **E1** (the queue head): the head is taken when E2 is empty or is granted in this cycle.
+  It is **cancelled** (taken and dropped; its chain ends there) when its compressed tag matches
+  a valid way of the L1-BTB shadow in the head's L1-BTB set ``fold(S)``, a valid PB shadow
+  entry, or the E2 register; otherwise it moves into E2.
+* **E2** (issue register): requests the L2-BTB port (``pf_bpu_l2_req_o``) while valid and a PB
+  entry can be reserved (at least one entry is not reserved). The request and its address
+  hold until granted. In the grant cycle (``bpu_pf_l2_gnt_i``) the engine **reserves** the PB
+  victim (see below) for the block: the entry becomes valid, not arrived, with the block's tag,
+  and the PB shadow entry gets the compressed tag, at the end of that cycle, before the RAM
+  has been read. ``EVT_BTB_PF_ISSUE`` counts every grant.
+* **R1, R2** (in flight): PB index, chain tag and generation of the read, one stage per cycle.
+  The L2-BTB answers two cycles after the grant (``bpu_pf_l2_rsp_i``: hit, way, data), with the
+  same partial-tag and offset rule as a demand lookup. In R2:
+
+  * generation changed (a ``fence.i`` since the grant): dropped, nothing is written;
+  * hit: the reserved entry is **filled** (arrived, data, L2 way) and a chain trigger with the
+    request's chain tag goes to T1;
+  * miss: the reservation is freed (entry and shadow entry invalid); the chain ends.
+
+A request granted in cycle *g* thus has its entry arrived from *g + 3*.
+
+Shadow tag arrays
+~~~~~~~~~~~~~~~~~
+
+The L1-BTB shadow has the L1-BTB's sets and ways. The prediction unit sends every L1-BTB write
+of its U stage in the cycle it happens (``bpu_pf_l1_wr_i``: block ``pc`` and the one-hot way
+written); the shadow writes ``valid = 1`` and ``ctag(pc)`` into set ``fold(pc)``, that way, at
+the same edge. The PB shadow has the PB's entries and is written at the same edges as the PB
+with every reservation (valid, compressed tag) and every free or invalidation (invalid). The
+copies carry the way or entry that the real array chose with each write, instead of a second
+copy of its replacement state, so their contents equal the real arrays' tags (compressed) at
+every edge and they never miss an entry that is present. Neither is cleared by ``fence.i``
+except that the PB shadow follows the PB.
 
 Prefetch buffer and demand
 --------------------------
 
-The buffer is probed at P2 by a demand lookup that missed the L1-BTB. A hit on an arrived
-entry gives the prediction at the end of P2 (one bubble instead of the L2-BTB's three),
-promotes the entry into the L1-BTB (the L1 victim goes to the L2-BTB as usual), frees the
-buffer entry and counts a prefetch-buffer hit. A hit on a reserved entry that has not arrived
-makes the demand wait for it instead of issuing its own L2-BTB read: the prefetch was issued
-earlier, so it returns no later than a demand read would.
+Each entry: ``valid``, ``arrived`` (``valid && !arrived`` is *reserved*), ``tag`` =
+``S[63:1]``, the BTB data ``wk_bpu_btb_data_t`` and the L2-BTB way it was read from. No two
+valid entries have the same tag (reservations are filtered through the PB shadow). Reset:
+every entry invalid, LRU order entry 0 oldest to entry ``PFB_ENTRIES - 1`` newest.
 
-Flush and fence.i
------------------
+**Replacement**: true LRU over all entries (an order matrix of ``n (n - 1) / 2`` bits). An entry
+becomes the newest when it is reserved and when a P1 probe hits it (arrived or reserved). The
+victim of a reservation is the lowest-numbered invalid entry, else the least recently used
+arrived entry; reserved entries are never victims.
 
-A mispredict, resteer or override does not touch the prefetcher: prefetches are not on the
-speculative path state. ``fence.i`` (``FLUSH_FENCE_I``) empties the queue, the buffer and the
-chain table and advances a two-bit generation count; every request in flight carries the
-generation it was issued in and its answer is dropped if the generation has changed, so no
-stale entry is installed after the fence. The control CSR bit ``WKCTRL.BTB_PREFETCH`` disables
-the triggers; entries already in the buffer still serve demand. The power controller gates the
-prefetcher's clock when the queue is empty, no request is in flight and no trigger is
-possible (prefetcher disabled), raising the enable a cycle before a trigger arrives.
+**P1 probe** (``bpu_pf_probe_pc_i`` = the P1 PC, answer ``pf_bpu_probe_o``,
+``wk_bpu_pf_probe_t``, combinational, from the PB's registers): ``hit`` when an arrived entry's
+tag equals ``pc[63:1]``, with its data, L2 way and index; ``pend`` when a reserved entry's tag
+matches, with its index. In the prediction unit:
+
+* L1-BTB hit: the L1-BTB entry is used, the probe is ignored.
+* L1-BTB miss, probe ``hit``: P1 predicts with the PB entry exactly as with an L1-BTB entry
+  (no bubble) and no L2-BTB lookup is made. In P2, when the block is not killed, the entry is
+  **promoted**: a ``WRITE`` into the L1-BTB with the PB's L2 way as hint (priority below the
+  P4 copy, above training; dropped if a resteer correction or a P4 copy takes the U stage in
+  that cycle), whose victim goes to the L2-BTB as usual; ``EVT_PFB_HIT`` is counted; the block
+  is an initial trigger from P2 (above).
+* L1-BTB miss, probe ``pend``: the block **waits** for the reserved entry instead of reading
+  the L2-BTB. In P3 it checks the entry (``bpu_pf_chk_i``: index and block PC; answer
+  ``pf_bpu_chk_o``: ``hit`` when that entry is arrived and its tag matches, with data and
+  way). The reservation was visible in P1 at cycle *t*, so the read was granted by *t - 1* and
+  the entry arrived by *t + 2*, the block's P3. A hit is registered and used in P4 exactly as
+  an L2-BTB hit (correction, override, copy into the L1-BTB, initial trigger); a miss (the
+  L2-BTB missed, or the entry was replaced) is treated as an L2-BTB miss.
+* L1-BTB miss, neither: the block reads the L2-BTB as before.
+
+**L1-BTB writes** invalidate the PB: an arrived entry whose tag equals the written block's is
+made invalid at the same edge (promotion and the P4 copy free their entry this way; a block is
+not kept in both). A reserved entry is not invalidated (its answer is in flight).
+
+Per entry, per edge, in priority order: ``fence.i`` clear; reservation; fill or free; L1-BTB
+write invalidation.
+
+Flush, fence.i and control
+--------------------------
+
+A mispredict, resteer, override or any other flush kind does not touch the prefetcher.
+``fence.i`` (``rob_flush_i`` valid with kind ``FLUSH_FENCE_I``) at the end of its cycle empties
+T1, T2, the queue, E2, every PB entry and the PB shadow, clears the chain table and advances
+the two-bit generation count; a read in R1 or R2 keeps its old generation and is dropped in
+R2, so no entry prefetched before the fence is installed after it (an entry it would have
+filled was cleared, and may have been reserved again by a new request). The L1-BTB shadow is
+not cleared (the L1-BTB is not).
+
+``WKCTRL.BTB_PREFETCH`` (``csr_pf_enable_i``) clear: no trigger enters T1; what is already in
+T1, T2, the queue and the engine completes; the buffer keeps serving demand.
+
+Clock enable ``pf_pmu_busy_o``: high when a trigger arrives this cycle (initial trigger input
+valid and enabled, or a fill in R2), or T1, T2, E2, R1 or R2 holds anything, or the queue is not
+empty, or a ``fence.i`` is in the cycle; low otherwise (also throughout idle). It rises in the
+cycle a trigger arrives, before the edge that registers it. It is the enable of the trigger
+generator, chain table, queue and engine. The prefetch buffer and the shadow arrays see every
+P1 probe and L1-BTB write and stay on the ungated clock. The power controller that consumes
+the enable is not built yet; ``wk_core`` carries it on ``btbpf_pmu_busy``.
+
+L2-BTB port
+-----------
+
+``wk_bpu_l2btb`` arbitrates its single port each cycle (``PORT_WAIT`` = 4 cycles):
+
+======== ===================================================================================
+priority use of the port
+======== ===================================================================================
+1        initialization sweep after reset
+2        write queue full: its oldest write (victims are never dropped)
+3        a write whose head has waited ``PORT_WAIT`` cycles or more
+4        a prefetch read that has waited ``PORT_WAIT`` cycles or more
+5        the P2 demand lookup
+6        the prefetch read
+7        the oldest queued write
+======== ===================================================================================
+
+A demand lookup not made passes P3 and P4 without effect (as before). Wait counters count the
+cycles a request (the write-queue head, the E2 request) is present and not granted, saturate
+at ``PORT_WAIT`` and clear on grant. Bounds (asserted): a write waits at most ``PORT_WAIT`` + 1
+cycles; a prefetch read at most ``PORT_WAIT`` + 2 cycles not counting cycles in which the write
+queue is full (a full queue drains at one write per cycle and refills only at the victim rate,
+so full cycles end unless a victim arrives every cycle).
 
 Timing at 2.5 ns
 ----------------
 
-Stage 1 (the trigger cycle) computes the prefetch address from the entry: a 59-bit increment
-or the entry's target, and the chain-table lookup. Stage 2 enqueues. The engine reads the
-shadow tags (flops, the L1-BTB's set index and the PB's 16-entry compare) in one cycle and
-reserves and issues in the next. The P2 probe of the buffer is a 16-entry tag compare and a
-mux, the same depth as the L1-BTB's way select.
+* **P1 probe** (the critical addition): in parallel with the L1-BTB's set mux, compare and
+  way select, each of the 16 entries compares its 63-bit registered tag with ``pc_p1``
+  (XOR and a 63-input AND tree, 6 to 7 gate levels) and qualifies it with ``arrived``; the
+  16-way one-hot AND-OR of data (4 to 5 levels) then equals the depth of the L1-BTB path (set
+  mux 4 levels, compare 7 levels, 4-way select 2 levels). The merge into the prediction adds
+  one AND-OR level (``l1_hit ? l1_data : pb_data``). ``pc_p1`` drives 16 more comparators:
+  one more buffer level. Estimate: about 0.15 ns on the 1.8 ns P1 path, 1.95 ns, inside
+  2.5 ns; the fallback (probe in P2, one bubble per covered miss) is not needed and not built.
+  Not synthesized yet: this is an estimate with the budget of the architecture.
+* P3 check: 16:1 mux of tag and data by a registered index, one 63-bit compare, into P4
+  registers (about 1.0 ns).
+* T1: a 59-bit increment from registers (about 0.7 ns) and the chain-table read, in parallel;
+  candidate muxes into T2 (about 1.1 ns). T2: 10-bit compares against 8 + 1 + 16 + 2 tags
+  (about 0.5 ns), free-entry count and the queue's write muxes (about 0.6 ns).
+* E1: head mux, L1-BTB fold and 16:1 set mux of the shadow, four and sixteen 10-bit compares,
+  the decision into E2 (about 1.2 ns).
+* E2 request to the port: priority logic and the RAM address mux (as a demand lookup, about
+  0.5 ns plus RAM setup). Grant to reservation: LRU victim (from registers, precomputed in the
+  cycle) and the entry's write enables (about 0.6 ns from the grant).
+* R2: the L2-BTB's P4 compare (about 1.2 ns) into the PB fill enables and the T1 register.
+* Clock enable: initial-trigger valid (the P4 hit, about 1.2 ns) through an OR into the clock
+  gate's enable (set-up before the edge).
 
 Performance events
 ------------------
 
-``EVT_PFB_HIT`` (a demand lookup hit the prefetch buffer) and ``EVT_L1BTB_DEMAND_MISS`` (a
-lookup missed the L1-BTB while the L2-BTB hit) give the measure of the requirement: on the
-region-transition kernel the prefetcher removes at least 25% of L1-BTB demand misses compared
-with the prefetcher disabled by its control bit.
+================================ ==========================================================
+event                            counted when
+================================ ==========================================================
+``EVT_L1BTB_DEMAND_MISS`` (1)    a block that missed the L1-BTB and the arrived PB entries
+                                 got its entry at P4 (own L2-BTB hit, or the reserved PB
+                                 entry it waited for), in a cycle without external redirect
+``EVT_PFB_HIT`` (2)              a P2 block, not killed, that hit an arrived PB entry in P1
+``EVT_BTB_PF_ISSUE`` (14)        the prefetcher's L2-BTB read was granted
+================================ ==========================================================
+
+The prediction unit registers the first two on ``bpu_evt_o``; the prefetcher registers the
+third on ``pf_evt_o``; ``wk_core`` ORs them into the counter event vector.
 
 Interfaces
 ----------
 
-============================= ===== ====================================================
-signal group                  dir   meaning
-============================= ===== ====================================================
-``bpu_pf_trigger_*``          in    demand hit at P2 (PB) or P4 (L2-BTB): entry, predicted
-                                    direction, which structure
-``bpu_pf_l1_write_*``         in    every L1-BTB write (set, way, tag) for the shadow tags
-``pf_bpu_l2_req_*``/``_gnt``  o/i   L2-BTB read request, granted when demand does not use
-                                    the port; read data returns three cycles after grant
-``bpu_pf_probe_*``            in    P2 probe of the prefetch buffer (block address)
-``pf_bpu_probe_*``            out   hit, arrived, entry; promote on hit
-``flush_i``                   in    ``wk_flush_t`` (``FLUSH_FENCE_I`` empties everything)
-``csr_state_i``               in    ``WKCTRL.BTB_PREFETCH``
-``pf_pmu_busy_o``             out   clock-gate enable for the prefetcher
-============================= ===== ====================================================
+Types in ``wk_bpu_pkg`` (so that the prediction unit compiles without the prefetcher):
+``PF_IDX_W`` = log2(``PFB_ENTRIES``), ``PF_L2_WAY_W`` = log2(``L2BTB_WAYS``).
+
+============================== ========================================================================
+type                           fields
+============================== ========================================================================
+``wk_bpu_pf_trig_t``           ``valid``, ``pc`` (``wk_vaddr_t``), ``data`` (``wk_bpu_btb_data_t``),
+                               ``taken``
+``wk_bpu_pf_probe_t``          ``hit``, ``pend``, ``idx``, ``data``, ``l2_way``
+``wk_bpu_pf_chk_t``            ``valid``, ``idx``, ``pc``
+``wk_bpu_pf_chk_rsp_t``        ``hit``, ``data``, ``l2_way``
+``wk_bpu_pf_l1wr_t``           ``valid``, ``pc``, ``way`` (one-hot, ``L1BTB_WAYS`` bits)
+``wk_bpu_pf_l2req_t``          ``valid``, ``pc``
+``wk_bpu_pf_l2rsp_t``          ``valid``, ``hit``, ``way``, ``data``
+============================== ========================================================================
+
+============================= ===== ========================================================
+port of ``wk_btbpf``          dir   meaning
+============================= ===== ========================================================
+``clk_i``, ``rst_ni``         in    core clock, asynchronous active-low reset
+``csr_pf_enable_i``           in    ``WKCTRL.BTB_PREFETCH``
+``rob_flush_i``               in    ``wk_flush_t``; ``FLUSH_FENCE_I`` empties everything
+``bpu_pf_probe_pc_i``         in    P1 PC
+``pf_bpu_probe_o``            out   P1 probe answer (combinational from registers)
+``bpu_pf_chk_i``              in    P3 check of a waited-for entry
+``pf_bpu_chk_o``              out   its answer (combinational)
+``bpu_pf_trig_i``             in    initial trigger (P4 or P2)
+``bpu_pf_l1_wr_i``            in    every L1-BTB write, in its cycle
+``pf_bpu_l2_req_o``           out   L2-BTB read request, held until granted (from a register)
+``bpu_pf_l2_gnt_i``           in    granted in this cycle
+``bpu_pf_l2_rsp_i``           in    answer, two cycles after the grant
+``pf_pmu_busy_o``             out   clock enable of the prefetcher's gated part
+``pf_evt_o``                  out   ``wk_events_t``, registered; bit ``EVT_BTB_PF_ISSUE``
+============================= ===== ========================================================
+
+The matching ports of ``wk_bpu`` carry the same types with the opposite directions
+(``bpu_pf_probe_pc_o``, ``pf_bpu_probe_i``, ``bpu_pf_chk_o``, ``pf_bpu_chk_i``,
+``bpu_pf_trig_o``, ``bpu_pf_l1_wr_o``, ``pf_bpu_l2_req_i``, ``bpu_pf_l2_gnt_o``,
+``bpu_pf_l2_rsp_o``). The inputs default to zero when left unconnected, so that a testbench
+of the prediction unit alone sees a prefetcher that never hits, never waits and never reads.
+
+Verification
+------------
+
+Bound checkers in ``dv/assertions/btbpf`` (list ``wk_btbpf_sva.f``, bound by
+``wk_btbpf_bind.sv``, included in ``dv/assertions/wk_core_sva.f``): queue count within its size
+and no write beyond it; no two valid queue entries with equal compressed tags; the L2 request
+holds its address until granted; a grant only for a request; one reservation at most per edge,
+into an entry that was not reserved; a fill or free only of a reserved entry; arrived implies
+valid; the P1 probe's hit vector one-hot or zero; the reservation victim one-hot; no two valid
+PB entries with equal tags; the clock enable high whenever any stage or the queue holds work;
+after ``fence.i`` everything empty. The L2 port checker (``wk_bpu_l2btb_sva``) adds the
+arbitration rules, one port use per cycle and both wait bounds.

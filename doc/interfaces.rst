@@ -87,6 +87,18 @@ Front end
 ``bpu`` to ``ftq``
   Internal to the front end (prediction unit and FTQ share one section).
 
+``bpu`` and ``btbpf`` (L1-BTB prefetcher)
+  No valid/ready handshake except the L2-BTB read request, which holds until granted. The
+  prediction unit drives the P1 probe PC, the P3 check of a waited-for prefetch-buffer entry,
+  one initial trigger per cycle (from P4 or P2) and a copy of every L1-BTB write; the
+  prefetcher answers the probe and the check combinationally from its registers, requests the
+  L2-BTB port and receives the answer two cycles after the grant. Types ``wk_bpu_pf_*_t`` in
+  ``wk_bpu_pkg``; every rule in the L1-BTB prefetcher section.
+
+``btbpf`` to the power controller: ``pf_pmu_busy_o``
+  Clock enable of the prefetcher's trigger generator, chain table, queue and engine; low when
+  nothing is queued or in flight.
+
 ``ftq`` to ``ifu``: fetch request ``wk_fetch_req_t``, valid/ready
   One fetch block per transfer: FTQ index, start PC, the predicted branch (offset, type,
   direction, target). The block covers the parcels from ``start_pc`` up to and including the
