@@ -14,15 +14,17 @@ from ``wk_cfg_pkg`` and are checked at elaboration.
 Scope of this release
 ---------------------
 
-Built: the L1-BTB, the L2-BTB with its P2 to P4 override and victim path, the bimodal
-predictor, the return stack with checkpoint repair, the speculative history register, next-PC
-selection, training from the FTQ and BTB correction from decode-time resteers.
+Built: the L1-BTB, the L2-BTB with its P2 to P4 override, victim path and per-set
+replacement, the bimodal predictor, the return stack with checkpoint repair, the speculative
+history register, next-PC selection, training from the FTQ and BTB correction from decode-time
+resteers, and the attachment of the L1-BTB prefetcher (``wk_btbpf``, its own section): the
+prefetch buffer probed in P1 beside the L1-BTB, the wait for a reserved buffer entry, the
+promotion of buffer hits into the L1-BTB, the triggers, the copy of every L1-BTB write and the
+prefetcher's share of the L2-BTB port.
 
 Not built yet: the TAGE-class predictor (its P3 override input exists and is driven to "no
-override", see `P3 override hook`_), the indirect target predictor (indirect jumps and calls
-are predicted with the BTB target), and the attachment of the L1-BTB prefetcher: its ports
-(trigger, L1-BTB write copy, L2-BTB request as a fifth port priority below the queued write,
-prefetch-buffer probe in P2 with an override at the end of P2) as its own section lists them.
+override", see `P3 override hook`_) and the indirect target predictor (indirect jumps and calls
+are predicted with the BTB target).
 
 Fetch blocks
 ------------
@@ -47,12 +49,15 @@ Pipeline and timing
 stage   work in the cycle (2.5 ns)
 ======= ===============================================================================
 P1      PC register ``pc_p1``: L1-BTB set read (flops) and tag compare of all ways, way
-        select, bimodal counter read (flops), return-stack top read, next-PC select, the
+        select, in parallel the prefetch-buffer probe (16-entry compare and select),
+        bimodal counter read (flops), return-stack top read, next-PC select, the
         redirect priority mux into ``pc_p1``, the FTQ entry write and the return-stack and
         history update at the end of the cycle
-P2      the P1 block's pipeline register; for an L1-BTB miss, the L2-BTB read request (address
-        from this register into the four way RAMs)
-P3      the RAMs' read data; registered into P4 (four ways)
+P2      the P1 block's pipeline register; for an L1-BTB and prefetch-buffer miss, the L2-BTB
+        read request (address from this register into the four way RAMs); the promotion of a
+        prefetch-buffer hit into the L1-BTB (U-stage request)
+P3      the RAMs' read data; registered into P4 (four ways); for a block waiting for a
+        reserved prefetch-buffer entry, the check of that entry, registered into P4
 P4      partial-tag compare of the four ways, way select, direction and target; the override
         redirects P1 at the end of the cycle and corrects the FTQ entry; the hit is copied into
         the L1-BTB (request registered for the U stage)
@@ -72,7 +77,8 @@ Throughput and latency, all from the definitions below:
 
 Estimated paths at the slow corner (budget: a 32-bit add takes about 1.1 ns):
 
-* **P1 (critical, about 1.8 ns):** ``pc_p1`` to the set index (one XOR), 16:1 set mux of the
+* **P1 (critical, about 1.8 ns without the prefetch buffer, 1.95 ns with it; see the L1-BTB
+  prefetcher section for the probe's share):** ``pc_p1`` to the set index (one XOR), 16:1 set mux of the
   four ways with its fan-out buffering, one 59-bit equality compare per way, 4:1 one-hot way
   select of type, offset and target, taken decision (type decode with the bimodal bit), 3:1
   next-PC mux (target, return-stack top, fall-through), 5:1 redirect priority mux, ``pc_p1``.
@@ -149,9 +155,9 @@ L1-BTB (``wk_bpu_l1btb``)
 
 L2-BTB (``wk_bpu_l2btb``)
   One ``wk_ram_1p`` per way, ``L2 sets`` words of 81 bits: ``valid``, the partial tag and the
-  data. Tiled from macros by the wrapper in both configurations. A global round-robin way
-  pointer (reset to 0) chooses the way for a victim without a hint. A write queue of four
-  entries (``wk_fifo``) holds pending writes (set, way, word).
+  data. Tiled from macros by the wrapper in both configurations. Per set a three-bit tree
+  pseudo-LRU (``wk_bpu_l2btb_repl``, flops) chooses the way for a victim without a hint. A
+  write queue of four entries (``wk_fifo``) holds pending writes (set, word, hint).
 
 Bimodal (``wk_bpu_bimodal``)
   ``BIMODAL_ENTRIES`` 2-bit saturating counters, predict taken when the upper bit is set.
@@ -180,7 +186,9 @@ Prediction in P1
 For the block at ``S = pc_p1``, with ``hi = S[63:5]``:
 
 1. **L1-BTB lookup**: ``hit`` when a way of set ``fold_S1W(S)`` is valid and its tag equals
-   the tag of ``S``; ``e`` is its data. ``br_valid = hit && e.br_type != BR_NONE``.
+   the tag of ``S``; ``e`` is its data. Otherwise, when the prefetch-buffer probe of ``S``
+   hits an arrived entry, ``hit`` = 1 and ``e`` is that entry's data (the L1-BTB wins when both
+   hold the block). ``br_valid = hit && e.br_type != BR_NONE``.
 2. **Direction**: ``taken = br_valid && (e.br_type != BR_COND || ctr[1])`` with ``ctr`` the
    bimodal counter at ``fold_BW(S)``.
 3. **Target**: for ``BR_RET`` the return-stack top when its valid bit is set, else
@@ -215,19 +223,28 @@ L2-BTB lookup and P4 override
 -----------------------------
 
 Each accepted block moves through P2, P3 and P4 in consecutive cycles (they never stall),
-unless killed (see `Redirects and repair`_). For a block that missed the L1-BTB (``hit`` = 0),
-P2 reads set ``fold_S2W(S)`` of all four ways, if the port is granted:
+unless killed (see `Redirects and repair`_). For a block that missed the L1-BTB and the
+prefetch buffer (no arrived entry, no reserved entry), P2 reads set ``fold_S2W(S)`` of all four
+ways, if the port is granted:
 
 ======== ==========================================================================
-priority L2-BTB port use in a cycle
+priority L2-BTB port use in a cycle (``PORT_WAIT`` = 4)
 ======== ==========================================================================
 1        initialization sweep after reset (every way written at one set per cycle)
 2        write queue full: its oldest write (the P2 lookup of this cycle is not made)
-3        the P2 demand lookup
-4        the oldest queued write
+3        the oldest queued write, when it has waited ``PORT_WAIT`` cycles or more
+4        the prefetcher's read, when it has waited ``PORT_WAIT`` cycles or more
+5        the P2 demand lookup
+6        the prefetcher's read
+7        the oldest queued write
 ======== ==========================================================================
 
-A block whose lookup is not made, or that hit the L1-BTB, passes P3 and P4 without effect. In
+A block whose lookup is not made, or that hit the L1-BTB or the prefetch buffer, passes P3 and
+P4 without effect. A block whose P1 probe found a reserved prefetch-buffer entry makes no lookup
+and waits for it: in P3 it checks the entry, and a hit (arrived, same block) is used in P4 as an
+L2-BTB hit with the entry's data and L2 way (all rules below apply). The prefetcher's reads use
+the same RAM pipeline: granted in a cycle, data in the next, compared in the one after with the
+rule below, answered to the prefetcher. In
 P4, way *w* hits when its word is valid, its type is not ``BR_NONE``, its partial tag equals
 ``S[5+S2W +: PTAG_W]`` and its ``br_off`` is at least ``S[4:1]`` (a block's branch never lies
 before the block's start: an earlier one belongs to another block of the region, and taking it
@@ -244,8 +261,20 @@ would skip the instructions from the start); the lowest hitting way wins. For a 
 * **no squash** (a conditional predicted not taken): the FTQ entry is corrected and nothing
   else changes; in particular the history does not receive that block's bit;
 * **copy**: the hit is written into the L1-BTB through the U stage with the way as hint;
-* events: ``EVT_L1BTB_DEMAND_MISS`` for every P4 hit, ``EVT_L2BTB_OVERRIDE`` for every override,
-  one cycle later on ``bpu_evt_o``.
+* **trigger**: the block, its entry and the P4 direction go to the prefetcher as an initial
+  trigger;
+* events: ``EVT_L1BTB_DEMAND_MISS`` for every P4 hit (own lookup or waited-for buffer entry),
+  ``EVT_L2BTB_OVERRIDE`` for every override, one cycle later on ``bpu_evt_o``.
+
+A P2 block (not killed) whose P1 prediction came from the prefetch buffer is promoted into the
+L1-BTB (a ``WRITE`` with the entry's L2 way as hint), counted as ``EVT_PFB_HIT`` and, when no
+P4 trigger is in the same cycle, sent as an initial trigger with its P1 direction.
+
+L2-BTB replacement: per set, a three-bit tree pseudo-LRU (flops, ``L2 sets`` x 3 bits, reset to
+zero) of ``wk_bpu_l2btb_repl``. A hit compared in P4 (demand or prefetch) and every write make
+their way the most recent of their set. A victim without a hint takes the pseudo-LRU way of its
+set, chosen when the write uses the port. This replaces a round-robin pointer shared by all
+sets, with which a set's victim could overwrite the entry just written into it.
 
 A partial-tag false hit installs another block's branch for ``S``. Its cost is bounded: the
 fetch unit's decode-time resteer or the branch unit corrects it, and the resteer turns the
@@ -300,13 +329,15 @@ Training and BTB updates
 All L1-BTB writes go through the U stage, one request per cycle, registered by ``wk_bpu_upd``
 (``upd_*``).
 Sources, in priority order: (1) the BTB correction of a resteer (``ftq_bpu_fix_i``), (2) the
-copy of a P4 hit, (3) the FTQ's training message. The training message waits
-(``bpu_ftq_train_ready_o`` low) while (1) or (2) is present; (1) and (2) cannot occur in the
-same cycle because a resteer kills P4.
+copy of a P4 hit, (3) the promotion of a P2 prefetch-buffer hit (dropped when (1) or (2) is
+present; the buffer keeps the entry, so the next lookup hits it again), (4) the FTQ's training
+message. The training message waits (``bpu_ftq_train_ready_o`` low) while (1), (2) or (3) is
+present; (1) and (2) cannot occur in the same cycle because a resteer kills P4. Every write of
+the U stage is copied to the prefetcher (block PC, one-hot way) in its cycle.
 
 Request kinds and their effect in U, for block start ``S``:
 
-``WRITE`` (data ``d``, optional hint)
+``WRITE`` (data ``d``, optional hint; also the promotion of a prefetch-buffer hit)
   Lookup of ``S``. On a hit, the way is rewritten with ``d``; its ``alt`` becomes
   ``d.alt | old.alt`` when the old and new entries are both ``BR_COND`` at the same offset, else
   ``d.alt``; the hint becomes the request's if it has one, else stays. On a miss, the victim is
@@ -319,7 +350,8 @@ Request kinds and their effect in U, for block start ``S``:
 
 L2-BTB write of a victim at start ``V`` (recovered from its tag and set): set
 ``fold_S2W(V)``, word ``{1, V[5+S2W +: PTAG_W], data}``, way = the victim's hint when it has
-one (overwriting the copy it came from), else the global round-robin way, which then advances.
+one (overwriting the copy it came from), else the pseudo-LRU way of its set when the write uses
+the port.
 The queue is drained by the port priority above. An L2-BTB hit keeps its copy.
 
 Training message ``wk_bpu_train_t`` of a committed block (from the FTQ, one per cycle), with the
@@ -375,7 +407,11 @@ port                         dir   meaning
 ``ftq_bpu_train_i``          in    ``wk_bpu_train_t``
 ``bpu_ftq_train_ready_o``    out   message accepted this cycle when valid
 ``bpu_evt_o``                out   ``wk_events_t``, registered; only bits
-                                   ``EVT_L1BTB_DEMAND_MISS`` and ``EVT_L2BTB_OVERRIDE`` are driven
+                                   ``EVT_L1BTB_DEMAND_MISS``, ``EVT_PFB_HIT`` and
+                                   ``EVT_L2BTB_OVERRIDE`` are driven
+``bpu_pf_*``, ``pf_bpu_*``   i/o   the prefetcher's probe, check, trigger, L1-BTB write copy and
+                                   L2-BTB port (L1-BTB prefetcher section); the inputs default
+                                   to zero (no prefetcher) when unconnected
 ============================ ===== =============================================================
 
 Combinational paths from inputs to outputs: ``ftq_bpu_fix_i`` and ``ftq_bpu_redirect_i`` to
@@ -399,10 +435,12 @@ type                        fields
 ``wk_bpu_fix_t``            ``valid``, ``start_pc``, ``write``, ``inval``, ``br_type``,
                             ``br_off``, ``br_rvc``, ``target``
 ``wk_bpu_train_t``          ``start_pc``, ``br``, ``dir_valid``, ``corrected``, ``ctr``
+``wk_bpu_pf_*_t``           the prefetcher interface (L1-BTB prefetcher section)
 =========================== ===================================================================
 
 Submodules: ``wk_bpu_l1btb`` (L1-BTB array, P1 read, U stage), ``wk_bpu_l2btb`` (way RAMs,
-sweep, write queue, P2 request, P4 compare), ``wk_bpu_bimodal``, ``wk_bpu_ras``,
+sweep, write queue, port arbitration, P2 request, P4 compare), ``wk_bpu_l2btb_repl`` (per-set
+pseudo-LRU), ``wk_bpu_bimodal``, ``wk_bpu_ras``,
 ``wk_bpu_upd`` (U-request arbitration and bimodal training).
 
 Verification
