@@ -30,9 +30,10 @@ prefetch buffer (PB) 16 / 4 entries valid, arrived, tag PC[63:1], BTB data, L2 w
 ==================== ============== ================================================== ==================
 
 Parameters of ``wk_btbpf``: ``PFQ_ENTRIES``, ``PFB_ENTRIES``, ``CHAIN_SLOTS`` (M),
-``CHAIN_DEPTH`` (N = 6), ``L1BTB_ENTRIES``, ``L1BTB_WAYS``. Checked: ``PFQ_ENTRIES`` >= 3,
-``PFB_ENTRIES`` and ``CHAIN_SLOTS`` powers of two, ``PFB_ENTRIES`` >= 2, ``CHAIN_SLOTS`` >= 2,
-``CHAIN_DEPTH`` from 1 to 7, the L1-BTB geometry equal to the one the package types use.
+``CHAIN_DEPTH`` (N = 6), ``L1BTB_ENTRIES``, ``L1BTB_WAYS``. Checked: ``PFQ_ENTRIES``,
+``PFB_ENTRIES`` and ``CHAIN_SLOTS`` powers of two, ``PFQ_ENTRIES`` >= 3, ``PFB_ENTRIES`` >= 4,
+``CHAIN_SLOTS`` >= 2, ``CHAIN_DEPTH`` from 1 to 7, ``PFB_ENTRIES``, ``L1BTB_WAYS`` and the
+L2-BTB ways equal to the values of ``wk_cfg_pkg`` that size the interface types.
 
 Definitions
 -----------
@@ -146,9 +147,10 @@ Prefetch engine
   It is **cancelled** (taken and dropped; its chain ends there) when its compressed tag matches
   a valid way of the L1-BTB shadow in the head's L1-BTB set ``fold(S)``, a valid PB shadow
   entry, or the E2 register; otherwise it moves into E2.
-* **E2** (issue register): requests the L2-BTB port (``pf_bpu_l2_req_o``) while valid and a PB
-  entry can be reserved (at least one entry is not reserved). The request and its address
-  hold until granted. In the grant cycle (``bpu_pf_l2_gnt_i``) the engine **reserves** the PB
+* **E2** (issue register): requests the L2-BTB port (``pf_bpu_l2_req_o``) while valid. The
+  request and its address hold until granted (a ``fence.i`` drops it). A PB victim always
+  exists: an entry is reserved only from its grant to its answer (R1, R2), so at most two are
+  reserved, and the buffer has at least four. In the grant cycle (``bpu_pf_l2_gnt_i``) the engine **reserves** the PB
   victim (see below) for the block: the entry becomes valid, not arrived, with the block's tag,
   and the PB shadow entry gets the compressed tag, at the end of that cycle, before the RAM
   has been read. ``EVT_BTB_PF_ISSUE`` counts every grant.
@@ -318,7 +320,7 @@ type                           fields
                                ``taken``
 ``wk_bpu_pf_probe_t``          ``hit``, ``pend``, ``idx``, ``data``, ``l2_way``
 ``wk_bpu_pf_chk_t``            ``valid``, ``idx``, ``pc``
-``wk_bpu_pf_chk_rsp_t``        ``hit``, ``data``, ``l2_way``
+``wk_bpu_pf_late_t``        ``hit``, ``data``, ``l2_way``
 ``wk_bpu_pf_l1wr_t``           ``valid``, ``pc``, ``way`` (one-hot, ``L1BTB_WAYS`` bits)
 ``wk_bpu_pf_l2req_t``          ``valid``, ``pc``
 ``wk_bpu_pf_l2rsp_t``          ``valid``, ``hit``, ``way``, ``data``
