@@ -451,8 +451,11 @@ L1-BTB hit vector is one-hot or zero (no duplicate tags), the U stage writes at 
 ``pc_p1`` is 2-byte aligned, no enqueue in a P4 override cycle, the P1 transfer rule, an
 override with ``squash`` is taken, every external redirect and P4 override empties P2 to P4,
 and the control outputs are known; in ``wk_bpu_l2btb_sva``, one L2-BTB port operation per
-cycle, the lookup grant rule, a full write queue drains, a write goes to one way, a lookup reads
-all ways, and no victim is dropped after the sweep.
+cycle (sweep, write, demand lookup or prefetch read), the demand and prefetch grant rules, a
+write without priority only on an idle port, a full write queue drains, a write goes to one way,
+a lookup reads all ways, no victim is dropped after the sweep, and the two wait bounds (write
+head at most ``PORT_WAIT`` cycles, prefetch read at most ``PORT_WAIT`` + 1 cycles not counting
+cycles with a full write queue).
 
 ``dv/unit/bpu_smoke`` (``make test-bpu_smoke``, ``CFG=edge`` or ``sensor``) is a directed
 bring-up test of ``wk_bpu`` with ``wk_ftq`` and every checker bound; expected values follow the

@@ -46,6 +46,7 @@ rtl/common/asap7/fakeregfile_128x64.sv
 
 // Unit packages
 rtl/bpu/wk_bpu_pkg.sv
+rtl/btbpf/wk_btbpf_pkg.sv
 rtl/isu/wk_isu_pkg.sv
 rtl/exu/wk_exu_pkg.sv
 rtl/dcache/wk_dc_pkg.sv
@@ -55,11 +56,22 @@ rtl/rob/wk_rob_pkg.sv
 // Prediction unit and FTQ
 rtl/bpu/wk_bpu_bimodal.sv
 rtl/bpu/wk_bpu_l1btb.sv
+rtl/bpu/wk_bpu_l2btb_repl.sv
 rtl/bpu/wk_bpu_l2btb.sv
 rtl/bpu/wk_bpu_ras.sv
 rtl/bpu/wk_bpu_upd.sv
 rtl/bpu/wk_bpu.sv
 rtl/ifu/wk_ftq.sv
+
+// L1-BTB prefetcher
+rtl/btbpf/wk_btbpf_chain.sv
+rtl/btbpf/wk_btbpf_trig.sv
+rtl/btbpf/wk_btbpf_pfq.sv
+rtl/btbpf/wk_btbpf_shadow_l1.sv
+rtl/btbpf/wk_btbpf_shadow_pb.sv
+rtl/btbpf/wk_btbpf_pfb.sv
+rtl/btbpf/wk_btbpf_engine.sv
+rtl/btbpf/wk_btbpf.sv
 
 // Units
 // Decode (the RVC expander is also used by the fetch unit) and the fetch unit

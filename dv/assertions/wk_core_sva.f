@@ -2,6 +2,7 @@
 // (compile after the RTL file list of the configuration).
 -f dv/assertions/common/wk_common_sva.f
 -f dv/assertions/bpu/wk_bpu_sva.f
+-f dv/assertions/btbpf/wk_btbpf_sva.f
 -f dv/assertions/ftq/wk_ftq_sva.f
 -f dv/assertions/ifu/wk_ifu_sva.f
 -f dv/assertions/dec/wk_dec_sva.f

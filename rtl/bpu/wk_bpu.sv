@@ -3,6 +3,9 @@
 // L1-BTB miss the L2-BTB is read (P2 request, P3 data, P4 partial-tag compare); a taken P4 hit
 // overrides P1 at the end of P4 (three bubbles) and corrects the FTQ entry; every P4 hit is
 // copied into the L1-BTB. P3 carries the override hook of the TAGE predictor (tied off).
+// The L1-BTB prefetcher's buffer is probed in P1 beside the L1-BTB (a hit predicts with no
+// bubble and is promoted into the L1-BTB in P2; a reserved entry is waited for instead of an
+// L2-BTB lookup and used in P4); the prefetcher shares the L2-BTB port (doc/btbpf.rst).
 // Redirects from the FTQ restart P1 at their PC in the next cycle and repair the return stack
 // and history from the block's checkpoint. Training messages and resteer corrections update
 // the BTBs and the bimodal through wk_bpu_upd. doc/bpu.rst gives every rule.
@@ -38,11 +41,25 @@ module wk_bpu
     input  logic             ftq_bpu_train_valid_i,
     input  wk_bpu_train_t    ftq_bpu_train_i,
     output logic             bpu_ftq_train_ready_o,
+    // L1-BTB prefetcher (wk_btbpf); unconnected inputs read as a prefetcher that never answers
+    output wk_vaddr_t        bpu_pf_probe_pc_o,      // P1 PC: prefetch-buffer probe
+    input  wk_bpu_pf_probe_t pf_bpu_probe_i = '0,    // its answer, same cycle
+    output wk_bpu_pf_chk_t   bpu_pf_chk_o,           // P3 check of a waited-for entry
+    input  wk_bpu_pf_late_t  pf_bpu_chk_i = '0,      // its answer, same cycle
+    output wk_bpu_pf_trig_t  bpu_pf_trig_o,          // initial trigger (P4 or P2)
+    output wk_bpu_pf_l1wr_t  bpu_pf_l1_wr_o,         // every L1-BTB write, in its cycle
+    input  wk_bpu_pf_l2req_t pf_bpu_l2_req_i = '0,   // prefetch read of the L2-BTB
+    output logic             bpu_pf_l2_gnt_o,        // ... granted in this cycle
+    output wk_bpu_pf_l2rsp_t bpu_pf_l2_rsp_o,        // ... answered two cycles later
     // Performance events (registered)
     output wk_events_t       bpu_evt_o
 );
 
   localparam int unsigned L2WayW = (L2BTB_WAYS > 1) ? $clog2(L2BTB_WAYS) : 1;
+
+  if (L1BTB_WAYS != wk_cfg_pkg::L1BTB_WAYS) begin : g_bad_pf_ways
+    $error("wk_bpu: L1BTB_WAYS must match wk_cfg_pkg (prefetcher interface width)");
+  end
 
   // Block state carried through P2 and P3 (and the fields P4 needs).
   typedef struct packed {
@@ -108,29 +125,41 @@ module wk_bpu
   wk_vaddr_t                         ret_p1;
   wk_bpu_ckpt_t                      ckpt_p1;
 
+  // Prefetch-buffer probe beside the L1-BTB; the L1-BTB wins when both hold the block.
+  logic                              pfb_hit_p1;  // L1-BTB miss, arrived buffer entry
+  logic                              pfb_pend_p1;  // L1-BTB miss, reserved buffer entry
+  logic                              btb_hit_p1;
+  wk_bpu_btb_data_t                  btb_data_p1;
+
   // Fall-through region: an increment of the registered PC, in parallel with the lookup.
   assign hi_p1     = pc_p1_q[VADDR_W-1:FETCH_BLOCK_OFF_W];
   assign hi_inc_p1 = hi_p1 + wk_bpu_pc_hi_t'(1);
 
   always_comb begin
-    br_p1.br_valid = l1_hit_p1 && (l1_data_p1.br_type != BR_NONE);
-    br_p1.br_type = br_p1.br_valid ? l1_data_p1.br_type : BR_NONE;
-    br_p1.br_off = l1_data_p1.br_off;
-    br_p1.br_rvc = l1_data_p1.br_rvc;
-    br_p1.alt = l1_data_p1.alt;
-    br_p1.taken = br_p1.br_valid && ((l1_data_p1.br_type != BR_COND) || ctr_p1[1]);
-    br_p1.target   = ((l1_data_p1.br_type == BR_RET) && ras_top_valid) ? {ras_top, 1'b0} :
-        {l1_data_p1.target, 1'b0};
+    br_p1.br_valid = btb_hit_p1 && (btb_data_p1.br_type != BR_NONE);
+    br_p1.br_type = br_p1.br_valid ? btb_data_p1.br_type : BR_NONE;
+    br_p1.br_off = btb_data_p1.br_off;
+    br_p1.br_rvc = btb_data_p1.br_rvc;
+    br_p1.alt = btb_data_p1.alt;
+    br_p1.taken = br_p1.br_valid && ((btb_data_p1.br_type != BR_COND) || ctr_p1[1]);
+    br_p1.target   = ((btb_data_p1.br_type == BR_RET) && ras_top_valid) ? {ras_top, 1'b0} :
+        {btb_data_p1.target, 1'b0};
   end
 
   assign next_p1 = br_p1.taken ? br_p1.target : {hi_inc_p1, FETCH_BLOCK_OFF_W'(0)};
-  assign ret_p1 = bpu_ret_pc(hi_p1, hi_inc_p1, l1_data_p1.br_off, l1_data_p1.br_rvc);
+  assign ret_p1 = bpu_ret_pc(hi_p1, hi_inc_p1, btb_data_p1.br_off, btb_data_p1.br_rvc);
   assign ckpt_p1 = '{
           ras_ptr: ras_ptr,
           ras_top_valid: ras_top_valid,
           ras_top: ras_top,
           ghist: ghist_q
       };
+
+  assign bpu_pf_probe_pc_o = pc_p1_q;
+  assign pfb_hit_p1 = !l1_hit_p1 && pf_bpu_probe_i.hit;
+  assign pfb_pend_p1 = !l1_hit_p1 && !pf_bpu_probe_i.hit && pf_bpu_probe_i.pend;
+  assign btb_hit_p1 = l1_hit_p1 || pfb_hit_p1;
+  assign btb_data_p1 = l1_hit_p1 ? l1_data_p1 : pf_bpu_probe_i.data;
 
   wk_bpu_l1btb #(
       .L1BTB_ENTRIES(L1BTB_ENTRIES),
@@ -190,6 +219,20 @@ module wk_bpu
   logic                          l2_hit_p4;
   logic             [L2WayW-1:0] l2_way_p4;
   wk_bpu_btb_data_t              l2_data_p4;
+  logic             [L2WayW-1:0] l2_rd_way_p4;  // the L2-BTB's own answer
+  wk_bpu_btb_data_t              l2_rd_data_p4;
+
+  // Prefetch-buffer state of the P2 to P4 blocks (qualified by valid_p2_q ... valid_p4_q)
+  logic                          pfb_hit_p2_q;  // predicted in P1 from an arrived entry
+  logic                          pfb_pend_p2_q;  // waits for a reserved entry
+  wk_bpu_pf_idx_t                pfb_idx_p2_q;
+  wk_bpu_btb_data_t              pfb_data_p2_q;
+  wk_bpu_l2_way_t                pfb_way_p2_q;
+  logic                          pfb_pend_p3_q;
+  wk_bpu_pf_idx_t                pfb_idx_p3_q;
+  logic                          pfb_late_p4_q;  // the waited-for entry arrived: a P4 hit
+  wk_bpu_btb_data_t              pfb_late_data_p4_q;
+  wk_bpu_l2_way_t                pfb_late_way_p4_q;
   logic                          l2_sweep;
   logic                          l2_vict_drop;
 
@@ -200,14 +243,18 @@ module wk_bpu
   ) u_l2btb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .p2_req_i         (valid_p2_q && !st_p2_q.l1_hit),
+      .p2_req_i         (valid_p2_q && !st_p2_q.l1_hit && !pfb_hit_p2_q && !pfb_pend_p2_q),
       .p2_pc_i          (st_p2_q.pc),
       .p2_grant_o       (l2_grant_p2),
       .p3_capture_i     (valid_p3_q && looked_p3_q),
       .p4_pc_i          (pc_p4_q),
       .p4_hit_o         (l2_hit_p4),
-      .p4_way_o         (l2_way_p4),
-      .p4_data_o        (l2_data_p4),
+      .p4_way_o         (l2_rd_way_p4),
+      .p4_data_o        (l2_rd_data_p4),
+      .pf_req_i         (pf_bpu_l2_req_i.valid),
+      .pf_pc_i          (pf_bpu_l2_req_i.pc),
+      .pf_gnt_o         (bpu_pf_l2_gnt_o),
+      .pf_rsp_o         (bpu_pf_l2_rsp_o),
       .vict_valid_i     (vict_valid),
       .vict_pc_i        (vict_pc),
       .vict_data_i      (vict_data),
@@ -216,6 +263,10 @@ module wk_bpu
       .sweep_o          (l2_sweep),
       .vict_drop_o      (l2_vict_drop)
   );
+
+  // ---- P4: a waited-for prefetch-buffer entry replaces the L2-BTB answer of its block
+  assign l2_data_p4 = pfb_late_p4_q ? pfb_late_data_p4_q : l2_rd_data_p4;
+  assign l2_way_p4  = pfb_late_p4_q ? pfb_late_way_p4_q : l2_rd_way_p4;
 
   // ---- P4: corrected branch of an L2-BTB hit
   logic          hit_p4;  // a P4 block hit the L2-BTB (correction)
@@ -227,7 +278,7 @@ module wk_bpu
 
   assign hi_p4     = pc_p4_q[VADDR_W-1:FETCH_BLOCK_OFF_W];
   assign hi_inc_p4 = hi_p4 + wk_bpu_pc_hi_t'(1);
-  assign hit_p4    = valid_p4_q && looked_p4_q && l2_hit_p4;
+  assign hit_p4    = valid_p4_q && ((looked_p4_q && l2_hit_p4) || pfb_late_p4_q);
 
   always_comb begin
     br_p4.br_valid = 1'b1;
@@ -395,6 +446,47 @@ module wk_bpu
     end
   end
 
+  // ---- Prefetcher: P3 check, triggers and the L1-BTB write copy
+  logic pfb_use_p2;  // the P2 block was predicted from the prefetch buffer and is not killed
+
+  assign pfb_use_p2   = valid_p2_q && pfb_hit_p2_q && !kill_p2;
+  assign bpu_pf_chk_o = '{valid: valid_p3_q && pfb_pend_p3_q, idx: pfb_idx_p3_q, pc: st_p3_q.pc};
+
+  always_comb begin
+    bpu_pf_trig_o = '0;
+    if (hit_p4 && !ext) begin
+      bpu_pf_trig_o = '{valid: 1'b1, pc: pc_p4_q, data: l2_data_p4, taken: br_p4.taken};
+    end else if (pfb_use_p2) begin
+      bpu_pf_trig_o = '{
+          valid: 1'b1,
+          pc: st_p2_q.pc,
+          data: pfb_data_p2_q,
+          taken: st_p2_q.br.taken
+      };
+    end
+  end
+
+  assign bpu_pf_l1_wr_o = '{valid: |upd_we_way, pc: upd_pc, way: upd_we_way};
+
+  always_ff @(posedge clk_i) begin
+    if (fire_p1) begin
+      pfb_hit_p2_q  <= pfb_hit_p1;
+      pfb_pend_p2_q <= pfb_pend_p1;
+      pfb_idx_p2_q  <= pf_bpu_probe_i.idx;
+      pfb_data_p2_q <= pf_bpu_probe_i.data;
+      pfb_way_p2_q  <= pf_bpu_probe_i.l2_way;
+    end
+    if (valid_p2_q) begin
+      pfb_pend_p3_q <= pfb_pend_p2_q;
+      pfb_idx_p3_q  <= pfb_idx_p2_q;
+    end
+    if (valid_p3_q) begin
+      pfb_late_p4_q      <= pfb_pend_p3_q && pf_bpu_chk_i.hit;
+      pfb_late_data_p4_q <= pf_bpu_chk_i.data;
+      pfb_late_way_p4_q  <= pf_bpu_chk_i.l2_way;
+    end
+  end
+
   // ---- Pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -446,6 +538,10 @@ module wk_bpu
       .promo_pc_i      (pc_p4_q),
       .promo_data_i    (l2_data_p4),
       .promo_way_i     (l2_way_p4),
+      .pfb_valid_i     (pfb_use_p2),
+      .pfb_pc_i        (st_p2_q.pc),
+      .pfb_data_i      (pfb_data_p2_q),
+      .pfb_way_i       (pfb_way_p2_q),
       .train_valid_i   (ftq_bpu_train_valid_i),
       .train_i         (ftq_bpu_train_i),
       .train_ready_o   (bpu_ftq_train_ready_o),
@@ -466,6 +562,7 @@ module wk_bpu
   wk_events_t evt_q;
 
   assign evt_d = (wk_events_t'(hit_p4 && !ext) << EVT_L1BTB_DEMAND_MISS) |
+      (wk_events_t'(pfb_use_p2) << EVT_PFB_HIT) |
       (wk_events_t'(p4_take) << EVT_L2BTB_OVERRIDE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

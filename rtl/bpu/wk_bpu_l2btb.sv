@@ -1,12 +1,14 @@
 // wk_bpu_l2btb: L2-BTB of the prediction unit, L2BTB_WAYS single-port RAMs (wk_ram_1p) of
-// one word per set: valid, partial tag, BTB data. Three-cycle lookup: P2 request (the address
-// from the caller's P2 register), P3 RAM read data registered here, P4 partial-tag compare and
-// lowest-way select on those registers (combinational outputs p4_*).
+// one word per set: valid, partial tag, BTB data. Three-cycle lookup: request (a P2 demand
+// lookup or a prefetch read), RAM read data registered here, partial-tag compare and lowest-way
+// select on those registers (combinational outputs p4_* and pf_rsp_o, two cycles after grant).
 // Port use per cycle, by priority: initialization sweep after reset (every way cleared at one
-// set per cycle), the oldest queued write when the write queue is full, the P2 lookup
-// (p2_grant_o), the oldest queued write. Victims from the L1-BTB enter a four-entry write
-// queue in the cycle they are offered (no handshake; dropped only if the queue is full during
-// the sweep) with their way: their hint, else the global round-robin way.
+// set per cycle), the oldest queued write when the write queue is full, a write or a prefetch
+// read that has waited PORT_WAIT cycles, the P2 lookup (p2_grant_o), the prefetch read
+// (pf_gnt_o; pf_req_i holds until granted), the oldest queued write. Victims from the L1-BTB
+// enter a four-entry write queue in the cycle they are offered (no handshake; dropped only if
+// the queue is full during the sweep); a write goes to its hint way, else to the pseudo-LRU way
+// of its set (wk_bpu_l2btb_repl), chosen when it uses the port.
 module wk_bpu_l2btb
   import wk_pkg::*;
   import wk_bpu_pkg::*;
@@ -14,6 +16,7 @@ module wk_bpu_l2btb
     parameter int unsigned L2BTB_ENTRIES = wk_cfg_pkg::L2BTB_ENTRIES,
     parameter int unsigned L2BTB_WAYS = wk_cfg_pkg::L2BTB_WAYS,
     parameter int unsigned L2BTB_PTAG_W = wk_cfg_pkg::L2BTB_PTAG_W,
+    parameter int unsigned PORT_WAIT = 4,  // cycles a write or prefetch waits before it wins
     localparam int unsigned WayW = (L2BTB_WAYS > 1) ? $clog2(L2BTB_WAYS) : 1
 ) (
     input logic clk_i,  // clock
@@ -29,6 +32,11 @@ module wk_bpu_l2btb
     output logic p4_hit_o,  // a way matches its partial tag
     output logic [WayW-1:0] p4_way_o,  // lowest matching way
     output wk_bpu_btb_data_t p4_data_o,  // its data
+    // Prefetch reads (L1-BTB prefetcher)
+    input logic pf_req_i,  // read request, held until granted
+    input wk_vaddr_t pf_pc_i,  // block start PC
+    output logic pf_gnt_o,  // the read is made in this cycle
+    output wk_bpu_pf_l2rsp_t pf_rsp_o,  // answer, two cycles after the grant
     // Victim writes from the L1-BTB
     input logic vict_valid_i,
     input wk_vaddr_t vict_pc_i,
@@ -54,6 +62,12 @@ module wk_bpu_l2btb
   if ((L2BTB_PTAG_W < 1) || (FETCH_BLOCK_OFF_W + SetW + L2BTB_PTAG_W > VADDR_W)) begin : g_bad_ptag
     $error("wk_bpu_l2btb: L2BTB_PTAG_W must be at least 1 and fit above the set index");
   end
+  if ((PORT_WAIT < 1) || (PORT_WAIT > 15)) begin : g_bad_wait
+    $error("wk_bpu_l2btb: PORT_WAIT must be from 1 to 15");
+  end
+  if (WayW != PF_L2_WAY_W) begin : g_bad_pf_way
+    $error("wk_bpu_l2btb: L2BTB_WAYS must match wk_cfg_pkg (prefetcher interface width)");
+  end
 
   typedef logic [SetW-1:0] set_t;
   typedef logic [L2BTB_PTAG_W-1:0] ptag_t;
@@ -69,7 +83,8 @@ module wk_bpu_l2btb
 
   typedef struct packed {
     set_t  set;
-    way_t  way;
+    logic  hint_valid;  // write into hint_way, else into the set's pseudo-LRU way
+    way_t  hint_way;
     word_t word;
   } wr_t;
 
@@ -95,8 +110,7 @@ module wk_bpu_l2btb
 
   assign sweep_o = sweep_q;
 
-  // ---- Write queue and victim way choice
-  way_t rr_way_q;
+  // ---- Write queue
   wr_t vict_wr;
   logic q_in_ready;
   logic q_out_valid;
@@ -107,17 +121,13 @@ module wk_bpu_l2btb
   logic q_empty;
 
   assign vict_wr.set = set_of(vict_pc_i);
-  assign vict_wr.way = vict_hint_valid_i ? vict_hint_way_i : rr_way_q;
+  assign vict_wr.hint_valid = vict_hint_valid_i;
+  assign vict_wr.hint_way = vict_hint_way_i;
   assign vict_wr.word = '{
           valid: 1'b1,
           ptag: vict_pc_i[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W],
           data: vict_data_i
       };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rr_way_q <= '0;
-    else if (vict_valid_i && q_in_ready && !vict_hint_valid_i) rr_way_q <= rr_way_q + way_t'(1);
-  end
 
   wk_fifo #(
       .WIDTH(WrW),
@@ -139,12 +149,62 @@ module wk_bpu_l2btb
 
   assign vict_drop_o = vict_valid_i && !q_in_ready;
 
-  // ---- Port arbitration
-  logic do_write;
+  // ---- Port arbitration. The wait counters bound the wait of the write-queue head and of the
+  // prefetch read: at PORT_WAIT they win over the demand lookup (a write first).
+  localparam int unsigned WaitW = $clog2(PORT_WAIT + 1);
 
-  assign p2_grant_o  = !sweep_q && !q_full && p2_req_i;
-  assign do_write    = !sweep_q && q_out_valid && (q_full || !p2_req_i);
+  logic             do_write;
+  logic             wr_urgent;
+  logic             pf_urgent;
+  logic [WaitW-1:0] wr_wait_q;
+  logic [WaitW-1:0] pf_wait_q;
+
+  assign wr_urgent = !sweep_q && q_out_valid && (q_full || (wr_wait_q == WaitW'(PORT_WAIT)));
+  assign pf_urgent = !sweep_q && !wr_urgent && pf_req_i && (pf_wait_q == WaitW'(PORT_WAIT));
+  assign p2_grant_o = !sweep_q && !wr_urgent && !pf_urgent && p2_req_i;
+  assign pf_gnt_o = pf_urgent || (!sweep_q && !wr_urgent && pf_req_i && !p2_req_i);
+  assign do_write = wr_urgent || (!sweep_q && q_out_valid && !p2_req_i && !pf_req_i);
   assign q_out_ready = do_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_wait_q <= '0;
+      pf_wait_q <= '0;
+    end else begin
+      if (do_write || !q_out_valid) wr_wait_q <= '0;
+      else if (wr_wait_q != WaitW'(PORT_WAIT)) wr_wait_q <= wr_wait_q + WaitW'(1);
+      if (pf_gnt_o || !pf_req_i) pf_wait_q <= '0;
+      else if (pf_wait_q != WaitW'(PORT_WAIT)) pf_wait_q <= pf_wait_q + WaitW'(1);
+    end
+  end
+
+  // ---- Replacement: way of a write without a hint, touched by every hit and write
+  way_t wr_lru_way;
+  way_t wr_way;
+  logic rd_p4_q;  // its data is in p4_word_q: compared in this cycle
+  logic pf_p3_q;  // ... and it was a prefetch read
+  logic pf_p4_q;
+  wk_vaddr_t pf_pc_p3_q;
+  wk_vaddr_t pf_pc_p4_q;
+  wk_vaddr_t cmp_pc;  // start PC of the block compared in this cycle
+
+  assign wr_way = q_out.hint_valid ? q_out.hint_way : wr_lru_way;
+
+  wk_bpu_l2btb_repl #(
+      .SETS(Sets),
+      .WAYS(L2BTB_WAYS)
+  ) u_repl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .vict_set_i   (q_out.set),
+      .vict_way_o   (wr_lru_way),
+      .touch_a_i    (rd_p4_q && p4_hit_o),
+      .touch_a_set_i(set_of(cmp_pc)),
+      .touch_a_way_i(p4_way_o),
+      .touch_b_i    (do_write),
+      .touch_b_set_i(q_out.set),
+      .touch_b_way_i(wr_way)
+  );
 
   logic  [L2BTB_WAYS-1:0] ram_req;
   logic                   ram_we;
@@ -163,11 +223,14 @@ module wk_bpu_l2btb
       ram_addr  = sweep_set_q;
       ram_wdata = '0;
     end else if (do_write) begin
-      ram_req[q_out.way] = 1'b1;
-      ram_we             = 1'b1;
-      ram_addr           = q_out.set;
+      ram_req[wr_way] = 1'b1;
+      ram_we          = 1'b1;
+      ram_addr        = q_out.set;
     end else if (p2_grant_o) begin
       ram_req = '1;
+    end else if (pf_gnt_o) begin
+      ram_req  = '1;
+      ram_addr = set_of(pf_pc_i);
     end
   end
 
@@ -188,18 +251,41 @@ module wk_bpu_l2btb
 
   // ---- P3: register the read data for the compare in P4
   word_t p4_word_q[L2BTB_WAYS];
+  logic  capture;
+
+  assign capture = p3_capture_i || pf_p3_q;
 
   for (genvar w = 0; w < L2BTB_WAYS; w++) begin : g_capture
     always_ff @(posedge clk_i) begin
-      if (p3_capture_i) p4_word_q[w] <= ram_rdata[w];
+      if (capture) p4_word_q[w] <= ram_rdata[w];
     end
   end
+
+  // Read tracking: one read per cycle, so a prefetch and a demand lookup never share a stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_p4_q <= 1'b0;
+      pf_p3_q <= 1'b0;
+      pf_p4_q <= 1'b0;
+    end else begin
+      rd_p4_q <= capture;
+      pf_p3_q <= pf_gnt_o;
+      pf_p4_q <= pf_p3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_gnt_o) pf_pc_p3_q <= pf_pc_i;
+    if (pf_p3_q) pf_pc_p4_q <= pf_pc_p3_q;
+  end
+
+  assign cmp_pc = pf_p4_q ? pf_pc_p4_q : p4_pc_i;
 
   // ---- P4: partial-tag compare, lowest way wins
   logic  [L2BTB_WAYS-1:0] p4_match;
   ptag_t                  p4_ptag;
 
-  assign p4_ptag = p4_pc_i[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W];
+  assign p4_ptag = cmp_pc[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W];
 
   // The L2-BTB is indexed and tagged by the 32-byte region, so an entry written for a block
   // that starts earlier in the region can hold a branch before this block's start parcel: that
@@ -207,7 +293,7 @@ module wk_bpu_l2btb
   for (genvar w = 0; w < L2BTB_WAYS; w++) begin : g_match
     assign p4_match[w] = p4_word_q[w].valid && (p4_word_q[w].data.br_type != BR_NONE) &&
         (p4_word_q[w].ptag == p4_ptag) &&
-        (p4_word_q[w].data.br_off >= p4_pc_i[FETCH_BLOCK_OFF_W-1:1]);
+        (p4_word_q[w].data.br_off >= cmp_pc[FETCH_BLOCK_OFF_W-1:1]);
   end
 
   wk_prio_enc #(
@@ -220,8 +306,10 @@ module wk_bpu_l2btb
 
   assign p4_data_o = p4_word_q[p4_way_o].data;
 
+  assign pf_rsp_o  = '{valid: pf_p4_q, hit: p4_hit_o, way: p4_way_o, data: p4_data_o};
+
   // The index and partial tag use slices of the PCs; the queue status is for the checker.
   logic unused_bits;
-  assign unused_bits = ^{p4_pc_i, vict_pc_i, q_count, q_empty};
+  assign unused_bits = ^{p4_pc_i, pf_pc_i, cmp_pc, vict_pc_i, q_count, q_empty};
 
 endmodule

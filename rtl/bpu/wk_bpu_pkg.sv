@@ -112,6 +112,67 @@ package wk_bpu_pkg;
     UPD_NONE  = 2'd2   // make the block a negative entry
   } wk_bpu_upd_kind_e;
 
+  // ---- L1-BTB prefetcher interface (wk_bpu and wk_btbpf, doc/btbpf.rst)
+  localparam int unsigned PF_IDX_W = (wk_cfg_pkg::PFB_ENTRIES > 1) ? $clog2(
+      wk_cfg_pkg::PFB_ENTRIES
+  ) : 1;
+  localparam int unsigned PF_L2_WAY_W = (wk_cfg_pkg::L2BTB_WAYS > 1) ? $clog2(
+      wk_cfg_pkg::L2BTB_WAYS
+  ) : 1;
+
+  typedef logic [PF_IDX_W-1:0] wk_bpu_pf_idx_t;  // prefetch-buffer entry
+  typedef logic [PF_L2_WAY_W-1:0] wk_bpu_l2_way_t;  // L2-BTB way
+
+  // Initial trigger: a block whose entry came from the L2-BTB (P4) or the prefetch buffer (P2).
+  typedef struct packed {
+    logic             valid;
+    wk_vaddr_t        pc;     // block start PC
+    wk_bpu_btb_data_t data;   // its entry
+    logic             taken;  // predicted direction of its branch
+  } wk_bpu_pf_trig_t;
+
+  // P1 probe answer of the prefetch buffer.
+  typedef struct packed {
+    logic             hit;     // an arrived entry holds the block
+    logic             pend;    // a reserved entry holds the block: its read is in flight
+    wk_bpu_pf_idx_t   idx;     // the entry
+    wk_bpu_btb_data_t data;    // hit: its data
+    wk_bpu_l2_way_t   l2_way;  // hit: the L2-BTB way it was read from
+  } wk_bpu_pf_probe_t;
+
+  // P3 check of the entry a block waits for, and its answer.
+  typedef struct packed {
+    logic           valid;
+    wk_bpu_pf_idx_t idx;
+    wk_vaddr_t      pc;
+  } wk_bpu_pf_chk_t;
+
+  typedef struct packed {
+    logic             hit;     // the entry has arrived and holds the block
+    wk_bpu_btb_data_t data;
+    wk_bpu_l2_way_t   l2_way;
+  } wk_bpu_pf_late_t;
+
+  // Copy of an L1-BTB write (U stage), in its cycle.
+  typedef struct packed {
+    logic                              valid;
+    wk_vaddr_t                         pc;     // block start PC
+    logic [wk_cfg_pkg::L1BTB_WAYS-1:0] way;    // one-hot way written
+  } wk_bpu_pf_l1wr_t;
+
+  // Prefetch read of the L2-BTB, held until granted, and its answer two cycles after the grant.
+  typedef struct packed {
+    logic      valid;
+    wk_vaddr_t pc;
+  } wk_bpu_pf_l2req_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             hit;
+    wk_bpu_l2_way_t   way;
+    wk_bpu_btb_data_t data;
+  } wk_bpu_pf_l2rsp_t;
+
   // Table index fold: bit i is PC[5+i] ^ PC[1+i] for i < 4, PC[5+i] above. The result is
   // returned in the low W bits of a 32-bit word; the caller takes its width.
   function automatic logic [31:0] bpu_fold(wk_vaddr_t pc, int unsigned w);

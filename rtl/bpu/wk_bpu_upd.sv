@@ -1,10 +1,11 @@
 // wk_bpu_upd: L1-BTB update arbitration and bimodal training of the prediction unit.
 // Each cycle one L1-BTB request is chosen and registered for the U stage of the next cycle,
-// by priority: a resteer's BTB correction, the copy of a P4 L2-BTB hit, the training message.
-// The training message is accepted (train_ready_o) only when neither of the first two is
+// by priority: a resteer's BTB correction, the copy of a P4 L2-BTB hit, the promotion of a
+// prefetch-buffer hit (dropped when one of the first two is present), the training message.
+// The training message is accepted (train_ready_o) only when none of the first three is
 // present; it is accepted even when it needs no L1-BTB request. Its bimodal update is
 // registered and written in the next cycle.
-// Combinational paths: fix_i and promo_valid_i to train_ready_o.
+// Combinational paths: fix_i, promo_valid_i and pfb_valid_i to train_ready_o.
 module wk_bpu_upd
   import wk_pkg::*;
   import wk_bpu_pkg::*;
@@ -19,6 +20,10 @@ module wk_bpu_upd
     input wk_vaddr_t promo_pc_i,
     input wk_bpu_btb_data_t promo_data_i,
     input logic [L2_WAY_W-1:0] promo_way_i,
+    input logic pfb_valid_i,  // P2 block predicted from the prefetch buffer, not killed
+    input wk_vaddr_t pfb_pc_i,
+    input wk_bpu_btb_data_t pfb_data_i,
+    input logic [L2_WAY_W-1:0] pfb_way_i,  // L2-BTB way the entry was read from
     input logic train_valid_i,
     input wk_bpu_train_t train_i,
     output logic train_ready_o,
@@ -42,7 +47,7 @@ module wk_bpu_upd
   logic train_alt;
 
   assign fix_req       = fix_i.valid && (fix_i.write || fix_i.inval);
-  assign train_ready_o = !fix_req && !promo_valid_i;
+  assign train_ready_o = !fix_req && !promo_valid_i && !pfb_valid_i;
   assign train_fire    = train_valid_i && train_ready_o;
 
   // The rules of doc/bpu.rst, "Training and BTB updates".
@@ -86,6 +91,12 @@ module wk_bpu_upd
       req_pc         = promo_pc_i;
       req_data       = promo_data_i;
       req_hint_valid = 1'b1;
+    end else if (pfb_valid_i) begin
+      req_valid      = 1'b1;
+      req_pc         = pfb_pc_i;
+      req_data       = pfb_data_i;
+      req_hint_valid = 1'b1;
+      req_hint_way   = pfb_way_i;
     end else if (train_fire && (train_write || train_alt)) begin
       req_valid = 1'b1;
       req_kind  = train_write ? UPD_WRITE : UPD_ALT;

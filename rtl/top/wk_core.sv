@@ -129,6 +129,21 @@ module wk_core
   wk_bpu_pkg::wk_bpu_train_t ftq_bpu_train;
   logic bpu_ftq_train_ready;
   wk_events_t bpu_evt;
+  // Prediction unit and L1-BTB prefetcher
+  wk_vaddr_t bpu_pf_probe_pc;
+  wk_bpu_pkg::wk_bpu_pf_probe_t pf_bpu_probe;
+  wk_bpu_pkg::wk_bpu_pf_chk_t bpu_pf_chk;
+  wk_bpu_pkg::wk_bpu_pf_late_t pf_bpu_chk;
+  wk_bpu_pkg::wk_bpu_pf_trig_t bpu_pf_trig;
+  wk_bpu_pkg::wk_bpu_pf_l1wr_t bpu_pf_l1_wr;
+  wk_bpu_pkg::wk_bpu_pf_l2req_t pf_bpu_l2_req;
+  logic bpu_pf_l2_gnt;
+  wk_bpu_pkg::wk_bpu_pf_l2rsp_t bpu_pf_l2_rsp;
+  wk_events_t btbpf_evt;
+  // Clock enable of the L1-BTB prefetcher's trigger generator, queue and engine. The power
+  // controller consumes it to gate that clock; until it is built the prefetcher runs on the
+  // core clock and this wire has no load.
+  logic btbpf_pmu_busy;
 
   // FTQ and fetch unit
   logic ftq_ifu_fetch_valid;
@@ -300,7 +315,7 @@ module wk_core
   wk_events_t core_events;
 
   always_comb begin : p_events
-    core_events = bpu_evt | ifu_evt | dc_evt;
+    core_events = bpu_evt | btbpf_evt | ifu_evt | dc_evt;
     core_events[int'(EVT_BR_MISPREDICT)] = exu_br_update.valid && exu_br_update.mispredict;
     core_events[int'(EVT_RESTEER)] = ifu_ftq_resteer.valid;
     core_events[int'(EVT_LOAD_REPLAY)] = isu_evt_load_replay;
@@ -323,7 +338,34 @@ module wk_core
       .ftq_bpu_train_valid_i(ftq_bpu_train_valid),
       .ftq_bpu_train_i      (ftq_bpu_train),
       .bpu_ftq_train_ready_o(bpu_ftq_train_ready),
+      .bpu_pf_probe_pc_o    (bpu_pf_probe_pc),
+      .pf_bpu_probe_i       (pf_bpu_probe),
+      .bpu_pf_chk_o         (bpu_pf_chk),
+      .pf_bpu_chk_i         (pf_bpu_chk),
+      .bpu_pf_trig_o        (bpu_pf_trig),
+      .bpu_pf_l1_wr_o       (bpu_pf_l1_wr),
+      .pf_bpu_l2_req_i      (pf_bpu_l2_req),
+      .bpu_pf_l2_gnt_o      (bpu_pf_l2_gnt),
+      .bpu_pf_l2_rsp_o      (bpu_pf_l2_rsp),
       .bpu_evt_o            (bpu_evt)
+  );
+
+  wk_btbpf u_btbpf (
+      .clk_i            (clk_core_i),
+      .rst_ni           (rst_n),
+      .csr_pf_enable_i  (csr_state.wkctrl[WKCTRL_BTB_PREFETCH_BIT]),
+      .rob_flush_i      (rob_flush),
+      .bpu_pf_probe_pc_i(bpu_pf_probe_pc),
+      .pf_bpu_probe_o   (pf_bpu_probe),
+      .bpu_pf_chk_i     (bpu_pf_chk),
+      .pf_bpu_chk_o     (pf_bpu_chk),
+      .bpu_pf_trig_i    (bpu_pf_trig),
+      .bpu_pf_l1_wr_i   (bpu_pf_l1_wr),
+      .pf_bpu_l2_req_o  (pf_bpu_l2_req),
+      .bpu_pf_l2_gnt_i  (bpu_pf_l2_gnt),
+      .bpu_pf_l2_rsp_i  (bpu_pf_l2_rsp),
+      .pf_pmu_busy_o    (btbpf_pmu_busy),
+      .pf_evt_o         (btbpf_evt)
   );
 
   for (genvar c = 0; c < CW; c++) begin : g_ftq_rd

@@ -27,7 +27,8 @@ bind wk_bpu wk_bpu_sva #(
 );
 
 bind wk_bpu_l2btb wk_bpu_l2btb_sva #(
-    .L2BTB_WAYS(L2BTB_WAYS)
+    .L2BTB_WAYS(L2BTB_WAYS),
+    .PORT_WAIT (PORT_WAIT)
 ) u_wk_bpu_l2btb_sva (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -39,5 +40,10 @@ bind wk_bpu_l2btb wk_bpu_l2btb_sva #(
     .ram_req     (ram_req),
     .ram_we      (ram_we),
     .vict_valid_i(vict_valid_i),
-    .vict_drop_o (vict_drop_o)
+    .vict_drop_o (vict_drop_o),
+    .pf_req_i    (pf_req_i),
+    .pf_gnt_o    (pf_gnt_o),
+    .wr_urgent   (wr_urgent),
+    .pf_urgent   (pf_urgent),
+    .q_out_valid (q_out_valid)
 );

@@ -1,0 +1,56 @@
+// wk_btbpf_bind: binds the L1-BTB prefetcher's checkers into every instance of their modules.
+// The bind statements stand at file level, so compiling this file with the design is enough.
+
+bind wk_btbpf wk_btbpf_sva #(
+    .PFB_ENTRIES(PFB_ENTRIES),
+    .COUNT_W    (CountW)
+) u_wk_btbpf_sva (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .fence           (fence),
+    .pf_bpu_l2_req_o (pf_bpu_l2_req_o),
+    .bpu_pf_l2_gnt_i (bpu_pf_l2_gnt_i),
+    .bpu_pf_l2_rsp_i (bpu_pf_l2_rsp_i),
+    .pf_pmu_busy_o   (pf_pmu_busy_o),
+    .trig_busy       (trig_busy),
+    .pfq_count       (pfq_count),
+    .engine_busy     (engine_busy),
+    .e2_valid        (e2_valid),
+    .rsv             (rsv),
+    .rsv_ok          (rsv_ok),
+    .fill_chain_valid(fill_chain_valid),
+    .trig_in         (bpu_pf_trig_i.valid && csr_pf_enable_i),
+    .pfb_valid       (pfb_valid)
+);
+
+bind wk_btbpf_pfq wk_btbpf_pfq_sva #(
+    .PFQ_ENTRIES(PFQ_ENTRIES),
+    .COUNT_W    (CountW),
+    .CTAG_W     (wk_btbpf_pkg::CTAG_W)
+) u_wk_btbpf_pfq_sva (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .count_q     (count_q),
+    .n_write     (n_write),
+    .pop_i       (pop_i),
+    .head_valid_o(head_valid_o),
+    .entry_valid (entry_valid),
+    .ctag_q      (ctag_q)
+);
+
+bind wk_btbpf_pfb wk_btbpf_pfb_sva #(
+    .PFB_ENTRIES(PFB_ENTRIES)
+) u_wk_btbpf_pfb_sva (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .valid_q   (valid_q),
+    .arrived_q (arrived_q),
+    .probe_vec (probe_vec),
+    .lru_vec   (lru_vec),
+    .rsv_i     (rsv_i),
+    .rsv_idx_o (rsv_idx_o),
+    .fill_i    (fill_i),
+    .fill_idx_i(fill_idx_i),
+    .tag_q     (tag_q)
+);
