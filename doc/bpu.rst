@@ -88,8 +88,9 @@ Estimated paths at the slow corner (budget: a 32-bit add takes about 1.1 ns):
   ``pc_p1[63:5]`` (59-bit incrementer from the register, so no adder is in series with the
   compare) and the return address of a call (a 5-bit add of the offset and the choice between
   ``pc_p1[63:5]`` and its increment).
-* P2 (about 0.4 ns plus RAM setup): register, set-index XOR, port arbitration against the L2
-  write queue, RAM address and request pins.
+* P2 (about 0.4 ns plus RAM setup from the P2 register; about 1.6 ns plus RAM setup through
+  the P4 override that withdraws the request of a killed block): register, set-index XOR, port
+  arbitration against the write queue and the prefetcher, RAM address and request pins.
 * P3: RAM access and the wrapper's row mux, into the P4 registers.
 * P4 (about 1.2 ns): four 8-bit compares, lowest-way priority, 4:1 way select, taken
   decision, target mux, redirect priority mux into ``pc_p1``; FTQ correction write.
@@ -224,8 +225,11 @@ L2-BTB lookup and P4 override
 
 Each accepted block moves through P2, P3 and P4 in consecutive cycles (they never stall),
 unless killed (see `Redirects and repair`_). For a block that missed the L1-BTB and the
-prefetch buffer (no arrived entry, no reserved entry), P2 reads set ``fold_S2W(S)`` of all four
-ways, if the port is granted:
+prefetch buffer (no arrived entry, no reserved entry) and that no P4 override kills in the
+same cycle, P2 reads set ``fold_S2W(S)`` of all four ways, if the port is granted (a killed
+block's lookup would be discarded, so its cycle goes to the prefetcher or the write queue;
+during a chain of L1-BTB misses, where every fourth cycle holds an override, this keeps the
+write queue from filling and taking a lookup that is needed):
 
 ======== ==========================================================================
 priority L2-BTB port use in a cycle (``PORT_WAIT`` = 4)

@@ -258,7 +258,9 @@ priority use of the port
 7        the oldest queued write
 ======== ===================================================================================
 
-A demand lookup not made passes P3 and P4 without effect (as before). Wait counters count the
+A demand lookup not made passes P3 and P4 without effect (as before). A P2 block that a P4
+override kills in the same cycle does not request the port, so a chain of L1-BTB misses leaves
+every fourth cycle to the prefetcher and the write queue. Wait counters count the
 cycles a request (the write-queue head, the E2 request) is present and not granted, saturate
 at ``PORT_WAIT`` and clear on grant. Bounds (asserted): a write waits at most ``PORT_WAIT`` + 1
 cycles; a prefetch read at most ``PORT_WAIT`` + 2 cycles not counting cycles in which the write

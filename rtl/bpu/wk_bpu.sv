@@ -233,6 +233,7 @@ module wk_bpu
   logic                          pfb_late_p4_q;  // the waited-for entry arrived: a P4 hit
   wk_bpu_btb_data_t              pfb_late_data_p4_q;
   wk_bpu_l2_way_t                pfb_late_way_p4_q;
+  logic                          l2_req_p2;  // the P2 block needs an L2-BTB lookup
   logic                          l2_sweep;
   logic                          l2_vict_drop;
 
@@ -243,7 +244,7 @@ module wk_bpu
   ) u_l2btb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .p2_req_i         (valid_p2_q && !st_p2_q.l1_hit && !pfb_hit_p2_q && !pfb_pend_p2_q),
+      .p2_req_i         (l2_req_p2),
       .p2_pc_i          (st_p2_q.pc),
       .p2_grant_o       (l2_grant_p2),
       .p3_capture_i     (valid_p3_q && looked_p3_q),
@@ -449,8 +450,13 @@ module wk_bpu
   // ---- Prefetcher: P3 check, triggers and the L1-BTB write copy
   logic pfb_use_p2;  // the P2 block was predicted from the prefetch buffer and is not killed
 
-  assign pfb_use_p2   = valid_p2_q && pfb_hit_p2_q && !kill_p2;
+  assign pfb_use_p2 = valid_p2_q && pfb_hit_p2_q && !kill_p2;
   assign bpu_pf_chk_o = '{valid: valid_p3_q && pfb_pend_p3_q, idx: pfb_idx_p3_q, pc: st_p3_q.pc};
+
+  // A P2 block that a P4 override kills in this cycle needs no lookup: the port is left to the
+  // prefetcher and the write queue (an override follows every taken L2-BTB hit, so during a
+  // chain of L1-BTB misses one cycle in four is free for them).
+  assign l2_req_p2 = valid_p2_q && !st_p2_q.l1_hit && !pfb_hit_p2_q && !pfb_pend_p2_q && !squash_p4;
 
   always_comb begin
     bpu_pf_trig_o = '0;
