@@ -15,14 +15,13 @@ Scope of this release
 ---------------------
 
 Built: the L1-BTB, the L2-BTB with its P2 to P4 override and victim path, the bimodal
-predictor, the return stack with checkpoint repair, the speculative history register, next-PC
-selection, training from the FTQ and BTB correction from decode-time resteers.
+predictor, the TAGE-class direction predictor and the indirect target predictor with their P3
+override, the return stack with checkpoint repair, the speculative global and path history,
+next-PC selection, training from the FTQ and BTB correction from decode-time resteers.
 
-Not built yet: the TAGE-class predictor (its P3 override input exists and is driven to "no
-override", see `P3 override hook`_), the indirect target predictor (indirect jumps and calls
-are predicted with the BTB target), and the attachment of the L1-BTB prefetcher: its ports
-(trigger, L1-BTB write copy, L2-BTB request as a fifth port priority below the queued write,
-prefetch-buffer probe in P2 with an override at the end of P2) as its own section lists them.
+Not built yet: the attachment of the L1-BTB prefetcher: its ports (trigger, L1-BTB write copy,
+L2-BTB request as a fifth port priority below the queued write, prefetch-buffer probe in P2 with
+an override at the end of P2) as its own section lists them.
 
 Fetch blocks
 ------------
@@ -49,15 +48,26 @@ stage   work in the cycle (2.5 ns)
 P1      PC register ``pc_p1``: L1-BTB set read (flops) and tag compare of all ways, way
         select, bimodal counter read (flops), return-stack top read, next-PC select, the
         redirect priority mux into ``pc_p1``, the FTQ entry write and the return-stack and
-        history update at the end of the cycle
+        history update at the end of the cycle. In parallel: the index and tag hashes of the
+        four TAGE tables and of the indirect target table from ``pc_p1`` and the history
+        registers, and their RAM read requests (enabled by the L1-BTB entry's type and
+        alternate bit)
 P2      the P1 block's pipeline register; for an L1-BTB miss, the L2-BTB read request (address
-        from this register into the four way RAMs)
-P3      the RAMs' read data; registered into P4 (four ways)
+        from this register into the four way RAMs). TAGE and indirect-table RAM access; the
+        read words are registered into P3
+P3      the L2-BTB RAMs' read data; registered into P4 (four ways). TAGE tag compares,
+        provider and alternate select, final direction; indirect-table tag and target compare;
+        the P3 override redirects P1 at the end of the cycle and writes the FTQ entry's
+        predictor metadata (and, on an override, its branch)
 P4      partial-tag compare of the four ways, way select, direction and target; the override
         redirects P1 at the end of the cycle and corrects the FTQ entry; the hit is copied into
         the L1-BTB (request registered for the U stage)
 U       L1-BTB update stage (write side): set read, tag compare, hit or victim choice, write at
         the end of the cycle, victim into the L2 write queue
+T       training stage of the TAGE and indirect tables: the training message accepted in the
+        previous cycle is registered; its index and tag hashes are recomputed from the
+        checkpointed history, the update and allocation rules choose the writes, the RAM write
+        ports are driven at the end of the cycle
 ======= ===============================================================================
 
 Throughput and latency, all from the definitions below:
@@ -67,6 +77,10 @@ Throughput and latency, all from the definitions below:
 * L2-BTB hit after an L1-BTB miss: the block missed in P1 at *t*; its taken successor is
   predicted in *t+4*. The three predictions made in *t+1* to *t+3* (fall-through path) are
   squashed: **three bubbles**. A hit that predicts not taken leaves them in place (no bubble).
+* P3 override (TAGE direction or indirect target differs from P1's): the block predicted in
+  P1 at *t* is overridden at the end of *t+2*; its corrected successor is predicted in *t+3*.
+  The two predictions made in *t+1* and *t+2* are squashed: **two bubbles**. A P3 lookup that
+  agrees with P1 costs nothing.
 * External redirect (flush, mispredict, resteer) seen in cycle *r*: P1 predicts the block at
   the redirect PC in *r+1*; the FTQ can offer it to the fetch unit in *r+2*.
 
@@ -85,6 +99,24 @@ Estimated paths at the slow corner (budget: a 32-bit add takes about 1.1 ns):
 * P2 (about 0.4 ns plus RAM setup): register, set-index XOR, port arbitration against the L2
   write queue, RAM address and request pins.
 * P3: RAM access and the wrapper's row mux, into the P4 registers.
+* P1 TAGE and indirect index (about 0.5 ns plus RAM setup, not in series with the L1-BTB
+  path): each folded history bit is the XOR of at most eight history bits (a 64-bit history
+  folded into at least 8 bits; the 32-bit path history into at least 5 bits: at most seven),
+  three XOR2 levels, then one XOR with the PC fold, into the RAM address pins. The read
+  enables come from the selected L1-BTB way's type and alternate bit (about 1.4 ns, the
+  way-select point of the P1 path, before the next-PC muxes) ANDed with the enable bits.
+* P2 (TAGE): RAM access (macro clock-to-output, or the flop wrapper's registered read of a
+  128:1 or 512:1 mux done at the end of P1), into the P3 registers.
+* P3 (about 1.3 ns to the override decision, 2.2 ns with the FTQ pointer update): four 9-bit
+  tag compares (0.25 ns), the 4-way longest-hit priority and the 4:1 counter mux of provider
+  and alternate (0.4 ns), the weak-counter test and the final direction (0.2 ns), the compare
+  with the P1 direction, the kill by a P4 squash of the same cycle (``squash_p4``, ready at
+  about 1.2 ns), the redirect priority mux into ``pc_p1`` and the history restore mux. The
+  indirect table's 9-bit tag compare and 63-bit target equality (0.7 ns) run in parallel.
+  The FTQ's override position, distance compares and ``tail``/``fch`` update add about
+  1.0 ns after the override decision.
+* T (about 1.2 ns): registered message, hashes (0.5 ns), rule decisions from the registered
+  metadata (0.4 ns), RAM write address, data and enables.
 * P4 (about 1.2 ns): four 8-bit compares, lowest-way priority, 4:1 way select, taken
   decision, target mux, redirect priority mux into ``pc_p1``; FTQ correction write.
 * External redirect (about 1.6 ns, the FTQ's share included): the FTQ's priority among flush,
@@ -115,7 +147,19 @@ L2-BTB        ``fold_S2W(S)``, S2W = log2    partial tag ``S[5+S2W +: PTAG_W]``
               (L2 sets), S2W >= 4
 Bimodal       ``fold_BW(S)``, BW = log2      none
               (BIMODAL_ENTRIES), BW >= 4
+TAGE table    ``fold_IW(S) ^ hfold(ghist,``  ``S[5+IW +: TW] ^ hfold(ghist, L_t, TW)
+*t*           ``L_t, IW)``, IW = log2        ^ (hfold(ghist, L_t, TW-1) << 1)``
+              (TAGE_ENTRIES)                 (TW = TAGE_TAG_W)
+Indirect      ``fold_JW(S) ^ hfold(phist,``  ``S[5+JW +: JT] ^ hfold(phist, PHIST_W,
+table         ``PHIST_W, JW)``, JW = log2    JT)`` (JT = ITTAGE_TAG_W)
+              (ITTAGE_ENTRIES)
 ============= ============================== ========================================
+
+The history fold ``hfold(h, L, W)`` (W-bit result) cuts the youngest ``L`` bits of a history
+register into W-bit chunks and XORs them: bit *j* (0 <= *j* < W) is the XOR of ``h[k*W + j]``
+over every *k* >= 0 with ``k*W + j < L``. ``<< 1`` is a shift by one within TW bits (the top
+bit is dropped, bit 0 is zero). The TAGE history lengths are ``L_t`` = 8, 16, 32, 64 for
+tables *t* = 0 to 3 (``TAGE_HIST_LEN`` in ``wk_bpu_pkg``); ``PHIST_W`` = 32.
 
 ================= ======================= ========================
 size              edge-application        sensor-gateway
@@ -127,7 +171,18 @@ L2-BTB            512 sets x 4 ways,      64 sets x 4 ways,
                   partial tag S[21:14]    partial tag S[18:11]
 Bimodal           2048 counters, flops    512 counters, flops
 Return stack      16                      8
-History           32 bits                 32 bits
+TAGE tables       4 x 512 entries, tag 9  4 x 128 entries, tag 8
+                  bits (S[22:14]), 12-bit bits (S[19:12]), 11-bit
+                  word in 4 fakeregfile   word in flops; u: 128 x
+                  128x64 macros each; u:  2 bits in flops
+                  512 x 2 bits in flops
+Indirect table    256 entries, tag 9 bits 32 entries, tag 8 bits
+                  (S[21:13]), 73-bit word (S[17:10]), 72-bit word
+                  in 4 fakeregfile 128x64 in flops; counters 32 x
+                  macros; counters 256 x  2 bits in flops
+                  2 bits in flops
+Global history    64 bits                 64 bits
+Path history      32 bits                 32 bits
 ================= ======================= ========================
 
 BTB data
@@ -165,14 +220,38 @@ Return stack (``wk_bpu_ras``)
   (reset to 0) at the top word. Circular: overflow overwrites the oldest word, underflow
   wraps. The top is ``stack[ptr]``.
 
-Speculative history
-  ``ghist`` (``GHIST_W`` = 32 bits, reset to 0): one bit per predicted block whose branch is
-  conditional, the youngest in bit 0. Kept for the TAGE predictor; no predictor reads it yet.
+Speculative history (``wk_bpu_hist``)
+  ``ghist`` (``GHIST_W`` = 64 bits, reset to 0): one bit per predicted block whose applied
+  branch is conditional, the direction, the youngest in bit 0. ``phist`` (``PHIST_W`` = 32
+  bits, reset to 0): four bits per block whose applied branch is taken (any type), the
+  youngest in bits [3:0]: ``phist = {phist[27:0], br_pc[4:1] ^ br_pc[8:5]}`` with ``br_pc``
+  the branch's PC. Both registers are updated by the block effect of step 5 below and restored
+  from the checkpoint by every repair. No folded-history register is kept: the folds of the
+  `Index and tag functions`_ are computed in P1 from these two registers (at most eight
+  inputs per folded bit at these lengths, see `Pipeline and timing`_), so a repair restores
+  the history registers and the folds follow in the same cycle.
 
 Checkpoint ``wk_bpu_ckpt_t``
-  ``{ras_ptr, ras_top_valid, ras_top, ghist}``: the return-stack pointer, the valid bit and word
-  at the pointer, and the history, all as they were *before* the block's own effect. P1 writes
-  it into the block's FTQ entry.
+  ``{ras_ptr, ras_top_valid, ras_top, ghist, phist}``: the return-stack pointer, the valid bit
+  and word at the pointer, and both histories, all as they were *before* the block's own
+  effect. P1 writes it into the block's FTQ entry.
+
+TAGE tables (``wk_bpu_tage``)
+  ``TAGE_TABLES`` = 4 tagged tables of ``TAGE_ENTRIES`` entries. Each table is one
+  ``wk_ram_1r1w`` of words ``{tag, ctr}`` (``ctr``: 3-bit counter, predict taken when
+  ``ctr[2]``; weak when 3 or 4) and one ``wk_ram_1r1w`` of 2-bit useful counters ``u``, so that
+  a useful-bit decrement writes ``u`` without knowing the word. An initialization sweep after
+  reset writes every word to ``{tag 0, ctr 3}`` and every ``u`` to 0: row *r* in the *r*-th
+  cycle after the reset release (*r* = 0 to ``TAGE_ENTRIES`` - 1, ``tage_sweep`` high in those
+  cycles); during it no lookup is made and training is dropped (an initial word that happens to match a tag is weak with
+  ``u`` = 0, so the alternate prediction is used, see below).
+
+Indirect target table (``wk_bpu_ittage``)
+  One tagged table of ``ITTAGE_ENTRIES`` entries, direct-mapped, indexed by the block PC and
+  the path history (a tagged target cache). A ``wk_ram_1r1w`` of words ``{valid, tag,
+  target[63:1]}`` and a ``wk_ram_1r1w`` of 2-bit confidence counters ``conf``. Its own sweep
+  (``itc_sweep``, ``ITTAGE_ENTRIES`` cycles from the reset release, as above) writes
+  ``valid`` = 0 and ``conf`` = 0 everywhere; no lookup and no training during it.
 
 Prediction in P1
 ----------------
@@ -190,6 +269,8 @@ For the block at ``S = pc_p1``, with ``hi = S[63:5]``:
    branch of type ``t``, direction ``d`` at ``br_pc = {hi, br_off, 1'b0}``:
 
    * ``BR_COND``: ``ghist = {ghist[GHIST_W-2:0], d}``;
+   * any type with ``d`` (taken): ``phist = {phist[PHIST_W-5:0], br_pc[4:1] ^ br_pc[8:5]}``
+     (in addition to the rows below);
    * ``BR_CALL``, ``BR_ICALL`` (with ``d``): push the return address ``br_pc + (br_rvc ? 2 :
      4)``: ``ptr = ptr + 1``, then that address and a set valid bit into ``stack[ptr]``;
    * ``BR_RET`` (with ``d``): pop, ``ptr = ptr - 1``;
@@ -200,6 +281,18 @@ For the block at ``S = pc_p1``, with ``hi = S[63:5]``:
 6. **FTQ entry** ``wk_bpu_pred_t``: ``start_pc = S``, the branch ``wk_bpu_br_t``
    (``br_valid``, ``br_type`` or ``BR_NONE``, ``br_off``, ``br_rvc``, ``alt``, ``taken``,
    ``target`` = the next PC when taken), the counter ``ctr`` and the checkpoint.
+7. **Lookups of the P3 predictors** (read requests; the results are used in P3):
+
+   * TAGE lookup ``tage_look = tage_en_i && !tage_sweep && br_valid && e.br_type == BR_COND &&
+     e.alt``: the four tables are read at ``idx_t`` (tag/counter word and ``u``), and the
+     four tags ``tag_t`` are computed, from ``S`` and ``ghist`` (before the block's effect);
+   * indirect lookup ``itc_look = ittage_en_i && !itc_sweep && br_valid && e.br_type`` is
+     ``BR_IJUMP`` or ``BR_ICALL`` (never ``BR_RET``, which keeps the return stack): the
+     indirect table is read at its index, from ``S`` and ``phist``.
+
+   The two are exclusive (one branch per block). Both flags and the computed tags move to P2
+   with the block when it is accepted; the RAM words are read in every cycle with a lookup,
+   accepted or not (a held block reads again).
 
 The block is enqueued (``bpu_ftq_enq_valid_o``) in every cycle after the first cycle after
 reset, unless a P4 or P3 override is taken in that cycle. The FTQ accepts it when it is not full
@@ -251,17 +344,129 @@ A partial-tag false hit installs another block's branch for ``S``. Its cost is b
 fetch unit's decode-time resteer or the branch unit corrects it, and the resteer turns the
 entry into a negative entry. No architectural state depends on a prediction.
 
-P3 override hook
-----------------
+TAGE-class direction predictor and P3 override
+----------------------------------------------
 
-``wk_bpu`` computes a P3 override request of the same kind as the P4 one (FTQ correction,
-squash, next PC, repair from the block's checkpoint with the corrected effect) and feeds it into
-the redirect priority below P4. The P2 and P3 pipeline registers carry every accepted block
-with its L1-BTB data, counter and checkpoint for that purpose. In this release the request is
-tied to "no override" inside ``wk_bpu``. Rules for the TAGE that will drive it: it may correct
-only a block in P3 that hit the L1-BTB; a P3 override kills the blocks in P2 and the P1 enqueue
-of its cycle; it is dropped when a P4 correction (with or without squash) or an external
-redirect occurs in the same cycle.
+The bimodal table stays the one-cycle base prediction in P1. For a block with ``tage_look``,
+the four tagged tables were read at the end of P1; the words are registered at the end of P2;
+P3 computes (with ``ctr_b`` the block's bimodal counter from P1 and ``d1`` its P1 direction):
+
+1. ``hit_t = (word_t.tag == tag_t)`` for *t* = 0 to 3.
+2. **Provider**: the highest *t* with ``hit_t`` (``prov``, ``prov_valid``); **alternate**: the
+   highest hitting table below ``prov``. ``prov_pred = ctr_prov[2]``; ``alt_pred`` =
+   ``ctr_alt[2]`` when an alternate exists, else ``ctr_b[1]``.
+3. **Final direction** ``tage_pred``: ``ctr_b[1]`` without a provider; ``alt_pred`` when the
+   provider is weak (``ctr_prov`` is 3 or 4) and its ``u`` is 0 (a new or unproven entry);
+   else ``prov_pred``.
+4. **Override** when ``tage_pred != d1``: the corrected branch is the P1 branch with ``taken =
+   tage_pred`` (``target`` unchanged: the BTB target when taken).
+
+The **metadata** of the lookup (``wk_bpu_meta_t``, below) is written into the block's FTQ entry
+in P3 whether or not it overrides.
+
+Indirect target predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a block with ``itc_look``, P3 computes ``itc_hit = word.valid && word.tag == itag`` and,
+when ``itc_hit`` and ``{word.target, 1'b0}`` differs from the P1 target (the BTB entry's
+target), overrides with the P1 branch whose ``target`` is the table's target (still taken; an
+indirect call keeps its return-address push, re-applied by the repair). The metadata is
+written in P3 as for the TAGE.
+
+P3 override
+~~~~~~~~~~~
+
+``wk_bpu`` turns either override into one P3 request of the same kind as the P4 one (FTQ
+correction with squash, next PC, repair from the block's checkpoint with the corrected effect)
+and feeds it into the redirect priority below P4. Rules:
+
+* only a valid P3 block that hit the L1-BTB with a branch can override (``tage_look`` and
+  ``itc_look`` imply it);
+* a P3 override kills the blocks in P2 and the P1 enqueue of its cycle: **two bubbles**;
+* an external redirect in the same cycle drops it (the redirect kills the P3 block as well);
+* a P4 override with ``squash`` in the same cycle drops it (the P3 block is younger and is
+  killed); a P4 correction without ``squash`` (an L2-BTB hit predicting not taken) in the same
+  cycle does not: both FTQ entries are written in that cycle, the P4 one (older) and the P3 one
+  with its squash (resolution by age, nothing lost; asserted in ``wk_bpu_tage_sva``);
+* the P3 FTQ write (``bpu_ftq_ovr_o.p3``) carries the metadata of every P3 block with a
+  lookup, and the corrected branch and ``ovr`` = 1 when it overrides;
+* events: ``EVT_TAGE_OVERRIDE`` for every TAGE override taken, ``EVT_ITTAGE_OVERRIDE`` for
+  every indirect override taken, one cycle later on ``bpu_evt_o``.
+
+With ``tage_en_i`` low no TAGE lookup is made: directions are the bimodal's and the tables are
+not trained. With ``ittage_en_i`` low no indirect lookup is made: indirect targets are the
+BTB entry's. The control register bits ``WKCTRL_TAGE_BIT`` and ``WKCTRL_ITTAGE_BIT`` drive the
+two inputs (both reset to 1). A change of either bit takes effect for the next P1 lookup;
+entries already in the FTQ keep their metadata and train.
+
+Prediction metadata
+~~~~~~~~~~~~~~~~~~~
+
+``wk_bpu_meta_t`` (25 bits), held in the FTQ entry and returned in the training message:
+
+==================== ========================================================================
+field                meaning
+==================== ========================================================================
+``tage_used``        the TAGE lookup was made (``tage_look``); the TAGE fields are valid
+``tage_hit``         4 bits: ``hit_t`` of each table
+``prov_valid``       a provider exists
+``prov``             2 bits: the provider table
+``prov_ctr``         3 bits: its counter as read
+``alt_pred``         the alternate prediction (step 2)
+``tage_pred``        the final TAGE direction (step 3)
+``tage_u``           4 x 2 bits: ``u`` of each table's word as read (hit or not)
+``itc_used``         the indirect lookup was made (``itc_look``); the fields below are valid
+``itc_hit``          ``itc_hit``
+``itc_conf``         2 bits: the confidence counter of the word as read (hit or not)
+==================== ========================================================================
+
+Training of the TAGE and indirect tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every accepted training message (``ftq_bpu_train_valid_i && bpu_ftq_train_ready_o``; the
+acceptance rule is unchanged) with ``meta.tage_used && dir_valid`` or with ``meta.itc_used``
+and a final branch ``br`` that is a taken ``BR_IJUMP`` or ``BR_ICALL`` is registered into the
+T stage (``wk_bpu_tage_pkg`` helpers, ``wk_bpu_tage`` and ``wk_bpu_ittage``). In T the indices
+and tags are recomputed from ``start_pc`` and the message's ``ghist`` and ``phist`` (the
+block's checkpoint, so they equal the P1 ones) and the writes below are made at the end of T.
+Writes are dropped during the table's initialization sweep. Each table has its own write ports, so all
+writes of a message happen in one cycle; a P1 read of a word written in the same cycle returns
+the new word. The metadata is the state at prediction: an entry changed between prediction and
+training is overwritten from the older state (a lost update costs accuracy, never a result).
+
+TAGE, with outcome ``o = br.taken``:
+
+1. **Provider counter**: when ``prov_valid``: table ``prov`` word at ``idx_prov`` =
+   ``{tag_prov, prov_ctr`` one step toward ``o`` (saturating at 0 and 7)``}``.
+2. **Useful counter**: when ``prov_valid`` and ``prov_ctr[2] != alt_pred``: ``u`` of table
+   ``prov`` = ``tage_u[prov]`` + 1 when ``prov_ctr[2] == o``, else - 1 (saturating at 3 and 0).
+3. **Allocation on a misprediction**: when ``tage_pred != o`` and the provider is not table 3
+   (or there is none): the candidates are the tables above ``prov`` (all four without a
+   provider). If a candidate has ``tage_u`` = 0, the lowest such table *j* gets word ``{tag_j,
+   o ? 4 : 3}`` at ``idx_j`` and ``u`` = 0. Otherwise every candidate's ``u`` is decremented
+   (``tage_u[j] - 1``): **graceful aging**, useful counters of entries that block allocations
+   decay one step per failed allocation instead of a periodic global reset.
+
+The bimodal counter is trained as before for every resolved conditional (``dir_valid``),
+whether or not the TAGE provided.
+
+Indirect table, with ``T = br.target`` and ``c = corrected`` (the target was changed after
+prediction by a mispredict or resteer):
+
+========================== ===================================================================
+case                       writes
+========================== ===================================================================
+``itc_hit``, not ``c``     ``conf`` = ``itc_conf`` + 1 (saturating at 3)
+``itc_hit``, ``c``,        ``conf`` = ``itc_conf`` - 1
+``itc_conf`` > 0
+``itc_hit``, ``c``,        word = ``{1, itag, T}``, ``conf`` = 0 (replace the target)
+``itc_conf`` = 0
+no hit, ``c``,             word = ``{1, itag, T}``, ``conf`` = 0 (allocate)
+``itc_conf`` = 0
+no hit, ``c``,             ``conf`` = ``itc_conf`` - 1 (age the resident entry)
+``itc_conf`` > 0
+no hit, not ``c``          nothing (the BTB target was right)
+========================== ===================================================================
 
 Redirects and repair
 --------------------
@@ -278,13 +483,13 @@ external redirect         ``pc_p1`` = redirect PC; the P1 block and every block 
                           to P4 are killed (no override, copy or lookup result of
                           theirs is used); state repaired as below
 P4 override               ``pc_p1`` = corrected next PC; P1 block, P2 and P3 killed
-P3 override (hook)        ``pc_p1`` = corrected next PC; P1 block and P2 killed
+P3 override               ``pc_p1`` = corrected next PC; P1 block and P2 killed
 none                      P1 as above
 ========================= ===========================================================
 
 Repair: when ``ckpt_valid`` the return stack and history are restored from ``ckpt``:
 ``ptr = ckpt.ras_ptr``, ``stack[ckpt.ras_ptr]`` and its valid bit = ``ckpt.ras_top`` and
-``ckpt.ras_top_valid``, ``ghist = ckpt.ghist``; then, when ``apply``, the effect of the
+``ckpt.ras_top_valid``, ``ghist = ckpt.ghist``, ``phist = ckpt.phist``; then, when ``apply``, the effect of the
 corrected branch (``br_type``, ``taken``, ``br_pc``, ``br_rvc``) is applied as in P1 step 5.
 The FTQ fills these fields as its section describes: a mispredict or resteer restores the
 checkpoint of its block and applies the resolved or decoded branch; a flush restores the
@@ -316,6 +521,11 @@ Request kinds and their effect in U, for block start ``S``:
   On a hit whose entry is ``BR_COND`` at the request's offset: ``alt`` = 1. Else nothing.
 ``NONE`` (decode-time invalidation)
   As ``WRITE`` with data of type ``BR_NONE`` and no hint: the block becomes a negative entry.
+  When the lookup hits an entry with an L2 way hint (every entry copied from the L2-BTB has
+  one), the L2-BTB copy is removed too: a write of ``{1, S[5+S2W +: PTAG_W], data of type
+  BR_NONE}`` to set ``fold_S2W(S)``, the hint's way, is queued on the victim path (an L2 word
+  of type ``BR_NONE`` never hits). Without a hit or a hint the L2-BTB is not changed (its copy,
+  if any, stays until it is replaced).
 
 L2-BTB write of a victim at start ``V`` (recovered from its tag and set): set
 ``fold_S2W(V)``, word ``{1, V[5+S2W +: PTAG_W], data}``, way = the victim's hint when it has
@@ -346,36 +556,45 @@ The unit has no error outputs: every value it produces is a prediction that the 
 the decoder or the branch unit checks, so a stale, aliased or lost entry costs a resteer or a
 mispredict. Writes that can be lost by design: an L2 victim arriving while the write queue is
 full during the initialization sweep; a P4 copy and a P3 override killed by a higher-priority
-redirect. X-safety: every bit that steers the next PC is reset or initialized (L1-BTB valid
-bits, bimodal counters, return-stack valid bits, L2-BTB valid bits by the sweep). Illegal
+redirect; a TAGE or indirect-table training message during the initialization sweep; a table
+entry changed between a block's prediction and its training (the training writes from the
+prediction-time metadata). X-safety: every bit that steers the next PC is reset or initialized (L1-BTB valid
+bits, bimodal counters, return-stack valid bits, L2-BTB valid bits by the sweep, every TAGE
+and indirect-table word by their sweep, the history registers by reset). Illegal
 parameter values stop elaboration with an error naming the parameter.
 
 Ports of ``wk_bpu``
 -------------------
 
 Parameters: ``L1BTB_ENTRIES``, ``L1BTB_WAYS``, ``L2BTB_ENTRIES``, ``L2BTB_WAYS``,
-``L2BTB_PTAG_W``, ``BIMODAL_ENTRIES``, ``RAS_ENTRIES``, defaulting from ``wk_cfg_pkg``. Checked:
+``L2BTB_PTAG_W``, ``BIMODAL_ENTRIES``, ``RAS_ENTRIES``, ``TAGE_ENTRIES``, ``TAGE_TAG_W``,
+``ITTAGE_ENTRIES``, ``ITTAGE_TAG_W``, defaulting from ``wk_cfg_pkg``. Checked:
 ways and set counts are powers of two, L2 sets at least 16, the partial tag fits the PC,
 bimodal at least 16 and a power of two, ``RAS_ENTRIES`` a power of two from 2 to the
-package's value (the checkpoint width).
+package's value (the checkpoint width), TAGE and indirect entries powers of two from 16 to
+4096 (TAGE) and 2048 (indirect), tag widths from 4 to 16 and within the PC.
 
 ============================ ===== =============================================================
 port                         dir   meaning
 ============================ ===== =============================================================
 ``clk_i``, ``rst_ni``        in    clock, asynchronous active-low reset
 ``boot_pc_i``                in    first PC after reset (``wk_vaddr_t``), static
+``tage_en_i``                in    TAGE lookups enabled (``WKCTRL_TAGE_BIT``)
+``ittage_en_i``              in    indirect-table lookups enabled (``WKCTRL_ITTAGE_BIT``)
 ``bpu_ftq_enq_valid_o``      out   a predicted block for the FTQ (P1)
 ``bpu_ftq_enq_o``            out   ``wk_bpu_pred_t``
 ``ftq_bpu_enq_ready_i``      in    the FTQ accepts (registered: not full)
 ``ftq_bpu_enq_idx_i``        in    FTQ index the block gets (``wk_ftq_idx_t``)
-``bpu_ftq_ovr_o``            out   ``wk_bpu_ovr_t``: P4 (or P3) correction of an FTQ entry
+``bpu_ftq_ovr_o``            out   ``wk_bpu_ovr_t``: P4 correction and P3 write of FTQ entries
 ``ftq_bpu_redirect_i``       in    ``wk_bpu_redirect_t``: external redirect and repair
 ``ftq_bpu_fix_i``            in    ``wk_bpu_fix_t``: BTB correction of a resteer
 ``ftq_bpu_train_valid_i``    in    training message valid
 ``ftq_bpu_train_i``          in    ``wk_bpu_train_t``
 ``bpu_ftq_train_ready_o``    out   message accepted this cycle when valid
 ``bpu_evt_o``                out   ``wk_events_t``, registered; only bits
-                                   ``EVT_L1BTB_DEMAND_MISS`` and ``EVT_L2BTB_OVERRIDE`` are driven
+                                   ``EVT_L1BTB_DEMAND_MISS``, ``EVT_L2BTB_OVERRIDE``,
+                                   ``EVT_TAGE_OVERRIDE`` and ``EVT_ITTAGE_OVERRIDE``
+                                   are driven
 ============================ ===== =============================================================
 
 Combinational paths from inputs to outputs: ``ftq_bpu_fix_i`` and ``ftq_bpu_redirect_i`` to
@@ -391,9 +610,13 @@ type                        fields
 ``wk_bpu_btb_data_t``       ``br_type``, ``br_off``, ``br_rvc``, ``target`` [63:1], ``alt``
 ``wk_bpu_br_t``             ``br_valid``, ``br_type``, ``br_off``, ``br_rvc``, ``alt``,
                             ``taken``, ``target`` (``wk_vaddr_t``, the next PC when taken)
-``wk_bpu_ckpt_t``           ``ras_ptr``, ``ras_top_valid``, ``ras_top`` [63:1], ``ghist``
+``wk_bpu_ckpt_t``           ``ras_ptr``, ``ras_top_valid``, ``ras_top`` [63:1], ``ghist``,
+                            ``phist``
+``wk_bpu_meta_t``           the prediction metadata (`Prediction metadata`_)
+``wk_bpu_p3wr_t``           ``valid``, ``ovr``, ``ftq_idx``, ``br``, ``meta``: the P3 write
 ``wk_bpu_pred_t``           ``start_pc``, ``br``, ``ctr``, ``ckpt``
-``wk_bpu_ovr_t``            ``valid``, ``squash``, ``ftq_idx``, ``br``
+``wk_bpu_ovr_t``            ``valid``, ``squash``, ``ftq_idx``, ``br`` (the P4 correction),
+                            ``p3`` (``wk_bpu_p3wr_t``)
 ``wk_bpu_redirect_t``       ``valid``, ``pc``, ``ckpt_valid``, ``ckpt``, ``apply``,
                             ``br_type``, ``taken``, ``br_pc``, ``br_rvc``
 ``wk_bpu_fix_t``            ``valid``, ``start_pc``, ``write``, ``inval``, ``br_type``,
@@ -403,7 +626,10 @@ type                        fields
 
 Submodules: ``wk_bpu_l1btb`` (L1-BTB array, P1 read, U stage), ``wk_bpu_l2btb`` (way RAMs,
 sweep, write queue, P2 request, P4 compare), ``wk_bpu_bimodal``, ``wk_bpu_ras``,
-``wk_bpu_upd`` (U-request arbitration and bimodal training).
+``wk_bpu_upd`` (U-request arbitration and bimodal training), ``wk_bpu_hist`` (global and path
+history registers, effect and repair), ``wk_bpu_tage`` (TAGE tables, sweep, P1 hashes, P3
+select, T-stage training), ``wk_bpu_ittage`` (indirect table, the same stages); the hash and
+rule functions are in ``wk_bpu_tage_pkg``.
 
 Verification
 ------------
@@ -415,6 +641,13 @@ override with ``squash`` is taken, every external redirect and P4 override empti
 and the control outputs are known; in ``wk_bpu_l2btb_sva``, one L2-BTB port operation per
 cycle, the lookup grant rule, a full write queue drains, a write goes to one way, a lookup reads
 all ways, and no victim is dropped after the sweep.
+
+In ``wk_bpu_tage_sva`` (TAGE, indirect predictor and P3 override): a P3 override and a P4
+squash never leave in the same cycle; a P4 correction without squash and a P3 write in the same
+cycle name different entries and both leave (no lost update); a P3 override is a TAGE or an
+indirect override, never both; a P3 write names the P3 block's entry; no lookup and no
+training write during the sweep; with an enable low no lookup of that predictor; the provider
+is the longest hit; the override bubbles are two (no enqueue in the override cycle).
 
 ``dv/unit/bpu_smoke`` (``make test-bpu_smoke``, ``CFG=edge`` or ``sensor``) is a directed
 bring-up test of ``wk_bpu`` with ``wk_ftq`` and every checker bound; expected values follow the

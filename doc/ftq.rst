@@ -24,7 +24,10 @@ field               meaning
 ``start_pc``        block start PC
 ``br``              the block's branch ``wk_bpu_br_t`` (predicted, then corrected)
 ``ctr``             bimodal counter read at prediction
-``ckpt``            ``wk_bpu_ckpt_t``: return stack and history before the block
+``ckpt``            ``wk_bpu_ckpt_t``: return stack, global and path history before the block
+``meta``            ``wk_bpu_meta_t``: the TAGE and indirect-table metadata of the block's P3
+                    lookup; ``meta.tage_used`` and ``meta.itc_used`` are cleared by the
+                    enqueue and the whole field is written by the P3 write
 ``corrected``       ``br`` was changed by a mispredict or a resteer
 ``res_valid``       ``br`` is a conditional branch whose direction has resolved (``br.taken``)
 =================== ============================================================================
@@ -63,7 +66,12 @@ cycle; all updates happen at its end. In each cycle, in this order of reasoning:
    (``exu_br_update_i.valid && mispredict``), resteer (``ifu_ftq_resteer_i.valid``). Its effect
    is in the table below.
 3. **Override.** When there is no redirect and ``bpu_ftq_ovr_i.valid``: the override of the
-   entry at ``ftq_idx``.
+   entry at ``ftq_idx`` (the P4 correction). When there is no redirect, no P4 correction with
+   ``squash`` and ``bpu_ftq_ovr_i.p3.valid``: the P3 write of entry ``p3.ftq_idx`` (its
+   ``meta``; with ``p3.ovr`` also its ``br`` and a squash). The P4 block is older than the P3
+   block: with both in a cycle, the P4 correction (without squash) and the P3 write are both
+   applied to their entries, and the squash, if any, is the P3 one. So the *squash source* is
+   the P4 correction when it squashes, else the P3 override when ``p3.ovr``.
 4. **Enqueue.** ``ftq_bpu_enq_ready_o`` = not full (from the registers). The block is written
    at ``tail`` whenever valid and ready (that entry is free), and ``tail`` advances only when
    there is neither a redirect nor an override with ``squash``.
@@ -88,11 +96,13 @@ resteer at *k*            ``tail`` = position(*k*) + 1; ``fch``, ``pf`` limited 
                           ``br_type`` (``BR_NONE`` without ``v``), ``br_off``, ``br_rvc``,
                           ``alt`` (as above), ``taken && v``, ``pc``}, ``corrected`` = 1,
                           ``res_valid`` = 0
-override at *e*, squash   ``tail`` = position(*e*) + 1; entry *e*: ``br`` =
-                          ``bpu_ftq_ovr_i.br``; if entry *e* has been sent (*d*\ (``fch``
+override at *e*, squash   (from the squash source) ``tail`` = position(*e*) + 1; entry *e*:
+                          ``br`` = the source's branch; if entry *e* has been sent (*d*\ (``fch``
                           after step 5) > *d*\ (*e*)), ``fch`` = position(*e*) and the fetch
                           unit is told (below); ``pf`` limited to ``tail``
 override, no squash       entry *e*: ``br`` = ``bpu_ftq_ovr_i.br``; no pointer change
+P3 write at *e*           entry *e*: ``meta`` = ``p3.meta``; with ``p3.ovr``: ``br`` =
+                          ``p3.br`` and the squash row above
 resolution, no mispredict ``exu_br_update_i.valid`` without ``mispredict``, no flush: when
                           entry ``ftq_idx`` has ``br`` = a ``BR_COND`` at offset ``pc_off``
                           and the update is ``BR_COND``: ``res_valid`` = 1. Applied before a
@@ -133,7 +143,7 @@ Fetch requests and the override squash
 block predicted in cycle *t* is written at the end of *t* and can transfer from *t+1*.
 
 Override of a block already sent: the P4 override of entry *e* comes three cycles after *e* was
-enqueued, so *e* may have been transferred. Then, in the cycle after the override,
+enqueued (a P3 override two cycles after), so *e* may have been transferred. Then, in the cycle after the override,
 ``ftq_ifu_squash_o`` is high with ``ftq_ifu_squash_idx_o`` = *e* (unless
 ``ifu_ftq_resteer_i.valid`` is high in that cycle: the resteer drops block *e* anyway, and the
 fetch unit has already moved its age reference to the resteer's block, so the squash is
@@ -180,8 +190,9 @@ Training message
 ----------------
 
 ``ftq_bpu_train_o`` (``wk_bpu_train_t``) for the entry at ``head``: ``start_pc``, ``br``,
-``dir_valid`` = ``res_valid && br.br_valid && br.br_type == BR_COND``, ``corrected`` and
-``ctr``. Committed entries are never changed, so the payload is stable until accepted. The
+``dir_valid`` = ``res_valid && br.br_valid && br.br_type == BR_COND``, ``corrected``,
+``ctr``, ``meta`` and the checkpoint's ``ghist`` and ``phist`` (from which the prediction unit
+recomputes the TAGE and indirect-table indices and tags of the block). Committed entries are never changed, so the payload is stable until accepted. The
 prediction unit's section gives what it does with it.
 
 Timing
@@ -212,7 +223,8 @@ port                           dir   meaning
 ``bpu_ftq_enq_i``              in    ``wk_bpu_pred_t``
 ``ftq_bpu_enq_ready_o``        out   not full (registered)
 ``ftq_bpu_enq_idx_o``          out   index of ``tail``
-``bpu_ftq_ovr_i``              in    ``wk_bpu_ovr_t``: correction of an entry, maybe squash
+``bpu_ftq_ovr_i``              in    ``wk_bpu_ovr_t``: P4 correction of an entry, maybe squash,
+                                     and the P3 write (metadata, maybe override)
 ``ftq_bpu_redirect_o``         out   ``wk_bpu_redirect_t``
 ``ftq_bpu_fix_o``              out   ``wk_bpu_fix_t``
 ``ftq_bpu_train_valid_o``      out   training message valid

@@ -342,8 +342,9 @@ records.
    branch, ``jalr`` with the link-register classes of ``wk_br_type_e`` (``x1`` and ``x5`` are
    link registers; a ``jalr`` with a link ``rd`` is ``BR_ICALL``), and the J or B immediate.
 4. Resteer candidate: the first slot, in program order, that is an **unpredicted direct
-   jump** (a ``jal`` other than the predicted taken branch) or lies at the **predicted taken
-   branch** (at ``br_off``, or a four-byte instruction whose upper half is at ``br_off``).
+   jump** (a ``jal`` other than the predicted taken branch) or lies at the **predicted
+   branch** (at ``br_off``, or a four-byte instruction whose upper half is at ``br_off``),
+   taken or, for a conditional predicted not taken, not taken.
    The kinds and actions:
 
 =========================== ====================== ==========================================
@@ -357,15 +358,30 @@ branch at ``br_off``        ``BR_COND``, taken     if target differs: write {CON
                                                    taken, next PC = target
 branch at ``br_off``        other type             always: write {COND, target}, not taken,
                                                    next PC = fall-through
-``jalr`` at ``br_off``      ``RET``, ``IJUMP``,    none (the branch unit resolves the target)
-                            ``ICALL`` or ``CALL``
-``jalr`` at ``br_off``      ``BR_COND``, ``JUMP``  always: write {its class, predicted target},
-                                                   taken, next PC = predicted target
+``jalr`` at ``br_off``      its own class (``RET``, none (the branch unit resolves the target)
+                            ``IJUMP``, ``ICALL``)
+``jalr`` at ``br_off``      another type (a        always: write {its class, predicted target},
+                            direct type, or another taken, next PC = predicted target; the
+                            indirect class: a      repair applies its class (a return pops, an
+                            return predicted as an indirect call pushes)
+                            indirect jump or the
+                            reverse)
 other, or ``br_off`` is an  --                     always: invalidate, next PC = fall-through
 upper half                                         of the covering instruction
 ``br_off`` is the skipped   --                     always: invalidate, next PC = *S* + 2; the
 parcel                                             block holds no instruction
+other than a branch, or     ``BR_COND``, not taken always: invalidate, next PC = fall-through
+``br_off`` is an upper half                        of the covering instruction (or *S* + 2
+or the skipped parcel                              for the skipped parcel)
 =========================== ====================== ==========================================
+
+   A prediction is checked at ``br_off`` whether it is taken or not: a block predicted not
+   taken carries a conditional branch at ``br_off`` (the only type that can be predicted not
+   taken), and the instruction there must be a conditional branch (a ``jal`` there is an
+   unpredicted ``jal``, a ``jalr`` there is left to the branch unit). The invalidation removes
+   the entry from the L1-BTB and, through its L2 way hint, from the L2-BTB (the prediction
+   unit's section, ``NONE`` requests), so an aliasing entry costs one resteer and is not
+   predicted again.
 
    Fall-through = PC + 2 or 4. The candidate is the last instruction of its block
    (``ftq_last``); an "always" candidate drops every later slot of the access already in F3,
