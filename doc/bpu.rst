@@ -426,7 +426,7 @@ Training of the TAGE and indirect tables
 Every accepted training message (``ftq_bpu_train_valid_i && bpu_ftq_train_ready_o``; the
 acceptance rule is unchanged) with ``meta.tage_used && dir_valid`` or with ``meta.itc_used``
 and a final branch ``br`` that is a taken ``BR_IJUMP`` or ``BR_ICALL`` is registered into the
-T stage (``wk_bpu_tage_pkg`` helpers, ``wk_bpu_tage`` and ``wk_bpu_ittage``). In T the indices
+T stage of ``wk_bpu_tage`` and of ``wk_bpu_ittage`` respectively. In T the indices
 and tags are recomputed from ``start_pc`` and the message's ``ghist`` and ``phist`` (the
 block's checkpoint, so they equal the P1 ones) and the writes below are made at the end of T.
 Writes are dropped during the table's initialization sweep. Each table has its own write ports, so all
@@ -628,8 +628,9 @@ Submodules: ``wk_bpu_l1btb`` (L1-BTB array, P1 read, U stage), ``wk_bpu_l2btb`` 
 sweep, write queue, P2 request, P4 compare), ``wk_bpu_bimodal``, ``wk_bpu_ras``,
 ``wk_bpu_upd`` (U-request arbitration and bimodal training), ``wk_bpu_hist`` (global and path
 history registers, effect and repair), ``wk_bpu_tage`` (TAGE tables, sweep, P1 hashes, P3
-select, T-stage training), ``wk_bpu_ittage`` (indirect table, the same stages); the hash and
-rule functions are in ``wk_bpu_tage_pkg``.
+select, T-stage training), ``wk_bpu_ittage`` (indirect table, the same stages); each holds its
+index and tag functions, used by both its P1 and its T stage, and ``wk_bpu_pkg`` the history
+fold and the path-history bits.
 
 Verification
 ------------
@@ -642,12 +643,18 @@ and the control outputs are known; in ``wk_bpu_l2btb_sva``, one L2-BTB port oper
 cycle, the lookup grant rule, a full write queue drains, a write goes to one way, a lookup reads
 all ways, and no victim is dropped after the sweep.
 
-In ``wk_bpu_tage_sva`` (TAGE, indirect predictor and P3 override): a P3 override and a P4
-squash never leave in the same cycle; a P4 correction without squash and a P3 write in the same
-cycle name different entries and both leave (no lost update); a P3 override is a TAGE or an
-indirect override, never both; a P3 write names the P3 block's entry; no lookup and no
-training write during the sweep; with an enable low no lookup of that predictor; the provider
-is the longest hit; the override bubbles are two (no enqueue in the override cycle).
+In ``wk_bpu_tage_sva`` (P3 override of ``wk_bpu``): a P3 write and a P4 squash never leave in
+the same cycle; a P4 correction without squash and a P3 override in the same cycle both leave,
+for different entries (no lost update); a P3 override is a TAGE or an indirect override, never
+both; a P3 write names the P3 block's entry; with an enable low no lookup of that predictor;
+the two lookups are exclusive; no enqueue in an override cycle and P2 and P3 empty in the next
+cycle (two bubbles). In ``wk_bpu_tage_tbl_sva`` (``wk_bpu_tage``): no lookup and no training
+during the sweep; the provider is the longest hit and the alternate the longest below it;
+writes only from the T stage, at most one allocation above the provider and no write below
+it. In ``wk_bpu_ittage_sva`` (``wk_bpu_ittage``): no lookup and no training during the sweep; a
+hit needs a lookup; a new target comes with a zero confidence. In ``wk_ftq_p3_sva``
+(``wk_ftq``): a redirect and a P4 squash drop the P3 write; a P4 correction and a P3 write in
+one cycle are both applied to different entries; the squash source rule.
 
 ``dv/unit/bpu_smoke`` (``make test-bpu_smoke``, ``CFG=edge`` or ``sensor``) is a directed
 bring-up test of ``wk_bpu`` with ``wk_ftq`` and every checker bound; expected values follow the

@@ -143,7 +143,8 @@ Fetch requests and the override squash
 block predicted in cycle *t* is written at the end of *t* and can transfer from *t+1*.
 
 Override of a block already sent: the P4 override of entry *e* comes three cycles after *e* was
-enqueued (a P3 override two cycles after), so *e* may have been transferred. Then, in the cycle after the override,
+enqueued (a P3 override two cycles after), so *e* may have been transferred. Then, in the
+cycle after the override,
 ``ftq_ifu_squash_o`` is high with ``ftq_ifu_squash_idx_o`` = *e* (unless
 ``ifu_ftq_resteer_i.valid`` is high in that cycle: the resteer drops block *e* anyway, and the
 fetch unit has already moved its age reference to the resteer's block, so the squash is
@@ -257,7 +258,9 @@ Verification
 
 Bound checkers (``dv/assertions/ftq``, list ``wk_ftq_sva.f``): the pointer invariants above
 and ``ready`` = not full; an enqueue never writes an entry that a correction writes; one
-redirect source per cycle and no override in a redirect cycle; fetch requests hold valid and
+redirect source per cycle and no override in a redirect cycle (and, in ``wk_ftq_p3_sva`` of
+``dv/assertions/bpu``: a redirect and a P4 squash drop the P3 write, a P4 correction and a P3
+write in one cycle are both applied, to different entries, the squash source rule); fetch requests hold valid and
 payload until taken unless a redirect or an override intervenes, probes likewise unless the
 fetch pointer reaches their block, training messages always; no fetch request in a squash
 cycle, the squash names the entry at the fetch pointer and lasts one cycle; commit moves

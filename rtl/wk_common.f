@@ -58,6 +58,9 @@ rtl/bpu/wk_bpu_l1btb.sv
 rtl/bpu/wk_bpu_l2btb.sv
 rtl/bpu/wk_bpu_ras.sv
 rtl/bpu/wk_bpu_upd.sv
+rtl/bpu/wk_bpu_hist.sv
+rtl/bpu/wk_bpu_tage.sv
+rtl/bpu/wk_bpu_ittage.sv
 rtl/bpu/wk_bpu.sv
 rtl/ifu/wk_ftq.sv
 

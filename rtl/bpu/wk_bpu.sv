@@ -2,9 +2,10 @@
 // bimodal and return-stack top, next PC), with no bubble on an L1-BTB taken hit. After an
 // L1-BTB miss the L2-BTB is read (P2 request, P3 data, P4 partial-tag compare); a taken P4 hit
 // overrides P1 at the end of P4 (three bubbles) and corrects the FTQ entry; every P4 hit is
-// copied into the L1-BTB. P3 carries the override hook of the TAGE predictor (tied off).
+// copied into the L1-BTB. The TAGE-class direction predictor and the indirect target predictor
+// are looked up from P1 and override P1 at the end of P3 (two bubbles) when they differ.
 // Redirects from the FTQ restart P1 at their PC in the next cycle and repair the return stack
-// and history from the block's checkpoint. Training messages and resteer corrections update
+// and histories from the block's checkpoint. Training messages and resteer corrections update
 // the BTBs and the bimodal through wk_bpu_upd. doc/bpu.rst gives every rule.
 // Handshakes: bpu_ftq_enq valid/ready (the payload may change while not ready); training
 // valid/ready; override and redirect have no handshake. Outputs do not depend on same-cycle
@@ -19,18 +20,25 @@ module wk_bpu
     parameter int unsigned L2BTB_WAYS = wk_cfg_pkg::L2BTB_WAYS,
     parameter int unsigned L2BTB_PTAG_W = wk_cfg_pkg::L2BTB_PTAG_W,
     parameter int unsigned BIMODAL_ENTRIES = wk_cfg_pkg::BIMODAL_ENTRIES,
-    parameter int unsigned RAS_ENTRIES = wk_cfg_pkg::RAS_ENTRIES
+    parameter int unsigned RAS_ENTRIES = wk_cfg_pkg::RAS_ENTRIES,
+    parameter int unsigned TAGE_ENTRIES = wk_cfg_pkg::TAGE_ENTRIES,
+    parameter int unsigned TAGE_TAG_W = wk_cfg_pkg::TAGE_TAG_W,
+    parameter int unsigned ITTAGE_ENTRIES = wk_cfg_pkg::ITTAGE_ENTRIES,
+    parameter int unsigned ITTAGE_TAG_W = wk_cfg_pkg::ITTAGE_TAG_W
 ) (
     input  logic             clk_i,                  // clock
     input  logic             rst_ni,                 // asynchronous reset, active low
     input  wk_vaddr_t        boot_pc_i,              // first PC after reset, static
+    // Predictor enables (control register)
+    input  logic             tage_en_i,              // TAGE lookups and override
+    input  logic             ittage_en_i,            // indirect-table lookups and override
     // Predicted blocks to the FTQ (P1)
     output logic             bpu_ftq_enq_valid_o,
     output wk_bpu_pred_t     bpu_ftq_enq_o,
     input  logic             ftq_bpu_enq_ready_i,    // not full (registered in the FTQ)
     input  wk_ftq_idx_t      ftq_bpu_enq_idx_i,      // index the block gets
     // P4 (or P3) correction of an FTQ entry
-    output wk_bpu_ovr_t      bpu_ftq_ovr_o,
+    output wk_bpu_ovr_t      bpu_ftq_ovr_o,          // and the P3 write
     // External redirect with repair, and the BTB correction of a resteer
     input  wk_bpu_redirect_t ftq_bpu_redirect_i,
     input  wk_bpu_fix_t      ftq_bpu_fix_i,
@@ -61,6 +69,7 @@ module wk_bpu
     logic         apply;
     wk_br_type_e  br_type;
     logic         taken;
+    wk_vaddr_t    br_pc;
     wk_vaddr_t    ret_pc;
   } spec_upd_t;
 
@@ -91,7 +100,7 @@ module wk_bpu
   logic                              pc_p1_en;
   wk_vaddr_t                         pc_p1_next;
   wk_bpu_ghist_t                     ghist_q;
-  wk_bpu_ghist_t                     ghist_d;
+  wk_bpu_phist_t                     phist_q;
 
   logic             [L1BTB_WAYS-1:0] l1_hit_way_p1;
   logic                              l1_hit_p1;
@@ -129,7 +138,8 @@ module wk_bpu
           ras_ptr: ras_ptr,
           ras_top_valid: ras_top_valid,
           ras_top: ras_top,
-          ghist: ghist_q
+          ghist: ghist_q,
+          phist: phist_q
       };
 
   wk_bpu_l1btb #(
@@ -243,29 +253,58 @@ module wk_bpu
   assign squash_p4 = hit_p4 && br_p4.taken;
   assign ret_p4    = bpu_ret_pc(hi_p4, hi_inc_p4, l2_data_p4.br_off, l2_data_p4.br_rvc);
 
-  // ---- P3 override hook. The TAGE predictor will drive tage_ovr_p3 (a disagreement with the
-  // bimodal on a conditional that hit the L1-BTB) and tage_taken_p3. Not built yet: no
-  // override. The rest of the path (correction, squash, next PC, repair) is in place.
+  // ---- P3: TAGE direction and indirect target. A lookup is made in P1 for a block that hit
+  // the L1-BTB with a conditional whose alternate bit is set (TAGE) or with an indirect jump or
+  // call (indirect table); P3 overrides the P1 branch when the result differs. A P4 override
+  // with squash in the same cycle kills the P3 block; a P4 correction without squash does not
+  // (both FTQ entries are written, resolved by age in the FTQ).
+  logic          tage_look_p1;
+  logic          itc_look_p1;
+  logic          train_fire;
+  logic          tage_look_p3;
+  logic          tage_pred_p3;
+  wk_bpu_meta_t  tage_meta_p3;
+  logic          tage_sweep;
+  logic          itc_look_p3;
+  logic          itc_hit_p3;
+  wk_vaddr_t     itc_target_p3;
+  wk_bpu_meta_t  itc_meta_p3;
+  logic          itc_sweep;
   logic          tage_ovr_p3;
-  logic          tage_taken_p3;
+  logic          itc_ovr_p3;
+  logic          wr_p3;  // P3 write of the block's FTQ entry (metadata, maybe override)
   logic          hook_p3;
   wk_bpu_br_t    br_p3;
+  wk_bpu_pc_hi_t hi_p3;
   wk_bpu_pc_hi_t hi_inc_p3;
   wk_vaddr_t     next_p3;
+  wk_vaddr_t     ret_p3;
+  wk_bpu_meta_t  meta_p3;
 
-  assign tage_ovr_p3 = 1'b0;
-  assign tage_taken_p3 = st_p3_q.br.taken;
+  assign tage_look_p1 = tage_en_i && br_p1.br_valid && (l1_data_p1.br_type == BR_COND) &&
+      l1_data_p1.alt;
+  assign itc_look_p1 = ittage_en_i && br_p1.br_valid &&
+      ((l1_data_p1.br_type == BR_IJUMP) || (l1_data_p1.br_type == BR_ICALL));
+  assign train_fire = ftq_bpu_train_valid_i && bpu_ftq_train_ready_o;
 
-  assign hook_p3 = valid_p3_q && tage_ovr_p3 && st_p3_q.l1_hit && st_p3_q.br.br_valid &&
-      (st_p3_q.br.br_type == BR_COND) && !hit_p4;
+  // The lookups imply an L1-BTB hit with a branch of their type (P1 step 7), so the P3 block's
+  // own branch is the one corrected.
+  assign tage_ovr_p3 = tage_look_p3 && (tage_pred_p3 != st_p3_q.br.taken);
+  assign itc_ovr_p3 = itc_look_p3 && itc_hit_p3 && (itc_target_p3 != st_p3_q.br.target);
+  assign wr_p3 = valid_p3_q && (tage_look_p3 || itc_look_p3) && !squash_p4;
+  assign hook_p3 = wr_p3 && (tage_ovr_p3 || itc_ovr_p3);
+  assign meta_p3 = tage_meta_p3 | itc_meta_p3;
 
   always_comb begin
-    br_p3       = st_p3_q.br;
-    br_p3.taken = tage_taken_p3;
+    br_p3 = st_p3_q.br;
+    if (tage_look_p3) br_p3.taken = tage_pred_p3;
+    if (itc_look_p3 && itc_hit_p3) br_p3.target = itc_target_p3;
   end
 
-  assign hi_inc_p3 = st_p3_q.pc[VADDR_W-1:FETCH_BLOCK_OFF_W] + wk_bpu_pc_hi_t'(1);
+  assign hi_p3     = st_p3_q.pc[VADDR_W-1:FETCH_BLOCK_OFF_W];
+  assign hi_inc_p3 = hi_p3 + wk_bpu_pc_hi_t'(1);
   assign next_p3   = br_p3.taken ? br_p3.target : {hi_inc_p3, FETCH_BLOCK_OFF_W'(0)};
+  assign ret_p3    = bpu_ret_pc(hi_p3, hi_inc_p3, st_p3_q.br.br_off, st_p3_q.br.br_rvc);
 
   // ==========================================================================================
   // Redirect priority: external, P4 override, P3 override, P1
@@ -308,12 +347,10 @@ module wk_bpu
   end
 
   // ---- Return stack and history: restore from a checkpoint, then the block's effect
-  spec_upd_t     spec;
-  wk_vaddr_t     ret_ext;
-  logic          spec_push;
-  logic          spec_pop;
-  logic          spec_shift;
-  wk_bpu_ghist_t ghist_base;
+  spec_upd_t spec;
+  wk_vaddr_t ret_ext;
+  logic      spec_push;
+  logic      spec_pop;
 
   assign ret_ext = bpu_ret_pc(
       ftq_bpu_redirect_i.br_pc[VADDR_W-1:FETCH_BLOCK_OFF_W],
@@ -329,6 +366,7 @@ module wk_bpu
         apply: 1'b0,
         br_type: br_p1.br_type,
         taken: br_p1.taken,
+        br_pc: {hi_p1, br_p1.br_off, 1'b0},
         ret_pc: ret_p1
     };
     if (ext) begin
@@ -336,6 +374,7 @@ module wk_bpu
       spec.apply   = ftq_bpu_redirect_i.apply;
       spec.br_type = ftq_bpu_redirect_i.br_type;
       spec.taken   = ftq_bpu_redirect_i.taken;
+      spec.br_pc   = ftq_bpu_redirect_i.br_pc;
       spec.ret_pc  = ret_ext;
     end else if (p4_take) begin
       spec.restore = 1'b1;
@@ -343,6 +382,7 @@ module wk_bpu
       spec.apply   = 1'b1;
       spec.br_type = br_p4.br_type;
       spec.taken   = br_p4.taken;
+      spec.br_pc   = {hi_p4, br_p4.br_off, 1'b0};
       spec.ret_pc  = ret_p4;
     end else if (p3_take) begin
       spec.restore = 1'b1;
@@ -350,21 +390,29 @@ module wk_bpu
       spec.apply   = 1'b1;
       spec.br_type = br_p3.br_type;
       spec.taken   = br_p3.taken;
+      spec.br_pc   = {hi_p3, br_p3.br_off, 1'b0};
+      spec.ret_pc  = ret_p3;
     end else if (fire_p1) begin
       spec.apply = br_p1.br_valid;
     end
   end
 
-  assign spec_push  = spec.apply && spec.taken && bpu_is_push(spec.br_type);
-  assign spec_pop   = spec.apply && spec.taken && (spec.br_type == BR_RET);
-  assign spec_shift = spec.apply && (spec.br_type == BR_COND);
-  assign ghist_base = spec.restore ? spec.ckpt.ghist : ghist_q;
-  assign ghist_d    = spec_shift ? {ghist_base[GHIST_W-2:0], spec.taken} : ghist_base;
+  assign spec_push = spec.apply && spec.taken && bpu_is_push(spec.br_type);
+  assign spec_pop  = spec.apply && spec.taken && (spec.br_type == BR_RET);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ghist_q <= '0;
-    else ghist_q <= ghist_d;
-  end
+  wk_bpu_hist u_hist (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .restore_i      (spec.restore),
+      .restore_ghist_i(spec.ckpt.ghist),
+      .restore_phist_i(spec.ckpt.phist),
+      .apply_i        (spec.apply),
+      .apply_type_i   (spec.br_type),
+      .apply_taken_i  (spec.taken),
+      .apply_br_pc_i  (spec.br_pc),
+      .ghist_o        (ghist_q),
+      .phist_o        (phist_q)
+  );
 
   wk_bpu_ras #(
       .RAS_ENTRIES(RAS_ENTRIES)
@@ -389,10 +437,18 @@ module wk_bpu
   always_comb begin
     bpu_ftq_ovr_o = '0;
     if (hit_p4) begin
-      bpu_ftq_ovr_o = '{valid: 1'b1, squash: br_p4.taken, ftq_idx: ftq_idx_p4_q, br: br_p4};
-    end else if (hook_p3) begin
-      bpu_ftq_ovr_o = '{valid: 1'b1, squash: 1'b1, ftq_idx: st_p3_q.ftq_idx, br: br_p3};
+      bpu_ftq_ovr_o.valid   = 1'b1;
+      bpu_ftq_ovr_o.squash  = br_p4.taken;
+      bpu_ftq_ovr_o.ftq_idx = ftq_idx_p4_q;
+      bpu_ftq_ovr_o.br      = br_p4;
     end
+    bpu_ftq_ovr_o.p3 = '{
+        valid: wr_p3,
+        ovr: hook_p3,
+        ftq_idx: st_p3_q.ftq_idx,
+        br: br_p3,
+        meta: meta_p3
+    };
   end
 
   // ---- Pipeline registers
@@ -433,6 +489,50 @@ module wk_bpu
   end
 
   // ==========================================================================================
+  // TAGE and indirect target predictors (P1 lookup, P3 result, training)
+  // ==========================================================================================
+
+  wk_bpu_tage #(
+      .TAGE_ENTRIES(TAGE_ENTRIES),
+      .TAGE_TAG_W  (TAGE_TAG_W)
+  ) u_tage (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .p1_look_i     (tage_look_p1),
+      .p1_pc_i       (pc_p1_q),
+      .p1_ghist_i    (ghist_q),
+      .p1_fire_i     (fire_p1),
+      .p2_valid_i    (valid_p2_q),
+      .p3_bim_taken_i(st_p3_q.ctr[1]),
+      .p3_look_o     (tage_look_p3),
+      .p3_pred_o     (tage_pred_p3),
+      .p3_meta_o     (tage_meta_p3),
+      .train_fire_i  (train_fire),
+      .train_i       (ftq_bpu_train_i),
+      .sweep_o       (tage_sweep)
+  );
+
+  wk_bpu_ittage #(
+      .ITTAGE_ENTRIES(ITTAGE_ENTRIES),
+      .ITTAGE_TAG_W  (ITTAGE_TAG_W)
+  ) u_ittage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .p1_look_i   (itc_look_p1),
+      .p1_pc_i     (pc_p1_q),
+      .p1_phist_i  (phist_q),
+      .p1_fire_i   (fire_p1),
+      .p2_valid_i  (valid_p2_q),
+      .p3_look_o   (itc_look_p3),
+      .p3_hit_o    (itc_hit_p3),
+      .p3_target_o (itc_target_p3),
+      .p3_meta_o   (itc_meta_p3),
+      .train_fire_i(train_fire),
+      .train_i     (ftq_bpu_train_i),
+      .sweep_o     (itc_sweep)
+  );
+
+  // ==========================================================================================
   // L1-BTB updates and bimodal training
   // ==========================================================================================
 
@@ -466,7 +566,9 @@ module wk_bpu
   wk_events_t evt_q;
 
   assign evt_d = (wk_events_t'(hit_p4 && !ext) << EVT_L1BTB_DEMAND_MISS) |
-      (wk_events_t'(p4_take) << EVT_L2BTB_OVERRIDE);
+      (wk_events_t'(p4_take) << EVT_L2BTB_OVERRIDE) |
+      (wk_events_t'(p3_take && tage_ovr_p3) << EVT_TAGE_OVERRIDE) |
+      (wk_events_t'(p3_take && itc_ovr_p3) << EVT_ITTAGE_OVERRIDE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) evt_q <= '0;
@@ -477,6 +579,7 @@ module wk_bpu
 
   // Observed by the bound checker only.
   logic unused_status;
-  assign unused_status = ^{l1_hit_way_p1, upd_we_way, l2_sweep, l2_vict_drop};
+  assign unused_status = ^{l1_hit_way_p1, upd_we_way, l2_sweep, l2_vict_drop, tage_sweep,
+                           itc_sweep, st_p3_q.l1_hit};
 
 endmodule

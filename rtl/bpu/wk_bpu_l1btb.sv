@@ -202,12 +202,29 @@ module wk_bpu_l1btb
     end
   end
 
-  assign vict_valid_o = u_alloc && valid_q[u_set][u_alloc_idx] &&
-      (data_q[u_set][u_alloc_idx].br_type != BR_NONE);
-  assign vict_pc_o = vict_pc;
-  assign vict_data_o = data_q[u_set][u_alloc_idx];
-  assign vict_hint_valid_o = hint_valid_q[u_set][u_alloc_idx];
-  assign vict_hint_way_o = hint_way_q[u_set][u_alloc_idx];
+  // A decode-time invalidation of an entry copied from the L2-BTB also removes that copy: a
+  // word of type BR_NONE (which never hits) is written over it through the victim path, at
+  // the way of the hint. It is a hit, so no allocation victim leaves in the same cycle.
+  logic l2_inval;
+  assign l2_inval = upd_valid_i && (upd_kind_i == UPD_NONE) && u_hit &&
+      hint_valid_q[u_set][u_way] && (old_data.br_type != BR_NONE);
+
+  always_comb begin
+    vict_valid_o      = u_alloc && valid_q[u_set][u_alloc_idx] &&
+        (data_q[u_set][u_alloc_idx].br_type != BR_NONE);
+    vict_pc_o = vict_pc;
+    vict_data_o = data_q[u_set][u_alloc_idx];
+    vict_hint_valid_o = hint_valid_q[u_set][u_alloc_idx];
+    vict_hint_way_o = hint_way_q[u_set][u_alloc_idx];
+    if (l2_inval) begin
+      vict_valid_o        = 1'b1;
+      vict_pc_o           = upd_pc_i;
+      vict_data_o         = '0;
+      vict_data_o.br_type = BR_NONE;
+      vict_hint_valid_o   = 1'b1;
+      vict_hint_way_o     = hint_way_q[u_set][u_way];
+    end
+  end
 
   // ---- Registers
   for (genvar s = 0; s < Sets; s++) begin : g_set

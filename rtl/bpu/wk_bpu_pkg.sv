@@ -1,14 +1,25 @@
 // wk_bpu_pkg: types and functions of the prediction unit, shared by wk_bpu and wk_ftq.
 // The messages between the prediction unit and the FTQ (predicted block, override, redirect
 // with checkpoint repair, BTB correction, training), the BTB entry data and the index and tag
-// functions of the L1-BTB, L2-BTB and bimodal tables. doc/bpu.rst describes every field.
+// functions of the L1-BTB, L2-BTB and bimodal tables, the history and prediction-metadata types
+// of the TAGE and indirect predictors. doc/bpu.rst describes every field.
 // No logic: constants, types and constant-size functions.
 package wk_bpu_pkg;
 
   import wk_pkg::*;
 
-  // Speculative history length (one bit per predicted block that ends at a conditional).
-  localparam int unsigned GHIST_W = 32;
+  // Speculative global history length (one bit per predicted block that ends at a
+  // conditional); the longest TAGE history.
+  localparam int unsigned GHIST_W = 64;
+  // Speculative path history: PATH_BITS per predicted block whose branch is taken.
+  localparam int unsigned PHIST_W = 32;
+  localparam int unsigned PATH_BITS = 4;
+  // TAGE tagged tables and their history lengths (table 0 shortest).
+  localparam int unsigned TAGE_TABLES = 4;
+  localparam int unsigned TAGE_PROV_W = 2;
+  localparam int unsigned TAGE_CTR_W = 3;
+  localparam int unsigned TAGE_U_W = 2;
+  localparam int unsigned ITC_CONF_W = 2;
   // Return-stack pointer width in a checkpoint: sized for the configuration's return stack.
   localparam int unsigned RAS_PTR_W = (wk_cfg_pkg::RAS_ENTRIES > 1) ? $clog2(
       wk_cfg_pkg::RAS_ENTRIES
@@ -23,6 +34,12 @@ package wk_bpu_pkg;
   typedef logic [PC_W-1:0] wk_bpu_pc_t;  // PC[63:1]
   typedef logic [PC_HI_W-1:0] wk_bpu_pc_hi_t;  // PC[63:5]
   typedef logic [GHIST_W-1:0] wk_bpu_ghist_t;
+  typedef logic [PHIST_W-1:0] wk_bpu_phist_t;
+
+  // History length of TAGE table t: 8, 16, 32, 64 branches (geometric, ratio 2).
+  function automatic int unsigned tage_hist_len(int unsigned t);
+    return 8 << t;
+  endfunction
 
   // 2-bit saturating counter: predict taken when bit 1 is set.
   localparam logic [1:0] CTR_WEAK_NT = 2'b01;
@@ -53,7 +70,24 @@ package wk_bpu_pkg;
     logic                 ras_top_valid;
     wk_bpu_pc_t           ras_top;
     wk_bpu_ghist_t        ghist;
+    wk_bpu_phist_t        phist;
   } wk_bpu_ckpt_t;
+
+  // Prediction-time metadata of the TAGE and indirect-table lookups of a block (P3), kept in
+  // its FTQ entry for training.
+  typedef struct packed {
+    logic                                 tage_used;   // the TAGE lookup was made
+    logic [TAGE_TABLES-1:0]               tage_hit;    // tag hit per table
+    logic                                 prov_valid;  // a provider table hit
+    logic [TAGE_PROV_W-1:0]               prov;        // the provider (longest hit)
+    logic [TAGE_CTR_W-1:0]                prov_ctr;    // its counter as read
+    logic                                 alt_pred;    // alternate prediction
+    logic                                 tage_pred;   // final TAGE direction
+    logic [TAGE_TABLES-1:0][TAGE_U_W-1:0] tage_u;      // useful counter per table, as read
+    logic                                 itc_used;    // the indirect lookup was made
+    logic                                 itc_hit;
+    logic [ITC_CONF_W-1:0]                itc_conf;    // confidence of the word read
+  } wk_bpu_meta_t;
 
   // P1 prediction, enqueued into the FTQ.
   typedef struct packed {
@@ -63,12 +97,23 @@ package wk_bpu_pkg;
     wk_bpu_ckpt_t ckpt;
   } wk_bpu_pred_t;
 
-  // P4 (or P3) correction of an FTQ entry.
+  // P3 write of an FTQ entry: the lookup metadata, and with ovr the overriding branch (the
+  // younger entries are squashed).
   typedef struct packed {
-    logic        valid;
-    logic        squash;   // the next block changed: younger entries are squashed
-    wk_ftq_idx_t ftq_idx;
-    wk_bpu_br_t  br;       // corrected branch of the entry
+    logic         valid;
+    logic         ovr;
+    wk_ftq_idx_t  ftq_idx;
+    wk_bpu_br_t   br;
+    wk_bpu_meta_t meta;
+  } wk_bpu_p3wr_t;
+
+  // P4 correction of an FTQ entry, and the P3 write of a younger one in the same cycle.
+  typedef struct packed {
+    logic         valid;
+    logic         squash;   // the next block changed: younger entries are squashed
+    wk_ftq_idx_t  ftq_idx;
+    wk_bpu_br_t   br;       // corrected branch of the entry
+    wk_bpu_p3wr_t p3;
   } wk_bpu_ovr_t;
 
   // External redirect (flush, mispredict, resteer) from the FTQ, with the repair to apply.
@@ -98,11 +143,14 @@ package wk_bpu_pkg;
 
   // Training message of a committed block.
   typedef struct packed {
-    wk_vaddr_t  start_pc;
-    wk_bpu_br_t br;         // final branch after every correction
-    logic       dir_valid;  // br is a conditional whose direction resolved to br.taken
-    logic       corrected;  // br was changed by a mispredict or a resteer
-    logic [1:0] ctr;        // bimodal counter read at prediction
+    wk_vaddr_t     start_pc;
+    wk_bpu_br_t    br;         // final branch after every correction
+    logic          dir_valid;  // br is a conditional whose direction resolved to br.taken
+    logic          corrected;  // br was changed by a mispredict or a resteer
+    logic [1:0]    ctr;        // bimodal counter read at prediction
+    wk_bpu_meta_t  meta;       // TAGE and indirect-table metadata
+    wk_bpu_ghist_t ghist;      // histories before the block (from its checkpoint)
+    wk_bpu_phist_t phist;
   } wk_bpu_train_t;
 
   // L1-BTB update request kinds (U stage).
@@ -131,6 +179,26 @@ package wk_bpu_pkg;
     low = {1'b0, off, 1'b0} + (rvc ? (FETCH_BLOCK_OFF_W + 1)'(2) : (FETCH_BLOCK_OFF_W + 1)'(4));
     return low[FETCH_BLOCK_OFF_W] ? {hi_inc, low[FETCH_BLOCK_OFF_W-1:0]} :
         {hi, low[FETCH_BLOCK_OFF_W-1:0]};
+  endfunction
+
+  // History fold: the youngest len bits of h cut into w-bit chunks and XORed (bit j is the
+  // XOR of h[k*w + j] over k). Result in the low w bits.
+  function automatic logic [31:0] bpu_hfold(logic [GHIST_W-1:0] h, int unsigned len,
+                                            int unsigned w);
+    logic [31:0] f;
+    int unsigned j;  // chunk bit of history bit i
+    f = '0;
+    j = 0;
+    for (int unsigned i = 0; i < GHIST_W; i++) begin
+      if (i < len) f[j] = f[j] ^ h[i];
+      j = (j + 1 == w) ? 0 : j + 1;
+    end
+    return f;
+  endfunction
+
+  // Path-history bits of a taken branch: PC[4:1] ^ PC[8:5], from pc_8_1 = PC[8:1].
+  function automatic logic [PATH_BITS-1:0] bpu_path_bits(logic [7:0] pc_8_1);
+    return pc_8_1[3:0] ^ pc_8_1[7:4];
   endfunction
 
   function automatic logic bpu_is_push(wk_br_type_e t);

@@ -126,4 +126,8 @@ module wk_bpu_upd
   logic unused_target_bit;
   assign unused_target_bit = fix_i.target[0] ^ train_i.br.target[0];
 
+  // The TAGE and indirect predictors train from these fields.
+  logic unused_train_meta;
+  assign unused_train_meta = ^{train_i.meta, train_i.ghist, train_i.phist};
+
 endmodule

@@ -2,12 +2,14 @@
 // One block per cycle from the prediction unit (valid/ready; ready is "not full" from the
 // registers). Fetch requests to the fetch unit in order, one block per transfer (valid/ready),
 // and prefetch probes of the blocks ahead of the fetch pointer (valid/ready). Redirects by
-// priority flush, mispredict, resteer, then the prediction unit's override: each squashes the
-// younger entries, corrects its entry and, except the override, is passed to the prediction
-// unit in the same cycle with the checkpoint to restore. An override of a block already sent
-// raises ftq_ifu_squash_o in the next cycle (no fetch request in that cycle). Commit moves the
-// commit pointer; committed blocks send their training message (valid/ready) and are freed
-// when it is taken. Read ports for the branch unit and the ROB are combinational.
+// priority flush, mispredict, resteer, then the prediction unit's P4 and P3 overrides (P4 is
+// the older block): each squashes the younger entries, corrects its entry and, except the
+// overrides, is passed to the prediction unit with the checkpoint to restore. The P3 write
+// also stores the block's predictor metadata, which its training message returns. An
+// override of a block already sent raises ftq_ifu_squash_o in the next cycle (no fetch request
+// in that cycle). Commit moves the commit pointer; committed blocks send their training
+// message (valid/ready) and are freed when it is taken. Read ports for the branch unit and
+// the ROB are combinational.
 // doc/ftq.rst gives every rule. Combinational paths: the redirect inputs and the commit to
 // ftq_bpu_redirect_o and ftq_bpu_fix_o; the read indices to their data.
 module wk_ftq
@@ -24,7 +26,7 @@ module wk_ftq
     input wk_bpu_pred_t bpu_ftq_enq_i,
     output logic ftq_bpu_enq_ready_o,  // not full
     output wk_ftq_idx_t ftq_bpu_enq_idx_o,  // index of the next block
-    input wk_bpu_ovr_t bpu_ftq_ovr_i,
+    input wk_bpu_ovr_t bpu_ftq_ovr_i,  // P4 correction and P3 write
     output wk_bpu_redirect_t ftq_bpu_redirect_o,
     output wk_bpu_fix_t ftq_bpu_fix_o,
     output logic ftq_bpu_train_valid_o,
@@ -73,6 +75,7 @@ module wk_ftq
   logic         [1:0] ctr_q        [FTQ_ENTRIES];
   wk_bpu_ckpt_t       ckpt_q       [FTQ_ENTRIES];
   wk_bpu_br_t         br_q         [FTQ_ENTRIES];
+  wk_bpu_meta_t       meta_q       [FTQ_ENTRIES];
   logic               corrected_q  [FTQ_ENTRIES];
   logic               res_valid_q  [FTQ_ENTRIES];
 
@@ -115,6 +118,10 @@ module wk_ftq
   wk_ftq_idx_t red_idx;
   logic        ovr_v;
   logic        ovr_sq;
+  logic        p3_v;  // P3 write (metadata, and the branch with p3.ovr)
+  logic        p3_sq;
+  logic        sq_v;  // squash source: the P4 override, else the P3 one (P4 is older)
+  wk_ftq_idx_t sq_idx;
 
   assign flush_v = rob_flush_i.valid;
   assign misp_v  = exu_br_update_i.valid && exu_br_update_i.mispredict && !flush_v;
@@ -123,6 +130,10 @@ module wk_ftq
   assign red_idx = misp_v ? exu_br_update_i.ftq_idx : ifu_ftq_resteer_i.ftq_idx;
   assign ovr_v   = bpu_ftq_ovr_i.valid && !red_v;
   assign ovr_sq  = ovr_v && bpu_ftq_ovr_i.squash;
+  assign p3_v    = bpu_ftq_ovr_i.p3.valid && !red_v && !ovr_sq;
+  assign p3_sq   = p3_v && bpu_ftq_ovr_i.p3.ovr;
+  assign sq_v    = ovr_sq || p3_sq;
+  assign sq_idx  = ovr_sq ? bpu_ftq_ovr_i.ftq_idx : bpu_ftq_ovr_i.p3.ftq_idx;
 
   // ==========================================================================================
   // Handshakes
@@ -138,7 +149,7 @@ module wk_ftq
   assign enq_ready = ring_dist(tail_q, head_q) != ptr_t'(FTQ_ENTRIES);
   // The entry at tail is free, so it is written even when a redirect drops the block.
   assign enq_we    = bpu_ftq_enq_valid_i && enq_ready;
-  assign enq_fire  = enq_we && !red_v && !ovr_sq;
+  assign enq_fire  = enq_we && !red_v && !sq_v;
 
   assign ftq_bpu_enq_ready_o = enq_ready;
   assign ftq_bpu_enq_idx_o   = tail_q[FTQ_IDX_W-1:0];
@@ -160,13 +171,13 @@ module wk_ftq
   ptr_t fch_1;  // after the fetch transfer
   ptr_t pf_1;  // after the probe transfer
   ptr_t red_tail;  // tail after a mispredict or resteer
-  ptr_t ovr_pos;  // position of the overridden entry
+  ptr_t ovr_pos;  // position of the overridden entry (squash source)
   logic ovr_sent;  // it has been sent to the fetch unit (this cycle included)
 
   assign fch_1    = fch_q + ptr_t'(fetch_xfer);
   assign pf_1     = pf_xfer ? pf_idx + ptr_t'(1) : pf_q;
   assign red_tail = pos(red_idx, head_q) + ptr_t'(1);
-  assign ovr_pos  = pos(bpu_ftq_ovr_i.ftq_idx, head_q);
+  assign ovr_pos  = pos(sq_idx, head_q);
   assign ovr_sent = ring_dist(fch_1, head_q) > ring_dist(ovr_pos, head_q);
 
   always_comb begin
@@ -180,7 +191,7 @@ module wk_ftq
     end else if (misp_v || rst_v) begin
       tail_d = red_tail;
       if (ring_dist(fch_1, head_q) > ring_dist(red_tail, head_q)) fch_d = red_tail;
-    end else if (ovr_sq) begin
+    end else if (sq_v) begin
       tail_d = ovr_pos + ptr_t'(1);
       if (ovr_sent) fch_d = ovr_pos;
     end
@@ -207,12 +218,12 @@ module wk_ftq
       fch_q    <= fch_d;
       pf_q     <= pf_d;
       tail_q   <= tail_d;
-      squash_q <= ovr_sq && ovr_sent;
+      squash_q <= sq_v && ovr_sent;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ovr_sq) squash_idx_q <= bpu_ftq_ovr_i.ftq_idx;
+    if (sq_v) squash_idx_q <= sq_idx;
   end
 
   // The fetch unit moves its age reference to a resteer's block at F4, a cycle before the
@@ -284,7 +295,9 @@ module wk_ftq
     logic enq_sel;
     logic corr_sel;
     logic rec_sel;
+    logic p3_sel;
     assign enq_sel  = enq_we && (tail_q[FTQ_IDX_W-1:0] == wk_ftq_idx_t'(i));
+    assign p3_sel   = p3_v && (bpu_ftq_ovr_i.p3.ftq_idx == wk_ftq_idx_t'(i));
     assign corr_sel = corr_v && (corr_idx == wk_ftq_idx_t'(i));
     assign rec_sel  = rec_v && (exu_br_update_i.ftq_idx == wk_ftq_idx_t'(i));
 
@@ -294,9 +307,13 @@ module wk_ftq
         ctr_q[i]      <= bpu_ftq_enq_i.ctr;
         ckpt_q[i]     <= bpu_ftq_enq_i.ckpt;
       end
-      // A correction targets a live entry, the enqueue the free entry at tail.
+      // A correction targets a live entry, the enqueue the free entry at tail. A P4 correction
+      // and a P3 write in one cycle name different blocks (P4 is the older one).
       if (corr_sel) br_q[i] <= corr_br;
+      else if (p3_sel && bpu_ftq_ovr_i.p3.ovr) br_q[i] <= bpu_ftq_ovr_i.p3.br;
       else if (enq_sel) br_q[i] <= bpu_ftq_enq_i.br;
+      if (p3_sel) meta_q[i] <= bpu_ftq_ovr_i.p3.meta;
+      else if (enq_sel) meta_q[i] <= '0;
       if (corr_sel && corr_flags) begin
         corrected_q[i] <= 1'b1;
         res_valid_q[i] <= corr_res;
@@ -375,7 +392,10 @@ module wk_ftq
           br_q[head_idx].br_type == BR_COND
           ),
           corrected: corrected_q[head_idx],
-          ctr: ctr_q[head_idx]
+          ctr: ctr_q[head_idx],
+          meta: meta_q[head_idx],
+          ghist: ckpt_q[head_idx].ghist,
+          phist: ckpt_q[head_idx].phist
       };
 
   // Fetch request and prefetch probe.

@@ -70,6 +70,7 @@ module wk_ifu_align
   wk_fetch_off_t s;  // block's first parcel
   wk_fetch_off_t a_off;  // region parcel of window parcel 0
   logic pt;  // the block ends with a predicted taken branch at br_off
+  logic pnt;  // the block holds a conditional branch predicted not taken at br_off
   logic skip;
   logic pv;  // a pending half is completed by parcel 0
   logic pcross;  // ... and it belongs to the previous block (this is a first access)
@@ -81,6 +82,7 @@ module wk_ifu_align
   assign s = blk.start_pc[4:1];
   assign a_off = acc.addr[4:1];
   assign pt = blk.br_valid && blk.pred_taken && (blk.br_off >= s);
+  assign pnt = blk.br_valid && !blk.pred_taken && (blk.br_type == BR_COND) && (blk.br_off >= s);
   assign skip = (acc.kind == ACC_FIRST) && skip_q[acc.ftq_idx-1'b1];
   // A pending half is completed by its block's next access (second or line end) or, when the
   // block falls through at the end of a line, by the next block's first access, which then
@@ -170,9 +172,6 @@ module wk_ifu_align
   // ---------------------------------------------------------------------------------------
   // Resteer candidates (table of doc/ifu.rst)
   // ---------------------------------------------------------------------------------------
-  logic pred_indirect;  // predicted type accepted for a jalr
-  assign pred_indirect = (blk.br_type == BR_RET) || (blk.br_type == BR_IJUMP)
-                         || (blk.br_type == BR_ICALL) || (blk.br_type == BR_CALL);
 
   logic [Items-1:0] event_j;
   logic [Items-1:0] static_j;  // always resteers: truncates the access after it
@@ -183,10 +182,14 @@ module wk_ifu_align
     for (int j = 0; j < Items; j++) begin
       logic at_br;
       logic cov_br;
+      logic at_nt;  // at the parcel of a branch predicted not taken
+      logic cov_nt;
       logic own;  // the item belongs to the block of this access (not a carried pending half)
       own = (j != 0) || !pcross;
       at_br = own && pt && (item_off[j] == {1'b0, blk.br_off});
       cov_br = own && pt && !item_rvc[j] && ((item_off[j] + 1'b1) == {1'b0, blk.br_off});
+      at_nt = own && pnt && (item_off[j] == {1'b0, blk.br_off});
+      cov_nt = own && pnt && !item_rvc[j] && ((item_off[j] + 1'b1) == {1'b0, blk.br_off});
       event_j[j] = 1'b0;
       kind_j[j] = CAND_ALIAS;
       ptflag_j[j] = 1'b0;
@@ -206,12 +209,19 @@ module wk_ifu_align
           kind_j[j]   = (blk.br_type == BR_COND) ? CAND_CHECK : CAND_COND;
           ptflag_j[j] = (blk.br_type == BR_COND);
         end else if (is_jalr[j]) begin
-          event_j[j]  = !pred_indirect;
+          // A jalr predicted with another type, direct or indirect (a return predicted as an
+          // indirect jump or the reverse), is rewritten with its own class.
+          event_j[j]  = blk.br_type != found_type[j];
           kind_j[j]   = CAND_JALR;
           ptflag_j[j] = 1'b1;
         end else begin
           kind_j[j] = CAND_ALIAS;
         end
+      end else if (cov_nt || (at_nt && !is_br[j] && !is_jalr[j])) begin
+        // A conditional predicted not taken where no branch starts: the entry is an alias.
+        // A jal there is an unpredicted jal (above); a jalr is left to the branch unit.
+        event_j[j] = 1'b1;
+        kind_j[j]  = CAND_ALIAS;
       end
       event_j[j]  = event_j[j] && present[j] && !f3_q.fault;
       static_j[j] = event_j[j] && (kind_j[j] != CAND_CHECK);
@@ -220,7 +230,7 @@ module wk_ifu_align
 
   // Empty-block alias: the predicted branch is the parcel taken by the previous block.
   logic empty_alias;
-  assign empty_alias = skip && pt && (blk.br_off == s) && !f3_q.fault;
+  assign empty_alias = skip && (pt || pnt) && (blk.br_off == s) && !f3_q.fault;
 
   // ---------------------------------------------------------------------------------------
   // Fault, truncation, emitted items

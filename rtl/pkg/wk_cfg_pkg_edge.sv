@@ -14,6 +14,10 @@ package wk_cfg_pkg;
   localparam int unsigned L2BTB_PTAG_W = 8;  // partial tag bits
   localparam int unsigned BIMODAL_ENTRIES = 2048;  // 2-bit counters
   localparam int unsigned RAS_ENTRIES = 16;
+  localparam int unsigned TAGE_ENTRIES = 512;  // per tagged table (four tables)
+  localparam int unsigned TAGE_TAG_W = 9;  // TAGE partial tag bits
+  localparam int unsigned ITTAGE_ENTRIES = 256;  // indirect target table
+  localparam int unsigned ITTAGE_TAG_W = 9;  // indirect target table tag bits
   localparam int unsigned FTQ_ENTRIES = 16;
   localparam int unsigned PFQ_ENTRIES = 8;  // L1-BTB prefetch queue
   localparam int unsigned PFB_ENTRIES = 16;  // L1-BTB prefetch buffer

@@ -14,6 +14,10 @@ package wk_cfg_pkg;
   localparam int unsigned L2BTB_PTAG_W = 8;  // partial tag bits
   localparam int unsigned BIMODAL_ENTRIES = 512;  // 2-bit counters
   localparam int unsigned RAS_ENTRIES = 8;
+  localparam int unsigned TAGE_ENTRIES = 128;  // per tagged table (four tables)
+  localparam int unsigned TAGE_TAG_W = 8;  // TAGE partial tag bits
+  localparam int unsigned ITTAGE_ENTRIES = 32;  // indirect target table
+  localparam int unsigned ITTAGE_TAG_W = 8;  // indirect target table tag bits
   localparam int unsigned FTQ_ENTRIES = 16;
   localparam int unsigned PFQ_ENTRIES = 4;  // L1-BTB prefetch queue
   localparam int unsigned PFB_ENTRIES = 4;  // L1-BTB prefetch buffer

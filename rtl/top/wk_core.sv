@@ -313,6 +313,8 @@ module wk_core
       .clk_i                (clk_core_i),
       .rst_ni               (rst_n),
       .boot_pc_i            ({8'b0, boot_addr_i}),
+      .tage_en_i            (csr_state.wkctrl[WKCTRL_TAGE_BIT]),
+      .ittage_en_i          (csr_state.wkctrl[WKCTRL_ITTAGE_BIT]),
       .bpu_ftq_enq_valid_o  (bpu_ftq_enq_valid),
       .bpu_ftq_enq_o        (bpu_ftq_enq),
       .ftq_bpu_enq_ready_i  (ftq_bpu_enq_ready),

@@ -41,3 +41,68 @@ bind wk_bpu_l2btb wk_bpu_l2btb_sva #(
     .vict_valid_i(vict_valid_i),
     .vict_drop_o (vict_drop_o)
 );
+
+bind wk_bpu wk_bpu_tage_sva u_wk_bpu_tage_sva (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .valid_p2_q         (valid_p2_q),
+    .valid_p3_q         (valid_p3_q),
+    .p3_ftq_idx         (st_p3_q.ftq_idx),
+    .ext                (ext),
+    .hit_p4             (hit_p4),
+    .squash_p4          (squash_p4),
+    .hook_p3            (hook_p3),
+    .p3_take            (p3_take),
+    .tage_ovr_p3        (tage_ovr_p3),
+    .itc_ovr_p3         (itc_ovr_p3),
+    .tage_look_p1       (tage_look_p1),
+    .itc_look_p1        (itc_look_p1),
+    .tage_en_i          (tage_en_i),
+    .ittage_en_i        (ittage_en_i),
+    .bpu_ftq_enq_valid_o(bpu_ftq_enq_valid_o),
+    .bpu_ftq_ovr_o      (bpu_ftq_ovr_o)
+);
+
+bind wk_bpu_tage wk_bpu_tage_tbl_sva u_wk_bpu_tage_tbl_sva (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .sweep_q   (sweep_q),
+    .look_p1   (look_p1),
+    .t_valid_q (t_valid_q),
+    .hit_p3    (hit_p3),
+    .prov_valid(prov_valid),
+    .prov      (prov),
+    .alt_valid (alt_valid),
+    .alt       (alt),
+    .w_we      (w_we),
+    .u_we      (u_we),
+    .t_meta_q  (t_meta_q)
+);
+
+bind wk_bpu_ittage wk_bpu_ittage_sva u_wk_bpu_ittage_sva (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .sweep_q  (sweep_q),
+    .look_p1  (look_p1),
+    .look_p3_q(look_p3_q),
+    .hit_p3   (hit_p3),
+    .t_valid_q(t_valid_q),
+    .w_we     (w_we),
+    .c_we     (c_we),
+    .c_data   (c_data)
+);
+
+bind wk_ftq wk_ftq_p3_sva u_wk_ftq_p3_sva (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .red_v        (red_v),
+    .ovr_v        (ovr_v),
+    .ovr_sq       (ovr_sq),
+    .p3_v         (p3_v),
+    .p3_sq        (p3_sq),
+    .sq_v         (sq_v),
+    .sq_idx       (sq_idx),
+    .corr_v       (corr_v),
+    .corr_idx     (corr_idx),
+    .bpu_ftq_ovr_i(bpu_ftq_ovr_i)
+);
