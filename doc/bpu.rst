@@ -673,5 +673,15 @@ no resolution record, wrong L1 victim way) each make the test fail.
 ``dv/unit/bpu`` (``make test-bpu``, ``test-bpu_sensor``; ``testplan_bpu.rst``) is the
 independent reference-model testbench of the unit and the FTQ, written from this section by
 another engineer; it measures one prediction per cycle on L1-BTB taken hits and three bubbles
-per L2-BTB hit. The top-level programs run the unit in the core. Not run yet: synthesis and
-timing (the stage paths above are estimates).
+per L2-BTB hit. Its reference model does not yet hold the TAGE and indirect predictors: its
+testbench leaves ``tage_en_i`` and ``ittage_en_i`` unconnected (tied low), so it runs the unit
+with both predictors disabled, which is the behaviour its model describes.
+
+The top-level programs run the unit in the core with both predictors enabled (the control
+register's reset value), every retired instruction compared with Spike. Measured on the
+sensor-gateway core with a scratch program outside the project (1,400 iterations after a
+warm-up of as many): a conditional branch following a period-7 pattern, alone in its block,
+mispredicted 4 times with the TAGE enabled and 900 times with it disabled (801 TAGE
+overrides); one ``jalr`` dispatching to 8 handlers in a repeating order mispredicted 4 times
+with the indirect predictor enabled and 1,402 times with it disabled (1,224 indirect
+overrides). Not run yet: synthesis and timing (the stage paths above are estimates).

@@ -113,16 +113,19 @@ module wk_ftq_sva
   assert property (ovr_v |-> !red_v);
 
   // ---- Handshakes
-  // A fetch request is withdrawn or changed only by a redirect, an override or a squash.
+  // A fetch request is withdrawn or changed only by a redirect, an override (P4, or P3 with
+  // its branch) or a squash.
   a_fetch_hold :
   assert property (ftq_ifu_fetch_valid_o && !ifu_ftq_fetch_ready_i && !red_v &&
-                   !bpu_ftq_ovr_i.valid |=> ftq_ifu_fetch_valid_o && $stable(
+                   !bpu_ftq_ovr_i.valid && !bpu_ftq_ovr_i.p3.ovr |=>
+                   ftq_ifu_fetch_valid_o && $stable(
       ftq_ifu_fetch_o
   ));
 
   // A probe is also withdrawn when the fetch pointer reaches its block.
   a_probe_hold :
   assert property (ftq_ifu_pf_valid_o && !ifu_ftq_pf_ready_i && !red_v && !ovr_sq &&
+                   !bpu_ftq_ovr_i.p3.ovr &&
                    !(ftq_ifu_fetch_valid_o && ifu_ftq_fetch_ready_i) |=>
                    ftq_ifu_pf_valid_o && $stable(
       ftq_ifu_pf_o
@@ -158,6 +161,9 @@ module wk_ftq_sva
 
   a_override_live :
   assert property (bpu_ftq_ovr_i.valid && !red_v |-> live(bpu_ftq_ovr_i.ftq_idx));
+
+  a_p3_write_live :
+  assert property (bpu_ftq_ovr_i.p3.valid && !red_v |-> live(bpu_ftq_ovr_i.p3.ftq_idx));
 
   a_no_unknown :
   assert property (!$isunknown(
