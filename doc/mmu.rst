@@ -2,11 +2,8 @@ Memory management unit
 ======================
 
 The MMU (``rtl/mmu``) translates Sv39 virtual addresses for fetch and for loads and stores,
-walks page tables, and checks PMP and PMA. Status: specified; the RTL is not built yet (see
-``known_issues.rst``). Until it lands, the fetch unit and the LSU translate in Bare mode through
-their TLB port groups (physical address = virtual address bits 55:0, a non-zero bit above 55
-is an access fault) and the core runs M-mode code only; ``satp`` is stored with its WARL rules
-and an Sv39 write has no effect on translation yet.
+walks page tables, and checks PMP. This section is the specification of what is built, stage by
+stage; `Not built`_ lists the parts of the architecture's MMU that are still missing.
 
 .. contents::
    :local:
@@ -18,82 +15,247 @@ Parts and sizes
 part           edge / sensor     organisation
 ============== ================= =====================================================
 ITLB, DTLB     32 / 8 entries    fully associative flops, 4 KiB, 2 MiB and 1 GiB pages,
-                                 pseudo-LRU; one module ``wk_tlb`` used twice
-L2 TLB         512 / 64 entries  4-way set-associative in ``wk_ram_1p``, 4 KiB and
-                                 2 MiB pages (1 GiB pages live in the walk cache)
-walkers        2 / 1             each one walk at a time; duplicate misses merge
-walk cache     8 / 4 entries     non-leaf PTEs (level 2 and level 1) with their ASID
-PMP            8 regions         TOR, NA4, NAPOT, lock; granularity 4 bytes
-PMA            table in wk_pkg   cacheable main memory regions; all else device
+                                 tree pseudo-LRU; one module ``wk_tlb`` used twice
+walkers        2 / 1             ``N_WALK``; each serves one miss of either TLB at a
+                                 time; a second miss of the same 4 KiB page merges
+walk cache     8 / 4 entries     level-1 non-leaf PTEs (pointer to the last-level
+                                 table) with their ASID, round-robin replacement
+PMP            8 regions         ``wk_pmp``: TOR, NA4, NAPOT, lock; 4-byte granularity;
+                                 one check port each for fetch, load/store and walks
+generation     3-bit counter     advanced by ``sfence.vma`` and ``satp`` writes
 ============== ================= =====================================================
 
-Translation
------------
+Modules: ``wk_mmu`` (top: the two TLBs, request arbitration and merging, walkers, walk cache,
+generation, ``sfence.vma`` capture, events, busy), ``wk_tlb``, ``wk_tlb_plru`` (tree
+pseudo-LRU of one TLB), ``wk_mmu_ptw`` (one walker), ``wk_mmu_wcache`` (walk cache),
+``wk_pmp`` (decoded regions and the check ports). Parameters: ``ITLB_ENTRIES``,
+``DTLB_ENTRIES``, ``N_WALK``, ``WCACHE_ENTRIES``, ``PMP_REGIONS`` of ``wk_cfg_pkg``; the
+number of TLB entries must be a power of two from 4 to 64.
 
-Fetch: the ITLB is read with the fetch PC in F1 in parallel with the I-cache tag and data
-read (VIPT, index within the page offset); F2 compares the physical tag with the ITLB's PPN.
-Loads and stores: the DTLB is read in M2 with the virtual address computed in M1, in parallel
-with the D-cache arrays (the synonym bit is a virtual index bit); M3 compares. A TLB hit adds
-no cycle. The effective privilege of loads and stores comes from ``wk_csr_state_t``
-(``ld_st_priv`` with MPRV), with SUM and MXR; permissions (R, W, X, U, A, D) are checked from
-the cached PTE bits. A missing A bit, or a missing D bit on a store, is handled by the walker
-(see A/D update).
+Translation context
+-------------------
 
-Miss: a TLB miss sends the virtual page to the L2 TLB (one read, two cycles with the compare);
-an L2 TLB miss allocates a walker unless a walker already walks the same virtual page, in
-which case the requester waits on that walker (merging). A fetch miss holds the fetch unit; a
-load or store miss sends the op back to the LQ/SQ to replay when the walker answers (the same
-wakeup as a cache fill).
+Translation is on for an access when ``satp.MODE`` is Sv39 and the access's privilege is S or U:
+the fetch privilege is the current privilege, the load/store privilege is ``ld_st_priv`` of
+``wk_csr_state_t`` (MPP when ``mstatus.MPRV`` is set, else the current privilege). Otherwise the
+access is Bare: physical address = VA[55:0], and a non-zero VA[63:56] is an access fault.
+
+Under Sv39, a virtual address whose bits [63:39] are not all equal to bit 38 is a page fault of
+the access (canonical check), found in the TLB lookup without a walk.
+
+TLB entry and lookup
+--------------------
+
+An entry holds valid, VPN[26:0] (VA[38:12]), ASID[15:0], G, the page size (4 KiB, 2 MiB,
+1 GiB), PPN[43:0] and the leaf permission bits R, W, X, U, A, D as read from the PTE. An entry
+matches a lookup when it is valid, its ASID equals ``satp.ASID`` or G is set, VPN[26:18]
+matches, and VPN[17:9] (unless 1 GiB) and VPN[8:0] (only for 4 KiB) match. At most one entry
+matches (a fill never duplicates an entry: see Misses). The physical address takes the PPN bits
+above the page size and the VA bits below it.
+
+The lookup checks the permissions of the matching entry against the access in the same cycle
+(a page fault of the access's kind on failure):
+
+* fetch: X, and U = 1 exactly when the privilege is U (S never executes U pages);
+* load (and LR): R, or X with ``mstatus.MXR``; U pages need U, or S with ``mstatus.SUM``;
+  S pages are not accessible from U;
+* store, SC and AMO: W and the same U rule;
+* A must be set, and D for a store, SC or AMO: the core does not update A and D in hardware
+  (``menvcfg.ADUE`` is read-only zero, Svade behaviour), so a clear bit is a page fault, as the
+  privileged specification requires without Svadu.
+
+Each TLB also has a one-entry fault register: the VPN, ASID and kind (page or access fault) of
+the last walk that ended in a fault for it. A lookup of that page reports the fault without a
+walk. The register is cleared by any flush other than a replay (so a trap handler that repairs
+the PTE is seen by the retried access) and by a generation advance.
+
+ITLB in the fetch pipeline: ``wk_tlb`` with two lookup ports and registered results. F1: the
+F1 access's PC (a register of the sequencer) is compared with every entry, the permissions and
+the PMP region are checked, and the result is registered; F2: the physical address, fault and
+miss are used by the I-cache tag compare (the I-cache is VIPT with its index inside the page
+offset, so the tag and data read of F1 need no translation). A hit adds no cycle, so an L1-BTB
+taken hit keeps its zero-bubble fetch. Port 1 translates the fetch-directed prefetch probes
+(PF1 to PF2); a probe that misses or faults is dropped, and only port 0 starts walks.
+
+DTLB in the load pipeline: ``wk_tlb`` with one combinational lookup port in M2, from the M2
+virtual address register: compare, permission check, PMP check of the physical address, and the
+physical address to the D-cache (which registers it and compares its tags in M3), to the SQ
+search and to the PMA check. The D-cache set index is virtual (VIPT with one synonym bit), so
+the M1 array read does not wait for the translation and a hit keeps the three-cycle
+load-to-use. An LQ replay uses the physical address stored at its first pass and does not
+translate again.
+
+Timing (2.5 ns): the F1 and M2 lookups start from registers. The match is a 27-bit and a
+16-bit equality per entry (about six gate levels), the select an AND-OR of 32 one-hot terms
+(five levels), the permission check a few gates on the selected bits in parallel with the
+physical-address select, and the PMP check two 54-bit magnitude compares per region (see PMP)
+and an eight-way priority pick: about 35 gate levels in all, within the cycle at ASAP7 speed.
+Not measured by synthesis.
+
+Misses
+------
+
+A lookup that finds neither an entry nor the fault register reports a miss. Each TLB holds
+one outstanding miss (a register: VPN, ASID, kind of access). A miss while none is outstanding
+sets it and raises the TLB's request to the walker arbiter (valid/ready); a miss while one is
+outstanding sends nothing. The register clears when its walk answers (fill or fault) or on a
+generation advance; the request is counted once as ``EVT_ITLB_MISS`` or ``EVT_DTLB_MISS``.
+
+Fetch: the IFU's F2 replay loop reissues the access every cycle until the ITLB hits or faults
+(doc/ifu.rst, ITLB miss); the walk's answer ends it.
+
+Loads and stores: a DTLB miss in M2 (first pass of a load, store, LR, SC or AMO) does not access
+the D-cache (the M2 kill), writes the SQ address as no-match, and in M3 marks the op done in its
+LQ or SQ entry without a completion; the W stage sends an LSU replay request
+(``lsu_rob_replay_*``) for its ROB entry. When the op is the oldest, the ROB flushes and
+refetches it (``FLUSH_REPLAY``), by which time the walk has usually filled the DTLB; if not, the
+op misses again and replays again. A replay request of an op killed by a branch or flush in the
+same cycle is dropped, as the ROB's event rules say.
+
+Walker arbitration and merging: a round-robin arbiter (``wk_arb_rr``) takes one request per
+cycle, from the ITLB or the DTLB. A request whose 4 KiB page, ASID and generation equal a walk
+in flight merges into it: the walk answers both TLBs. Otherwise the request is granted only when
+a walker is free, and goes to the lowest-numbered free walker.
+
+Answer: a leaf is written into every TLB the walk serves (the PLRU victim, an invalid entry
+first); a fault sets the TLB's fault register. A TLB fill also marks the entry most recently
+used. Fills, the fault register and the outstanding-miss register are written at the end of
+the answer cycle; a lookup in the next cycle sees them.
 
 Walks
 -----
 
-A walker starts at the deepest hit of the walk cache or at ``satp.PPN``, reads one 8-byte PTE
-per level through the D-cache (a probe; on a miss, an uncached read over AXI with the walker's
-ID, without allocating), and checks each PTE as the privileged specification says (V, R/W
-reserved combination, leaf at each level with the superpage alignment, the reserved and
-N/PBMT bits zero). The result is a leaf (installed in the L2 TLB and the requesting TLB) or a
-page fault of the original access (instruction, load or store/AMO page fault, ``tval`` the
-virtual address). PMP is checked on every PTE address (access fault of the original access on
-failure); an AXI error on a PTE read is an access fault of the original access.
+``wk_mmu_ptw`` (one per walker) runs one walk at a time:
 
-A/D update: when the leaf's A bit is clear, or D is clear for a store, the walker performs an
-atomic read-modify-write of the PTE in the D-cache that re-checks the PTE (it must still be
-the same valid leaf) and sets the bits, the same behaviour as Spike's hardware A/D update in
-the configuration the testbench runs it in; the walk then completes with the updated PTE.
+====== =================================================================================
+state  action
+====== =================================================================================
+IDLE   takes a request: VPN, ASID, access kind, requester mask and the generation
+WC     reads the walk cache with VPN[26:9] and the ASID: a hit starts at level 0 with the
+       cached pointer, a miss at level 2 with ``satp.PPN``
+REQ    PTE address = pointer x 4096 + VPN[level] x 8; PMP check of the 8-byte read with S
+       privilege (a failure is an access fault of the original access); the read is sent on
+       ``mmu_biu_walk_*`` (valid/ready, a single 8-byte beat over AXI with the walker's ID)
+RSP    the PTE arrives (``biu_mmu_walk_valid_i``); SLVERR or DECERR is an access fault of the
+       original access; otherwise the checks below
+DONE   the answer is offered to the TLBs for one cycle, then IDLE
+====== =================================================================================
 
-sfence.vma and satp
--------------------
+PTE checks, as the privileged specification's translation algorithm: V clear, or W set with R
+clear, is a page fault; bits [63:54] not zero (no Svnapot or Svpbmt) is a page fault; R or X set
+is a leaf: at level 1 or 2 the PPN bits below the page size must be zero (misaligned superpage:
+page fault); R, W and X all clear is a pointer: a pointer at level 0, or with D, A or U set, is a
+page fault; else the walk goes down one level with the PTE's PPN. A level-1 pointer is written
+into the walk cache (VPN[26:9], ASID, PPN) unless the walk's generation is stale.
 
-``sfence.vma`` (at the ROB head) and ``satp`` writes invalidate the TLBs and the walk cache
-selectively as the privileged specification defines (by virtual address and/or ASID; an
-ASID-selective fence keeps global mappings; ``rs1`` and ``rs2`` both x0 flushes everything) and
-advance a generation count.
-A walk in flight when the generation advances completes its memory reads but installs
-nothing, and its requester retries: this is the corner case of a fill returning after a satp
-write or sfence.vma.
+The leaf's permissions and A/D bits are not checked by the walker: they are checked by the
+lookup, so one leaf serves every access kind and privilege. A leaf whose A bit is clear is
+installed as well; its lookups then fault (see the lookup rules).
 
-PMP and PMA
------------
+PTE reads go to memory over AXI and do not allocate in the D-cache. The D-cache is write-back,
+so PTE stores may sit in it dirty: the privileged specification orders page-table stores before
+later implicit reads only across an ``sfence.vma``, and the core's ``sfence.vma`` cleans the
+D-cache before it commits (see below), so every walk after it reads the stored PTEs. Software
+that writes page tables and then changes ``satp`` must execute ``sfence.vma`` before the new
+mappings are used, as the specification requires.
 
-PMP is checked for fetch (F2), loads and stores (M3, from the physical address of the DTLB
-and the PMP configuration decoded into address ranges in flops, so the check is a comparison
-and adds no stage) and PTE reads. Regions are prioritised by index; a locked region applies to
-M mode. An access that fails is an access fault with ``tval`` the virtual address. The PMA
-table makes an access cacheable or device; fetch from device memory and AMO/LR/SC to device
-memory are access faults.
+sfence.vma, satp and the generation rule
+----------------------------------------
+
+``sfence.vma`` issues on the memory queue; in M1 the LSU sends its operands to the MMU
+(``lsu_mmu_sfence_*``: the rs1 value, the rs2 value and whether rs1 and rs2 are x0, with the ROB
+pointer). The MMU keeps the operands of one fence; a second fence before the first commits turns
+the kept operands into a full flush (rs1 = rs2 = x0), which flushes at least what either fence
+needs. At the ROB head the fence waits, like ``fence.i``, until the committed stores have
+drained and the D-cache clean engine has written back every dirty line; then it commits, the ROB
+pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycle the MMU:
+
+* invalidates the TLB entries the fence selects, as the privileged specification defines:
+  rs1 = x0 and rs2 = x0 every entry; rs1 = x0, rs2 = ASID every non-global entry of that ASID;
+  rs1 = VA, rs2 = x0 every entry that maps VA (any ASID, global ones too); rs1 = VA, rs2 = ASID
+  every non-global entry of that ASID that maps VA;
+* invalidates the walk-cache entries by the same rule (VA compared on VPN[26:9]; walk-cache
+  entries carry no G bit, so an ASID fence also flushes pointers of global tables, which is
+  allowed);
+* advances the generation.
+
+A write of ``satp`` (seen as a change of the MODE, ASID or PPN broadcast in ``csr_state_i``)
+advances the generation too; it flushes nothing, since entries carry their ASID. The CSR write
+refetches the next instruction.
+
+Generation rule: a walker records the generation when it takes a request. When the generation
+advances, every walk in flight becomes stale: it finishes its memory read (an AXI read cannot be
+cancelled) but writes nothing into any TLB, fault register or the walk cache, and does not take
+merges. The generation advance also clears both TLBs' outstanding-miss and fault registers, so
+the access that caused the walk misses again with the new state and starts a new walk: the
+instruction that started the stale walk has been flushed by the fence or CSR write and is
+refetched (fetch) or reissued (load/store) after it. This is the corner case of a fill that
+returns after a ``satp`` write or an ``sfence.vma``: the stale walk's answer is dropped at any
+cycle of the walk.
+
+PMP
+---
+
+``wk_pmp`` registers, every cycle, the decoded form of each region from the ``pmpcfg`` and
+``pmpaddr`` registers of ``wk_csr_pmp``: mode, permissions, lock, and for TOR the bounds
+``pmpaddr[i-1]`` (zero for entry 0) and ``pmpaddr[i]``, for NA4 and NAPOT the base and a mask of
+the address bits to compare (NAPOT: the trailing ones of ``pmpaddr`` and the bit above them are
+masked). A CSR write refetches the next instruction, so the one-cycle delay is never seen.
+
+A check port takes a physical address, a size, the access kind and the privilege. The address is
+checked at 4-byte granularity on its first and its last 4-byte word (an 8-byte access covers two
+words); a region matches an access when it matches both words; a region that matches only one of
+them makes the access fail (partial match). The lowest-numbered matching region decides: the
+access needs its R, W or X bit, except in M mode when the region is not locked. With no region
+matching, M mode succeeds and S and U fail. Failure is an access fault of the access's kind.
+
+Check points: fetch in the ITLB's F1 cycle on the access's physical address (port 0 and the probe
+port), loads, stores, LR, SC and AMOs in the DTLB's M2 lookup, and every PTE read of the walkers
+(S privilege, read). The M2 check uses the LSU's effective privilege (with MPRV). Fetch checks
+the first 4-byte word of the fetch access only; see `Not built`_.
 
 Interfaces
 ----------
 
-===================================== =================================================
-signal group                          meaning
-===================================== =================================================
-``ifu_mmu_itlb_*`` / ``mmu_ifu_*``    fetch translation request (F1) and result (F2)
-``lsu_mmu_dtlb_*`` / ``mmu_lsu_*``    load/store translation request (M2) and result (M3)
-``mmu_dc_probe_*`` / ``dc_mmu_*``     PTE probe and A/D read-modify-write in the D-cache
-``mmu_biu_walk_*`` / ``biu_mmu_*``    PTE reads over AXI, one per walker
-``csr_state_i``                       privilege, MPRV, SUM, MXR, satp, PMP configuration
-``flush_i``, ``rob_mmu_sfence_*``     sfence.vma operands, satp write
-``mmu_pmu_busy_o``                    clock-gate enable for the walkers
-===================================== =================================================
+========================================= =================================================
+signal group                              meaning
+========================================= =================================================
+``ifu_mmu_itlb_*`` / ``mmu_ifu_itlb_*``   fetch lookup (F1) and result (F2), two ports
+``lsu_mmu_dtlb_*`` / ``mmu_lsu_dtlb_*``   load/store lookup and result (M2, combinational)
+``lsu_mmu_sfence_*``                      operands of an issued ``sfence.vma`` (M1)
+``rob_mmu_sfence_i``                      the ``sfence.vma`` commits (one cycle)
+``mmu_biu_walk_*`` / ``biu_mmu_walk_*``   PTE reads over AXI, one port per walker
+``csr_state_i``                           privilege, MPRV, SUM, MXR, satp
+``csr_mmu_pmp_cfg_i``/``_addr_i``         PMP registers
+``rob_flush_i``                           flush (clears the fault registers, except a replay)
+``mmu_csr_events_o``                      ``EVT_ITLB_MISS``, ``EVT_DTLB_MISS``
+``mmu_pmu_busy_o``                        clock-gate enable for the walkers: high while a walk
+                                          or a TLB miss is outstanding
+========================================= =================================================
+
+``mmu_pmu_busy_o`` is the walkers' clock enable for the power controller; until that controller
+exists, ``wk_core`` leaves it on a named wire. The TLB lookups themselves are part of the fetch
+and load pipelines and follow their clocks.
+
+Bound checkers (``dv/assertions/mmu``): the walker request and PTE read handshakes hold their
+payload until accepted; at most one TLB entry matches a lookup; the PLRU victim and the fill
+select are one-hot; the arbiter grant is one-hot and only to a requester; a walker in IDLE has no
+read outstanding; a stale walk never writes a TLB or the walk cache; ``mmu_pmu_busy_o`` is low
+only with every walker idle.
+
+Not built
+---------
+
+* The L2 TLB (512 / 64 entries in RAM): a miss of either TLB goes straight to a walker.
+* The D-cache path of PTE reads (probe of the D-cache before AXI): walks read memory only, made
+  coherent by the D-cache clean of ``sfence.vma``.
+* Hardware A/D update (Svadu): ``menvcfg.ADUE`` is read-only zero and a clear A or D bit is a
+  page fault. The served Spike supports Svadu (its ISA parser has ``svadu`` and ``menvcfg.ADUE``);
+  with hardware update built, the co-simulation would add ``_svadu`` to ``WK_ISA`` and software
+  would set ``menvcfg.ADUE``.
+* Exact PMP on fetch: the check covers the first 4-byte word of a fetch access; an executable
+  region boundary inside a fetch access (up to 16 bytes) is not seen.
+* The MMU unit testbench and its reference model.
+
+What was run: see the test plan (``mmu_*`` programs) and the final state of the branch; no
+synthesis or timing was run for this unit.

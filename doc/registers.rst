@@ -73,8 +73,10 @@ address    name             access meaning
 ========== ================ ====== =====================================================
 
 ``satp`` is WARL: MODE 0 (Bare) and 8 (Sv39) are accepted; a write of any other MODE leaves the
-whole register unchanged. ASID has 16 writable bits, PPN 44. Until the MMU is built, the MODE
-is stored and broadcast but translation stays Bare. All reset to 0.
+whole register unchanged. ASID has 16 writable bits, PPN 44. All reset to 0. A write that changes
+MODE, ASID or PPN advances the MMU's generation (walks in flight install nothing) but flushes no
+TLB entry (entries carry their ASID); software executes ``sfence.vma`` after changing page tables,
+as the privileged specification requires (``mmu.rst``).
 
 Machine level
 -------------
@@ -96,7 +98,8 @@ address    name                access meaning
 0x305      ``mtvec``           MRW    BASE [63:2], MODE [0] (0 direct, 1 vectored); bit 1
                                       reads zero
 0x306      ``mcounteren``      MRW    [31:0] all writable
-0x30A      ``menvcfg``         MRW    FIOM [0] writable, the rest zero
+0x30A      ``menvcfg``         MRW    FIOM [0] writable, the rest zero (ADUE [61] read-only
+                                      zero: no hardware A/D update)
 0x320      ``mcountinhibit``   MRW    CY [0], IR [2], HPM3 to HPM31 [31:3] writable; [1] zero
 0x323-33F  ``mhpmevent3``      MRW    event number, see `Performance events`_
            to ``31``
@@ -202,7 +205,10 @@ L [7]; [6:5] read zero. WARL and lock rules:
   of entry i also ignores writes while entry i+1 is locked with A = TOR;
 * ``pmpaddr`` holds bits [55:2] of the address, 54 bits; bits [63:54] read zero.
 
-L is cleared only by reset. The checks on fetches, loads, stores and walks come with the MMU.
+L is cleared only by reset. The MMU checks every fetch, load, store, LR, SC, AMO and page-table
+read against these entries (``mmu.rst``, PMP): the lowest-numbered matching entry decides, a
+locked entry also binds M mode, an S or U access that matches no entry fails, and a failure is
+the access fault of the access (of the original access for a page-table read).
 
 Counters
 ~~~~~~~~
