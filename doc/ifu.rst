@@ -15,14 +15,15 @@ Scope of this release
 ---------------------
 
 Built: the fetch block queue and access sequencer, the I-cache with its MSHRs, duplicated probe
-tags and fetch-directed prefetch, invalidate-all, fill-error faults, the Bare-mode ITLB
-(``wk_itlb_bare``), alignment across windows, lines and blocks, RVC expansion, the instruction
-buffer and the decode-time resteer.
+tags and fetch-directed prefetch, invalidate-all, fill-error faults, the ITLB port group,
+alignment across windows, lines and blocks, RVC expansion, the instruction buffer and the
+decode-time resteer.
 
-Not built yet: Sv39 translation (the ITLB port group is there: virtual address in, physical
-address, fault, fault cause and miss out; ``wk_itlb_bare`` always hits). A miss already holds
-the F2 access (see the miss and replay rules of the I-cache section) and a fault keeps the ITLB's cause, so an Sv39 ITLB
-and its walker request are the only additions. PMP checks of fetches.
+The ITLB is the MMU's (doc/mmu.rst): ``ifu_mmu_itlb_req_o[0]`` carries the F1 access's PC,
+``[1]`` the probe's PC, and ``mmu_ifu_itlb_rsp_i`` returns, registered for F2 and PF2, the
+physical address, a miss, a page fault or an access fault (PMP, PMA, Bare upper bits). A miss
+holds the F2 access (see the miss and replay rules of the I-cache section) until the walk
+answers; a page fault is ``EXC_INSN_PAGE``, an access fault ``EXC_INSN_ACCESS``.
 
 Modules
 -------
@@ -33,7 +34,6 @@ module              function
 ``wk_ifu``          top: the units below, the redirect and kill logic, the decode port
 ``wk_ifu_seq``      fetch block queue (FBQ), access sequencer, F1 and F2 access registers,
                     miss replay
-``wk_itlb_bare``    Bare translation with the latency of a TLB (one cycle, F1 to F2)
 ``wk_icache``       tag, data and valid arrays, F2 hit and way select, probe pipeline, install
 ``wk_icache_mshr``  MSHRs, line-read requests, fill beats, install requests
 ``wk_ifu_align``    F3: parcel alignment, instruction boundaries, RVC expansion, pre-decode,

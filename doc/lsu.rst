@@ -28,7 +28,8 @@ stage   work in the cycle (2.5 ns)
 M1      ``isu_lsu_req_i`` arrives; address add ``rs1`` + sign-extended ``imm`` (64 bits);
         selection of the op of the pipeline (the issued op, else a replay) and of the cache
         access (below); the cache access is offered to the D-cache
-M2      DTLB (Bare: physical = VA[55:0]; VA[63:56] non-zero is an access fault); misaligned
+M2      DTLB lookup of a first pass in the MMU (``wk_lsu_dtlb``, doc/mmu.rst): physical
+        address, miss, page fault or access fault (PMP, Bare upper bits); misaligned
         check; PMA check (``pma_cacheable``); D-cache tag and data read; SQ search of a load
         (address compares, age, youngest match, result registered); a store's address
         written into its SQ entry
@@ -335,7 +336,15 @@ A miss waits for the MSHR's free event and offers again (an error flag gives the
 ``DC_FULL`` waits for ``dc_lsu_mshr_avail_i``; ``DC_RETRY`` offers again. The result goes out
 through the late path; the atomic's SQ entry is marked written and the LQ entry ``DONE``.
 
-``sfence.vma`` completes at M3 (port 0); no TLB exists yet.
+``sfence.vma`` sends its operands (rs1, rs2 and their x0 flags) to the MMU in M1 and completes
+at M3 (port 0); the flush itself happens when it commits (doc/mmu.rst).
+
+DTLB miss: a first pass whose translation misses has no physical address. M2 kills its D-cache
+access, writes a store's SQ address as no-match and treats the op as neither device nor
+cacheable; M3 marks the LQ or SQ entry done without a completion; W sends
+``lsu_rob_replay_valid_o`` with its ROB pointer (killed with the op by a mispredict or flush).
+The ROB replays the op from its PC when it is the oldest; by then the MMU's walk has usually
+filled the DTLB.
 
 Fences
 ------
@@ -467,8 +476,8 @@ Known limitations
 -----------------
 
 * No memory-ordering violation replay and no load-wait predictor: a load waits for every older
-  store whose address is unknown. ``lsu_rob_replay_valid_o`` is held low.
-* Bare translation only (M mode); no PMP check; ``sfence.vma`` only completes.
+  store whose address is unknown. ``lsu_rob_replay_valid_o`` carries only the DTLB-miss
+  replays.
 * A store completes only after its line is present (write-allocate at the address), which
   makes a store miss hold the ROB head like a load miss.
 * An SC at the reserved address after a trap (with no SC between) succeeds, as in the

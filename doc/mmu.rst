@@ -16,6 +16,9 @@ part           edge / sensor     organisation
 ============== ================= =====================================================
 ITLB, DTLB     32 / 8 entries    fully associative flops, 4 KiB, 2 MiB and 1 GiB pages,
                                  tree pseudo-LRU; one module ``wk_tlb`` used twice
+L2 TLB         512 / 64 entries  4-way set-associative, one ``wk_ram_1p`` per way (128 /
+                                 16 sets of ``wk_tlb_entry_t``), valid bits in flops,
+                                 all three page sizes, round-robin replacement
 walkers        2 / 1             ``N_WALK``; each serves one miss of either TLB at a
                                  time; a second miss of the same 4 KiB page merges
 walk cache     8 / 4 entries     level-1 non-leaf PTEs (pointer to the last-level
@@ -25,12 +28,16 @@ PMP            8 regions         ``wk_pmp``: TOR, NA4, NAPOT, lock; 4-byte granu
 generation     3-bit counter     advanced by ``sfence.vma`` and ``satp`` writes
 ============== ================= =====================================================
 
-Modules: ``wk_mmu`` (top: the two TLBs, request arbitration and merging, walkers, walk cache,
-generation, ``sfence.vma`` capture, events, busy), ``wk_tlb``, ``wk_tlb_plru`` (tree
-pseudo-LRU of one TLB), ``wk_mmu_ptw`` (one walker), ``wk_mmu_wcache`` (walk cache),
-``wk_pmp`` (decoded regions and the check ports). Parameters: ``ITLB_ENTRIES``,
-``DTLB_ENTRIES``, ``N_WALK``, ``WCACHE_ENTRIES``, ``PMP_REGIONS`` of ``wk_cfg_pkg``; the
-number of TLB entries must be a power of two from 4 to 64.
+Modules: ``wk_mmu`` (top: the two TLBs, request arbitration, the L2 TLB stages, merging,
+walkers, walk cache, generation, ``sfence.vma`` capture, events, busy), ``wk_tlb``,
+``wk_tlb_plru`` (tree pseudo-LRU of one TLB), ``wk_mmu_l2tlb`` (L2 TLB), ``wk_mmu_ptw`` (one
+walker), ``wk_mmu_wcache`` (walk cache), ``wk_pmp`` (decoded regions) and ``wk_pmp_check``
+(one check port). Parameters: ``ITLB_ENTRIES``, ``DTLB_ENTRIES``, ``L2TLB_ENTRIES``,
+``N_WALK`` (``WALKERS``), ``WCACHE_ENTRIES``, ``PMP_REGIONS`` of ``wk_cfg_pkg``; the number of
+TLB entries must be a power of two from 4 to 64, the L2 TLB's a power of two of at least 8.
+The 128 x 96-bit way arrays of the edge configuration are above the flop limit and map to
+ASAP7 macros through ``wk_ram_1p`` (existing shapes of ``wk_ram_macro_pkg``); the sensor
+configuration's 16 x 96-bit ways are flops.
 
 Translation context
 -------------------
@@ -112,10 +119,29 @@ refetches it (``FLUSH_REPLAY``), by which time the walk has usually filled the D
 op misses again and replays again. A replay request of an op killed by a branch or flush in the
 same cycle is dropped, as the ROB's event rules say.
 
-Walker arbitration and merging: a round-robin arbiter (``wk_arb_rr``) takes one request per
-cycle, from the ITLB or the DTLB. A request whose 4 KiB page, ASID and generation equal a walk
-in flight merges into it: the walk answers both TLBs. Otherwise the request is granted only when
-a walker is free, and goes to the lowest-numbered free walker.
+L2 TLB and walker allocation, in two stages:
+
+====== ===================================================================================
+stage  work
+====== ===================================================================================
+L0     a round-robin arbiter (``wk_arb_rr``) grants one request, from the ITLB or the DTLB,
+       when L1 is empty or empties in this cycle, no walker writes the L2 TLB in this cycle
+       and the generation does not advance; the set VPN[SetW-1:0] of every way is read
+       (with the set's valid bits)
+L1     the four ways are compared (VPN by page size, ASID or G): a hit answers the
+       requester with the entry; a miss merges into a walk in flight whose 4 KiB page and
+       ASID are the same and whose generation is current (the walk answers both TLBs), else
+       reads the walk cache and starts the lowest-numbered free walker, else waits in L1 (the
+       read data and valid bits stay as read; nothing else reads the arrays meanwhile)
+====== ===================================================================================
+
+The L2 TLB is filled with every leaf a walker answers (one per cycle; when two walkers answer
+in one cycle the lowest-numbered one fills, the other leaf is not kept). A 2 MiB or 1 GiB leaf
+is stored at the set of the 4 KiB page that was walked; it then matches any address of its range
+that indexes that set, and another page of the range that misses walks again (a walk-cache hit
+or two PTE reads). Any ``sfence.vma`` invalidates the whole L2 TLB: its tags are in RAM, so a
+selective invalidation would need a scan of the sets, and invalidating more than the fence
+requires is allowed.
 
 Answer: a leaf is written into every TLB the walk serves (the PLRU victim, an invalid entry
 first); a fault sets the TLB's fault register. A TLB fill also marks the entry most recently
@@ -130,9 +156,9 @@ Walks
 ====== =================================================================================
 state  action
 ====== =================================================================================
-IDLE   takes a request: VPN, ASID, access kind, requester mask and the generation
-WC     reads the walk cache with VPN[26:9] and the ASID: a hit starts at level 0 with the
-       cached pointer, a miss at level 2 with ``satp.PPN``
+IDLE   takes a request from L1: VPN, ASID, requester mask, the current generation, and the
+       start from the walk cache read in L1 with VPN[26:9] and the ASID (a hit: level 0
+       with the cached pointer; a miss: level 2 with ``satp.PPN``)
 REQ    PTE address = pointer x 4096 + VPN[level] x 8; PMP check of the 8-byte read with S
        privilege (a failure is an access fault of the original access); the read is sent on
        ``mmu_biu_walk_*`` (valid/ready, a single 8-byte beat over AXI with the walker's ID)
@@ -155,9 +181,10 @@ installed as well; its lookups then fault (see the lookup rules).
 PTE reads go to memory over AXI and do not allocate in the D-cache. The D-cache is write-back,
 so PTE stores may sit in it dirty: the privileged specification orders page-table stores before
 later implicit reads only across an ``sfence.vma``, and the core's ``sfence.vma`` cleans the
-D-cache before it commits (see below), so every walk after it reads the stored PTEs. Software
-that writes page tables and then changes ``satp`` must execute ``sfence.vma`` before the new
-mappings are used, as the specification requires.
+D-cache before it commits (see below), so every walk after it reads the stored PTEs. A ``satp``
+write cleans the D-cache in the same way before it commits, so an address-space switch without a
+fence (ASIDs) walks tables stored before the switch. PTE stores after the last ``sfence.vma`` or
+``satp`` write are not seen by walks until the next one, which the specification allows.
 
 sfence.vma, satp and the generation rule
 ----------------------------------------
@@ -176,11 +203,12 @@ pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycl
   every non-global entry of that ASID that maps VA;
 * invalidates the walk-cache entries by the same rule (VA compared on VPN[26:9]; walk-cache
   entries carry no G bit, so an ASID fence also flushes pointers of global tables, which is
-  allowed);
+  allowed) and every L2 TLB entry (see L2 TLB and walker allocation);
 * advances the generation.
 
-A write of ``satp`` (seen as a change of the MODE, ASID or PPN broadcast in ``csr_state_i``)
-advances the generation too; it flushes nothing, since entries carry their ASID. The CSR write
+A write of ``satp`` waits at the ROB head for the same drain and clean, then commits; the MMU
+sees it as a change of the MODE, ASID or PPN broadcast in ``csr_state_i`` in the next cycle and
+advances the generation; it flushes nothing, since entries carry their ASID. The CSR write
 refetches the next instruction.
 
 Generation rule: a walker records the generation when it takes a request. When the generation
@@ -225,28 +253,29 @@ signal group                              meaning
 ``lsu_mmu_sfence_*``                      operands of an issued ``sfence.vma`` (M1)
 ``rob_mmu_sfence_i``                      the ``sfence.vma`` commits (one cycle)
 ``mmu_biu_walk_*`` / ``biu_mmu_walk_*``   PTE reads over AXI, one port per walker
-``csr_state_i``                           privilege, MPRV, SUM, MXR, satp
+``csr_state_i``                           privilege, MPRV (``ld_st_priv``), SUM, MXR, satp
 ``csr_mmu_pmp_cfg_i``/``_addr_i``         PMP registers
 ``rob_flush_i``                           flush (clears the fault registers, except a replay)
 ``mmu_csr_events_o``                      ``EVT_ITLB_MISS``, ``EVT_DTLB_MISS``
-``mmu_pmu_busy_o``                        clock-gate enable for the walkers: high while a walk
-                                          or a TLB miss is outstanding
+``mmu_pmu_busy_o``                        clock-gate enable for the walkers: high while a walk,
+                                          an L2 TLB lookup or a TLB miss is outstanding
 ========================================= =================================================
 
 ``mmu_pmu_busy_o`` is the walkers' clock enable for the power controller; until that controller
 exists, ``wk_core`` leaves it on a named wire. The TLB lookups themselves are part of the fetch
 and load pipelines and follow their clocks.
 
-Bound checkers (``dv/assertions/mmu``): the walker request and PTE read handshakes hold their
-payload until accepted; at most one TLB entry matches a lookup; the PLRU victim and the fill
-select are one-hot; the arbiter grant is one-hot and only to a requester; a walker in IDLE has no
-read outstanding; a stale walk never writes a TLB or the walk cache; ``mmu_pmu_busy_o`` is low
-only with every walker idle.
+Bound checkers (``dv/assertions/mmu``): the TLB walk request and the PTE read hold their
+payload until accepted and a walker has one read outstanding; at most one TLB entry matches a
+lookup; the PLRU victim is one-hot; the arbiter grant is one-hot, only to a requester and only
+when L1 can take it; an L1 miss that leaves goes to exactly one walker, a free one; a TLB gets
+at most one answer per cycle and only while its miss is outstanding; no lookup, walk or answer
+starts in a generation-advance cycle and a stale walk never answers or fills the walk cache;
+``mmu_pmu_busy_o`` is low only with every walker idle, no miss outstanding and L1 empty.
 
 Not built
 ---------
 
-* The L2 TLB (512 / 64 entries in RAM): a miss of either TLB goes straight to a walker.
 * The D-cache path of PTE reads (probe of the D-cache before AXI): walks read memory only, made
   coherent by the D-cache clean of ``sfence.vma``.
 * Hardware A/D update (Svadu): ``menvcfg.ADUE`` is read-only zero and a clear A or D bit is a

@@ -73,9 +73,10 @@ address    name             access meaning
 ========== ================ ====== =====================================================
 
 ``satp`` is WARL: MODE 0 (Bare) and 8 (Sv39) are accepted; a write of any other MODE leaves the
-whole register unchanged. ASID has 16 writable bits, PPN 44. All reset to 0. A write that changes
-MODE, ASID or PPN advances the MMU's generation (walks in flight install nothing) but flushes no
-TLB entry (entries carry their ASID); software executes ``sfence.vma`` after changing page tables,
+whole register unchanged. ASID has 16 writable bits, PPN 44. All reset to 0. A write waits at the
+ROB head until the D-cache is clean (the walkers read memory), then commits; a change of MODE,
+ASID or PPN advances the MMU's generation (walks in flight install nothing) but flushes no TLB
+entry (entries carry their ASID); software executes ``sfence.vma`` after changing page tables,
 as the privileged specification requires (``mmu.rst``).
 
 Machine level

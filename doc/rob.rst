@@ -251,17 +251,20 @@ Conditions and actions of the head ops (the op commits alone, with its commit re
 ============== ======================================== ======================================
 kind           condition to commit                      after the commit
 ============== ======================================== ======================================
-``CSR``        complete (it executed at the head)       held write applied; if ``csr_write``:
-                                                        ``FLUSH_REFETCH`` to the next PC
-                                                        (the PC plus 4: every op that
-                                                        refetches is a 32-bit instruction)
+``CSR``        complete (it executed at the head); a    held write applied; if ``csr_write``:
+               write of ``satp`` also waits for the SQ  ``FLUSH_REFETCH`` to the next PC
+               drain and the D-cache clean, as          (the PC plus 4: every op that
+               ``FENCE_I`` (the walkers read memory)    refetches is a 32-bit instruction)
 ``FENCE``      ``lsu_rob_sq_empty_i``: no committed     none
                store left in the SQ (all older stores
                are committed, so this orders them)
 ``FENCE_I``    first ``lsu_rob_sq_empty_i``, then the   ``FLUSH_FENCE_I`` to the next PC (the
                D-cache clean: ``rob_lsu_dclean_req_o``  I-cache invalidate, the FTQ and BTB
                high until ``lsu_rob_dclean_done_i``     prefetcher flush ride on that kind)
-``SFENCE``     complete (the LSU executes it)           ``FLUSH_REFETCH`` to the next PC
+``SFENCE``     complete (the LSU executes it), then the ``rob_mmu_sfence_o`` pulses in the
+               SQ drain and the D-cache clean, as       next cycle (the MMU flushes its TLBs
+               ``FENCE_I``                              and walk cache); ``FLUSH_REFETCH`` to
+                                                        the next PC
 ``MRET``       none                                     ``mret`` applied; ``FLUSH_XRET`` to
                                                         ``mepc``
 ``SRET``       none                                     ``sret`` applied; ``FLUSH_XRET`` to
@@ -413,7 +416,9 @@ port                            dir   meaning
 ``lsu_rob_replay_valid_i``      in    replay the op at ``lsu_rob_replay_ptr_i`` from its PC
 ``lsu_rob_replay_ptr_i``        in    ``wk_rob_ptr_t``
 ``lsu_rob_sq_empty_i``          in    no committed store is left in the SQ
-``rob_lsu_dclean_req_o``        out   ``fence.i``: clean the D-cache, high until done
+``rob_lsu_dclean_req_o``        out   ``fence.i``, ``sfence.vma``, ``satp`` write: clean the
+                                      D-cache, high until done
+``rob_mmu_sfence_o``            out   an ``sfence.vma`` committed (registered, one cycle)
 ``lsu_rob_dclean_done_i``       in    the clean is finished (one-cycle pulse while requested)
 ``rob_lsu_commit_loads_o``      out   loads committed, ``$clog2(COMMIT_W+1)`` bits
 ``rob_lsu_commit_stores_o``     out   stores (SC, AMO) committed

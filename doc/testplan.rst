@@ -59,6 +59,16 @@ interrupt priority, WFI with TW, ``trap_xret``, ``csr_rules``, ``irq_prio``,   i
 fences, exact counters           ``irq_wfi_tw``, ``irq_storm``,                causes
                                  ``fence_order``, ``csr_counters`` (table in
                                  the ROB section)
+Sv39 in S and U with 1 GiB,      ``mmu_sv39``, ``mmu_fault``, ``mmu_sum``      trap cause x
+2 MiB and 4 KiB pages; every                                                   priv
+page-fault cause; SUM, MXR, MPRV
+ASIDs, global pages, every       ``mmu_sfence``                                -
+``sfence.vma`` form, satp switch
+PMP: NA4, TOR, NAPOT, priority,  ``mmu_pmp``                                   trap load/store
+lock, fetch/load/store/walk                                                    /fetch access
+faults
+TLB thrashing, both TLBs and     ``mmu_thrash``                                -
+walkers busy
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per
@@ -105,7 +115,11 @@ corner case                                      test
 prefetch-buffer reservation in flight with a     not yet written (needs the prefetcher and its
 demand miss for the same block and a mispredict  counters; unit testbench of the prediction
 flush                                            unit)
-satp write or sfence.vma during a walk           not yet written (MMU programs come with Sv39)
+satp write or sfence.vma during a walk           generation rule checked by the MMU's bound
+                                                 checkers (``a_ans_fresh``, ``a_wc_fresh``,
+                                                 ``a_no_ans_on_adv``) in every program;
+                                                 forced at every cycle of a walk: not yet
+                                                 (needs the MMU unit testbench)
 forwarded store that later faults                ``axi_err`` (store to an error window with a
                                                  younger load of the same address)
 Q-Channel request in the cycle of a wake         not yet written (Q-Channel agent and checker

@@ -51,6 +51,7 @@ rtl/exu/wk_exu_pkg.sv
 rtl/dcache/wk_dc_pkg.sv
 rtl/lsu/wk_lsu_pkg.sv
 rtl/rob/wk_rob_pkg.sv
+rtl/mmu/wk_mmu_pkg.sv
 
 // Prediction unit and FTQ
 rtl/bpu/wk_bpu_bimodal.sv
@@ -67,7 +68,6 @@ rtl/dec/wk_rvc_expand.sv
 rtl/dec/wk_decoder.sv
 rtl/dec/wk_decode.sv
 rtl/ifu/wk_ifu_pkg.sv
-rtl/ifu/wk_itlb_bare.sv
 rtl/ifu/wk_icache_mshr.sv
 rtl/ifu/wk_icache.sv
 rtl/ifu/wk_ifu_seq.sv
@@ -127,6 +127,16 @@ rtl/rob/wk_rob_entries.sv
 rtl/rob/wk_rob_event.sv
 rtl/rob/wk_rob_commit.sv
 rtl/rob/wk_rob.sv
+
+// MMU
+rtl/mmu/wk_pmp.sv
+rtl/mmu/wk_pmp_check.sv
+rtl/mmu/wk_tlb_plru.sv
+rtl/mmu/wk_tlb.sv
+rtl/mmu/wk_mmu_wcache.sv
+rtl/mmu/wk_mmu_l2tlb.sv
+rtl/mmu/wk_mmu_ptw.sv
+rtl/mmu/wk_mmu.sv
 
 // Bus interface and AXI clock-domain crossing
 rtl/biu/wk_biu_rd.sv

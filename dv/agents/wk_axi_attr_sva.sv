@@ -6,8 +6,9 @@
 // four 16-byte beats, WRAP, write-back allocate, a cacheable address, AxPROT[2] set for the
 // I-cache only; read 8 and write 2 (device) are single beats, device non-bufferable, to an
 // address outside the cacheable regions; writes 0 and 1 (write-back buffer) are four-beat
-// INCR line writes, write-back allocate, line aligned, cacheable. Reads 6 and 7 (walkers) and
-// every other ID are not used until the MMU lands.
+// INCR line writes, write-back allocate, line aligned, cacheable. Reads 6 and 7 (page-table
+// walkers) are single 8-byte beats, normal non-cacheable, 8-byte aligned, privileged data
+// accesses. Every other ID is unused.
 module wk_axi_attr_sva
   import wk_pkg::*;
 #(
@@ -53,9 +54,11 @@ module wk_axi_attr_sva
   logic ar_dmshr;
   logic ar_imshr;
   logic ar_dev;
+  logic ar_walk;
   assign ar_dmshr = arid < IdW'(AXI_RID_IMSHR0);
   assign ar_imshr = (arid >= IdW'(AXI_RID_IMSHR0)) && (arid < IdW'(AXI_RID_WALK0));
   assign ar_dev   = arid == IdW'(AXI_RID_DEV);
+  assign ar_walk  = (arid >= IdW'(AXI_RID_WALK0)) && (arid < IdW'(AXI_RID_DEV));
 
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid && !arready |=> $stable(
@@ -70,7 +73,7 @@ module wk_axi_attr_sva
 
   a_ar_id_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arvalid |-> ar_dmshr || ar_imshr || ar_dev)
+      arvalid |-> ar_dmshr || ar_imshr || ar_dev || ar_walk)
   else $error("AXI attributes: read ID %0d is not in use", arid);
 
   a_ar_line :
@@ -88,6 +91,22 @@ module wk_axi_attr_sva
         arlen,
         arsize,
         arburst,
+        arcache,
+        arprot
+    );
+
+  // Page-table reads: normal non-cacheable bufferable (AxCACHE 4'b0011)
+  a_ar_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arvalid && ar_walk |->
+      (arlen == 8'd0) && (arsize == 3'd3) && (arcache == 4'b0011) && (araddr[2:0] == 3'd0) &&
+      arprot[AXI_PROT_PRIV_BIT] && !arprot[AXI_PROT_INSTR_BIT])
+  else
+    $error(
+        "AXI attributes: page-table read addr %h len %0d size %0d cache %b prot %b",
+        araddr,
+        arlen,
+        arsize,
         arcache,
         arprot
     );

@@ -36,10 +36,12 @@ WK_PROGS_PY := $(WK_PYTHON) dv/tests/wk_progs.py
 # ---------------------------------------------------------------------------------------
 # Test programs
 # ---------------------------------------------------------------------------------------
+# Sv39 translation, page faults, SUM/MXR/MPRV, sfence.vma and ASIDs, PMP, TLB thrashing
+WK_MMU_PROGS := mmu_sv39 mmu_fault mmu_sum mmu_sfence mmu_pmp mmu_thrash
 WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns csr_access \
                trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi \
                trap_fetch trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules \
-               fence_order irq_prio irq_wfi_tw irq_storm
+               fence_order irq_prio irq_wfi_tw irq_storm $(WK_MMU_PROGS)
 WK_PERF := perf_fletcher perf_branch perf_ptrchase perf_l2btb perf_stream
 WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
              rand_mix_1 rand_mix_2
@@ -51,11 +53,11 @@ WK_TOP_ONLY := csr_counters
 WK_SPIKE_PROGS := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns \
                   csr_access trap_sync trap_deleg lsu_forward axi_err fencei_smc trap_fetch \
                   trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules $(WK_PERF) \
-                  $(WK_RANDOM)
+                  $(WK_RANDOM) $(WK_MMU_PROGS)
 # ... and of those, the ones whose retire sequence does not depend on timing (cross-check).
 WK_XCHECK_PROGS := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns \
                    csr_access trap_sync lsu_forward axi_err fencei_smc trap_fetch trap_illegal \
-                   trap_tvm trap_xret trap_mem trap_edge csr_rules $(WK_RANDOM)
+                   trap_tvm trap_xret trap_mem trap_edge csr_rules $(WK_RANDOM) $(WK_MMU_PROGS)
 WK_ELF = $(WK_PROG_DIR)/$(1).elf
 
 WK_RV_FLAGS := -march=$(WK_MARCH) -mabi=lp64 -mcmodel=medany -static -nostdlib -nostartfiles \

@@ -1,4 +1,4 @@
-// wk_ifu: the fetch unit (doc/ifu.rst): fetch block queue and sequencer (F0, F1), Bare ITLB,
+// wk_ifu: the fetch unit (doc/ifu.rst): fetch block queue and sequencer (F0, F1), ITLB ports,
 // I-cache with MSHRs and fetch-directed prefetch (F1, F2), alignment and RVC expansion (F3),
 // decode-time resteer (F4) and the instruction buffer feeding DECODE_W decoders.
 // Handshakes: fetch requests and prefetch probes from the FTQ, line reads to the bus
@@ -10,6 +10,7 @@
 module wk_ifu
   import wk_pkg::*;
   import wk_ifu_pkg::*;
+  import wk_mmu_pkg::*;
 #(
     parameter int unsigned ICACHE_BYTES = wk_cfg_pkg::ICACHE_BYTES,
     parameter int unsigned ICACHE_WAYS = wk_cfg_pkg::ICACHE_WAYS,
@@ -28,6 +29,9 @@ module wk_ifu
     input  logic                            ftq_ifu_pf_valid_i,
     input  wk_prefetch_req_t                ftq_ifu_pf_i,
     output logic                            ifu_ftq_pf_ready_o,
+    // ITLB lookups (F1, PF1) and their results (F2, PF2): port 0 demand, port 1 probes
+    output wk_tlb_req_t      [         1:0] ifu_mmu_itlb_req_o,
+    input  wk_tlb_rsp_t      [         1:0] mmu_ifu_itlb_rsp_i,
     // Squash of blocks already taken: idx and every younger block
     input  logic                            ftq_ifu_squash_valid_i,
     input  wk_ftq_idx_t                     ftq_ifu_squash_idx_i,
@@ -162,17 +166,17 @@ module wk_ifu
       .busy_o          (seq_busy)
   );
 
-  wk_itlb_bare u_itlb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_valid_i(rd_valid),
-      .lookup_vaddr_i(rd_vaddr),
-      .csr_state_i   (csr_state_i),
-      .paddr_o       (f2_paddr),
-      .fault_o       (f2_itlb_fault),
-      .fault_cause_o (f2_itlb_cause),
-      .miss_o        (f2_itlb_miss)
-  );
+  // ITLB port 0: the F1 access; its result is registered in the MMU and used in F2.
+  always_comb begin
+    ifu_mmu_itlb_req_o[0].valid = rd_valid;
+    ifu_mmu_itlb_req_o[0].vaddr = rd_vaddr;
+    ifu_mmu_itlb_req_o[0].kind  = ACC_FETCH;
+    ifu_mmu_itlb_req_o[0].size  = 2'd2;
+  end
+  assign f2_paddr = mmu_ifu_itlb_rsp_i[0].paddr;
+  assign f2_itlb_fault = mmu_ifu_itlb_rsp_i[0].page_fault || mmu_ifu_itlb_rsp_i[0].access_fault;
+  assign f2_itlb_cause = mmu_ifu_itlb_rsp_i[0].page_fault ? EXC_INSN_PAGE : EXC_INSN_ACCESS;
+  assign f2_itlb_miss = mmu_ifu_itlb_rsp_i[0].miss;
 
   // Second translation port for the probes
   logic pf_ready;
@@ -184,17 +188,16 @@ module wk_ifu
   assign pf_rd = ftq_ifu_pf_valid_i && pf_ready;
   assign ifu_ftq_pf_ready_o = pf_ready;
 
-  wk_itlb_bare u_itlb_pf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_valid_i(pf_rd),
-      .lookup_vaddr_i(ftq_ifu_pf_i.pc),
-      .csr_state_i   (csr_state_i),
-      .paddr_o       (pf2_paddr),
-      .fault_o       (pf2_fault),
-      .fault_cause_o (pf2_cause),
-      .miss_o        (pf2_miss)
-  );
+  always_comb begin
+    ifu_mmu_itlb_req_o[1].valid = pf_rd;
+    ifu_mmu_itlb_req_o[1].vaddr = ftq_ifu_pf_i.pc;
+    ifu_mmu_itlb_req_o[1].kind  = ACC_FETCH;
+    ifu_mmu_itlb_req_o[1].size  = 2'd2;
+  end
+  assign pf2_paddr = mmu_ifu_itlb_rsp_i[1].paddr;
+  assign pf2_fault = mmu_ifu_itlb_rsp_i[1].page_fault || mmu_ifu_itlb_rsp_i[1].access_fault;
+  assign pf2_cause = mmu_ifu_itlb_rsp_i[1].page_fault ? EXC_INSN_PAGE : EXC_INSN_ACCESS;
+  assign pf2_miss  = mmu_ifu_itlb_rsp_i[1].miss;
 
   logic inval;
   logic ic_miss_evt;
@@ -357,5 +360,11 @@ module wk_ifu
                             exu_br_update_i.sq_ptr, exu_br_update_i.pc_off,
                             exu_br_update_i.br_type, exu_br_update_i.br_rvc, exu_br_update_i.taken,
                             exu_br_update_i.target};
+  // Translation state is used by the MMU's ITLB; the fetch unit needs only the prefetch enable
+  // and the privilege of its line reads.
+  logic unused_state;
+  assign unused_state = ^{csr_state_i.ld_st_priv, csr_state_i.sum, csr_state_i.mxr,
+                          csr_state_i.satp_mode, csr_state_i.satp_asid, csr_state_i.satp_ppn,
+                          csr_state_i.fs, csr_state_i.frm};
 
 endmodule

@@ -9,6 +9,7 @@ module wk_lsu
   import wk_pkg::*;
   import wk_lsu_pkg::*;
   import wk_dc_pkg::*;
+  import wk_mmu_pkg::*;
 #(
     parameter int unsigned LQ_N = wk_cfg_pkg::LQ_ENTRIES,
     parameter int unsigned SQ_N = wk_cfg_pkg::SQ_ENTRIES,
@@ -50,6 +51,11 @@ module wk_lsu
     input  logic                             pmu_lsu_dclean_req_i,
     output logic                             lsu_pmu_dclean_done_o,
     output logic                             lsu_pmu_busy_o,
+    // MMU: DTLB lookup (M2) and sfence.vma operands (M1)
+    output wk_tlb_req_t                      lsu_mmu_dtlb_req_o,
+    input  wk_tlb_rsp_t                      mmu_lsu_dtlb_rsp_i,
+    output logic                             lsu_mmu_sfence_valid_o,
+    output wk_sfence_t                       lsu_mmu_sfence_o,
     // D-cache
     output logic                             lsu_dc_req_valid_o,
     output wk_dc_req_t                       lsu_dc_req_o,
@@ -450,6 +456,12 @@ module wk_lsu
       .at_rsp_o          (at_rsp),
       .m1_load_o         (m1_load),
       .late_claim_i      (late_claim),
+      .lsu_mmu_dtlb_req_o(lsu_mmu_dtlb_req_o),
+      .mmu_lsu_dtlb_rsp_i(mmu_lsu_dtlb_rsp_i),
+      .sfence_valid_o    (lsu_mmu_sfence_valid_o),
+      .sfence_o          (lsu_mmu_sfence_o),
+      .tlb_replay_valid_o(lsu_rob_replay_valid_o),
+      .tlb_replay_ptr_o  (lsu_rob_replay_ptr_o),
       .lsu_dc_req_valid_o(lsu_dc_req_valid_o),
       .lsu_dc_req_o      (lsu_dc_req_o),
       .lsu_dc_req_gnt_i  (lsu_dc_req_gnt_i),
@@ -675,8 +687,7 @@ module wk_lsu
 
   // ---- Status
   assign lsu_rob_sq_empty_o = sq_empty;
-  assign lsu_rob_replay_valid_o = 1'b0;
-  assign lsu_rob_replay_ptr_o = '0;
+  // The ROB replay request carries the DTLB misses of the AGU pipeline.
   assign lsu_pmu_busy_o = lq_busy || sq_busy || pipe_busy || late_busy || dev_busy || at_busy;
 
   logic unused_lq;

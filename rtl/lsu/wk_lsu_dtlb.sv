@@ -1,20 +1,40 @@
-// wk_lsu_dtlb: the DTLB port group of the load-store unit, Bare translation until the MMU
-// lands. Combinational in M2: the physical address is VA[55:0]; a virtual address with a
-// non-zero bit above bit 55 is an access fault. The CSR state is the future translation
-// context (privilege, satp); in Bare mode it only marks a privileged access.
+// wk_lsu_dtlb: the DTLB port group of the load-store unit (doc/mmu.rst). Combinational in M2:
+// the first pass of a load, store, LR, SC or AMO offers its virtual address, kind and size to
+// the MMU's DTLB and gets back, in the same cycle, the physical address and a miss, a page
+// fault or an access fault (PMP, or the Bare-mode upper address bits). A miss has started a
+// walk; the pipeline replays the op. priv_o marks a privileged access (AxPROT[0]).
 module wk_lsu_dtlb
   import wk_pkg::*;
+  import wk_mmu_pkg::*;
 (
-    input  wk_vaddr_t     vaddr_i,      // M2 virtual address
-    input  wk_csr_state_t csr_state_i,
-    output wk_paddr_t     paddr_o,
-    output logic          fault_o,      // access fault (bits above the physical address)
-    output logic          priv_o        // privileged access (AxPROT[0])
+    input  logic                valid_i,             // M2 first pass of a memory op, aligned
+    input  wk_vaddr_t           vaddr_i,             // M2 virtual address
+    input  logic                store_i,             // store, SC or AMO (else load or LR)
+    input  logic          [1:0] size_i,
+    input  wk_csr_state_t       csr_state_i,
+    // MMU DTLB port
+    output wk_tlb_req_t         lsu_mmu_dtlb_req_o,
+    input  wk_tlb_rsp_t         mmu_lsu_dtlb_rsp_i,
+    // Result
+    output wk_paddr_t           paddr_o,
+    output logic                miss_o,              // no translation yet: replay
+    output logic                page_fault_o,
+    output logic                fault_o,             // access fault
+    output logic                priv_o               // privileged access (AxPROT[0])
 );
 
-  assign paddr_o = vaddr_i[PADDR_W-1:0];
-  assign fault_o = |vaddr_i[VADDR_W-1:PADDR_W];
-  assign priv_o  = (csr_state_i.ld_st_priv != PRIV_U);
+  always_comb begin
+    lsu_mmu_dtlb_req_o.valid = valid_i;
+    lsu_mmu_dtlb_req_o.vaddr = vaddr_i;
+    lsu_mmu_dtlb_req_o.kind  = store_i ? ACC_STORE : ACC_LOAD;
+    lsu_mmu_dtlb_req_o.size  = size_i;
+  end
+
+  assign paddr_o = mmu_lsu_dtlb_rsp_i.paddr;
+  assign miss_o = mmu_lsu_dtlb_rsp_i.miss;
+  assign page_fault_o = mmu_lsu_dtlb_rsp_i.page_fault;
+  assign fault_o = mmu_lsu_dtlb_rsp_i.access_fault;
+  assign priv_o = (csr_state_i.ld_st_priv != PRIV_U);
 
   logic unused_state;
   assign unused_state = ^{csr_state_i.priv, csr_state_i.sum, csr_state_i.mxr,

@@ -9,6 +9,7 @@ module wk_lsu_pipe
   import wk_pkg::*;
   import wk_lsu_pkg::*;
   import wk_dc_pkg::*;
+  import wk_mmu_pkg::*;
 #(
     parameter int unsigned SQ_N = wk_cfg_pkg::SQ_ENTRIES
 ) (
@@ -66,6 +67,13 @@ module wk_lsu_pipe
     // Late path: bus slot of the issued load in M1
     output logic                                           m1_load_o,
     input  logic                                           late_claim_i,
+    // DTLB (M2), sfence.vma operands (M1), replay of a DTLB miss (W)
+    output wk_tlb_req_t                                    lsu_mmu_dtlb_req_o,
+    input  wk_tlb_rsp_t                                    mmu_lsu_dtlb_rsp_i,
+    output logic                                           sfence_valid_o,
+    output wk_sfence_t                                     sfence_o,
+    output logic                                           tlb_replay_valid_o,
+    output wk_rob_ptr_t                                    tlb_replay_ptr_o,
     // D-cache access
     output logic                                           lsu_dc_req_valid_o,
     output wk_dc_req_t                                     lsu_dc_req_o,
@@ -246,6 +254,15 @@ module wk_lsu_pipe
   assign dr_take_o = gnt && (d_sel == D_DRAIN);
   assign at_take_o = gnt && (d_sel == D_ATOMIC);
 
+  // sfence.vma operands to the MMU: rs1 (VA), rs2 (ASID) and the x0 flags of the decoder
+  assign sfence_valid_o = isu_alive && (iu.op == OP_SFENCE);
+  always_comb begin
+    sfence_o.all_va   = iu.imm[0];
+    sfence_o.all_asid = iu.imm[1];
+    sfence_o.vpn      = isu_lsu_req_i.rs1[SV39_VA_W-1:PAGE_OFF_W];
+    sfence_o.asid     = isu_lsu_req_i.rs2[ASID_W-1:0];
+  end
+
   // Pipeline op of M1
   logic      a_valid_m1;
   logic      a_first_m1;
@@ -325,7 +342,10 @@ module wk_lsu_pipe
   // M2 checks
   wk_paddr_t                   tlb_pa;
   logic                        tlb_fault;
+  logic                        tlb_page_fault;
+  logic                        tlb_miss;
   logic                        tlb_priv;
+  logic                        a_replay;  // DTLB miss: no access, replay from the ROB
   logic          [PADDR_W-1:0] a_pa_m2;
   logic                        a_kill_m2;
   logic                        a_misaligned;
@@ -338,11 +358,18 @@ module wk_lsu_pipe
   wk_exc_cause_e               a_cause;
 
   wk_lsu_dtlb u_dtlb (
-      .vaddr_i    (m2a_va_q),
+      .valid_i(m2a_valid_q && m2a_first_q && (a_is_ld || a_is_st || a_is_atomic) && !a_misaligned),
+      .vaddr_i(m2a_va_q),
+      .store_i(!a_ld_class),
+      .size_i(m2a_uop_q.size),
       .csr_state_i(csr_state_i),
-      .paddr_o    (tlb_pa),
-      .fault_o    (tlb_fault),
-      .priv_o     (tlb_priv)
+      .lsu_mmu_dtlb_req_o(lsu_mmu_dtlb_req_o),
+      .mmu_lsu_dtlb_rsp_i(mmu_lsu_dtlb_rsp_i),
+      .paddr_o(tlb_pa),
+      .miss_o(tlb_miss),
+      .page_fault_o(tlb_page_fault),
+      .fault_o(tlb_fault),
+      .priv_o(tlb_priv)
   );
 
   assign a_pa_m2 = m2a_first_q ? tlb_pa : m2a_pa_q;
@@ -354,7 +381,9 @@ module wk_lsu_pipe
   );
   assign a_ld_class = a_is_ld || (m2a_uop_q.op == OP_LR);
   assign a_misaligned = |(m2a_va_q[2:0] & ((3'(1) << m2a_uop_q.size) - 3'(1)));
-  assign a_device = !pma_cacheable(a_pa_m2);
+  // A DTLB miss has no physical address: it is neither device nor cacheable.
+  assign a_device = !pma_cacheable(a_pa_m2) && !a_replay;
+  assign a_replay = m2a_first_q && (a_is_ld || a_is_st || a_is_atomic) && !a_misaligned && tlb_miss;
 
   always_comb begin
     a_exc   = 1'b0;
@@ -363,6 +392,9 @@ module wk_lsu_pipe
       if (a_misaligned) begin
         a_exc   = 1'b1;
         a_cause = a_ld_class ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
+      end else if (tlb_page_fault) begin
+        a_exc   = 1'b1;
+        a_cause = a_ld_class ? EXC_LOAD_PAGE : EXC_STORE_PAGE;
       end else if (tlb_fault || (a_is_atomic && a_device)) begin
         a_exc   = 1'b1;
         a_cause = a_ld_class ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
@@ -372,7 +404,7 @@ module wk_lsu_pipe
 
   // Cache access in M2: its physical address, killed with its op, or when the op needs none
   assign lsu_dc_paddr_m2_o = (m2d_owner_q == D_A) ? a_pa_m2 : m2d_pa_q;
-  assign lsu_dc_kill_m2_o = ((m2d_owner_q == D_A) && (a_kill_m2 || a_exc || a_device))
+  assign lsu_dc_kill_m2_o = ((m2d_owner_q == D_A) && (a_kill_m2 || a_exc || a_device || a_replay))
       || ((m2d_owner_q == D_PROBE) && op_killed(
       m2d_mask_q, br_kill, flush_i.valid
   )) || ((m2d_owner_q == D_ATOMIC) && flush_i.valid);
@@ -404,7 +436,7 @@ module wk_lsu_pipe
   assign sq_m2_vaddr_o = m2a_va_q;
   assign sq_m2_paddr_o = a_pa_m2;
   assign sq_m2_size_o = m2a_uop_q.size;
-  assign sq_m2_nomatch_o = a_exc || a_is_atomic;
+  assign sq_m2_nomatch_o = a_exc || a_replay || a_is_atomic;
   assign sq_m2_device_o = a_device;
 
   logic unused_tlb_priv;
@@ -421,6 +453,7 @@ module wk_lsu_pipe
   wk_vaddr_t                    m3a_va_q;
   logic          [ PADDR_W-1:0] m3a_pa_q;
   logic                         m3a_exc_q;
+  logic                         m3a_replay_q;
   wk_exc_cause_e                m3a_cause_q;
   logic                         m3a_device_q;
   wk_srch_t                     m3a_srch_q;
@@ -448,6 +481,7 @@ module wk_lsu_pipe
       m3a_va_q <= m2a_va_q;
       m3a_pa_q <= a_pa_m2;
       m3a_exc_q <= a_exc;
+      m3a_replay_q <= a_replay;
       m3a_cause_q <= a_cause;
       m3a_device_q <= a_device;
       m3a_srch_q <= srch;
@@ -527,6 +561,9 @@ module wk_lsu_pipe
         w_cpl = 1'b1;
         w_exc = 1'b1;
         lq_m3_state_o = LQ_DONE;
+      end else if (m3a_replay_q) begin
+        // DTLB miss: the op stays incomplete and the W stage asks the ROB for a replay.
+        lq_m3_state_o = LQ_DONE;
       end else if (m3a_device_q) begin
         lq_m3_state_o = LQ_DEV_WAIT;
       end else if (m3a_srch_q.kind == SRCH_WAIT) begin
@@ -570,6 +607,10 @@ module wk_lsu_pipe
         w_mem_we = 1'b0;
         sq_m3_line_o = SL_OK;
         sq_m3_complete_o = 1'b1;
+      end else if (m3a_replay_q) begin
+        w_mem_we = 1'b0;
+        sq_m3_line_o = SL_OK;
+        sq_m3_complete_o = 1'b1;
       end else if (m3a_device_q) begin
         sq_m3_line_o = SL_OK;
       end else if (!a_dc) begin
@@ -593,16 +634,16 @@ module wk_lsu_pipe
     if (m3a_alive && m3a_first_q && m3a_is_atomic) begin
       if (m3a_uop_q.op == OP_LR) begin
         lq_m3_we_o = 1'b1;
-        lq_m3_state_o = m3a_exc_q ? LQ_DONE : LQ_ATOM;
+        lq_m3_state_o = (m3a_exc_q || m3a_replay_q) ? LQ_DONE : LQ_ATOM;
       end else begin
         sq_m3_we_o = 1'b1;
         sq_m3_line_o = SL_OK;
-        sq_m3_complete_o = m3a_exc_q;
+        sq_m3_complete_o = m3a_exc_q || m3a_replay_q;
       end
       if (m3a_exc_q) begin
         w_cpl = 1'b1;
         w_exc = 1'b1;
-      end else begin
+      end else if (!m3a_replay_q) begin
         at_cap_o = 1'b1;
       end
     end
@@ -693,6 +734,29 @@ module wk_lsu_pipe
   logic w_killed;
   assign w_killed = op_killed(w_mask_q, br_kill, flush_i.valid);
 
+  // Replay request of a DTLB miss, registered like a completion and killed with its op
+  logic        w_replay_q;
+  wk_rob_ptr_t w_replay_ptr_q;
+  wk_br_mask_t w_replay_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_replay_q <= 1'b0;
+    end else begin
+      w_replay_q <= m3a_alive && m3a_first_q && m3a_replay_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m3a_alive && m3a_replay_q) begin
+      w_replay_ptr_q  <= m3a_uop_q.rob_ptr;
+      w_replay_mask_q <= (m3a_uop_q.br_mask & ~br_clr);
+    end
+  end
+
+  assign tlb_replay_valid_o = w_replay_q && !op_killed(w_replay_mask_q, br_kill, flush_i.valid);
+  assign tlb_replay_ptr_o   = w_replay_ptr_q;
+
   always_comb begin
     wb_o = wb_q;
     wb_o.valid = w_load_q && !w_killed;
@@ -701,7 +765,7 @@ module wk_lsu_pipe
   end
 
   assign busy_o = m2a_valid_q || m3a_valid_q || (m2d_owner_q != D_NONE)
-      || (m3d_owner_q != D_NONE) || w_load_q || w_cpl_q;
+      || (m3d_owner_q != D_NONE) || w_load_q || w_cpl_q || w_replay_q;
 
   logic unused_rs;
   assign unused_rs = ^{isu_lsu_req_i.rs2, isu_lsu_req_i.rs3, iu.fu, iu.word, iu.mem_aq,

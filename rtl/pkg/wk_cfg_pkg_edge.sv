@@ -48,6 +48,7 @@ package wk_cfg_pkg;
   localparam int unsigned DTLB_ENTRIES = 32;
   localparam int unsigned L2TLB_ENTRIES = 512;
   localparam int unsigned WALKERS = 2;
+  localparam int unsigned WCACHE_ENTRIES = 8;  // walk cache: level-1 pointers
   localparam int unsigned PMP_REGIONS = 8;
 
 endpackage

@@ -48,6 +48,7 @@ package wk_cfg_pkg;
   localparam int unsigned DTLB_ENTRIES = 8;
   localparam int unsigned L2TLB_ENTRIES = 64;
   localparam int unsigned WALKERS = 1;
+  localparam int unsigned WCACHE_ENTRIES = 4;  // walk cache: level-1 pointers
   localparam int unsigned PMP_REGIONS = 8;
 
 endpackage

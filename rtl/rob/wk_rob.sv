@@ -60,8 +60,9 @@ module wk_rob
     output wk_ftq_commit_t                   rob_ftq_commit_o,
     output wk_ftq_idx_t    [   RETIRE_W-1:0] rob_ftq_rd_idx_o,
     input  wk_vaddr_t      [   RETIRE_W-1:0] ftq_rob_rd_pc_i,
-    // Flush to every unit
+    // Flush to every unit, sfence.vma commit pulse to the MMU
     output wk_flush_t                        rob_flush_o,
+    output logic                             rob_mmu_sfence_o,
     // CSR access from ALU0 and CSR state
     input  wk_csr_req_t                      exu_csr_req_i,
     output wk_csr_rsp_t                      csr_exu_rsp_o,
@@ -191,6 +192,7 @@ module wk_rob
       .rob_lsu_head_o         (rob_lsu_head_o),
       .rob_lsu_head_valid_o   (rob_lsu_head_valid_o),
       .rob_flush_o            (rob_flush_o),
+      .rob_mmu_sfence_o       (rob_mmu_sfence_o),
       .rob_pmu_wfi_idle_o     (rob_pmu_wfi_idle_o),
       .trace_o                (trace_o)
   );

@@ -39,12 +39,14 @@ module wk_rob_commit
     output wk_commit_t      [    RETIRE_W-1:0] rob_ren_commit_o,
     // LSU
     input  logic                               lsu_rob_sq_empty_i,       // no committed store
-    output logic                               rob_lsu_dclean_req_o,     // fence.i clean
+    output logic                               rob_lsu_dclean_req_o,     // fence.i, sfence clean
     input  logic                               lsu_rob_dclean_done_i,
     output logic            [        CntW-1:0] rob_lsu_commit_loads_o,
     output logic            [        CntW-1:0] rob_lsu_commit_stores_o,
     output wk_rob_ptr_t                        rob_lsu_head_o,
     output logic                               rob_lsu_head_valid_o,
+    // MMU: an sfence.vma committed (registered pulse)
+    output logic                               rob_mmu_sfence_o,
     // Flush, power controller, retire trace
     output wk_flush_t                          rob_flush_o,
     output logic                               rob_pmu_wfi_idle_o,
@@ -79,7 +81,8 @@ module wk_rob_commit
   logic [4:0] hd_code_q;
   wk_rob_tval_src_e hd_tval_src_q;
   wk_xlen_t hd_tval_q;
-  logic fi_clean_q;  // fence.i: the SQ has drained, the clean is requested
+  logic fi_clean_q;  // fence.i, sfence.vma: the SQ has drained, the clean is requested
+  logic hd_clean;  // the head action cleans the D-cache (fence.i, sfence.vma, satp write)
 
   // PC of head slot k from its FTQ block.
   wk_vaddr_t [RETIRE_W-1:0] slot_pc;
@@ -124,12 +127,25 @@ module wk_rob_commit
   assign act_take = (state_q == ST_RUN) && !irq_take && !ev_take && !slot_replay[0]
                   && slot_i[0].valid && slot_i[0].complete && (slot_i[0].cmt.kind != RK_NONE);
 
+  logic slot_satp_wr;  // the head slot is a CSR op that writes satp
+  logic hd_satp_wr;
+
+  assign slot_satp_wr = slot_i[0].cmt.csr_write && (slot_trc_i[0].insn[31:20] == 12'(CSR_SATP));
+  assign hd_satp_wr = (hd_kind_q == RK_CSR) && hd_csr_write_q && (hd_insn_q[31:20] == 12'(
+      CSR_SATP
+  ));
+  assign hd_clean = (hd_kind_q == RK_FENCE_I) || (hd_kind_q == RK_SFENCE) || hd_satp_wr;
+
   always_comb begin
     case (slot_i[0].cmt.kind)
-      RK_FENCE:   act_ready = lsu_rob_sq_empty_i;
-      RK_WFI:     act_ready = csr_i.wake;
-      RK_FENCE_I: act_ready = 1'b0;  // always through the clean handshake
-      default:    act_ready = 1'b1;
+      // A satp write cleans the D-cache first, so walks see the page tables stored before it.
+      RK_CSR:                act_ready = !slot_satp_wr;
+      RK_FENCE:              act_ready = lsu_rob_sq_empty_i;
+      RK_WFI:                act_ready = csr_i.wake;
+      // fence.i and sfence.vma: always through the clean handshake (sfence.vma makes the
+      // stored page tables visible to the walkers, which read memory).
+      RK_FENCE_I, RK_SFENCE: act_ready = 1'b0;
+      default:               act_ready = 1'b1;
     endcase
   end
 
@@ -138,10 +154,10 @@ module wk_rob_commit
 
   always_comb begin
     case (hd_kind_q)
-      RK_FENCE:   wait_done = lsu_rob_sq_empty_i;
-      RK_WFI:     wait_done = csr_i.wake;
-      RK_FENCE_I: wait_done = fi_clean_q && lsu_rob_dclean_done_i;
-      default:    wait_done = 1'b1;
+      RK_FENCE:                      wait_done = lsu_rob_sq_empty_i;
+      RK_WFI:                        wait_done = csr_i.wake;
+      RK_FENCE_I, RK_SFENCE, RK_CSR: wait_done = fi_clean_q && lsu_rob_dclean_done_i;
+      default:                       wait_done = 1'b1;
     endcase
   end
 
@@ -211,7 +227,7 @@ module wk_rob_commit
     end else begin
       state_q <= state_d;
       // fence.i: drain the committed stores, then request the clean until it is done.
-      if ((state_q == ST_WAIT) && (hd_kind_q == RK_FENCE_I) && !fi_clean_q) begin
+      if ((state_q == ST_WAIT) && hd_clean && !fi_clean_q) begin
         fi_clean_q <= lsu_rob_sq_empty_i;
       end else if (state_q != ST_WAIT) begin
         fi_clean_q <= 1'b0;
@@ -388,8 +404,22 @@ module wk_rob_commit
   // head action is decided, the ops behind the head are about to be flushed.
   assign rob_lsu_head_o          = slot_i[0].ptr;
   assign rob_lsu_head_valid_o    = slot_i[0].valid && (state_q == ST_RUN);
-  assign rob_lsu_dclean_req_o    = (state_q == ST_WAIT) && (hd_kind_q == RK_FENCE_I) && fi_clean_q;
+  assign rob_lsu_dclean_req_o    = (state_q == ST_WAIT) && hd_clean && fi_clean_q;
   assign rob_pmu_wfi_idle_o      = (state_q == ST_WAIT) && (hd_kind_q == RK_WFI) && !csr_i.wake;
+
+  // sfence.vma commit pulse, in the cycle after the commit (PRE): the MMU flushes its TLBs and
+  // walk cache then, before the refetch of the next instruction.
+  logic sfence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sfence_q <= 1'b0;
+    end else begin
+      sfence_q <= act_commit && (act_kind == RK_SFENCE);
+    end
+  end
+
+  assign rob_mmu_sfence_o = sfence_q;
 
   // ---------------------------------------------------------------------------------------
   // Retire trace (read only by the retire monitor; removed by synthesis)

@@ -6,6 +6,7 @@
 // the port timing, the AXI ID map and the Q-Channel behaviour.
 module wk_core
   import wk_pkg::*;
+  import wk_mmu_pkg::*;
 (
     // Core clock domain
     input  logic         clk_core_i,       // core clock, 400 MHz
@@ -270,6 +271,20 @@ module wk_core
   wk_dev_req_t dc_biu_dev_req;
   logic biu_dc_dev_valid;
   wk_dev_rsp_t biu_dc_dev_rsp;
+  // MMU
+  wk_tlb_req_t [1:0] ifu_mmu_itlb_req;
+  wk_tlb_rsp_t [1:0] mmu_ifu_itlb_rsp;
+  wk_tlb_req_t lsu_mmu_dtlb_req;
+  wk_tlb_rsp_t mmu_lsu_dtlb_rsp;
+  logic lsu_mmu_sfence_valid;
+  wk_sfence_t lsu_mmu_sfence;
+  logic rob_mmu_sfence;
+  logic [wk_cfg_pkg::PMP_REGIONS-1:0][7:0] csr_mmu_pmp_cfg;
+  logic [wk_cfg_pkg::PMP_REGIONS-1:0][PMP_WORD_W-1:0] csr_mmu_pmp_addr;
+  wk_events_t mmu_evt;
+  // Clock enable of the walkers for the power controller, which does not exist yet: the enable
+  // stays on this wire until the controller's walker clock gate reads it.
+  logic mmu_pmu_busy;
   logic [N_WALK-1:0] mmu_biu_walk_valid;
   logic [N_WALK-1:0] biu_mmu_walk_ready;
   wk_paddr_t [N_WALK-1:0] mmu_biu_walk_paddr;
@@ -300,7 +315,7 @@ module wk_core
   wk_events_t core_events;
 
   always_comb begin : p_events
-    core_events = bpu_evt | ifu_evt | dc_evt;
+    core_events = bpu_evt | ifu_evt | dc_evt | mmu_evt;
     core_events[int'(EVT_BR_MISPREDICT)] = exu_br_update.valid && exu_br_update.mispredict;
     core_events[int'(EVT_RESTEER)] = ifu_ftq_resteer.valid;
     core_events[int'(EVT_LOAD_REPLAY)] = isu_evt_load_replay;
@@ -376,6 +391,8 @@ module wk_core
       .ftq_ifu_pf_valid_i    (ftq_ifu_pf_valid),
       .ftq_ifu_pf_i          (ftq_ifu_pf),
       .ifu_ftq_pf_ready_o    (ifu_ftq_pf_ready),
+      .ifu_mmu_itlb_req_o    (ifu_mmu_itlb_req),
+      .mmu_ifu_itlb_rsp_i    (mmu_ifu_itlb_rsp),
       .ftq_ifu_squash_valid_i(ftq_ifu_squash),
       .ftq_ifu_squash_idx_i  (ftq_ifu_squash_idx),
       .ifu_ftq_resteer_o     (ifu_ftq_resteer),
@@ -554,6 +571,10 @@ module wk_core
       .pmu_lsu_dclean_req_i   (1'b0),
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
+      .lsu_mmu_dtlb_req_o     (lsu_mmu_dtlb_req),
+      .mmu_lsu_dtlb_rsp_i     (mmu_lsu_dtlb_rsp),
+      .lsu_mmu_sfence_valid_o (lsu_mmu_sfence_valid),
+      .lsu_mmu_sfence_o       (lsu_mmu_sfence),
       .lsu_dc_req_valid_o     (lsu_dc_req_valid),
       .lsu_dc_req_o           (lsu_dc_req),
       .lsu_dc_req_gnt_i       (lsu_dc_req_gnt),
@@ -644,11 +665,12 @@ module wk_core
       .rob_ftq_rd_idx_o       (rob_ftq_rd_idx),
       .ftq_rob_rd_pc_i        (ftq_rob_rd_pc),
       .rob_flush_o            (rob_flush),
+      .rob_mmu_sfence_o       (rob_mmu_sfence),
       .exu_csr_req_i          (exu_csr_req),
       .csr_exu_rsp_o          (csr_exu_rsp),
       .csr_state_o            (csr_state),
-      .csr_mmu_pmp_cfg_o      (),
-      .csr_mmu_pmp_addr_o     (),
+      .csr_mmu_pmp_cfg_o      (csr_mmu_pmp_cfg),
+      .csr_mmu_pmp_addr_o     (csr_mmu_pmp_addr),
       .evt_csr_events_i       (core_events),
       .biu_csr_buserr_valid_i (biu_csr_buserr_valid),
       .biu_csr_buserr_resp_i  (biu_csr_buserr_resp),
@@ -661,11 +683,34 @@ module wk_core
   );
 
   // ==========================================================================================
+  // MMU: ITLB, DTLB, walkers, walk cache, PMP
+  // ==========================================================================================
+  wk_mmu u_mmu (
+      .clk_i                 (clk_core_i),
+      .rst_ni                (rst_n),
+      .csr_state_i           (csr_state),
+      .csr_mmu_pmp_cfg_i     (csr_mmu_pmp_cfg),
+      .csr_mmu_pmp_addr_i    (csr_mmu_pmp_addr),
+      .rob_flush_i           (rob_flush),
+      .ifu_mmu_itlb_req_i    (ifu_mmu_itlb_req),
+      .mmu_ifu_itlb_rsp_o    (mmu_ifu_itlb_rsp),
+      .lsu_mmu_dtlb_req_i    (lsu_mmu_dtlb_req),
+      .mmu_lsu_dtlb_rsp_o    (mmu_lsu_dtlb_rsp),
+      .lsu_mmu_sfence_valid_i(lsu_mmu_sfence_valid),
+      .lsu_mmu_sfence_i      (lsu_mmu_sfence),
+      .rob_mmu_sfence_i      (rob_mmu_sfence),
+      .mmu_biu_walk_valid_o  (mmu_biu_walk_valid),
+      .biu_mmu_walk_ready_i  (biu_mmu_walk_ready),
+      .mmu_biu_walk_paddr_o  (mmu_biu_walk_paddr),
+      .biu_mmu_walk_valid_i  (biu_mmu_walk_valid),
+      .biu_mmu_walk_rsp_i    (biu_mmu_walk_rsp),
+      .mmu_csr_events_o      (mmu_evt),
+      .mmu_pmu_busy_o        (mmu_pmu_busy)
+  );
+
+  // ==========================================================================================
   // Bus interface and AXI clock-domain crossing
   // ==========================================================================================
-  // No page-table walkers yet (doc/known_issues.rst): their read ports stay idle.
-  assign mmu_biu_walk_valid = '0;
-  assign mmu_biu_walk_paddr = '0;
 
   wk_biu #(
       .N_WALK(N_WALK)

@@ -13,6 +13,7 @@
 // cycle from a cold cache. ITLB misses are injected in the random phases.
 module tb_ifu_fetch;
   import wk_pkg::*;
+  import wk_mmu_pkg::*;
 
   parameter int unsigned CYCLES = 100000;
   localparam int unsigned DW = wk_cfg_pkg::DECODE_W;
@@ -43,6 +44,8 @@ module tb_ifu_fetch;
   logic pf_valid;
   wk_prefetch_req_t pf;
   logic pf_ready;
+  wk_tlb_req_t [1:0] itlb_req;  // ITLB port (modelled below)
+  wk_tlb_rsp_t [1:0] itlb_rsp;
   logic squash_valid;
   wk_ftq_idx_t squash_idx;
   wk_resteer_t resteer;
@@ -101,6 +104,8 @@ module tb_ifu_fetch;
       .ftq_ifu_pf_valid_i    (pf_valid),
       .ftq_ifu_pf_i          (pf),
       .ifu_ftq_pf_ready_o    (pf_ready),
+      .ifu_mmu_itlb_req_o    (itlb_req),
+      .mmu_ifu_itlb_rsp_i    (itlb_rsp),
       .ftq_ifu_squash_valid_i(squash_valid),
       .ftq_ifu_squash_idx_i  (squash_idx),
       .ifu_ftq_resteer_o     (resteer),
@@ -673,19 +678,32 @@ module tb_ifu_fetch;
     beat = b;
   endtask
 
-  // ITLB miss injection (the Bare ITLB never misses; an Sv39 ITLB will). Without a
-  // translation the address and the fault are meaningless: they are made wrong.
-  wk_paddr_t tlb_paddr;
-  logic tlb_fault;
-  always_comb begin
-    tlb_paddr = tlb_miss_inject ? ~u_dut.u_itlb.paddr_q : u_dut.u_itlb.paddr_q;
-    tlb_fault = tlb_miss_inject || u_dut.u_itlb.fault_q;
+  // ITLB port: a Bare translation registered from F1 to F2 for each port, as the MMU's ITLB
+  // gives it in M mode (physical = VA[55:0]; non-zero upper bits or a non-cacheable address
+  // are an access fault), with miss injection: without a translation the address and the
+  // fault are meaningless, so they are made wrong.
+  wk_tlb_rsp_t [1:0] itlb_q;
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (itlb_req[p].valid) begin
+        itlb_q[p].paddr <= itlb_req[p].vaddr[PADDR_W-1:0];
+        itlb_q[p].miss <= 1'b0;
+        itlb_q[p].page_fault <= 1'b0;
+        itlb_q[p].access_fault <= (itlb_req[p].vaddr[VADDR_W-1:PADDR_W] != '0) || !pma_cacheable(
+            itlb_req[p].vaddr[PADDR_W-1:0]
+        );
+      end
+    end
   end
-  initial begin
-    force u_dut.f2_itlb_miss = tlb_miss_inject;
-    force u_dut.pf2_miss = tlb_miss_inject;
-    force u_dut.f2_paddr = tlb_paddr;
-    force u_dut.f2_itlb_fault = tlb_fault;
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      itlb_rsp[p] = itlb_q[p];
+      if (tlb_miss_inject) begin
+        itlb_rsp[p].miss = 1'b1;
+        itlb_rsp[p].paddr = ~itlb_q[p].paddr;
+        itlb_rsp[p].access_fault = 1'b1;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------

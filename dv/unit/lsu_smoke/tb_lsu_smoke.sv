@@ -8,6 +8,7 @@ module tb_lsu_smoke;
   import wk_pkg::*;
   import wk_lsu_pkg::*;
   import wk_dc_pkg::*;
+  import wk_mmu_pkg::*;
 
   localparam int unsigned NOps = 60000;
 
@@ -71,6 +72,9 @@ module tb_lsu_smoke;
   logic                                dc_lsu_clean_done;
   wk_events_t                          dc_csr_events;
   logic                                dc_pmu_busy;
+  // ---- DTLB port: Bare translation, as the MMU's DTLB gives it in M mode
+  wk_tlb_req_t                         dtlb_req;
+  wk_tlb_rsp_t                         dtlb_rsp;
   // ---- Bus side
   logic                                dc_biu_rd_valid;
   logic                                dc_biu_rd_ready;
@@ -92,6 +96,12 @@ module tb_lsu_smoke;
   int unsigned                         n_dev;
   logic                                done;
   int unsigned                         errors;
+
+  always_comb begin
+    dtlb_rsp              = '0;
+    dtlb_rsp.paddr        = dtlb_req.vaddr[PADDR_W-1:0];
+    dtlb_rsp.access_fault = (dtlb_req.vaddr[VADDR_W-1:PADDR_W] != '0);
+  end
 
   wk_lsu u_lsu (
       .clk_i                  (clk),
@@ -123,6 +133,10 @@ module tb_lsu_smoke;
       .pmu_lsu_dclean_req_i   (pmu_lsu_dclean_req),
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
+      .lsu_mmu_dtlb_req_o     (dtlb_req),
+      .mmu_lsu_dtlb_rsp_i     (dtlb_rsp),
+      .lsu_mmu_sfence_valid_o (),
+      .lsu_mmu_sfence_o       (),
       .lsu_dc_req_valid_o     (lsu_dc_req_valid),
       .lsu_dc_req_o           (lsu_dc_req),
       .lsu_dc_req_gnt_i       (lsu_dc_req_gnt),

@@ -2,7 +2,8 @@
 # both configurations, each on its own fixed seed. The common cells are found by module name,
 # so the test builds the same before and after the units join the shared file list.
 LSU_SMOKE_SOURCES := rtl/pkg/wk_pkg.sv $(COMMON_TB_SOURCES) -f rtl/dcache/wk_dcache.f \
-                     -f rtl/lsu/wk_lsu.f -f dv/assertions/dcache/wk_dcache_sva.f \
+                     rtl/mmu/wk_mmu_pkg.sv -f rtl/lsu/wk_lsu.f \
+                     -f dv/assertions/dcache/wk_dcache_sva.f \
                      -f dv/assertions/lsu/wk_lsu_sva.f dv/unit/lsu_smoke/lsu_smoke_pkg.sv \
                      dv/unit/lsu_smoke/lsu_smoke_mem.sv dv/unit/lsu_smoke/lsu_smoke_core.sv \
                      dv/unit/lsu_smoke/tb_lsu_smoke.sv

@@ -1,0 +1,5 @@
+// Checkers of the MMU and the file that binds them (compile with the RTL).
+dv/assertions/mmu/wk_tlb_sva.sv
+dv/assertions/mmu/wk_mmu_ptw_sva.sv
+dv/assertions/mmu/wk_mmu_sva.sv
+dv/assertions/mmu/wk_mmu_bind.sv

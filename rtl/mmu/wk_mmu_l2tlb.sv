@@ -1,0 +1,123 @@
+// wk_mmu_l2tlb: the L2 TLB (doc/mmu.rst), WAYS-way set-associative, one wk_ram_1p per way
+// holding wk_tlb_entry_t, valid bits in flops. The set index is VPN[SetW-1:0] of the 4 KiB page
+// that missed, for every page size: a 2 MiB or 1 GiB leaf is stored at the set of the page that
+// was walked and matches any page of its range through its size. Lookup: the set is read in the
+// request cycle (lk_valid_i) with its valid bits, the ways are compared in the next (s1_*);
+// data and valid bits stay as read while no other read is made (a flush drops the compare in
+// the caller). Fill: a write of the victim way (the first invalid, else a round-robin way)
+// takes the port; the caller makes no lookup in that cycle. flush_i invalidates every entry
+// (any sfence.vma: the tags are in RAM, so a selective flush would need a scan, and flushing
+// more is allowed). Writes take effect at the end of the cycle, a flush winning over a fill.
+module wk_mmu_l2tlb
+  import wk_pkg::*;
+  import wk_mmu_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 512,
+    parameter int unsigned WAYS = 4,
+    localparam int unsigned Sets = ENTRIES / WAYS,
+    localparam int unsigned SetW = $clog2(Sets)
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    // Lookup: read in the request cycle, compare in the next
+    input  logic          lk_valid_i,
+    input  wk_vpn_t       lk_vpn_i,
+    input  wk_vpn_t       s1_vpn_i,
+    input  wk_asid_t      s1_asid_i,
+    output logic          s1_hit_o,
+    output wk_tlb_entry_t s1_entry_o,
+    // Fill
+    input  logic          fill_i,
+    input  wk_tlb_entry_t fill_entry_i,
+    // Invalidation
+    input  logic          flush_i
+);
+
+  if (WAYS < 1 || WAYS > 8 || (1 << $clog2(WAYS)) != WAYS) begin : g_bad_ways
+    $error("wk_mmu_l2tlb: WAYS must be a power of two from 1 to 8");
+  end
+  if (Sets < 2 || (1 << SetW) != Sets || Sets * WAYS != ENTRIES) begin : g_bad_sets
+    $error("wk_mmu_l2tlb: ENTRIES / WAYS must be a power of two of at least 2");
+  end
+
+  localparam int unsigned WayW = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam int unsigned EntW = $bits(wk_tlb_entry_t);
+
+  logic          [Sets-1:0][WAYS-1:0] valid_q;
+  logic          [WayW-1:0]           rr_q;
+  wk_tlb_entry_t [WAYS-1:0]           rdata;
+  logic          [SetW-1:0]           fill_set;
+  logic          [WAYS-1:0]           fill_way;  // one-hot
+
+  assign fill_set = fill_entry_i.vpn[SetW-1:0];
+
+  // Victim: the first invalid way of the set, else the round-robin way
+  always_comb begin
+    logic [WAYS-1:0] invalid;
+    invalid  = ~valid_q[fill_set];
+    fill_way = '0;
+    if (invalid != '0) fill_way = invalid & ~(invalid - WAYS'(1));
+    else fill_way[rr_q] = 1'b1;
+  end
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    wk_ram_1p #(
+        .WIDTH(EntW),
+        .DEPTH(Sets)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (fill_i ? fill_way[w] : lk_valid_i),
+        .we_i   (fill_i),
+        .addr_i (fill_i ? fill_set : lk_vpn_i[SetW-1:0]),
+        .wdata_i(fill_entry_i),
+        .rdata_o(rdata[w])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      rr_q    <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else if (fill_i) begin
+      valid_q[fill_set] <= valid_q[fill_set] | fill_way;
+      rr_q <= rr_q + WayW'(1);
+    end
+  end
+
+  // Valid bits of the read set, sampled with the read, so that the compare sees the ways as read
+  // even when fills write the set while the compare stage waits.
+  logic [WAYS-1:0] s1_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= '0;
+    end else if (lk_valid_i && !fill_i) begin
+      s1_valid_q <= valid_q[lk_vpn_i[SetW-1:0]];
+    end
+  end
+
+  // Compare (s1): the first matching way
+  logic [WAYS-1:0] hit;
+  logic [WAYS-1:0] hit_first;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      hit[w] = s1_valid_q[w] && (rdata[w].g || (rdata[w].asid == s1_asid_i)) &&
+          tlb_vpn_match(rdata[w].vpn, rdata[w].size, s1_vpn_i);
+    end
+    hit_first  = hit & ~(hit - WAYS'(1));
+    s1_entry_o = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      s1_entry_o = s1_entry_o | (rdata[w] & {EntW{hit_first[w]}});
+    end
+  end
+  assign s1_hit_o = |hit;
+
+  // The set index is the low VPN bits; the tag compare uses the whole VPN of s1.
+  logic unused_lk_vpn;
+  assign unused_lk_vpn = ^lk_vpn_i[VPN_W-1:SetW];
+
+endmodule

@@ -1,0 +1,291 @@
+// wk_tlb: fully associative Sv39 TLB in flops (used as ITLB and DTLB, doc/mmu.rst). PORTS
+// lookup ports compare the virtual page with every entry (4 KiB, 2 MiB and 1 GiB pages, ASID
+// or global), check the permissions and the PMP region and give the physical address, a miss
+// or a fault (fetches also need cacheable memory): in the same cycle (REG_OUT = 0, DTLB in
+// M2) or registered and held until the next lookup (REG_OUT = 1, ITLB from F1 to F2). A miss
+// of port 0 with no miss outstanding sends one walk request (valid/ready) and waits for its
+// answer; the answer fills the pseudo-LRU victim or sets the one-entry fault register.
+// sfence.vma invalidates selected entries; a generation advance drops the outstanding miss
+// and the fault register. All writes take effect at the end of the cycle.
+module wk_tlb
+  import wk_pkg::*;
+  import wk_mmu_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 32,
+    parameter int unsigned PORTS = 1,
+    parameter bit REG_OUT = 1'b0,
+    parameter int unsigned PMP_REGIONS = wk_cfg_pkg::PMP_REGIONS,
+    parameter int unsigned REQ_BIT = REQ_DTLB,  // this TLB's bit in a walk answer
+    localparam int unsigned IdxW = $clog2(ENTRIES)
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Translation context and PMP regions
+    input  wk_tlb_ctx_t                      ctx_i,
+    input  wk_pmp_region_t [PMP_REGIONS-1:0] pmp_i,
+    // Lookups
+    input  wk_tlb_req_t    [      PORTS-1:0] req_i,
+    output wk_tlb_rsp_t    [      PORTS-1:0] rsp_o,
+    // Walk request of a port-0 miss
+    output logic                             walk_valid_o,
+    output wk_walk_req_t                     walk_req_o,
+    input  logic                             walk_ready_i,
+    // Walk answer (valid only when this TLB is in its requester mask)
+    input  logic                             ans_valid_i,
+    input  wk_walk_ans_t                     ans_i,
+    // Invalidation
+    input  logic                             sfence_valid_i,
+    input  wk_sfence_t                       sfence_i,
+    input  logic                             gen_adv_i,       // satp write or sfence.vma
+    input  logic                             fault_clr_i,     // a flush other than a replay
+    // Events and status
+    output logic                             miss_evt_o,      // a walk request was raised
+    output logic                             busy_o           // a miss is outstanding
+);
+
+  if (ENTRIES < 4 || ENTRIES > 64 || (1 << IdxW) != ENTRIES) begin : g_bad_entries
+    $error("wk_tlb: ENTRIES must be a power of two from 4 to 64");
+  end
+  if (PORTS < 1 || PORTS > 2) begin : g_bad_ports
+    $error("wk_tlb: PORTS must be 1 or 2");
+  end
+  if (REQ_BIT >= N_REQ) begin : g_bad_req_bit
+    $error("wk_tlb: REQ_BIT must name a requester of wk_walk_ans_t");
+  end
+
+  localparam int unsigned EntW = $bits(wk_tlb_entry_t);
+
+  // ---------------------------------------------------------------------------------------
+  // Entries and the fault register
+  // ---------------------------------------------------------------------------------------
+  logic          [ENTRIES-1:0]              valid_q;
+  wk_tlb_entry_t [ENTRIES-1:0]              ent_q;
+  logic                                     flt_valid_q;
+  wk_vpn_t                                  flt_vpn_q;
+  wk_asid_t                                 flt_asid_q;
+  logic                                     flt_access_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Lookups
+  // ---------------------------------------------------------------------------------------
+  logic          [  PORTS-1:0][ENTRIES-1:0] hit;
+  logic          [  PORTS-1:0]              any_hit;
+  logic          [  PORTS-1:0]              walk_needed;  // a miss that a walk can resolve
+  wk_tlb_rsp_t   [  PORTS-1:0]              rsp_d;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    wk_vpn_t       vpn;
+    logic          canonical;
+    wk_tlb_entry_t sel;
+    logic          flt_hit;
+    logic          u_ok;
+    logic          perm_ok;
+    wk_paddr_t     paddr;
+    logic          pmp_ok;
+    logic          pma_ok;
+
+    assign vpn = req_i[p].vaddr[SV39_VA_W-1:PAGE_OFF_W];
+    assign canonical = (req_i[p].vaddr[VADDR_W-1:SV39_VA_W-1] == '0)
+        || (req_i[p].vaddr[VADDR_W-1:SV39_VA_W-1] == '1);
+
+    always_comb begin
+      sel = '0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        hit[p][e] = valid_q[e] && (ent_q[e].g || (ent_q[e].asid == ctx_i.asid)) &&
+            tlb_vpn_match(ent_q[e].vpn, ent_q[e].size, vpn);
+        sel = sel | (ent_q[e] & {EntW{hit[p][e]}});
+      end
+    end
+    assign any_hit[p] = |hit[p];
+    assign flt_hit = flt_valid_q && (flt_vpn_q == vpn) && (flt_asid_q == ctx_i.asid);
+
+    // U pages: U mode only, or S mode loads and stores with SUM; S pages never from U.
+    always_comb begin
+      if (ctx_i.priv == PRIV_U) u_ok = sel.u;
+      else u_ok = !sel.u || (ctx_i.sum && (req_i[p].kind != ACC_FETCH));
+      case (req_i[p].kind)
+        ACC_FETCH: perm_ok = sel.x;
+        ACC_LOAD:  perm_ok = sel.r || (ctx_i.mxr && sel.x);
+        default:   perm_ok = sel.w && sel.d;
+      endcase
+      perm_ok = perm_ok && u_ok && sel.a;
+    end
+
+    assign paddr = ctx_i.sv39 ? tlb_paddr(
+        sel.ppn, sel.size, req_i[p].vaddr[29:0]
+    ) : req_i[p].vaddr[PADDR_W-1:0];
+
+    wk_pmp_check #(
+        .REGIONS(PMP_REGIONS)
+    ) u_pmp (
+        .region_i(pmp_i),
+        .paddr_i (paddr),
+        .size_i  (req_i[p].size),
+        .kind_i  (req_i[p].kind),
+        .priv_i  (ctx_i.priv),
+        .ok_o    (pmp_ok)
+    );
+
+    // Instructions are fetched from cacheable main memory only.
+    assign pma_ok = (req_i[p].kind != ACC_FETCH) || pma_cacheable(paddr);
+
+    always_comb begin
+      rsp_d[p] = '0;
+      rsp_d[p].paddr = paddr;
+      walk_needed[p] = 1'b0;
+      if (!ctx_i.sv39) begin
+        rsp_d[p].access_fault = (req_i[p].vaddr[VADDR_W-1:PADDR_W] != '0) || !pmp_ok || !pma_ok;
+      end else if (!canonical) begin
+        rsp_d[p].page_fault = 1'b1;
+      end else if (any_hit[p]) begin
+        rsp_d[p].page_fault   = !perm_ok;
+        rsp_d[p].access_fault = perm_ok && (!pmp_ok || !pma_ok);
+      end else if (flt_hit) begin
+        rsp_d[p].page_fault   = !flt_access_q;
+        rsp_d[p].access_fault = flt_access_q;
+      end else begin
+        rsp_d[p].miss  = 1'b1;
+        walk_needed[p] = 1'b1;
+      end
+    end
+
+    if (REG_OUT) begin : g_reg
+      wk_tlb_rsp_t rsp_q;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rsp_q <= '0;
+        end else if (req_i[p].valid) begin
+          rsp_q <= rsp_d[p];
+        end
+      end
+      assign rsp_o[p] = rsp_q;
+    end else begin : g_comb
+      assign rsp_o[p] = rsp_d[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Outstanding miss of port 0
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    MS_IDLE = 2'd0,
+    MS_REQ  = 2'd1,  // request offered to the walker arbiter
+    MS_WAIT = 2'd2   // walk in flight
+  } miss_state_e;
+
+  miss_state_e  ms_q;
+  wk_walk_req_t mreq_q;
+  logic         miss_new;
+  logic         ans_take;
+
+  assign miss_new = (ms_q == MS_IDLE) && req_i[0].valid && walk_needed[0] && !gen_adv_i;
+  assign ans_take = ans_valid_i && ans_i.dest[REQ_BIT];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ms_q <= MS_IDLE;
+    end else if (gen_adv_i) begin
+      ms_q <= MS_IDLE;
+    end else begin
+      case (ms_q)
+        MS_IDLE: if (miss_new) ms_q <= MS_REQ;
+        MS_REQ:  if (walk_ready_i) ms_q <= MS_WAIT;
+        MS_WAIT: if (ans_take) ms_q <= MS_IDLE;
+        default: ms_q <= MS_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (miss_new) begin
+      mreq_q.vpn  <= req_i[0].vaddr[SV39_VA_W-1:PAGE_OFF_W];
+      mreq_q.asid <= ctx_i.asid;
+    end
+  end
+
+  assign walk_valid_o = (ms_q == MS_REQ);
+  assign walk_req_o = mreq_q;
+  assign miss_evt_o = miss_new;
+  assign busy_o = (ms_q != MS_IDLE);
+
+  // ---------------------------------------------------------------------------------------
+  // Fills, pseudo-LRU, sfence.vma
+  // ---------------------------------------------------------------------------------------
+  logic [ENTRIES-1:0] victim;
+  logic [   IdxW-1:0] victim_idx;
+  logic [   IdxW-1:0] hit_idx;
+  logic               fill;
+  logic [ENTRIES-1:0] sf_inval;
+
+  function automatic logic [IdxW-1:0] onehot_idx(logic [ENTRIES-1:0] oh);
+    logic [IdxW-1:0] idx;
+    idx = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) if (oh[e]) idx = idx | IdxW'(e);
+    return idx;
+  endfunction
+
+  assign fill = ans_take && !ans_i.fault;
+  assign victim_idx = onehot_idx(victim);
+  assign hit_idx = onehot_idx(hit[0]);
+
+  wk_tlb_plru #(
+      .ENTRIES(ENTRIES)
+  ) u_plru (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q),
+      .hit_i     (req_i[0].valid && ctx_i.sv39 && any_hit[0]),
+      .hit_idx_i (hit_idx),
+      .fill_i    (fill),
+      .fill_idx_i(victim_idx),
+      .victim_o  (victim)
+  );
+
+  // The entries an sfence.vma selects (privileged specification, SFENCE.VMA)
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      sf_inval[e] = (sfence_i.all_va || tlb_vpn_match(ent_q[e].vpn, ent_q[e].size, sfence_i.vpn)) &&
+          (sfence_i.all_asid || (!ent_q[e].g && (ent_q[e].asid == sfence_i.asid)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (sfence_valid_i && sf_inval[e]) valid_q[e] <= 1'b0;
+        else if (fill && victim[e]) valid_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (fill && victim[e]) ent_q[e] <= ans_i.entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flt_valid_q <= 1'b0;
+    end else if (ans_take && ans_i.fault) begin
+      flt_valid_q <= 1'b1;
+    end else if (gen_adv_i || fault_clr_i) begin
+      flt_valid_q <= 1'b0;
+    end
+  end
+
+  // Only port 0 starts walks; a probe port's miss is reported and dropped by its user.
+  logic unused_walk_needed;
+  assign unused_walk_needed = ^walk_needed;
+
+  always_ff @(posedge clk_i) begin
+    if (ans_take && ans_i.fault) begin
+      flt_vpn_q    <= ans_i.entry.vpn;
+      flt_asid_q   <= ans_i.entry.asid;
+      flt_access_q <= ans_i.access;
+    end
+  end
+
+endmodule
