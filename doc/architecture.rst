@@ -66,7 +66,7 @@ rtl/exu      ALUs, branch unit, multiplier, divider                       ``exu.
 rtl/fpu      floating point                                               (not built yet)
 rtl/lsu      load-store unit                                              ``lsu.rst``
 rtl/dcache   L1 data cache                                                ``dcache.rst``
-rtl/mmu      TLBs, walkers, PMP                                           (not built yet)
+rtl/mmu      ITLB, DTLB, L2 TLB, walkers, walk cache, PMP                 ``mmu.rst``
 rtl/rob      ROB, commit, CSR file, traps, interrupts                     ``rob.rst``,
                                                                           ``registers.rst``
 rtl/biu      bus interface and AXI clock-domain crossing                  ``biu.rst``

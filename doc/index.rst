@@ -19,6 +19,7 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    exu
    lsu
    dcache
+   mmu
    biu
    rob
    registers

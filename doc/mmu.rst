@@ -186,6 +186,19 @@ write cleans the D-cache in the same way before it commits, so an address-space 
 fence (ASIDs) walks tables stored before the switch. PTE stores after the last ``sfence.vma`` or
 ``satp`` write are not seen by walks until the next one, which the specification allows.
 
+A and D bits and the co-simulation
+----------------------------------
+
+The core does not update A and D: ``menvcfg.ADUE`` reads zero and ignores writes, and a leaf
+with A clear, or D clear for a store, SC or AMO, is a page fault of the access (the privileged
+specification's behaviour without Svadu, also called Svade). The co-simulation runs Spike with
+``WK_ISA`` (``dv/tests/test.mk``) without ``_svadu``: Spike's ``menvcfg.ADUE`` is then read-only
+zero as well and its walk raises the same page faults, so every access, A/D fault included, is
+compared. The served Spike (``spike`` 0.0.5.dev20 from PyPI) does support Svadu: its ISA parser
+knows ``svadu`` and its ``menvcfg`` has a writable ADUE bit when the extension is given. Once the
+walkers update A and D in hardware (see `Not built`_), the co-simulation adds ``_svadu`` to
+``WK_ISA`` and the programs set ``menvcfg.ADUE``.
+
 sfence.vma, satp and the generation rule
 ----------------------------------------
 
@@ -278,13 +291,14 @@ Not built
 
 * The D-cache path of PTE reads (probe of the D-cache before AXI): walks read memory only, made
   coherent by the D-cache clean of ``sfence.vma``.
-* Hardware A/D update (Svadu): ``menvcfg.ADUE`` is read-only zero and a clear A or D bit is a
-  page fault. The served Spike supports Svadu (its ISA parser has ``svadu`` and ``menvcfg.ADUE``);
-  with hardware update built, the co-simulation would add ``_svadu`` to ``WK_ISA`` and software
-  would set ``menvcfg.ADUE``.
+* Hardware A/D update (Svadu, an atomic read-modify-write of the PTE in the D-cache that
+  re-checks it): not built; see `A and D bits and the co-simulation`_.
 * Exact PMP on fetch: the check covers the first 4-byte word of a fetch access; an executable
   region boundary inside a fetch access (up to 16 bytes) is not seen.
 * The MMU unit testbench and its reference model.
 
-What was run: see the test plan (``mmu_*`` programs) and the final state of the branch; no
-synthesis or timing was run for this unit.
+What was run: the ``mmu_*`` programs of the test plan and the existing trap, CSR, load/store,
+AMO, fence.i, interrupt, performance and random programs on both configurations through the
+Spike co-simulation, with the bound checkers on; the standalone Spike runs of the ``mmu_*``
+programs; lint and the Yosys elaboration of both configurations. Not run: synthesis and timing
+(the path estimates above are not measured), the MMU unit testbench (not written).

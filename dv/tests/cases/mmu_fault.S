@@ -2,8 +2,9 @@
  * reserved bits, A clear, D clear on a store, no R for a load (and LR), no W for a store (and
  * SC, AMO), no X for a fetch, U pages from S without SUM and S pages from U, S fetch from a U
  * page, a pointer at level 0, a pointer with A set, misaligned 2 MiB and 1 GiB superpages and
- * non-canonical addresses; one load page fault delegated to S. Traps go to M (Bare), which
- * checks cause and mtval and resumes in S or U. */
+ * non-canonical addresses; SLVERR and DECERR on a PTE read raise the access fault of the load,
+ * store or fetch that walked. Traps go to M (Bare), which checks cause and mtval and resumes in
+ * S or U. */
 #include "wk_test.h"
 #include "wk_vm.h"
 
@@ -53,6 +54,11 @@ main:
   ld t1, 4*8(t0)
   ori t1, t1, PTE_A
   sd t1, 4*8(t0)
+  /* 2 MiB index 5 and 6: pointers to last-level tables in the SLVERR and DECERR windows */
+  li t3, WK_SLVERR_BASE
+  VM_SET vm_l1, 5, t3, PTE_V
+  li t3, WK_DECERR_BASE
+  VM_SET vm_l1, 6, t3, PTE_V
   /* 1 GiB index 3 (VA 0xC000_0000): leaf with a PPN not 1 GiB aligned */
   VM_SET_PA vm_root, 3, 0x80200000, PTE_LEAF|PTE_R|PTE_W
   VM_ON vm_root, 3
@@ -98,6 +104,9 @@ s_code:
   FAULT CAUSE_LOAD_PAGE, 0x0000004000000000, 1, 40, ld t4, 0(s1)
   FAULT CAUSE_STORE_PAGE, 0xFFFFFF8000000000-0x1000000000, 1, 41, sd t4, 0(s1)
   FAULT CAUSE_FETCH_PAGE, 0x0000008000000000, 1, 42, jalr s1
+  FAULT CAUSE_LOAD_ACCESS, 0x00A01008, 1, 43, ld t4, 0(s1)
+  FAULT CAUSE_STORE_ACCESS, 0x00A02010, 1, 44, sd t4, 0(s1)
+  FAULT CAUSE_FETCH_ACCESS, 0x00C03000, 1, 45, jalr s1
   VM_RET 1
 
 u_code:

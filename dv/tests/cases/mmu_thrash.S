@@ -1,7 +1,9 @@
 /* TLB thrashing under Sv39: S-mode code loads from 48 virtual pages (aliases of 8 physical
  * pages) and calls code through 40 virtual pages (aliases of one code page), four rounds, so
- * that both TLBs miss on most accesses and instruction and data walks overlap. The sum of the
- * loaded values and the call count are checked. */
+ * that both TLBs and the L2 TLB miss on most accesses and instruction and data walks overlap.
+ * In the last round every step also executes sfence.vma: the loads and fetches after it start
+ * walks before it commits, and those walks are in flight when the fence advances the
+ * generation. The sum of the loaded values and the call count are checked. */
 #include "wk_test.h"
 #include "wk_vm.h"
 
@@ -69,6 +71,10 @@ s_code:
   add s4, s4, t4
   addi s3, s3, 1
   addi s5, s5, 1
+  li t4, 1
+  bne s2, t4, 4f
+  sfence.vma
+4:
   li t4, N_CODE
   bne s5, t4, 3f
   li s5, 0
