@@ -24,7 +24,7 @@ walkers        2 / 1             ``N_WALK``; each serves one miss of either TLB 
 walk cache     8 / 4 entries     level-1 non-leaf PTEs (pointer to the last-level
                                  table) with their ASID, round-robin replacement
 PMP            8 regions         ``wk_pmp``: TOR, NA4, NAPOT, lock; 4-byte granularity;
-                                 one check port each for fetch, load/store and walks
+                                 one ``wk_pmp_check`` per TLB lookup port and walker
 generation     3-bit counter     advanced by ``sfence.vma`` and ``satp`` writes
 ============== ================= =====================================================
 
@@ -103,7 +103,7 @@ Misses
 ------
 
 A lookup that finds neither an entry nor the fault register reports a miss. Each TLB holds
-one outstanding miss (a register: VPN, ASID, kind of access). A miss while none is outstanding
+one outstanding miss (a register: VPN and ASID). A miss while none is outstanding
 sets it and raises the TLB's request to the walker arbiter (valid/ready); a miss while one is
 outstanding sends nothing. The register clears when its walk answers (fill or fault) or on a
 generation advance; the request is counted once as ``EVT_ITLB_MISS`` or ``EVT_DTLB_MISS``.
@@ -163,8 +163,9 @@ REQ    PTE address = pointer x 4096 + VPN[level] x 8; PMP check of the 8-byte re
        privilege (a failure is an access fault of the original access); the read is sent on
        ``mmu_biu_walk_*`` (valid/ready, a single 8-byte beat over AXI with the walker's ID)
 RSP    the PTE arrives (``biu_mmu_walk_valid_i``); SLVERR or DECERR is an access fault of the
-       original access; otherwise the checks below
-DONE   the answer is offered to the TLBs for one cycle, then IDLE
+       original access; otherwise the checks below (a pointer goes back to REQ one level
+       down, unless the walk has become stale)
+ANS    the answer is offered to the TLBs for one cycle (none from a stale walk), then IDLE
 ====== =================================================================================
 
 PTE checks, as the privileged specification's translation algorithm: V clear, or W set with R
@@ -203,10 +204,10 @@ sfence.vma, satp and the generation rule
 ----------------------------------------
 
 ``sfence.vma`` issues on the memory queue; in M1 the LSU sends its operands to the MMU
-(``lsu_mmu_sfence_*``: the rs1 value, the rs2 value and whether rs1 and rs2 are x0, with the ROB
-pointer). The MMU keeps the operands of one fence; a second fence before the first commits turns
-the kept operands into a full flush (rs1 = rs2 = x0), which flushes at least what either fence
-needs. At the ROB head the fence waits, like ``fence.i``, until the committed stores have
+(``lsu_mmu_sfence_*``: VA[38:12] of rs1, rs2[15:0] and whether rs1 and rs2 are x0). The MMU
+keeps the operands of one fence (cleared by a flush); a second fence before the first commits
+turns the kept operands into a full flush (rs1 = rs2 = x0), which flushes at least what either
+fence needs. At the ROB head the fence waits, like ``fence.i``, until the committed stores have
 drained and the D-cache clean engine has written back every dirty line; then it commits, the ROB
 pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycle the MMU:
 
@@ -290,7 +291,8 @@ Not built
 ---------
 
 * The D-cache path of PTE reads (probe of the D-cache before AXI): walks read memory only, made
-  coherent by the D-cache clean of ``sfence.vma``.
+  coherent by the D-cache clean of ``sfence.vma`` and ``satp`` writes (each costs a clean of
+  every dirty line).
 * Hardware A/D update (Svadu, an atomic read-modify-write of the PTE in the D-cache that
   re-checks it): not built; see `A and D bits and the co-simulation`_.
 * Exact PMP on fetch: the check covers the first 4-byte word of a fetch access; an executable
