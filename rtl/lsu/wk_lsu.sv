@@ -10,6 +10,7 @@ module wk_lsu
   import wk_pkg::*;
   import wk_lsu_pkg::*;
   import wk_dc_pkg::*;
+  import wk_mmu_pkg::*;
 #(
     parameter int unsigned LQ_N = wk_cfg_pkg::LQ_ENTRIES,
     parameter int unsigned SQ_N = wk_cfg_pkg::SQ_ENTRIES,
@@ -43,6 +44,7 @@ module wk_lsu
     output logic                             lsu_rob_dclean_done_o,
     output logic                             lsu_rob_replay_valid_o,
     output wk_rob_ptr_t                      lsu_rob_replay_ptr_o,
+    output logic                             lsu_evt_order_replay_o,   // EVT_ORDER_REPLAY
     // CSR file: a committed store dropped at its drain after a refill error
     output logic                             lsu_csr_buserr_valid_o,
     output wk_paddr_t                        lsu_csr_buserr_addr_o,
@@ -54,6 +56,11 @@ module wk_lsu
     input  logic                             pmu_lsu_dclean_req_i,
     output logic                             lsu_pmu_dclean_done_o,
     output logic                             lsu_pmu_busy_o,
+    // MMU: DTLB lookup (M2) and sfence.vma operands (M1)
+    output wk_tlb_req_t                      lsu_mmu_dtlb_req_o,
+    input  wk_tlb_rsp_t                      mmu_lsu_dtlb_rsp_i,
+    output logic                             lsu_mmu_sfence_valid_o,
+    output wk_sfence_t                       lsu_mmu_sfence_o,
     // D-cache
     output logic                             lsu_dc_req_valid_o,
     output wk_dc_req_t                       lsu_dc_req_o,
@@ -95,6 +102,12 @@ module wk_lsu
   wk_lq_ptr_t                                    lq_head;
   wk_sq_ptr_t                                    sq_head;
   logic                                          lq_busy;
+  // ROB replay sources (ordering violation, DTLB miss) and the choice between them
+  logic                                          viol_replay_valid;
+  wk_rob_ptr_t                                   viol_replay_ptr;
+  logic                                          tlb_replay_valid;
+  wk_rob_ptr_t                                   tlb_replay_ptr;
+  logic                                          replay_take_viol;
   logic                                          sq_busy;
   logic                                          sq_full;
   logic                                          sq_empty;
@@ -495,6 +508,12 @@ module wk_lsu
       .at_rsp_o          (at_rsp),
       .m1_load_o         (m1_load),
       .late_claim_i      (late_claim),
+      .lsu_mmu_dtlb_req_o(lsu_mmu_dtlb_req_o),
+      .mmu_lsu_dtlb_rsp_i(mmu_lsu_dtlb_rsp_i),
+      .sfence_valid_o    (lsu_mmu_sfence_valid_o),
+      .sfence_o          (lsu_mmu_sfence_o),
+      .tlb_replay_valid_o(tlb_replay_valid),
+      .tlb_replay_ptr_o  (tlb_replay_ptr),
       .lsu_dc_req_valid_o(lsu_dc_req_valid_o),
       .lsu_dc_req_o      (lsu_dc_req_o),
       .lsu_dc_req_gnt_i  (lsu_dc_req_gnt_i),
@@ -749,8 +768,8 @@ module wk_lsu
       .lq_br_mask_i  (lq_srch_br_mask),
       .lq_rob_ptr_i  (lq_srch_rob_ptr),
       .lq_lwp_idx_i  (lq_srch_lwp_idx),
-      .replay_valid_o(lsu_rob_replay_valid_o),
-      .replay_ptr_o  (lsu_rob_replay_ptr_o),
+      .replay_valid_o(viol_replay_valid),
+      .replay_ptr_o  (viol_replay_ptr),
       .train_idx_o   (viol_train_idx),
       .victim_idx_o  (viol_victim_idx),
       .store_ptr_o   (viol_store_ptr)
@@ -762,9 +781,24 @@ module wk_lsu
       .enable_i     (csr_lsu_state_i.wkctrl[WKCTRL_LOAD_WAIT_BIT]),
       .rd_idx_i     (m1_lwp_idx),
       .rd_wait_o    (m1_lwait),
-      .train_valid_i(lsu_rob_replay_valid_o),
+      .train_valid_i(viol_replay_valid),
       .train_idx_i  (viol_train_idx)
   );
+
+  // ---- ROB replay request: an ordering violation (store-address search) or a DTLB miss of the
+  // AGU pipeline (W stage). When both come in one cycle the older op is sent: its replay
+  // flushes the younger one too, and the ROB keeps the oldest event it is offered. The choice
+  // stays combinational because the ROB must stop the flagged op from committing in the same
+  // cycle.
+
+  assign replay_take_viol = viol_replay_valid && (!tlb_replay_valid || rob_older(
+      viol_replay_ptr, tlb_replay_ptr
+  ));
+  assign lsu_rob_replay_valid_o = viol_replay_valid || tlb_replay_valid;
+  assign lsu_rob_replay_ptr_o = replay_take_viol ? viol_replay_ptr : tlb_replay_ptr;
+  // The event counts ordering-violation requests sent to the ROB (DTLB-miss replays are not
+  // ordering replays; a request whose op an older event flushes first is still counted).
+  assign lsu_evt_order_replay_o = replay_take_viol;
 
   assign lsu_pmu_busy_o = lq_busy || sq_busy || pipe_busy || late_busy || dev_busy || at_busy;
 
