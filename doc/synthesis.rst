@@ -82,4 +82,20 @@ at speed), and every port has a delay of 40 % of its clock's period on the outsi
 Results
 -------
 
-No complete run is recorded yet.
+No timed netlist of edge-application exists yet. What was run, and what was not:
+
+* ``make synth`` with the flow's settings as committed (ABC speed script): the slang front end
+  and coarse synthesis took about 20 minutes; the ABC mapping of the flattened core was then
+  stopped by the operating system's out-of-memory killer after 60 minutes, with Yosys at about
+  2 GB, on a 24 GB machine shared with other builds.
+* ``make synth ABC_AREA=1`` (the flow's lighter area script, tried to get a netlist in the time
+  available): ABC was stopped the same way after 16 minutes, at 7 GB.
+
+So the cell count, the slack per clock and the worst paths are not measured, and the OpenSTA
+step and the summary script have not run on the whole core. The SDC's clock-crossing
+exceptions were checked on ``wk_axi_cdc`` synthesized alone: every path between the clocks
+falls into OpenSTA's ``path delay`` group with the bounds above, and hold is not timed on
+them. A run needs a machine with well over 8 GB free for ABC. No RTL change for timing was
+made: without a timed netlist of the whole core none of the four unit-boundary paths known to
+fail when their units are timed as their own tops (with 1 ns port budgets) was shown to fail
+in the core.
