@@ -91,11 +91,13 @@ No timed netlist of edge-application exists yet. What was run, and what was not:
 * ``make synth ABC_AREA=1`` (the flow's lighter area script, tried to get a netlist in the time
   available): ABC was stopped the same way after 16 minutes, at 7 GB.
 
-So the cell count, the slack per clock and the worst paths are not measured, and the OpenSTA
-step and the summary script have not run on the whole core. The SDC's clock-crossing
-exceptions were checked on ``wk_axi_cdc`` synthesized alone: every path between the clocks
-falls into OpenSTA's ``path delay`` group with the bounds above, and hold is not timed on
-them. A run needs a machine with well over 8 GB free for ABC. No RTL change for timing was
+So the cell count, the slack per clock and the worst paths of the core are not measured. The
+timing step and the summary script were run on ``wk_axi_cdc`` synthesized alone (area script,
+1 ns port budgets on the core side, 2 ns on the AXI side, the SDC's crossing exceptions with
+its instance prefix removed): 16,123 cells, no failing endpoint in either clock or in the
+crossings (worst crossing slack +1,269 ps), and all 490 paths between the clocks listed fall
+into OpenSTA's ``path delay`` group, that is, none is timed without an exception; hold is not
+timed on them. A run needs a machine with well over 8 GB free for ABC. No RTL change for timing was
 made: without a timed netlist of the whole core none of the four unit-boundary paths known to
 fail when their units are timed as their own tops (with 1 ns port budgets) was shown to fail
 in the core.

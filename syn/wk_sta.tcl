@@ -35,9 +35,9 @@ close $f
 # Per clock, and for the crossings' maximum-delay exceptions (OpenSTA's group "path delay"):
 # the worst endpoint, and every failing endpoint (their sum is the TNS).
 foreach {name group} {clk_core clk_core clk_axi clk_axi cdc {path delay}} {
-  report_checks -path_delay max -scenes $corner -path_group $group -format end \
+  report_checks -path_delay max -scenes $corner -path_group [list $group] -format end \
     -group_path_count 1 > $rpt/wk_sta_${name}_wns.rpt
-  report_checks -path_delay max -scenes $corner -path_group $group -format end \
+  report_checks -path_delay max -scenes $corner -path_group [list $group] -format end \
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0 > $rpt/wk_sta_${name}_tns.rpt
 }
 
