@@ -82,4 +82,22 @@ at speed), and every port has a delay of 40 % of its clock's period on the outsi
 Results
 -------
 
-No complete run is recorded yet.
+No timed netlist of edge-application exists yet. What was run, and what was not:
+
+* ``make synth`` with the flow's settings as committed (ABC speed script): the slang front end
+  and coarse synthesis took about 20 minutes; the ABC mapping of the flattened core was then
+  stopped by the operating system's out-of-memory killer after 60 minutes, with Yosys at about
+  2 GB, on a 24 GB machine shared with other builds.
+* ``make synth ABC_AREA=1`` (the flow's lighter area script, tried to get a netlist in the time
+  available): ABC was stopped the same way after 16 minutes, at 7 GB.
+
+So the cell count, the slack per clock and the worst paths of the core are not measured. The
+timing step and the summary script were run on ``wk_axi_cdc`` synthesized alone (area script,
+1 ns port budgets on the core side, 2 ns on the AXI side, the SDC's crossing exceptions with
+its instance prefix removed): 16,123 cells, no failing endpoint in either clock or in the
+crossings (worst crossing slack +1,269 ps), and all 490 paths between the clocks listed fall
+into OpenSTA's ``path delay`` group, that is, none is timed without an exception; hold is not
+timed on them. A run needs a machine with well over 8 GB free for ABC. No RTL change for timing was
+made: without a timed netlist of the whole core none of the four unit-boundary paths known to
+fail when their units are timed as their own tops (with 1 ns port budgets) was shown to fail
+in the core.
