@@ -58,10 +58,13 @@ Arbitration and flow
 --------------------
 
 Read requests: the device read, the walkers, the D-cache and the I-cache requests go to a
-round-robin arbiter (``wk_arb_rr``); the winner is loaded into the AR output register when that
-register is empty or is being taken in the same cycle, so one AR leaves per core cycle. The
-grant is the requester's ready. A request's per-ID state (beat counter, byte offset) is loaded
-with it.
+round-robin arbiter (``wk_arb_rr``); the winner is written into the AR FIFO of the crossing
+in the cycle of its grant when the FIFO has room (the FIFO's entry is the AR register: its
+ready depends only on its own pointers, and it keeps ARVALID and the payload stable on the AXI
+side), so one AR leaves per core cycle and a line read reaches the FIFO in the cycle it is
+presented. While the FIFO is full the offer toward it may change to a requester nearer the
+arbiter's pointer; every requester holds its request until accepted. The grant is the
+requester's ready. A request's per-ID state (beat counter, byte offset) is loaded with it.
 
 Write requests: one write engine takes either a write-back or a device write (round-robin
 between the two). It loads the AW output register in its first cycle and sends the W beats
@@ -112,9 +115,11 @@ transactions outstanding at a reset of either domain are lost.
 Timing at 2.5 ns
 ----------------
 
-Every output of ``wk_biu`` toward the caches and toward the crossing is a register. The
-longest core-clock paths are the read arbiter (four to five requesters, one level of
-round-robin select) into the AR output register, and the R routing: the registered beat's ID
+Every output of ``wk_biu`` toward the caches and toward the crossing is a register, except the
+AR offer, which is the arbiter's output into the crossing FIFO's entry registers. The longest
+core-clock paths are the read arbiter (four to five requesters, one level of round-robin
+select, from the requesters' registered requests) into the AR FIFO entries and write pointer,
+and the R routing: the registered beat's ID
 decode selecting one of a few destination valids. The device write lane placement is a 16-way
 byte shift of a 64-bit value, under 1 ns.
 

@@ -3,7 +3,7 @@ L1 data cache
 
 The L1 data cache (``rtl/dcache``, top ``wk_dcache``) serves the load-store unit: one access
 per cycle in the memory pipeline (M2 array read, M3 compare), line fills from the bus
-interface, write-backs, and a clean engine. It runs on ``clk_i`` with the synchronized
+interface, write-backs, a stream prefetcher and a clean engine. It runs on ``clk_i`` with the synchronized
 active-low reset ``rst_ni``. Sizes are parameters that default from ``wk_cfg_pkg`` and are
 checked at elaboration. The LSU side of every interface is described in the load-store unit
 section; this section gives the cache's own rules, enough to write a reference model of it.
@@ -22,14 +22,18 @@ sets               128 (index VA[12:6])       32 (index VA[10:6])
 synonym bits       1 (VA[12])                 none
 tag                PA[55:12], 44 bits         PA[55:11], 45 bits
 data               8 banks of 512 x 64 bits   8 banks of 64 x 64 bits (flops)
-tag array          4 x (128 x 44)             2 x (32 x 45) (flops)
+tag array          4 x 2 x (64 x 44), banks   2 x (32 x 45) (flops)
+                   by the synonym bit
 MSHRs              4                          1
 write-back buffer  2 lines                    2 lines
+stream prefetcher  4 streams, 8 lines ahead   4 streams, 8 lines ahead
 ================== ========================== ==========================================
 
 Lines are 64 bytes, write-back, write-allocate, tree pseudo-LRU. Parameters: ``BYTES``
 (``DCACHE_BYTES``), ``WAYS`` (``DCACHE_WAYS``), ``MSHRS`` (``DCACHE_MSHRS``), ``WBB``
-(``WBB_ENTRIES``). Elaboration checks: ``BYTES`` and ``WAYS`` powers of two, ``WAYS`` from 2 to
+(``WBB_ENTRIES``), ``PF_STREAMS`` (streams the prefetcher tracks, 1 to 8, default 4) and
+``PF_DIST`` (lines a prefetch runs ahead of the stream's last demand line, 1 to 16, default
+8). Elaboration checks: ``BYTES`` and ``WAYS`` powers of two, ``WAYS`` from 2 to
 8, at most one synonym bit (``BYTES / WAYS`` at most 8 KiB), ``MSHRS`` from 1 to
 ``min(WAYS, 4)`` (the read ID space has four D-cache IDs, and every MSHR of one set must find
 its own victim way), ``WBB`` from 1 to 2, and every value equal to the ``wk_cfg_pkg`` value
@@ -38,20 +42,27 @@ that sizes the shared types.
 VIPT. The set index is taken from the virtual address. Index bits above the page offset
 (edge: VA[12]) are *synonym bits*: one physical line could sit in two sets. The tag holds every
 physical address bit from bit 12 (or from the top index bit, if lower) upward, so a tag
-compare against the physical address is exact whichever set the line sits in. A fill probes
-the other synonym set and evicts a copy of the same physical line (alias probe), so a physical
-line is cached at most once.
+compare against the physical address is exact whichever set the line sits in. Every access
+reads the tags of its set and of the other synonym set (the *alias set*) in M2, and a miss
+that finds its line in the alias set at M3 evicts that copy before it fetches the line (alias
+check), so a physical line is cached at most once.
 
 Arrays
 ~~~~~~
 
-* **Tags in RAM**: one ``wk_ram_1p`` per way (``SETS`` x tag bits). RAM rather than flops
+* **Tags in RAM**: ``wk_ram_1p`` per way (``SETS`` x tag bits). RAM rather than flops
   because the edge tag array is 22.5 Kbit, about five times the area as flops, and every tag
   access already goes through one pipeline slot per cycle (M2), so a single port suffices;
   the sensor-gateway arrays are small enough that the wrapper builds them from flops anyway.
-* **Valid, dirty and pseudo-LRU bits in flops** (``SETS`` x ``WAYS`` each, ``WAYS-1`` tree bits
-  per set), read at M3 with the current state, so a change at the end of one cycle is seen by
-  the access in M3 in the next.
+  With a synonym bit each way's tags are two RAMs of ``SETS/2`` words, one per value of the
+  synonym bit, both read at the same address (the index bits below the synonym bit) in every
+  M2 read: one returns the set's tags, the other the alias set's; the registered synonym bit
+  selects at M3. An install writes the bank of its set only. The same bits as one RAM per way;
+  every read reads both halves, which is the price of an alias check without an extra slot.
+* **Valid, dirty, prefetched and pseudo-LRU bits in flops** (``SETS`` x ``WAYS`` each,
+  ``WAYS-1`` tree bits per set), read at M3 with the current state (valid bits of the set and of
+  the alias set), so a change at the end of one cycle is seen by the access in M3 in the next.
+  The prefetched bit marks a line a prefetch brought that no demand access has used yet.
 * **Data**: eight ``wk_ram_1p`` banks of 64-bit words without write mask (edge-application:
   each 512 x 64 as two ``fakeram_256x64`` macros). Word *k* (address
   bits [5:3]) of way *w* lives in bank *k* XOR *w*, at bank address {set, *w*}. A load reads
@@ -66,22 +77,25 @@ Pipeline
 stage        work in the cycle
 ============ ==============================================================================
 M1           slot arbitration: one access is granted the M2 slot (internal ops first, then
-             the LSU request); the request is registered into M2
-M2           tag RAM read of every way (or the tag write of an install); data bank reads;
-             per-bank arbitration against the write buffer and the fill writes; the LSU
-             drives the physical address and the kill for its access
-M3           tag compare with the M2 physical address, valid bits, hit way; way select of the
-             data (one AND-OR over the banks, select = hit way rotated by the word index);
-             MSHR match; outcome; MSHR allocation and victim choice; valid, dirty and
-             pseudo-LRU updates; store merge into the write buffer; AMO operands registered
+             a prefetch, then the LSU request); the request is registered into M2
+M2           tag RAM read of every way of the set and of the alias set (or the tag write of
+             an install); data bank reads; per-bank arbitration against the write buffer and
+             the fill writes; the LSU drives the physical address and the kill for its access
+M3           tag compare with the M2 physical address (own set and alias set), valid bits,
+             hit way; way select of the data (one AND-OR over the banks, select = hit way
+             rotated by the word index); MSHR match; write-back-buffer match; outcome; MSHR
+             allocation and victim choice (a clean victim is invalidated here); valid, dirty,
+             prefetched and pseudo-LRU updates; store merge into the write buffer; AMO operands
+             registered
 M4           AMO only: the AMO ALU computes the new value into the write buffer
 write buffer one entry (set, way, word, 64-bit word): written into its bank in the first
              cycle its bank is free of the M2 read, or when it waited a cycle (then it wins)
 ============ ==============================================================================
 
-Slot arbitration (M1, fixed priority): install, alias probe, eviction, clean read, LSU. The
+Slot arbitration (M1, fixed priority): install, eviction, clean read, prefetch, LSU. The
 grant to the LSU, ``lsu_dc_req_gnt_o``, depends only on the cache's registered state, not on
-the request. Eviction and clean reads are granted only when no store write or AMO is in M2,
+the request (the prefetcher's request is registered state too). A prefetch takes a slot only
+when it can take an MSHR, at most one every three cycles, about one per line of a stream. Eviction and clean reads are granted only when no store write or AMO is in M2,
 M3, M4 or the write buffer (the line read must include every accepted write), when no other
 eviction or clean read is in M2 or M3, and when the write-back buffer has a free entry.
 
@@ -205,48 +219,152 @@ allocated it), set (with its synonym bits), victim way, privilege, the steps bel
 to a line that an MSHR holds is a secondary miss and only waits (loads in the LQ, stores in the
 SQ); MSHRs merge without limit.
 
-Allocation (M3 of the miss): the lowest free MSHR. Victim: the first invalid way of the set
-not reserved by another MSHR of the same set, else the pseudo-LRU way, else (reserved) the
-first way not reserved. An invalid victim needs no eviction. ``EVT_DCACHE_MISS`` pulses on
-``dc_csr_events_o`` for each allocation.
+Allocation (M3 of the miss, or of a prefetch): the lowest free MSHR. Victim: the first
+invalid way of the set not reserved by another MSHR of the same set, else the pseudo-LRU way,
+else (reserved) the first way not reserved. An invalid victim needs no eviction; a valid clean
+victim is invalidated at the allocation (an accepted write sets the dirty bit at its own M3,
+so no write can still dirty it, and an access behind this one sees the way invalid at its
+M3); only a dirty victim needs the eviction op. ``EVT_DCACHE_MISS`` pulses on
+``dc_csr_events_o`` for each demand allocation, ``EVT_DC_PF_ISSUE`` for each prefetch
+allocation.
 
-Steps of an MSHR, each an op through the M2 slot where it needs the arrays:
+The M3 of the allocation also knows whether the alias set holds the line (alias check, from
+the M2 read of both banks) and whether the write-back buffer holds it (its duplicate-line
+compare serves the M3 line when the M3 op is not an eviction). No other op can put the line
+into the alias set or the write-back buffer while the MSHR holds it: only its MSHR installs the
+line, and the alias copy, which is not there, is the only source of a push of that line. Steps
+of an MSHR, each an op through the M2 slot where it needs the arrays:
 
-1. **Alias probe** (synonym bits only): read the tags of the other synonym set and compare
-   with the line. If a valid way matches, 2. evicts it (the *alias eviction*).
+1. **Alias eviction** (the alias set held the line at M3): step 2 for the alias way, with
+   the tag checked again at its M3.
 2. **Eviction** of a given set and way: read the tag and the whole line (eight banks) in M2;
    at M3, if the way is valid (for an alias eviction: and still holds the MSHR's line): a dirty
-   line goes to the write-back buffer, and the way is invalidated. If the write-back buffer already holds that line (a previous write-back still
-   on the bus), the eviction is answered retry and done again later, so the buffer never holds
-   two copies of a line.
-3. **Write-back buffer check** (after 1 and 2): if the write-back buffer holds the line, its
-   data is copied into the line buffer (all beats arrived, no error; reported as fill events)
-   and no bus read is made.
+   line goes to the write-back buffer, and the way is invalidated. If the write-back buffer
+   already holds that line (a previous write-back still on the bus), the eviction is answered
+   retry and done again later, so the buffer never holds two copies of a line.
+3. **Write-back buffer copy** (after 1, or when M3 found the line there): if the write-back
+   buffer holds the line, its data is copied into the line buffer (all beats arrived, no
+   error; reported as fill events) and no bus read is made.
 4. **Line read**: ``dc_biu_rd_valid_o`` with ``wk_line_rd_req_t`` (``paddr`` the critical
    address, ``mshr`` the MSHR index, ``instr`` 0, ``priv``); valid/ready, the payload held until
-   accepted. Beats arrive on ``biu_dc_rd_valid_i``/``biu_dc_rd_beat_i`` (no ready; critical
+   accepted. An allocation that needs neither 1 nor 3 presents its read from the next cycle
+   (the request register is loaded at the allocation edge, behind any MSHR already waiting to
+   present). Beats arrive on ``biu_dc_rd_valid_i``/``biu_dc_rd_beat_i`` (no ready; critical
    beat first, then wrapping). At the 2:1 clock ratio of the integration spec a beat comes at
    most every second cycle, but the cache takes a beat in every cycle: back-to-back beats occur
    after a stall of the crossing and when the AXI clock is faster.
-5. **Victim eviction** (step 2 for the victim), any time after allocation; one op of an MSHR
-   is in flight at a time, 1 to 3 before 5.
-6. **Fill writes**: each arrived beat is written into the victim way (two banks) once the
-   victim is evicted and no beat of the line had an error; one beat per cycle over all MSHRs.
+5. **Victim eviction** (step 2 for a dirty victim), any time after allocation; one op of an
+   MSHR is in flight at a time, 1 before 5.
+6. **Fill writes**: each beat is written into the victim way (two banks) once the victim is
+   evicted and no beat of the line had an error; one beat per cycle over all MSHRs, the
+   oldest arrived beat first; when no arrived beat waits, the bus beat of the cycle is written
+   in its arrival cycle.
 7. **Install** when all four beats are written and reported: an M2 op writes the tag, sets
-   valid, makes the way most recent, and frees the MSHR (free pulse) in that cycle (the way
-   was invalid, so its dirty bit is clear). A line
-   with an error beat is never written or installed: the MSHR is freed (free pulse with
-   error) once all four beats have arrived and no op of it is in flight.
+   valid, sets the prefetched bit if a prefetch allocated the MSHR and no demand access has
+   matched it, makes the way most recent, and frees the MSHR (free pulse) in that cycle (the
+   way was invalid, so its dirty bit is clear). A line with an error beat is never written or
+   installed: the MSHR is freed (free pulse with error) once all four beats have arrived and no
+   op of it is in flight.
 
-The alias eviction precedes the write-back buffer check, and only an MSHR for a line
-installs that line, so the check sees every dirty copy: a fill never reads stale data from
-memory.
+The alias eviction precedes the write-back buffer copy, and only an MSHR for a line installs
+that line, so the copy sees every dirty copy: a fill never reads stale data from memory.
 
 Errors: ``err`` on a beat is passed on with its fill event; a load waiting for that beat takes
 an access fault (the LSU), a load whose beat arrived without error gets its data, stores and
 AMOs waiting on the MSHR see the free pulse with error. Nothing of the line is installed. A
 write-back error (``biu_dc_wr_rsp_i.err``) is recorded by the bus interface; the cache frees
 the entry as for a good response.
+
+Stream prefetcher
+-----------------
+
+``wk_dc_pf`` tracks ``PF_STREAMS`` streams of sequential lines inside one 4 KiB page each and
+fills free MSHRs ahead of demand. It is enabled by ``wkctrl.STREAM_PREFETCH``
+(``csr_dc_pf_en_i``, reset on); disabled, it offers nothing and drops every stream.
+
+Training. Each M3 demand access (a load or store probe not answered ``DC_RETRY``) that
+missed the cache, or hit a line still marked prefetched, is registered and applied in the
+next cycle with its line, its synonym bit and its privilege. The lowest stream that explains
+it trains: the same line as the stream's last demand line (no change); for a stream without
+a direction, the next or the previous line (the direction is set: ascending or descending);
+for a stream with a direction, a line up to ``2 * PF_DIST`` lines ahead of its last demand
+line in that direction (the last line moves there, and the next line to prefetch stays
+ahead of it); for a stream that reached the end of its page (last line within ``PF_DIST`` of
+the end), the first line of the following page (the last line of the previous page,
+descending), which moves the stream to that page: demand crossed the boundary, the
+prefetcher never does. A miss that no stream explains and no MSHR holds allocates a stream
+(round robin) with no direction.
+
+Issue. A stream with a direction offers its next line while that line is inside its page and
+at most ``PF_DIST`` lines ahead of the last demand line, no prefetch op is in flight, no clean
+is requested, and an MSHR can be taken at M3 (below; the count includes the MSHR the install
+in M2 frees at this edge). The op goes through the M2 slot above the LSU: M2 reads the tags
+of the line's set and alias set, M3 drops it when either holds the line or an MSHR holds it
+(the stream moves on), else allocates an MSHR for it with the stream's privilege and the
+first beat of its walk as critical address (offset 0 ascending, 0x30 descending); the line is
+then fetched like a demand miss. Without an MSHR at M3 the stream offers the line again.
+
+The last free MSHR. A prefetch takes the last free MSHR only while no demand miss waits for
+one: from a demand access answered ``DC_FULL`` until the next demand allocation, or until an
+MSHR has been free for 8 cycles without one (the refused access went elsewhere: flushed, or
+it found its line brought meanwhile; the LSU offers a refused access again within a few
+cycles of ``dc_lsu_mshr_avail_o``), a prefetch leaves one MSHR free. With one MSHR
+(sensor-gateway) a prefetch therefore takes the only MSHR only while no demand miss waits.
+
+Use. The first demand access to a line a prefetch brought counts ``EVT_DC_PF_HIT``: a hit on
+a way marked prefetched (the mark is cleared), or a match on an MSHR a prefetch allocated that
+no demand access had matched (the MSHR is marked as demanded, so its install does not mark
+the line). A demand access that matches a prefetch MSHR waits for its beats like any
+secondary miss; a prefetch never changes a value: it only brings a line as a demand miss
+would, and a fill error on a prefetched line is seen only by demand accesses that match it
+(they would have fetched the same line with the same error).
+
+Timing. The stream table (4 x about 60 bits of flops) and the offer are registered state; the
+offer's selection is a priority encoder over four comparisons of 7-bit offsets; training
+compares the registered demand line with each stream's page (44 bits), its page plus and
+minus one (two 44-bit incrementers on the registered line) and 7-bit offsets. No path crosses
+M3 except the allocation enable of the prefetch op, which joins the demand allocation's.
+
+MSHR occupancy
+--------------
+
+``dc_csr_occ_o`` (``wk_evt_count_t``, ``EVT_OCC_W`` = 3 bits) is the number of valid read
+MSHRs at the start of the cycle (registered state, a four-input population count);
+``EVT_DC_MSHR_OCC`` in ``dc_csr_events_o`` is set when it is non-zero. The core carries the
+count to the CSR file; an hpm counter selecting event 17 adds it each cycle, so the mean
+misses in flight over a span are the counter's increase over the cycles.
+
+Cycles an MSHR is held on a streaming read (core cycles, AXI clock at half the core clock,
+the line read at once, a clean or invalid victim), by construction of the RTL:
+
+================================================ ======= ===================================
+step                                             cycles  where
+================================================ ======= ===================================
+allocation at M3 to the line read presented      1       request register loaded at the
+                                                         allocation edge
+read presented to written into the AR FIFO       0       granted and written in the same
+                                                         cycle (no AR register)
+AR FIFO write to the AR handshake at the port    4 to 6  write pointer through two AXI-clock
+                                                         synchronizer flops, then ARVALID
+AR handshake to the last R beat (``lat8``)       22      8 AXI cycles to the first beat,
+                                                         three more beats
+last R beat at the port to its fill event        3 to 4  R FIFO (two core-clock synchronizer
+                                                         flops) and the R register
+fill event of the last beat to its fill write    0       written in its arrival cycle
+fill write to the free pulse                     2       install offered the next cycle, in
+                                                         M2 the cycle after
+free to the next allocation by a prefetch        2       prefetch granted while the install
+                                                         is in M2, allocated at its M3
+================================================ ======= ===================================
+
+In the core (without the two crossings and the memory) an MSHR spends 5 cycles per line
+(allocation to read, last beat to free, free to allocation), against 14 before these changes
+(6 from allocation to the read handshake through an alias-probe op and the write-back
+buffer check, 1 in the bus interface's AR register, 3 from the last beat to the free, 4 to the
+next demand allocation); with the crossings about 13 of an MSHR's about 38 cycles per line
+are spent outside the memory. Four MSHRs turning over every 38 cycles carry one line per
+9.5 cycles, 84 % of the R channel. The unit test's trace of its streaming phase shows 2 to 3
+cycles from a free pulse to the prefetch allocation of the same MSHR.
 
 Write-back buffer
 -----------------
@@ -304,8 +422,13 @@ port                            dir   meaning
 ``dc_biu_wr_valid_o``           out   write-back ``dc_biu_wr_req_o`` (``wk_line_wr_req_t``)
 ``dc_biu_wr_ready_i``           in    write-back accepted
 ``biu_dc_wr_valid_i``           in    write-back response ``biu_dc_wr_rsp_i``
-``dc_csr_events_o``             out   ``wk_events_t``: ``EVT_DCACHE_MISS``
-``dc_pmu_busy_o``               out   an MSHR, write-back entry or clean is active
+``csr_dc_pf_en_i``              in    stream prefetcher enable (``wkctrl``)
+``dc_csr_events_o``             out   ``wk_events_t``: ``EVT_DCACHE_MISS``,
+                                      ``EVT_DC_PF_ISSUE``, ``EVT_DC_PF_HIT``,
+                                      ``EVT_DC_MSHR_OCC``
+``dc_csr_occ_o``                out   busy read MSHRs (count of ``EVT_DC_MSHR_OCC``)
+``dc_pmu_busy_o``               out   an MSHR, write-back entry, clean or prefetch op is
+                                      active
 =============================== ===== ===================================================
 
 The request, response and event types are in ``wk_dc_pkg`` (``rtl/dcache/wk_dc_pkg.sv``).
@@ -324,9 +447,12 @@ Bound checkers in ``dv/assertions/dcache`` (``wk_dcache_bind.sv``):
 * ``wk_dc_mshr_sva``: no two valid MSHRs hold the same line; an allocation takes a free MSHR
   for a line no MSHR holds; a fill beat only for an MSHR that sent its read, each beat once;
   the line read request holds its payload until accepted; one internal op granted at a time.
+  (The alias probe op is gone: the alias check is part of every M3 compare.)
 * ``wk_dc_wbb_sva``: no two write-back entries hold the same line; a push only into a free
   buffer without a copy of its line; the write-back request holds its payload until accepted;
   a response only for an entry that was sent.
+* ``wk_dc_pf_sva``: a prefetch grant only for an offer, one op in flight, its M3 result
+  exactly two cycles after the grant, no offer while disabled, known control state.
 * ``wk_dcache_sva``: ``dc_lsu_rsp_m3_o.valid`` exactly two cycles after a grant that was not
   killed in M2; the write buffer and a fill write never write the same bank in a cycle; clean
   done only while requested; control outputs never unknown.
@@ -334,11 +460,19 @@ Bound checkers in ``dv/assertions/dcache`` (``wk_dcache_bind.sv``):
 Known limitations
 -----------------
 
-* The alias probe and alias eviction are built but cannot be exercised through the LSU until
+* The alias check and alias eviction are built but cannot be exercised through the LSU until
   translation exists: in Bare mode the virtual index bit equals the physical one, so a line
   never sits in its other synonym set. A test of the cache alone can drive ``vidx`` and the
   physical address independently.
-* The stream prefetcher of the architecture is not built, nor the page-table walker's probe
-  port (``mmu_dc_probe_*``).
+* The page-table walker's probe port (``mmu_dc_probe_*``) is not built; it would take an M2
+  slot like the prefetch op (below the internal ops) and use the same M3 compare.
+* Streaming reads with every double word loaded reach 74 % of the R channel at a first-beat
+  latency of 8 AXI cycles in the unit test, not 80 %: each line costs the access pipeline,
+  besides its eight loads, an install op, a prefetch op and the loads that fill writes preempt
+  (an aged fill write wins its bank), so the slot, not the MSHRs, limits the stream (3.26 MSHRs
+  busy on average). A prefetch can reach the bus only through a tag lookup in the slot.
+* A prefetch reads lines the program has not asked for: it stays in the page of a demand
+  access and is cacheable there, but a PMP rule narrower than a page is not checked for it
+  (the load-store unit checks every demand access).
 * A committed store whose line is refetched at drain time and whose fill then fails keeps
   retrying: the store is never dropped, but a line whose fills fail forever blocks the SQ.

@@ -68,8 +68,17 @@ AXI4 memory agent
   gaps. Responses of different IDs leave in any order, responses of one ID in request order.
   Profiles (``+axi_profile``): ``fast`` (always ready, latency 0 to 2), ``default`` (ready
   70 %, gaps 20 %, latency 2 to 20), ``slow`` (40 %, 40 %, 10 to 80), ``stress`` (30 %, 50 %,
-  0 to 150, read beats of different IDs interleaved); ``+axi_ready_pct``, ``+axi_gap_pct``,
-  ``+axi_lat_min``, ``+axi_lat_max``, ``+axi_interleave`` override single values.
+  0 to 150, read beats of different IDs interleaved), ``lat8`` (always ready, no gaps, a
+  fixed read latency: the first R beat of every read is handshaken exactly 8 AXI cycles after
+  its AR handshake, the other beats of the burst back to back; internally latency 7, since a
+  read whose AR handshake is at edge *c* drives its first beat after edge *c* + latency);
+  ``+axi_ready_pct``, ``+axi_gap_pct``, ``+axi_lat_min``, ``+axi_lat_max``,
+  ``+axi_interleave`` override single values.
+* Performance targets: with ``+perf_judge`` the agent reads every console line of the form
+  ``PERF <name> <value> <unit> target <t>`` (printed by ``wk_report`` in the programs, the
+  target typed into the program from the requirements) and counts a value below a non-zero
+  target, or a line it cannot read; the testbench then fails the test. Only the runs that
+  measure a requirement under its stated conditions pass it (``top_edge_perf_stream``).
 * Bursts: INCR, WRAP and FIXED; narrow transfers with strobes (device accesses).
 * Errors by address: ``+axi_slverr`` and ``+axi_decerr`` give inclusive hexadecimal windows
   (``lo-hi,...``, 4 KiB aligned). Defaults: SLVERR 0xF000_0000 to 0xF000_FFFF; DECERR
@@ -245,5 +254,5 @@ is ``top_<edge|sensor>_<program>`` plus ``axi_stress_ldst``, ``axi_stress_mem``,
 in ``<dir>/top_<cfg>_<test>/``. Plusargs: ``+elf``, ``+seed``, ``+isa``, ``+axi_profile`` and
 the single AXI knobs, ``+axi_slverr``, ``+axi_decerr``, ``+reset_at``, ``+max_cycles``,
 ``+max_idle``, ``+time_div``, ``+qch_req_at``, ``+qch_hold``, ``+qch_timeout``,
-``+retire_log``, ``+spike_log``, ``+allow_bus_error``. Coverage: build with
+``+retire_log``, ``+spike_log``, ``+allow_bus_error``, ``+perf_judge``. Coverage: build with
 ``--coverage-user`` (Verilator writes ``coverage.dat``).

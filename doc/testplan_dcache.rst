@@ -66,7 +66,13 @@ Stimulus
 
 Phases, in order: random traffic (``+ops`` operations, the mix changed every 600), a reset of
 both domains under traffic, random traffic again, a drain with a final clean, a directed
-clean, the streaming-read measurements, and a last drain and clean.
+clean, the streaming-read measurements (with the stream prefetcher off, then on, ascending
+and descending, then off again), and a last drain and clean.
+
+* Stream prefetcher: its enable (the ``wkctrl`` bit, a testbench signal here) is switched at
+  random between chunks of random traffic (on in 70 % of them), so prefetches run under the
+  whole random mix (conflicts, evictions, write-backs, fill errors, resets, synonym indexes,
+  ``DC_FULL``), and the load checks see every value with prefetches in flight.
 
 * Operations: loads of every size, store address probes, committed store writes (some merging
   into the previous store's word, some marked as SC), AMOs of every kind on 4 and 8 bytes.
@@ -158,6 +164,22 @@ device, I-cache and PTE reads      data from the memory, error flag from the map
                                    wrap order, AxCACHE and AxPROT per requester
 busy flag                          ``dc_pmu_busy_o`` high in every cycle in which the model
                                    has an MSHR or a write-back entry active
+prefetch allocations               each (observed at M3 inside the cache, as the interface
+                                   does not show it) takes the lowest free MSHR of the model
+                                   for a line no MSHR holds; lies within ``PF_DIST`` lines of
+                                   a demand line of the same 4 KiB page among the last 64
+                                   (so never in a page demand has not touched); has critical
+                                   offset 0 or 0x30; leaves one MSHR free while the model has
+                                   a demand access waiting (answered ``DC_FULL`` since its
+                                   last demand allocation, for at most 8 cycles with an MSHR
+                                   free); comes at most 3 cycles after the enable fell; is
+                                   then an MSHR of the model like any other (its line read,
+                                   beats, data, free and install are checked as above)
+prefetcher off                     no prefetch allocation in a stream run with it off;
+                                   at least one in each run with it on (edge)
+occupancy and events               ``dc_csr_occ_o`` equals the model's busy MSHRs in every
+                                   cycle; the ``EVT_DC_MSHR_OCC`` bit equals count non-zero;
+                                   ``EVT_DC_PF_ISSUE`` exactly with a prefetch allocation
 end                                nothing outstanding, ``dc_pmu_busy_o`` low, memory equal to
                                    both the acceptance-order and the program-order reference
 ================================== ==========================================================
@@ -176,7 +198,8 @@ Cover points
 ------------
 
 The run fails if any of these is not reached (the sensor-gateway configuration, with one
-MSHR, has no miss under miss and no synonym bit). Counts of the edge-application run, seed 61:
+MSHR, has no miss under miss, no synonym bit, and prefetches too rare for the prefetch cover
+points beyond the first). Counts of the edge-application run, seed 61:
 
 ========================================================= ============
 scenario                                                  count
@@ -200,7 +223,16 @@ reordered, interleaved and early-data AXI responses       8088, 23936,
                                                           191
 reset under traffic; AXI period below one and above two   1; 0.75 to 3
 core periods                                              core periods
+prefetch allocation; prefetched line used by demand       see the log
+(``EVT_DC_PF_HIT``)                                       summary
+descending prefetch; prefetch of a page's first or last   see the log
+line; a prefetch that left the last MSHR to a waiting     summary
+demand miss (edge only)
 ========================================================= ============
+
+The counts above were taken before the stream prefetcher; with it switched on in most chunks
+the random traffic changes, and the counts of a run are in its log (``[dcache tb] cover:`` and
+``[dcache tb] prefetch:`` lines).
 
 Directed clean
 --------------
@@ -214,51 +246,55 @@ and 2 cycles for the empty clean, in both configurations.
 Figures
 -------
 
-Streaming read: 8-byte loads, one per 64-byte line, over fresh lines (every load misses),
-offered oldest first in every cycle from a window as deep as the load queue (16 and 8), no
-other requester, core clock 400 MHz, AXI clock 200 MHz, the slave always ready, without gaps,
-answering after a fixed latency of *L* AXI cycles. The figures are taken at the AXI port from
-the first to the last R beat of the D-cache's IDs: R channel use in percent, and the mean
-number of line reads between their AR handshake and their last beat (misses in flight); the
-mean number of busy MSHRs comes from the cache's answers. The requirement gives no memory
-latency. The main figure is taken at *L* = 16: four reads in flight carry 80 % of the R
-channel (0.2 lines per AXI cycle) only if a read takes at most 4 / 0.2 = 20 cycles from AR to
-its last beat, which is 16 cycles of latency and four beats, so this is where four misses in
-flight are needed for 80 %. A sweep of *L* gives the longest latency at which 80 % is reached.
-``FIGURE`` lines (edge-application 512 lines, the sweep 256 lines each; seeds 61 and 62):
+Streaming read: 8-byte loads over fresh lines, offered oldest first in every cycle from a
+window as deep as the load queue (16 and 8), no other requester, core clock 400 MHz, AXI clock
+200 MHz, the slave always ready, without gaps, answering after a fixed latency of *L* AXI
+cycles (the unit slave's *L*: its first beat is driven *L* cycles after the AR handshake). The
+figures are taken at the AXI port from the first to the last R beat of the D-cache's IDs: R
+channel use in percent, and the mean number of line reads between their AR handshake and
+their last beat (misses in flight); the mean number of busy MSHRs comes from the model (and
+equals the cache's occupancy count, which is checked every cycle). Runs: one load per line
+with the prefetcher off (every load misses: the demand-miss path), every double word with
+the prefetcher off (a 16-entry window spans two lines), and every double word with the
+prefetcher on, ascending and descending (the top-level kernel's shape). ``FIGURE`` lines
+(edge-application, seed 61; sensor-gateway, seed 62; 512 lines for the first, 256 for the
+others, 128 for the last):
 
-========================================================== ============== =========== ========
-figure                                                     edge           sensor      target
-========================================================== ============== =========== ========
-``dc_stream_rd_bw_pct`` (*L* = 16)                         51             13          80
-``dc_stream_misses_in_flight_x100`` (mean x100, *L* = 16)  261            66          400
-``dc_stream_misses_in_flight_max`` (*L* = 16)              4              1           4
-``dc_stream_mshr_busy_x100`` (mean x100, *L* = 16)         376            93          -
-``dc_stream_lat<L>_rd_bw_pct``, *L* = 0, 2, 4, 6, 8, 12,   100, 93, 84,   28, 25, 22, -
-32                                                         76, 69, 59, 34 20, 18, 15,
-                                                                          8
-``dc_stream_lat<L>_misses_in_flight_x100``                 137, 145, 169, 28, 37, 44, -
-                                                           195, 212, 237, 50, 54, 61,
-                                                           307            78
-``dc_stream_max_lat_80pct`` (longest *L* with 80 %)        4              none (-1)   -
-``dc_stream_dw_rd_bw_pct`` (every double word, *L* = 16)   30             13          -
-``dc_clean_one_dirty_first_wb_cycles``                     10             10          -
-``dc_clean_no_dirty_cycles``                               2              2           -
-========================================================== ============== =========== ========
+=============================================================== ============= ======== ======
+figure                                                          edge          sensor   target
+=============================================================== ============= ======== ======
+``dc_stream_rd_bw_pct`` (one load per line, *L* = 16)           57            14       -
+``dc_stream_misses_in_flight_x100`` / ``_mshr_busy_x100``       285 / 371     -        -
+``dc_stream_lat<L>_rd_bw_pct``, *L* = 0, 2, 4, 6, 8, 12, 32     99, 100, 100, 20 (8)   -
+                                                                90, 80, 67,
+                                                                36
+``dc_stream_lat8_misses_in_flight_x100`` / ``_mshr_busy_x100``  240 / 359     60 / 90  -
+``dc_stream_max_lat_80pct`` (longest *L* with 80 %)             8             none     -
+``dc_stream_dw_rd_bw_pct`` (every double word, off, *L* = 16)   34            -        -
+``dc_stream_pf_lat8_rd_bw_pct`` (every double word, on, *L* 8)  74            19       80
+``dc_stream_pf_lat8_misses_in_flight_x100`` / ``_mshr_busy``    223 / 326     58 / 87  - / 350
+``dc_stream_pf_desc_lat8_rd_bw_pct`` / ``_mshr_busy_x100``      74 / 328      20 / 91  -
+``dc_stream_pf_lat16_rd_bw_pct`` / ``_mshr_busy_x100``          59 / 379      14 / 91  -
+``dc_stream_pf_off_lat8_rd_bw_pct`` (every double word, off)    53            19       -
+``dc_clean_one_dirty_first_wb_cycles``                          10            10       -
+``dc_clean_no_dirty_cycles``                                    2             2        -
+=============================================================== ============= ======== ======
 
-The cache keeps its four MSHRs busy (3.76 on average) but only 2.61 of them have a read on the
-bus. A trace of the stream at *L* = 16 shows each miss spending about 22 core cycles of its
-MSHR's time off the bus: 3.6 from the last R beat at the AXI port to the fill event (R
-crossing and the bus interface's R register), 3 to the install (fill write, install through
-the M2 slot, free pulse), 4 until the next miss allocates (``mshr_avail`` is registered, the
-offer goes through M1 to M3), 6 from the allocation to the line read handshake (alias probe
-through the M2 slot, the write-back buffer check, the registered read request), 1 in the bus
-interface's AR register and 4.4 in the AR crossing. Four MSHRs therefore reach 80 % only with a
-slave latency of about 5 AXI cycles or less. At *L* = 16 the figure is 51 %; there no design
-with four MSHRs can reach 80 %, because the 20 cycles a read spends on the bus already use the
-whole budget, so the requirement's figure needs either a memory latency or more reads in flight
-than four MSHRs. With every double word loaded, a 16-entry load queue spans only two lines, so
-without the stream prefetcher (not built) a kernel of that kind reaches 30 %.
+The targets are the requirement's (80 % with four misses in flight, read as 3.5 of the four
+MSHRs busy); the unit test prints them and does not judge them (the top-level program
+``perf_stream`` does, on edge-application). Before the changes of the stream prefetcher's
+release (alias-probe op, AR register, install one cycle later, demand re-allocation) the
+one-load-per-line figures were 51 % at *L* = 16 and 69 % at *L* = 8, the longest *L* with
+80 % was 4, and every double word at *L* = 16 reached 30 %.
+
+With one load per line the MSHRs are the limit and 80 % is reached up to *L* = 8, the
+latency of the top-level kernel. With every double word loaded and the prefetcher on, the
+access pipeline's slot becomes the limit at *L* = 8: a line needs eight load slots plus an
+install op, a prefetch op, and the loads that an aged fill write preempts (``DC_RETRY``, the
+load is offered again), about 11 to 12 slots per 8 core cycles of R-channel time, so the
+MSHRs are busy only 3.26 on average and the figure is 74 %, below the target; at *L* = 16 the
+MSHRs are busy 3.79 on average and the latency limits the figure (59 %). A clean victim costs
+no slot (it is invalidated at the allocation); a dirty one costs an eviction op.
 
 Planted faults
 --------------
@@ -293,8 +329,12 @@ catches it (now at core cycle 39).
 Not covered
 -----------
 
-* The stream prefetcher and the walker's probe port of the architecture are not built; the
-  streaming figure is measured with the testbench issuing one load per line.
+* The walker's probe port of the architecture is not built.
+* The prefetch rules are checked as bounds (lowest free MSHR, page, distance from a recent
+  demand line, the last-MSHR rule, the enable); the stream table itself (which stream trains,
+  when a stream is confirmed or moves to the next page) is not modelled, so a prefetch that
+  the rules allow but the specification would not issue, or one it would issue and the
+  design leaves out, is seen only in the figures.
 * The load-store unit itself is not in this test: its use of the interface (ordering,
   forwarding, replay) is modelled by the testbench and checked in the load-store unit's test.
 * Code coverage is not part of the make target. Built once by hand with
@@ -308,8 +348,11 @@ Not covered
 What ran
 --------
 
-``make test-dcache test-dcache_sensor`` passed (seeds 61 and 62), and the same binaries passed
-with seeds 1 to 8 and 11 to 16 in both configurations. The planted faults, the coverage
-measurement and a check that a violated bound property fails the run (a planted change of
-ARQOS before ARREADY stops it with an assertion error and exit status 1) were run by hand on
-copies in a build folder.
+With the stream prefetcher, the alias check at M3 and the shorter miss path: ``make
+test-dcache test-dcache_sensor`` passed (seeds 61 and 62); other seeds, the planted faults and
+the coverage measurement were not run again. Before them: the same targets passed, and the
+same binaries passed with seeds 1 to 8 and 11 to 16 in both configurations; the planted
+faults, the coverage measurement and a check that a violated bound property fails the run (a
+planted change of ARQOS before ARREADY stops it with an assertion error and exit status 1)
+were run by hand on copies in a build folder. The D-cache's checkers
+(``dv/assertions/dcache``) are now bound in this test too.

@@ -177,7 +177,15 @@ module wk_dc_pf
   assign sel_line = {page_q[sel], next_q[sel][OffW-1:0]};
   assign sel_vidx = (SetW + OffW)'({syn_q[sel], next_q[sel][OffW-1:0]});
 
-  assign pf_req_o = enable_i && !clean_i && mshr_ok_i && sel_valid && !op_q;
+  // The clean request is registered here so that the offer, and with it the LSU's grant,
+  // depends on the cache's registered state only.
+  logic clean_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) clean_q <= 1'b0;
+    else clean_q <= clean_i;
+  end
+
+  assign pf_req_o = enable_i && !clean_q && mshr_ok_i && sel_valid && !op_q;
   assign pf_tag_o = sel_line[LineAW-1-:TAG_W];
   assign pf_set_o = sel_vidx[SetW-1:0];
   assign pf_crit_o = desc_q[sel] ? 6'h30 : 6'h00;

@@ -56,3 +56,16 @@ bind wk_dc_wbb wk_dc_wbb_sva #(
     .biu_dc_wr_valid_i(biu_dc_wr_valid_i),
     .biu_dc_wr_rsp_i  (biu_dc_wr_rsp_i)
 );
+
+bind wk_dc_pf wk_dc_pf_sva #(
+    .STREAMS(STREAMS)
+) u_wk_dc_pf_sva (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .enable_i (enable_i),
+    .pf_req_o (pf_req_o),
+    .pf_gnt_i (pf_gnt_i),
+    .pf_done_i(pf_done_i),
+    .op_q     (op_q),
+    .v_q      (v_q)
+);

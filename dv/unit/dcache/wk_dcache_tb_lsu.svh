@@ -1125,5 +1125,9 @@ class wk_dcache_tb_lsu;
     $display("[dcache tb]   miss (%0d with every MSHR busy), %0d clean write-backs, %0d store",
              n_hit_all_busy, n_clean_wbs, n_store_behind_amo);
     $display("[dcache tb]   writes right behind an AMO");
+    $display("[dcache tb] prefetch: %0d allocations (%0d descending, %0d at a page end), %0d",
+             n_pf_alloc, n_pf_desc, n_pf_page_end, n_pf_hit_evt);
+    $display("[dcache tb]   used by demand, %0d refused the last MSHR to a waiting demand miss",
+             n_pf_kept_last);
   endfunction
 endclass
