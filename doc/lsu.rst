@@ -629,6 +629,23 @@ the address, the reservation cleared by a flush, the clean started without waiti
 device load performed before the older stores left the SQ (by ``a_dev_after_stores``; the
 value checks alone do not see it).
 
+Top-level programs
+------------------
+
+The programs of the test plan that target this unit, run on both configurations against the
+Spike scoreboard (``make test-top_<cfg>_<program>``):
+
+* ``lsu_order_replay``: 64 iterations of a store whose address waits for a divide and a younger
+  load of the same double word. Ordering replays counted by mhpmcounter3 (event 10): 1 with the
+  load-wait predictor on, 64 with it off, on edge-application and on sensor-gateway.
+* ``lsu_fwd_fault``: four forms of a load forwarded from (or speculating past) a store into the
+  SLVERR window, on eight lines; the store's trap flushes the load every time.
+* ``lsu_store_err``: a store dropped at its drain after a transient refill error; wkbuserr,
+  wkbuserraddr and the interrupt level are checked, and later stores drain.
+* ``rand_alias_1``: the random aliasing stream (late store addresses over 128 bytes).
+* ``perf_ptrchase`` keeps the load-to-use of three cycles (3.000 on edge-application, 2.999 on
+  sensor-gateway, the rounding of the two-run difference).
+
 Known limitations
 -----------------
 
