@@ -58,6 +58,7 @@ module tb_decoder;
     fetch.insn = is_rvc ? expanded : raw;
     fetch.is_rvc = is_rvc;
     fetch.pc_off = wk_fetch_off_t'($urandom);
+    fetch.pc = wk_vaddr_t'({$urandom, $urandom});
     fetch.ftq_idx = wk_ftq_idx_t'($urandom);
     fetch.ftq_last = 1'($urandom);
     fetch.pred_taken = 1'($urandom);
@@ -157,6 +158,7 @@ module tb_decoder;
       // Front-end fields and the encoding come from the fetch instruction.
       e.ftq_idx = fetch.ftq_idx;
       e.pc_off = fetch.pc_off;
+      e.pc_low = fetch.pc[PC_LOW_W:1];
       e.is_rvc = fetch.is_rvc;
       e.ftq_last = fetch.ftq_last;
       e.pred_taken = fetch.pred_taken;
