@@ -154,11 +154,20 @@ Values the core gets from outside the hart are handed to Spike:
   interrupt, so it never takes one earlier than the core; for an interrupt record the line's
   mip bit (MEIP, SEIP, MTIP, MSIP) is raised for that step only, and Spike must then take the
   same interrupt at the same PC (software-set SSIP and STIP stay in Spike's own mip).
-* Reads of cycle, time, instret, the hpmcounters, their M-mode versions, mip and sip: Spike's
-  destination register is overwritten with the core's value after the step.
+* Reads of cycle, time, instret, the hpmcounters, their M-mode versions, mip and sip, and of
+  the bus-error registers ``wkbuserr`` and ``wkbuserraddr`` (their values record AXI
+  responses): Spike's destination register is overwritten with the core's value after the
+  step.
 * Device loads: Spike's device load returns the bytes of the core's loaded value.
-* Custom M-mode CSRs (0x7C0 to 0x7FF), which Spike does not model: Spike steps past the
-  instruction and takes the core's result.
+
+The custom M-mode CSRs, which Spike does not have, are added to the Spike hart's CSR map
+(``wk_spike_hart``, after every reset of the hart): ``wkctrl`` (0x7C0) as a register with
+write mask 0x3F and reset value 0x3F, as ``doc/registers.rst`` defines it, and ``wkbuserr``
+and ``wkbuserraddr`` as registers that read zero and ignore writes (their read values are
+handed over as above). So Spike executes every access to them, its result is compared like
+any other (``wkctrl`` values included), and 0x7C3 to 0x7FF raise the illegal-instruction
+exception in both, as do all of them from S and U mode. No instruction is exempt from the
+comparison.
 
 Handed-over values are marked ``nd`` in the retire log. The first divergence fails the test
 with both records and the last 32 retired records. A reset of the commit unit restarts the

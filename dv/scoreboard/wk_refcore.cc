@@ -120,7 +120,7 @@ bool wk_refcore::produce(wk_retire_rec &rec) {
   hart_->step(ctl, rec);
   uint32_t csr = 0;
   if (!rec.trap && rec.rd_we && wk_insn_is_csr(rec.insn, csr) && csr != 0x344 && csr != 0x144 &&
-      wk_csr_is_nondeterministic(csr)) {
+      !wk_csr_is_custom(csr) && wk_csr_is_nondeterministic(csr)) {
     // A real core's counters differ from Spike's: the record carries another value, still
     // increasing from read to read (at least one cycle passes per record).
     rec.rd_value = now_ * 4 + (rand() % 4);

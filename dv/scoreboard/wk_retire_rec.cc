@@ -57,10 +57,11 @@ bool wk_insn_is_csr(uint32_t insn, uint32_t &csr) {
 }
 
 bool wk_csr_is_nondeterministic(uint32_t csr) {
-  // cycle, time, instret, hpmcounter3..31 and the M-mode counters, mip and sip.
+  // cycle, time, instret, hpmcounter3..31 and the M-mode counters, mip and sip, and the
+  // bus-error status and address (wkbuserr, wkbuserraddr), which record AXI responses.
   if (csr >= 0xC00 && csr <= 0xC1F) return true;
   if (csr >= 0xB00 && csr <= 0xB1F) return true;
-  return csr == 0x344 || csr == 0x144;
+  return csr == 0x344 || csr == 0x144 || csr == 0x7C1 || csr == 0x7C2;
 }
 
 bool wk_csr_is_custom(uint32_t csr) { return csr >= 0x7C0 && csr <= 0x7FF; }

@@ -137,15 +137,8 @@ wk_sb_status wk_scoreboard::retire(uint64_t cycle, const wk_retire_rec &core) {
   wk_retire_rec ref;
   uint32_t csr = 0;
   const bool is_csr = !core.trap && wk_insn_is_csr(core.insn, csr);
-  if (is_csr && wk_csr_is_custom(csr) && hart_->pc() == core.pc) {
-    // Custom M-mode CSRs are not modelled by Spike: take the core's result.
-    ref = core;
-    hart_->skip_insn(4);
-    nondet = true;
-  } else {
-    hart_->step(ctl, ref);
-    if (is_csr && wk_csr_is_nondeterministic(csr) && ref.rd_we) nondet = true;
-  }
+  hart_->step(ctl, ref);
+  if (is_csr && wk_csr_is_nondeterministic(csr) && ref.rd_we) nondet = true;
   dev_value_valid_ = false;
   count_++;
 

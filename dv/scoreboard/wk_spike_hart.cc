@@ -4,6 +4,7 @@
 #include <cstring>
 #include <iostream>
 
+#include "riscv/csrs.h"
 #include "riscv/encoding.h"
 #include "riscv/mmu.h"
 #include "riscv/trap.h"
@@ -13,6 +14,16 @@ namespace {
 constexpr uint64_t kPageBytes = 4096;
 constexpr uint64_t kMemBase = 0x80000000ull;
 constexpr uint64_t kMemBytes = 0x80000000ull;
+
+// Custom M-mode registers of the core (doc/registers.rst): wkctrl with its six enables (reset
+// all ones, bits [63:6] read zero), and the bus-error status and address, whose values come
+// from the bus (the scoreboard hands the core's read value over, see wk_csr_is_nondeterministic)
+// and which software writes only to clear. Addresses 0x7C3 to 0x7FF stay unmapped: Spike
+// raises the illegal-instruction exception, as the core does.
+constexpr reg_t kCsrWkctrl = 0x7C0;
+constexpr reg_t kCsrWkbuserr = 0x7C1;
+constexpr reg_t kCsrWkbuserraddr = 0x7C2;
+constexpr reg_t kWkctrlMask = 0x3F;
 
 // Commit-log key of a CSR write, as Spike forms it (register number << 4 | 4).
 constexpr reg_t csr_key(unsigned csr) { return (static_cast<reg_t>(csr) << 4) | 4; }
@@ -60,7 +71,14 @@ wk_spike_hart::wk_spike_hart(const wk_hart_cfg &cfg, const wk_addr_map &map)
   proc_->set_max_vaddr_bits(39);
   proc_->enable_log_commits();
   proc_->reset();
-  proc_->get_state()->pc = boot_pc_;
+  // After reset: Spike's reset rebuilds the CSR map.
+  state_t *s = proc_->get_state();
+  s->csrmap[kCsrWkctrl] =
+      std::make_shared<masked_csr_t>(proc_.get(), kCsrWkctrl, kWkctrlMask, kWkctrlMask);
+  s->csrmap[kCsrWkbuserr] = std::make_shared<masked_csr_t>(proc_.get(), kCsrWkbuserr, 0, 0);
+  s->csrmap[kCsrWkbuserraddr] =
+      std::make_shared<masked_csr_t>(proc_.get(), kCsrWkbuserraddr, 0, 0);
+  s->pc = boot_pc_;
 }
 
 wk_spike_hart::~wk_spike_hart() {
@@ -138,8 +156,6 @@ void wk_spike_hart::clear_wfi() { proc_->clear_waiting_for_interrupt(); }
 void wk_spike_hart::set_xreg(unsigned rd, uint64_t value) {
   if (rd != 0) proc_->get_state()->XPR.write(rd, value);
 }
-
-void wk_spike_hart::skip_insn(unsigned length) { proc_->get_state()->pc += length; }
 
 void wk_spike_hart::step(const wk_step_ctl &ctl, wk_retire_rec &out) {
   state_t *s = proc_->get_state();

@@ -1,7 +1,7 @@
 // One Spike hart behind the testbench address map, stepped one record at a time.
 // The hart owns a sparse page memory loaded from the ELF image; device addresses are served
 // by hooks (the scoreboard answers device loads with the core's value), error windows raise
-// access faults. step() runs one Spike step and returns it in the retire trace record form.
+// access faults. The core's custom M-mode CSRs are added to Spike's CSR map. step() runs one Spike step and returns it in the retire trace record form.
 #ifndef WK_SPIKE_HART_H
 #define WK_SPIKE_HART_H
 
@@ -43,8 +43,6 @@ class wk_spike_hart : public simif_t {
   void step(const wk_step_ctl &ctl, wk_retire_rec &out);
   // Overwrites an integer register after a step (value handed over from the core).
   void set_xreg(unsigned rd, uint64_t value);
-  // Retires the instruction at pc without executing it (custom CSRs Spike does not model).
-  void skip_insn(unsigned length);
   uint64_t pc() const;
   uint64_t pending_enabled() const;
   uint64_t read_csr(unsigned csr);

@@ -39,7 +39,7 @@ WK_PROGS_PY := $(WK_PYTHON) dv/tests/wk_progs.py
 WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns csr_access \
                trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi \
                trap_fetch trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules \
-               fence_order irq_prio irq_wfi_tw irq_storm
+               fence_order irq_prio irq_wfi_tw irq_storm csr_custom
 WK_PERF := perf_fletcher perf_branch perf_ptrchase perf_l2btb perf_stream
 WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
              rand_mix_1 rand_mix_2
@@ -47,6 +47,14 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM)
 # Programs that run only on the core: they check exact counter values, which the reference
 # core of the scoreboard self-tests deliberately perturbs.
 WK_TOP_ONLY := csr_counters
+# Prediction-unit programs (doc/testplan.rst): figures of the L1-BTB prefetcher, the TAGE-class
+# and the indirect target predictor, measured with the control register wkctrl and the event
+# counters. Each is built twice: <prog>_judged (-DWK_JUDGE) fails below its target and runs on
+# edge-application, the main configuration; <prog> prints only and runs on sensor-gateway and
+# on the reference core. Standalone Spike has no wkctrl, so none is in WK_SPIKE_PROGS.
+WK_PERF_BPU := perf_region perf_tage perf_indirect bpu_hist_repair
+# Directed prediction-unit programs that check event counts: on the core only.
+WK_DIRECTED_BPU := bpu_fencei_pf bpu_jalr_kind bpu_nonbranch
 # Programs that need no testbench device (they run on standalone Spike) ...
 WK_SPIKE_PROGS := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns \
                   csr_access trap_sync trap_deleg lsu_forward axi_err fencei_smc trap_fetch \
@@ -66,6 +74,10 @@ WK_RV_DEPS := $(WK_RV_START) $(WK_CASES)/common/link.ld $(wildcard $(WK_CASES)/c
 $(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.S $(WK_RV_DEPS)
 	@mkdir -p $(@D)
 	$(WK_RV_GCC) $(WK_RV_FLAGS) $(WK_RV_START) $< -o $@
+
+$(WK_PROG_DIR)/%_judged.elf: $(WK_CASES)/%.S $(WK_RV_DEPS)
+	@mkdir -p $(@D)
+	$(WK_RV_GCC) $(WK_RV_FLAGS) -DWK_JUDGE $(WK_RV_START) $< -o $@
 
 $(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.c $(WK_RV_DEPS)
 	@mkdir -p $(@D)
@@ -161,7 +173,10 @@ endef
 # Programs on the default AXI profile, then the special runs: the whole load/store and
 # error programs under the stress and slow profiles, and a reset under traffic.
 define wk_top_tests
-$(foreach p,$(WK_PROGS) $(WK_TOP_ONLY),$(eval $(call wk_top_test,$(1),$(p),$(p),)))
+$(foreach p,$(WK_PROGS) $(WK_TOP_ONLY) $(WK_DIRECTED_BPU),$(eval \
+  $(call wk_top_test,$(1),$(p),$(p),)))
+$(foreach p,$(WK_PERF_BPU),$(eval \
+  $(call wk_top_test,$(1),$(p),$(p)$(if $(filter edge,$(1)),_judged),)))
 $(eval $(call wk_top_test,$(1),axi_stress_ldst,isa_ldst,+axi_profile=stress))
 $(eval $(call wk_top_test,$(1),axi_stress_mem,rand_mem_1,+axi_profile=stress))
 $(eval $(call wk_top_test,$(1),perf_stream_fast,perf_stream,+axi_profile=fast +axi_period_ps=5000))
@@ -216,8 +231,8 @@ test-sb_selftest: $(WK_SB_BIN) $(WK_SB_FAULT_ELFS) $(call WK_ELF,isa_alu)
 # with the testbench device modelled, and the hand-over of interrupts, counters and device
 # loads keeps the scoreboard in step.
 TOP_TESTS += sb_programs
-test-sb_programs: $(WK_SB_BIN) $(foreach p,$(WK_PROGS),$(call WK_ELF,$(p)))
-	@$(call run_check,sb_programs,$(foreach p,$(WK_PROGS),$(WK_SB_RUN) +expect=pass \
+test-sb_programs: $(WK_SB_BIN) $(foreach p,$(WK_PROGS) $(WK_PERF_BPU),$(call WK_ELF,$(p)))
+	@$(call run_check,sb_programs,$(foreach p,$(WK_PROGS) $(WK_PERF_BPU),$(WK_SB_RUN) +expect=pass \
 	  +elf=$(call WK_ELF,$(p)) +seed=$(words $(p) $(WK_SEED)) \
 	  +retire_log=$(BUILD_DIR)/sb_programs/$(p).retire.log &&) true)
 

@@ -1,0 +1,166 @@
+/* Decode-time resteer of a jalr predicted with another indirect class. One block address F
+ * holds a jalr whose kind changes by self-modifying code (store, fence.i), so the BTB entry
+ * trained for the old kind predicts the new one:
+ *
+ * 1. F = jr t0 (an indirect jump, trained with target jk_land), rewritten into ret: the
+ *    return is predicted as an indirect jump to jk_land.
+ * 2. F = ret (trained as a return), rewritten into jr t0 with t0 = jk_land: the indirect
+ *    jump is predicted as a return (to the return-stack top, the caller).
+ *
+ * The fetch unit's decode rule (doc/ifu.rst, decode-time resteer) resteers a jalr at the
+ * predicted offset whose class differs from the predicted type, writes its class into the
+ * BTB and repairs the return stack with it; the branch unit then corrects the target. So the
+ * first call after each rewrite has exactly one decode-time resteer (mhpmcounter3,
+ * EVT_RESTEER) and at most one mispredict (mhpmcounter4, the target), and the REPEAT calls
+ * after it none of either (the entry now has the right class and target). The counted
+ * window runs to the return of F's caller, so a return stack left wrong by the repair
+ * shows as a mispredicted return. Every call checks the path it took (a1). */
+#include "wk_test.h"
+
+#define EVT_BR_MISPREDICT 7
+#define EVT_RESTEER 11
+#define TRAIN 8
+#define REPEAT 6
+/* ret (jalr x0, 0(x1)) and jr t0 (jalr x0, 0(x5)). */
+#define WORD_RET 0x00008067
+#define WORD_JR_T0 0x00028067
+#define FAIL_PATH 0x60
+#define FAIL_RESTEERS_1 0x61
+#define FAIL_MISPREDICTS_1 0x62
+#define FAIL_RESTEERS_2 0x63
+#define FAIL_MISPREDICTS_2 0x64
+#define FAIL_REPEAT_1 0x65
+#define FAIL_REPEAT_2 0x66
+
+  .text
+  .globl main
+main:
+  addi sp, sp, -32
+  sd ra, 0(sp)
+  sd s0, 8(sp)
+  sd s1, 16(sp)
+  li t0, EVT_RESTEER
+  csrw mhpmevent3, t0
+  li t0, EVT_BR_MISPREDICT
+  csrw mhpmevent4, t0
+
+  /* Case 1: F = jr t0, trained. */
+  li a2, WORD_JR_T0
+  call jk_patch
+  li s0, TRAIN
+1:
+  call jk_outer
+  CHECK_EQ a1, 2, FAIL_PATH
+  addi s0, s0, -1
+  bnez s0, 1b
+  /* F = ret: predicted as an indirect jump. */
+  li a2, WORD_RET
+  call jk_patch
+  call jk_outer
+  CHECK_EQ a1, 1, FAIL_PATH
+  CHECK_EQ a3, 1, FAIL_RESTEERS_1
+  li t0, 2
+  bltu a4, t0, 2f
+  li a0, FAIL_MISPREDICTS_1
+  j wk_fail
+2:
+  li s0, REPEAT
+  li s1, 0
+3:
+  call jk_outer
+  CHECK_EQ a1, 1, FAIL_PATH
+  add s1, s1, a3
+  add s1, s1, a4
+  addi s0, s0, -1
+  bnez s0, 3b
+  CHECK_EQ s1, 0, FAIL_REPEAT_1
+
+  /* Case 2: F = ret, trained (the repeats above trained it). F = jr t0 with t0 = jk_land:
+     predicted as a return. */
+  li a2, WORD_JR_T0
+  call jk_patch
+  call jk_outer
+  CHECK_EQ a1, 2, FAIL_PATH
+  CHECK_EQ a3, 1, FAIL_RESTEERS_2
+  li t0, 2
+  bltu a4, t0, 4f
+  li a0, FAIL_MISPREDICTS_2
+  j wk_fail
+4:
+  li s0, REPEAT
+  li s1, 0
+5:
+  call jk_outer
+  CHECK_EQ a1, 2, FAIL_PATH
+  add s1, s1, a3
+  add s1, s1, a4
+  addi s0, s0, -1
+  bnez s0, 5b
+  CHECK_EQ s1, 0, FAIL_REPEAT_2
+  ld ra, 0(sp)
+  ld s0, 8(sp)
+  ld s1, 16(sp)
+  addi sp, sp, 32
+  li a0, 0
+  ret
+
+  .section .text.wk_jk, "ax", @progbits
+  .option push
+  .option norvc
+  .option norelax
+
+/* jk_patch(a2): writes a2 into F and executes fence.i. */
+jk_patch:
+  la t0, jk_f
+  sw a2, 0(t0)
+  fence.i
+  ret
+
+/* jk_outer: calls F through jk_mid (two return addresses on the return stack) and returns
+   the path in a1 and the resteers and mispredicts from just before the call of F to the
+   return from jk_mid (F, its target and jk_mid's return) in a3 and a4. */
+  .balign 32
+jk_outer:
+  addi sp, sp, -16
+  sd ra, 0(sp)
+  jal ra, jk_mid
+  csrr a3, mhpmcounter3
+  csrr a4, mhpmcounter4
+  sub a3, a3, t1
+  sub a4, a4, t2
+  ld ra, 0(sp)
+  addi sp, sp, 16
+  ret
+
+/* jk_mid: a1 = 1, unless F goes through jk_land (a1 = 2); no branch on the path. */
+  .balign 32
+jk_mid:
+  addi sp, sp, -16
+  sd ra, 0(sp)
+  la t0, jk_land
+  li a1, 1
+  csrr t1, mhpmcounter3
+  csrr t2, mhpmcounter4
+  jal ra, jk_f
+  ld ra, 0(sp)
+  addi sp, sp, 16
+  ret
+
+/* F, at a block start of its own. */
+  .balign 32
+jk_f:
+  jr t0
+  nop
+  nop
+  nop
+  nop
+  nop
+  nop
+  nop
+
+/* The indirect jump's target: marks the path and returns to F's caller. */
+  .balign 32
+jk_land:
+  li a1, 2
+  ret
+  .option pop

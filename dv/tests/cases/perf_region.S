@@ -1,0 +1,264 @@
+/* Region-transition kernel: the L1-BTB prefetcher's requirement. A loop calls REGIONS small
+ * functions in turn, one call per 4-byte slot of the loop body; each function runs a loop of
+ * three iterations (taken, taken, exit: a bidirectional back edge), then a branch that
+ * alternates with the outer iteration, and returns. Each call gives up to six fetch blocks
+ * (the call, the function entry, the loop block, the alternating branch, and one of its two
+ * successors, each ending at a return), about 5 * REGIONS = 120 block lookups per
+ * iteration, over 6 * REGIONS = 144 distinct blocks: more than the L1-BTB holds (64 entries,
+ * 16 sets on edge-application; 16 entries on sensor-gateway), far fewer than the L2-BTB
+ * (2048, 256). With round-robin replacement each L1-BTB set sees more distinct blocks per
+ * iteration than it has ways, so once warm nearly every lookup misses the L1-BTB and hits the
+ * L2-BTB (an L1-BTB demand miss).
+ *
+ * With the prefetcher enabled (wkctrl.BTB_PREFETCH), the call's L2-BTB hit is an initial
+ * trigger for its return point (the next call slot), whose prefetch-buffer fill chains to the
+ * next function's entry, its loop block and both successors of its alternating branch: the
+ * next region is in the prefetch buffer before it runs, and its lookups hit the buffer
+ * instead of missing (doc/btbpf.rst, triggers and Table I of "Prefetching for Hierarchical
+ * Branch Target Buffers").
+ *
+ * The program runs the kernel with the prefetcher disabled (wkctrl bit 0 clear), then
+ * enabled, each time WARM iterations to warm the tables and ITER measured iterations, and
+ * counts the L1-BTB demand misses (mhpmcounter3, EVT_L1BTB_DEMAND_MISS), prefetch-buffer hits
+ * (mhpmcounter4, EVT_PFB_HIT) and issued BTB prefetches (mhpmcounter5) of the measured
+ * iterations. It prints both miss counts and the reduction in percent with the requirement's
+ * target of 25; built for edge-application (WK_JUDGE) it fails below the target, built for
+ * sensor-gateway it only prints. */
+#include "wk_test.h"
+
+#define REGIONS 24
+#define WARM 3
+#define ITER 8
+#define TARGET_PCT 25
+#define EVT_L1BTB_DEMAND_MISS 1
+#define EVT_PFB_HIT 2
+#define EVT_BTB_PREFETCH 14
+#define CSR_WKCTRL 0x7C0
+#define WKCTRL_BTB_PREFETCH 1
+#define FAIL_NO_MISSES 0x10
+#define FAIL_REDUCTION 0x11
+#define FAIL_CHECKSUM 0x12
+
+  .section .rodata
+name_off:
+  .string "region_demand_misses_pf_off"
+name_on:
+  .string "region_demand_misses_pf_on"
+name_red:
+  .string "region_demand_miss_reduction"
+name_pfb:
+  .string "region_pfb_hits_pf_on"
+name_iss:
+  .string "region_btb_prefetches_pf_on"
+unit_miss:
+  .string "misses"
+unit_pct:
+  .string "percent"
+unit_hits:
+  .string "hits"
+unit_pf:
+  .string "prefetches"
+
+  .text
+  .globl main
+main:
+  addi sp, sp, -64
+  sd ra, 0(sp)
+  sd s0, 8(sp)
+  sd s1, 16(sp)
+  sd s2, 24(sp)
+  sd s4, 32(sp)
+  sd s5, 40(sp)
+  sd s6, 48(sp)
+  li t0, EVT_L1BTB_DEMAND_MISS
+  csrw mhpmevent3, t0
+  li t0, EVT_PFB_HIT
+  csrw mhpmevent4, t0
+  li t0, EVT_BTB_PREFETCH
+  csrw mhpmevent5, t0
+  /* Prefetcher disabled: warm-up, then the measured iterations. */
+  li t0, WKCTRL_BTB_PREFETCH
+  csrc CSR_WKCTRL, t0
+  li a0, WARM
+  call kernel
+  li a0, ITER
+  call measure
+  mv s4, a0
+  /* The checksum: every function adds 1 to a0 on the odd iterations of the alternating
+     branch (s3 odd), ITER / 2 times per function. */
+  li t0, REGIONS * (ITER / 2)
+  beq a1, t0, 1f
+  li a0, FAIL_CHECKSUM
+  j wk_fail
+1:
+  /* Prefetcher enabled. */
+  li t0, WKCTRL_BTB_PREFETCH
+  csrs CSR_WKCTRL, t0
+  li a0, WARM
+  call kernel
+  li a0, ITER
+  call measure
+  mv s5, a0
+  mv s6, a2
+  mv s0, a3
+  li t0, REGIONS * (ITER / 2)
+  beq a1, t0, 2f
+  li a0, FAIL_CHECKSUM
+  j wk_fail
+2:
+  la a0, name_off
+  mv a1, s4
+  la a2, unit_miss
+  li a3, 0
+  call wk_report
+  la a0, name_on
+  mv a1, s5
+  la a2, unit_miss
+  li a3, 0
+  call wk_report
+  la a0, name_pfb
+  mv a1, s6
+  la a2, unit_hits
+  li a3, 0
+  call wk_report
+  la a0, name_iss
+  mv a1, s0
+  la a2, unit_pf
+  li a3, 0
+  call wk_report
+  /* Reduction in percent, (off - on) * 100 / off; no reduction when on >= off. */
+  li s1, 0
+  beqz s4, 3f
+  bgeu s5, s4, 3f
+  sub s1, s4, s5
+  li t0, 100
+  mul s1, s1, t0
+  divu s1, s1, s4
+3:
+  la a0, name_red
+  mv a1, s1
+  la a2, unit_pct
+  li a3, TARGET_PCT
+  call wk_report
+#ifdef WK_JUDGE
+  /* A run without demand misses measures nothing: the kernel did not thrash the L1-BTB. */
+  bnez s4, 4f
+  li a0, FAIL_NO_MISSES
+  j wk_fail
+4:
+  li t0, TARGET_PCT
+  bgeu s1, t0, 5f
+  li a0, FAIL_REDUCTION
+  j wk_fail
+5:
+#endif
+  li t0, -1
+  csrs CSR_WKCTRL, t0
+  ld ra, 0(sp)
+  ld s0, 8(sp)
+  ld s1, 16(sp)
+  ld s2, 24(sp)
+  ld s4, 32(sp)
+  ld s5, 40(sp)
+  ld s6, 48(sp)
+  addi sp, sp, 64
+  li a0, 0
+  ret
+
+/* measure(a0 iterations): runs the kernel and returns the demand misses in a0, the checksum
+   in a1, the prefetch-buffer hits in a2 and the issued prefetches in a3. */
+measure:
+  addi sp, sp, -48
+  sd ra, 0(sp)
+  sd s0, 8(sp)
+  sd s1, 16(sp)
+  sd s2, 24(sp)
+  csrr s0, mhpmcounter3
+  csrr s1, mhpmcounter4
+  csrr s2, mhpmcounter5
+  call kernel
+  csrr t0, mhpmcounter3
+  csrr t1, mhpmcounter4
+  csrr t2, mhpmcounter5
+  sub a0, t0, s0
+  sub a2, t1, s1
+  sub a3, t2, s2
+  ld ra, 0(sp)
+  ld s0, 8(sp)
+  ld s1, 16(sp)
+  ld s2, 24(sp)
+  addi sp, sp, 48
+  ret
+
+/* kernel(a0 iterations): returns in a1 the number of odd-iteration paths taken. In a
+   section of its own, uncompressed and not relaxed, so that every slot and branch sits at
+   the offset the layout above describes. */
+  .section .text.wk_region, "ax", @progbits
+  .option push
+  .option norvc
+  .option norelax
+
+/* Function i: 96 bytes from a 32-byte boundary.
+     +0  entry block: the loop's first back edge at +12 (always taken)
+     +4  loop block: the back edge at +12, taken once and then not (the loop exit); not
+         taken, the block runs to +32
+     +32 alternating branch at +36: taken on even outer iterations (to +72), not taken on
+         odd ones (the block runs to +64)
+     +64 odd path: counts, then returns at +72's successor
+     +72 even path: returns */
+.macro FUNC i
+  .balign 32
+region_fn_\i:
+  li t0, 3
+1:
+  addi t0, t0, -1
+  nop
+  bnez t0, 1b
+  nop
+  nop
+  nop
+  nop
+  andi t1, s3, 1
+  beqz t1, 2f
+  nop
+  nop
+  nop
+  nop
+  nop
+  nop
+  addi a1, a1, 1
+  nop
+2:
+  ret
+  nop
+  nop
+  nop
+  nop
+  nop
+.endm
+
+kernel:
+  addi sp, sp, -32
+  sd ra, 0(sp)
+  sd s2, 8(sp)
+  sd s3, 16(sp)
+  mv s2, a0
+  li s3, 0
+  li a1, 0
+  .balign 32
+region_loop:
+  .irp i, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23
+  jal ra, region_fn_\i
+  .endr
+  addi s3, s3, 1
+  bne s3, s2, region_loop
+  ld ra, 0(sp)
+  ld s2, 8(sp)
+  ld s3, 16(sp)
+  addi sp, sp, 32
+  ret
+
+  .irp i, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23
+  FUNC \i
+  .endr
+  .option pop
