@@ -1,0 +1,375 @@
+// wk_btbpf_env: the test of tb_btbpf. Each cycle it compares the sampled outputs of wk_btbpf
+// with the cycle model, clocks the model with the cycle's inputs and plans the next inputs:
+// the prediction unit's P1 probe (recent prefetches, program blocks, other addresses), the P3
+// check two cycles after a probe that found a reserved entry, initial triggers from program
+// blocks, L1-BTB writes (promotions of probe hits and other blocks), the L2-BTB port (grants
+// with back-pressure, answers two cycles after the grant), flushes of every kind and the
+// enable. Phases: random traffic; trigger pressure with a slow port (queue full, duplicates);
+// the enable toggled; fence.i racing requests in the queue, in E2 and in flight; the
+// reservation corner case (a probe of the reserved block, then its P3 check, with non-fence
+// flushes in the same and adjacent cycles); a reset under traffic; random traffic again.
+// Besides the model, two checks independent of it: a P3 check two cycles after a reserved
+// probe hits (the section's timing argument; unless the L2-BTB missed, a fence.i came, an
+// L1-BTB write of the block freed it or a reservation took it in between), and no probe ever
+// hits an entry granted before the last fence.i.
+class wk_btbpf_env;
+  wk_btbpf_model                  m;
+  wk_btbpf_prog                   prog;
+  wk_rng                          rng;
+  bit                             done;
+  int unsigned                    cyc;
+  int unsigned                    phase;
+  int unsigned                    phase_end                [8];
+
+  // ---- Inputs of the next cycle
+  bit                             rst_n;
+  bit                             enable;
+  wk_flush_t                      flush;
+  logic                    [63:0] probe_pc;
+  wk_bpu_pf_chk_t                 chk;
+  wk_bpu_pf_trig_t                trig;
+  wk_bpu_pf_l1wr_t                l1wr;
+  bit                             gnt;
+  wk_bpu_pf_l2rsp_t               rsp;
+
+  // ---- Bookkeeping of the environment
+  logic                    [63:0] granted_pc               [3];  // grant pc 0, 1, 2 cycles ago
+  bit                             granted                  [3];
+  logic                    [63:0] recent                   [$];  // recently granted blocks
+  logic                    [63:0] recent_hits              [$];  // recent probe hits
+  wk_bpu_pf_chk_t                 chk_due                  [2];  // P3 checks 1 and 2 cycles ahead
+  bit                             chk_due_expect           [2];
+  longint                         last_fence;
+  longint                         grant_cycle              [logic [63:0]];
+  bit                             grant_hit                [logic [63:0]];
+  longint                         l1wr_cycle               [logic [63:0]];
+  int unsigned                    n_chk_claim;
+  int unsigned                    n_corner;
+  int unsigned                    n_corner_flush;
+  int unsigned                    n_resets;
+  int unsigned                    n_fence_e2;
+  int unsigned                    n_fence_queue;
+
+  // ---- Knobs of the phase
+  int unsigned                    p_trig;
+  int unsigned                    p_gnt;
+  int unsigned                    p_l1wr;
+  int unsigned                    p_flush;
+  int unsigned                    p_fence;
+
+  function new(longint unsigned seed);
+    m = new();
+    prog = new(seed);
+    rng = new(seed, 3);
+    done = 0;
+    cyc = 0;
+    phase = 0;
+    // Phase ends (cycles): random, pressure, enable, fence racing, corner case, reset, random
+    phase_end = '{8000, 12000, 16000, 22000, 27000, 27200, 36000, 36000};
+    rst_n = 0;
+    enable = 1;
+    flush = '0;
+    probe_pc = '0;
+    chk = '0;
+    trig = '0;
+    l1wr = '0;
+    gnt = 0;
+    rsp = '0;
+    last_fence = -100;
+    foreach (granted[i]) granted[i] = 0;
+    foreach (chk_due[i]) chk_due[i] = '0;
+    foreach (chk_due_expect[i]) chk_due_expect[i] = 0;
+    knobs();
+  endfunction
+
+  function void knobs();
+    p_trig = 40;
+    p_gnt = 60;
+    p_l1wr = 15;
+    p_flush = 3;
+    p_fence = 0;
+    case (phase)
+      0: p_fence = 1;
+      1: begin
+        p_trig = 90;
+        p_gnt = 15;
+      end
+      2: p_fence = 1;
+      3: begin
+        p_fence = 6;
+        p_gnt = 80;
+      end
+      4: begin
+        p_trig = 70;
+        p_gnt = 90;
+        p_flush = 0;
+      end
+      6: p_fence = 1;
+      default: ;
+    endcase
+  endfunction
+
+  // ---- Compare the outputs of the cycle with the model
+  function void compare(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o,
+                        wk_bpu_pf_l2req_t req_o, bit busy_o, wk_events_t evt_o);
+    wk_events_t ev;
+    if (probe_o.hit !== m.probe.hit || probe_o.pend !== m.probe.pend ||
+        ((m.probe.hit || m.probe.pend) && probe_o.idx !== m.probe.idx) ||
+        (m.probe.hit && (probe_o.data !== m.probe.data || probe_o.l2_way !== m.probe.l2_way)))
+      tb_error($sformatf(
+               "probe %h: dut hit %b pend %b idx %0d way %0d data %h, model hit %b pend %b idx %0d way %0d data %h",
+               probe_pc, probe_o.hit, probe_o.pend, probe_o.idx, probe_o.l2_way, probe_o.data,
+               m.probe.hit, m.probe.pend, m.probe.idx, m.probe.l2_way, m.probe.data));
+    if (chk_o.hit !== m.chk.hit ||
+        (m.chk.hit && (chk_o.data !== m.chk.data || chk_o.l2_way !== m.chk.l2_way)))
+      tb_error($sformatf("check idx %0d pc %h: dut hit %b, model hit %b", chk.idx, chk.pc,
+                         chk_o.hit, m.chk.hit));
+    if (req_o.valid !== m.req.valid || (m.req.valid && req_o.pc[63:1] !== m.req.pc[63:1]))
+      tb_error($sformatf("L2 request: dut %b %h, model %b %h", req_o.valid, req_o.pc,
+                         m.req.valid, m.req.pc));
+    if (busy_o !== m.busy)
+      tb_error($sformatf("clock enable: dut %b, model %b", busy_o, m.busy));
+    ev = '0;
+    ev[EVT_BTB_PF_ISSUE] = m.evt_issue_q;
+    if (evt_o !== ev) tb_error($sformatf("events: dut %h, model %h", evt_o, ev));
+  endfunction
+
+  // ---- Checks independent of the model
+  function void side_checks(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o);
+    if (chk.valid && chk_due_expect[0]) begin
+      n_chk_claim++;
+      if (!chk_o.hit)
+        tb_error($sformatf(
+                 "P3 check of block %h two cycles after it was found reserved: no hit", chk.pc));
+    end
+    if (probe_o.hit) begin
+      if (!grant_cycle.exists(probe_pc) || grant_cycle[probe_pc] <= last_fence ||
+          grant_cycle[probe_pc] + 3 > longint'(tb_cycle))
+        tb_error($sformatf("probe hit on block %h not prefetched since the last fence.i",
+                           probe_pc));
+    end
+  endfunction
+
+  function void record_outputs(wk_bpu_pf_probe_t probe_o);
+    if (probe_o.hit) begin
+      recent_hits.push_back(probe_pc);
+      if (recent_hits.size() > 8) void'(recent_hits.pop_front());
+    end
+    // A reserved block: its P3 check comes two cycles later, as the prediction unit sends it.
+    chk_due[0] = chk_due[1];
+    chk_due_expect[0] = chk_due_expect[1];
+    chk_due[1] = '0;
+    chk_due_expect[1] = 0;
+    if (probe_o.pend) begin
+      chk_due[1].valid = 1'b1;
+      chk_due[1].idx = probe_o.idx;
+      chk_due[1].pc = probe_pc;
+      chk_due_expect[1] = grant_cycle.exists(probe_pc) && grant_hit[probe_pc] &&
+          grant_cycle[probe_pc] > last_fence &&
+          !(l1wr_cycle.exists(probe_pc) && l1wr_cycle[probe_pc] >= grant_cycle[probe_pc]);
+    end
+  endfunction
+
+  // ---- One cycle: outputs sampled after the inputs were driven
+  function void cycle(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o,
+                      wk_bpu_pf_l2req_t req_o, bit busy_o, wk_events_t evt_o);
+    bit fence;
+    tb_cycle++;
+    cyc++;
+    fence = flush.valid && flush.kind == FLUSH_FENCE_I;
+    if (!rst_n) begin
+      m.reset();
+    end else begin
+      m.eval(probe_pc, chk, trig.valid, enable, fence);
+      compare(probe_o, chk_o, req_o, busy_o, evt_o);
+      side_checks(probe_o, chk_o);
+      record_outputs(probe_o);
+      if (fence) begin
+        if (m.e2_valid) n_fence_e2++;
+        if (m.q.size() != 0) n_fence_queue++;
+      end
+      // Bookkeeping of the grant (before the model's clock, which consumes the request)
+      if (gnt && m.req.valid) begin
+        grant_cycle[m.req.pc] = longint'(tb_cycle);
+        grant_hit[m.req.pc] = prog.answer(m.req.pc).hit;
+        recent.push_back(m.req.pc);
+        if (recent.size() > 12) void'(recent.pop_front());
+      end
+      if (l1wr.valid) l1wr_cycle[{l1wr.pc[63:1], 1'b0}] = longint'(tb_cycle);
+      if (phase == 4 && probe_o.pend && flush.valid) n_corner_flush++;
+      // A reservation that takes the entry a due P3 check names voids the timing claim (a
+      // small buffer whose other entries are all reserved).
+      // So does an L1-BTB write of the block before the check (it frees an arrived entry).
+      for (int k = 0; k < 2; k++) begin
+        if (gnt && m.req.valid && chk_due[k].valid && m.victim == int'(chk_due[k].idx))
+          chk_due_expect[k] = 0;
+        if (l1wr.valid && chk_due[k].valid && l1wr.pc[63:1] == chk_due[k].pc[63:1])
+          chk_due_expect[k] = 0;
+      end
+      m.clock(enable, flush, probe_pc, trig, l1wr, gnt, rsp);
+      // A fence.i ends with this cycle: every grant up to it is stale.
+      if (fence) begin
+        last_fence = longint'(tb_cycle);
+        foreach (chk_due_expect[i]) chk_due_expect[i] = 0;
+      end
+    end
+    plan();
+  endfunction
+
+  // ---- The inputs of the next cycle
+  function void plan();
+    bit req_next;
+    // Phase changes
+    if (cyc >= phase_end[phase]) begin
+      phase++;
+      if (phase >= 7) begin
+        done = 1;
+        return;
+      end
+      knobs();
+    end
+    // Grant pipeline of the environment: answers two cycles after the grant
+    granted[2] = granted[1];
+    granted_pc[2] = granted_pc[1];
+    granted[1] = granted[0];
+    granted_pc[1] = granted_pc[0];
+    granted[0] = gnt && m.req.valid && rst_n;
+    granted_pc[0] = m.req.pc;
+
+    // Reset under traffic: three cycles low at the start of phase 5, and at the start of the
+    // test; the environment's in-flight bookkeeping is dropped with it.
+    rst_n = !(cyc < 3 || (phase == 5 && cyc < phase_end[4] + 3));
+    if (!rst_n) begin
+      foreach (granted[i]) granted[i] = 0;
+      foreach (chk_due[i]) chk_due[i] = '0;
+      foreach (chk_due_expect[i]) chk_due_expect[i] = 0;
+      grant_cycle.delete();
+      grant_hit.delete();
+      if (cyc > 3) n_resets++;
+    end
+
+    // Enable: toggled in phase 2
+    if (phase == 2) begin
+      if (rng.chance(2)) enable = !enable;
+    end else begin
+      enable = 1;
+    end
+
+    // Flush: non-fence kinds have no effect on the prefetcher; fence.i empties it
+    flush = '0;
+    flush.pc = {32'h8000_0000, rng.range(0, 32'hFFFF) << 2};
+    if (rng.chance(p_fence)) begin
+      flush.valid = 1'b1;
+      flush.kind = FLUSH_FENCE_I;
+    end else if (rng.chance(p_flush)) begin
+      flush.valid = 1'b1;
+      flush.kind = wk_flush_kind_e'(rng.range(0, 3));
+    end
+    // Fence racing (phase 3): a fence.i one to three cycles after a grant, so that it meets
+    // the read in R1 or R2, or with the request in E2
+    if (phase == 3 && granted[0] && rng.chance(30)) begin
+      flush.valid = 1'b1;
+      flush.kind = FLUSH_FENCE_I;
+    end
+    if (phase == 3 && m.e2_valid && rng.chance(5)) begin
+      flush.valid = 1'b1;
+      flush.kind = FLUSH_FENCE_I;
+    end
+
+    // P1 probe
+    if (recent.size() != 0 && rng.chance(45)) probe_pc = recent[rng.range(0, recent.size() - 1)];
+    else if (rng.chance(70)) probe_pc = prog.pick();
+    else probe_pc = {32'h8000_0000, rng.range(0, 32'hFFFF) << 1};
+    // Corner case (phase 4): probe the block granted last cycle (reserved, not arrived) with a
+    // non-fence flush (a mispredict or trap redirect) in the same or an adjacent cycle
+    if (phase == 4 && (granted[0] || granted[1])) begin
+      probe_pc = granted[0] ? granted_pc[0] : granted_pc[1];
+      n_corner++;
+      if (rng.chance(50)) begin
+        flush.valid = 1'b1;
+        flush.kind = rng.chance(50) ? FLUSH_TRAP : FLUSH_REPLAY;
+      end
+    end
+
+    // P3 check: the one due, else sometimes a random one
+    chk = '0;
+    chk.idx = PfIdxW'(rng.range(0, PfbEntries - 1));
+    chk.pc = prog.pick();
+    if (chk_due[0].valid) begin
+      chk = chk_due[0];
+    end else if (rng.chance(10)) begin
+      chk.valid = 1'b1;
+      if (recent.size() != 0 && rng.chance(50)) chk.pc = recent[rng.range(0, recent.size() - 1)];
+    end
+
+    // Initial trigger: a program block in the L2-BTB with its entry and a direction
+    trig = '0;
+    trig.pc = prog.pick();
+    trig.data = prog.entry[trig.pc];
+    trig.taken = (trig.data.br_type != BR_COND) || rng.chance(50);
+    trig.valid = rng.chance(p_trig) && prog.in_l2[trig.pc];
+
+    // L1-BTB write: a promotion of a recent probe hit, or another block
+    l1wr = '0;
+    l1wr.pc = (recent_hits.size() != 0 && rng.chance(50)) ?
+        recent_hits[rng.range(0, recent_hits.size() - 1)] : prog.pick();
+    l1wr.way = L1Ways'(1) << rng.range(0, L1Ways - 1);
+    l1wr.valid = rng.chance(p_l1wr);
+
+    // L2-BTB port: grant with back-pressure; the answer of the grant two cycles ago
+    req_next = m.e2_valid && m.can_reserve() && rst_n;
+    gnt = req_next && rng.chance(p_gnt);
+    rsp = '0;
+    rsp.hit = rng.chance(50);
+    rsp.way = PfL2WayW'(rng.range(0, L2Ways - 1));
+    rsp.data = prog.entry[prog.pick()];
+    if (granted[1]) rsp = prog.answer(granted_pc[1]);
+  endfunction
+
+  // ---- Cover points: every mechanism of the section must have occurred
+  function void cover_point(string name, int unsigned n, int unsigned min);
+    $display("COVER %-40s %8d (min %0d)", name, n, min);
+    if (n < min) tb_error($sformatf("cover point %s below its minimum", name));
+  endfunction
+
+  function void report();
+    cover_point("initial triggers", m.n_init_trig, 100);
+    cover_point("allocations: conditional", m.n_init_addr[int'(BR_COND)], 10);
+    cover_point("allocations: call", m.n_init_addr[int'(BR_CALL)], 10);
+    cover_point("allocations: indirect call", m.n_init_addr[int'(BR_ICALL)], 5);
+    cover_point("allocation reuses a live slot", m.n_alloc_reuse, 10);
+    cover_point("allocation and chain trigger, same slot", m.n_alloc_and_chain_same_slot, 1);
+    cover_point("chain triggers", m.n_chain_trig, 100);
+    cover_point("chain triggers alive", m.n_chain_alive, 50);
+    cover_point("chain triggers of an ended chain (lap)", m.n_chain_dead_lap, 5);
+    cover_point("chain triggers past the depth", m.n_chain_dead_depth, 1);
+    cover_point("chains reaching the depth", m.n_depth_reached, 1);
+    cover_point("chain triggers with two addresses", m.n_chain_two, 10);
+    cover_point("duplicates of a queue entry", m.n_dup_queue, 10);
+    cover_point("duplicates of E2", m.n_dup_e2, 1);
+    cover_point("duplicates of a buffer entry", m.n_dup_pb, 10);
+    cover_point("duplicates among candidates", m.n_dup_cand, 0);
+    cover_point("queue full drops", m.n_q_full_drop, 10);
+    cover_point("cancels by the L1-BTB shadow", m.n_cancel_l1, 10);
+    cover_point("cancels by the buffer shadow", m.n_cancel_pb, 0);
+    cover_point("cancels by E2", m.n_cancel_e2, 0);
+    cover_point("grants (reservations)", m.n_grant, 100);
+    cover_point("reservations replacing an arrived entry", m.n_victim_arrived, 10);
+    cover_point("cycles with no entry to reserve", m.n_req_blocked, 0);
+    cover_point("fills", m.n_fill, 50);
+    cover_point("frees (L2-BTB miss)", m.n_free, 10);
+    cover_point("answers dropped by the generation", m.n_gen_drop, 5);
+    cover_point("fence.i", m.n_fence, 20);
+    cover_point("fence.i with a read in flight", m.n_fence_inflight, 5);
+    cover_point("fence.i with a request in E2", n_fence_e2, 5);
+    cover_point("fence.i with a queued address", n_fence_queue, 5);
+    cover_point("L1-BTB write invalidations", m.n_l1_inval, 10);
+    cover_point("probe hits", m.n_probe_hit, 50);
+    cover_point("probe finds a reserved entry", m.n_probe_pend, 20);
+    cover_point("P3 checks after a reserved probe (claim)", n_chk_claim, 10);
+    cover_point("corner case: reserved block probed", n_corner, 20);
+    cover_point("corner case: with a flush in the cycle", n_corner_flush, 5);
+    cover_point("triggers while disabled", m.n_trig_disabled, 10);
+    cover_point("resets under traffic", n_resets, 1);
+  endfunction
+endclass

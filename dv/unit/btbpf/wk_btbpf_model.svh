@@ -1,0 +1,460 @@
+// wk_btbpf_model: cycle model of wk_btbpf from the L1-BTB prefetcher section. eval() gives the
+// outputs of a cycle: the P1 probe and P3 check answers (from the buffer at the start of the
+// cycle), the L2-BTB request, the clock enable and the registered event. clock() applies the
+// inputs of the cycle at its end, in the section's order: T2 into the queue, T1 into T2 with
+// the chain table, the triggers into T1, E1 and E2 with the grant and reservation, R1 and R2
+// with the fill or free and the generation check, the L1-BTB shadow, the buffer's LRU order and
+// L1-BTB write invalidations, and fence.i, which empties everything but the L1-BTB shadow.
+class wk_btbpf_model;
+  // ---- Trigger pipeline
+  bit               t1_init_valid;
+  tb_trig_t         t1_init;
+  bit               t1_chain_valid;
+  tb_fill_t         t1_chain;
+  tb_cand_t         t2                                       [$];
+  // ---- Chain table
+  bit               slot_valid                               [ChainSlots];
+  bit               slot_lap                                 [ChainSlots];
+  int unsigned      slot_ctr                                 [ChainSlots];
+  int unsigned      last_tag;
+  // ---- Queue and engine
+  tb_cand_t         q                                        [$];
+  bit               e2_valid;
+  tb_cand_t         e2;
+  tb_inflight_t     r1;
+  tb_inflight_t     r2;
+  int unsigned      gen;
+  // ---- Prefetch buffer: entries and the LRU order (front = oldest)
+  tb_pb_entry_t     pb                                       [PfbEntries];
+  int unsigned      lru                                      [$];
+  // ---- L1-BTB shadow: valid and compressed tag per set and way
+  bit               l1s_valid                                [L1Sets] [L1Ways];
+  logic      [ 9:0] l1s_ctag                                 [L1Sets] [L1Ways];
+  // ---- Registered event
+  bit               evt_issue_q;
+
+  // ---- Outputs of the cycle (eval)
+  wk_bpu_pf_probe_t probe;
+  wk_bpu_pf_chk_rsp_t chk;
+  wk_bpu_pf_l2req_t req;
+  bit               busy;
+  int               victim;  // reservation victim of this cycle, -1: none
+
+  // ---- Counts (cover points)
+  int unsigned      n_init_trig;
+  int unsigned      n_init_addr                              [7];  // by wk_br_type_e
+  int unsigned      n_chain_trig;
+  int unsigned      n_chain_alive;
+  int unsigned      n_chain_dead_lap;
+  int unsigned      n_chain_dead_depth;
+  int unsigned      n_chain_two;
+  int unsigned      n_alloc;
+  int unsigned      n_alloc_reuse;
+  int unsigned      n_alloc_and_chain_same_slot;
+  int unsigned      n_dup_queue;
+  int unsigned      n_dup_e2;
+  int unsigned      n_dup_pb;
+  int unsigned      n_dup_cand;
+  int unsigned      n_q_full_drop;
+  int unsigned      n_cancel_l1;
+  int unsigned      n_cancel_pb;
+  int unsigned      n_cancel_e2;
+  int unsigned      n_grant;
+  int unsigned      n_victim_arrived;
+  int unsigned      n_req_blocked;
+  int unsigned      n_fill;
+  int unsigned      n_free;
+  int unsigned      n_gen_drop;
+  int unsigned      n_fence;
+  int unsigned      n_fence_inflight;
+  int unsigned      n_l1_inval;
+  int unsigned      n_probe_hit;
+  int unsigned      n_probe_pend;
+  int unsigned      n_chk_hit;
+  int unsigned      n_trig_disabled;
+  int unsigned      n_depth_reached;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    t1_init_valid = 0;
+    t1_chain_valid = 0;
+    t1_init = '0;
+    t1_chain = '0;
+    t2.delete();
+    for (int s = 0; s < ChainSlots; s++) begin
+      slot_valid[s] = 0;
+      slot_lap[s] = 0;
+      slot_ctr[s] = 0;
+    end
+    last_tag = 2 * ChainSlots - 1;
+    q.delete();
+    e2_valid = 0;
+    e2 = '0;
+    r1 = '0;
+    r2 = '0;
+    gen = 0;
+    lru.delete();
+    for (int i = 0; i < PfbEntries; i++) begin
+      pb[i] = '0;
+      lru.push_back(i);
+    end
+    for (int s = 0; s < L1Sets; s++) begin
+      for (int w = 0; w < L1Ways; w++) begin
+        l1s_valid[s][w] = 0;
+        l1s_ctag[s][w] = '0;
+      end
+    end
+    evt_issue_q = 0;
+  endfunction
+
+  function bit pb_shadow_match(logic [9:0] ct);
+    for (int i = 0; i < PfbEntries; i++) begin
+      if (pb[i].valid && tb_ctag(pb[i].pc) == ct) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit l1_shadow_match(logic [63:0] pc, logic [9:0] ct);
+    int unsigned s;
+    s = tb_index(pc, L1SetW);
+    for (int w = 0; w < L1Ways; w++) begin
+      if (l1s_valid[s][w] && l1s_ctag[s][w] == ct) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit can_reserve();
+    for (int i = 0; i < PfbEntries; i++) begin
+      if (!(pb[i].valid && !pb[i].arrived)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Reservation victim: the lowest-numbered invalid entry, else the LRU arrived entry.
+  function int pick_victim();
+    for (int i = 0; i < PfbEntries; i++) begin
+      if (!pb[i].valid) return i;
+    end
+    foreach (lru[k]) begin
+      if (pb[lru[k]].valid && pb[lru[k]].arrived) return int'(lru[k]);
+    end
+    return -1;
+  endfunction
+
+  function void make_newest(int unsigned i);
+    foreach (lru[k]) begin
+      if (lru[k] == i) begin
+        lru.delete(k);
+        break;
+      end
+    end
+    lru.push_back(i);
+  endfunction
+
+  // ---- Outputs
+  function void eval(logic [63:0] probe_pc, wk_bpu_pf_chk_t chk_in, bit trig_valid, bit enable,
+                     bit fence);
+    probe = '0;
+    for (int i = 0; i < PfbEntries; i++) begin
+      if (pb[i].valid && pb[i].pc[63:1] == probe_pc[63:1]) begin
+        if (pb[i].arrived) begin
+          probe.hit = 1'b1;
+          probe.data = pb[i].data;
+          probe.l2_way = PfL2WayW'(pb[i].l2_way);
+        end else begin
+          probe.pend = 1'b1;
+        end
+        probe.idx = PfIdxW'(i);
+      end
+    end
+    chk = '0;
+    if (chk_in.valid) begin
+      int unsigned i;
+      i = int'(chk_in.idx);
+      if (pb[i].valid && pb[i].arrived && pb[i].pc[63:1] == chk_in.pc[63:1]) begin
+        chk.hit = 1'b1;
+        chk.data = pb[i].data;
+        chk.l2_way = PfL2WayW'(pb[i].l2_way);
+      end
+    end
+    req = '0;
+    req.valid = e2_valid && can_reserve();
+    req.pc = e2.pc;
+    victim = req.valid ? pick_victim() : -1;
+    busy = (trig_valid && enable) || t1_init_valid || t1_chain_valid || t2.size() != 0 ||
+        e2_valid || r1.valid || r2.valid || q.size() != 0 || fence;
+  endfunction
+
+  // Addresses of an initial trigger (Table I, initial column).
+  function void init_addrs(tb_trig_t t, ref logic [63:0] a[$]);
+    a.delete();
+    case (t.data.br_type)
+      BR_COND: begin
+        if (t.data.alt) a.push_back(t.taken ? tb_fallthrough(t.pc, t.data) : tb_target(t.data));
+      end
+      BR_CALL, BR_ICALL: a.push_back(tb_fallthrough(t.pc, t.data));
+      default: ;
+    endcase
+  endfunction
+
+  // Addresses of a chain trigger (Table I, chain column), in candidate order.
+  function void chain_addrs(tb_fill_t f, ref logic [63:0] a[$]);
+    a.delete();
+    case (f.data.br_type)
+      BR_COND: begin
+        a.push_back(tb_target(f.data));
+        if (f.data.alt) a.push_back(tb_fallthrough(f.pc, f.data));
+      end
+      BR_CALL, BR_ICALL, BR_JUMP, BR_IJUMP: a.push_back(tb_target(f.data));
+      default: ;
+    endcase
+  endfunction
+
+  function tb_cand_t cand(logic [63:0] pc, int unsigned tag);
+    tb_cand_t c;
+    c.pc = {pc[63:1], 1'b0};
+    c.ctag = tb_ctag(pc);
+    c.tag = 8'(tag);
+    return c;
+  endfunction
+
+  function void clock(bit enable, wk_flush_t flush, logic [63:0] probe_pc, wk_bpu_pf_trig_t trig,
+                      wk_bpu_pf_l1wr_t l1wr, bit gnt, wk_bpu_pf_l2rsp_t rsp);
+    bit fence;
+    tb_cand_t t2_n[$];
+    tb_cand_t q_n[$];
+    bit slot_valid_n[ChainSlots];
+    bit slot_lap_n[ChainSlots];
+    int unsigned slot_ctr_n[ChainSlots];
+    int unsigned last_tag_n;
+    bit e2_valid_n;
+    tb_cand_t e2_n;
+    tb_inflight_t r1_n;
+    tb_inflight_t r2_n;
+    bit fill_n;
+    tb_fill_t fill;
+    int unsigned free_slots;
+    logic [63:0] a[$];
+    bit granted;
+
+    fence = flush.valid && flush.kind == FLUSH_FENCE_I;
+    granted = req.valid && gnt;
+
+    // ---- T2: duplicate suppression against the queue, E2, the PB shadow and earlier
+    // candidates, then as many as there are free entries at the start of the cycle.
+    q_n = q;
+    free_slots = PfqEntries - q.size();
+    begin
+      tb_cand_t kept[$];
+      foreach (t2[k]) begin
+        bit dup;
+        dup = 0;
+        foreach (q[j]) if (q[j].ctag == t2[k].ctag) dup = 1;
+        if (dup) n_dup_queue++;
+        if (!dup && e2_valid && e2.ctag == t2[k].ctag) begin
+          dup = 1;
+          n_dup_e2++;
+        end
+        if (!dup && pb_shadow_match(t2[k].ctag)) begin
+          dup = 1;
+          n_dup_pb++;
+        end
+        if (!dup) begin
+          foreach (t2[j]) if (j < k && t2[j].ctag == t2[k].ctag) dup = 1;
+          if (dup) n_dup_cand++;
+        end
+        if (!dup) kept.push_back(t2[k]);
+      end
+      foreach (kept[k]) begin
+        if (k < free_slots) q_n.push_back(kept[k]);
+        else n_q_full_drop++;
+      end
+    end
+
+    // ---- T1: chain table and candidates (from the table at the start of the cycle)
+    slot_valid_n = slot_valid;
+    slot_lap_n = slot_lap;
+    slot_ctr_n = slot_ctr;
+    last_tag_n = last_tag;
+    t2_n.delete();
+    if (t1_chain_valid) begin
+      int unsigned c;
+      int unsigned s;
+      c = t1_chain.tag;
+      s = c % ChainSlots;
+      n_chain_trig++;
+      if (slot_valid[s] && slot_lap[s] == (c / ChainSlots) && slot_ctr[s] != 0) begin
+        n_chain_alive++;
+        slot_ctr_n[s] = slot_ctr[s] - 1;
+        if (slot_ctr[s] == 1) n_depth_reached++;
+        chain_addrs(t1_chain, a);
+        if (a.size() == 2) n_chain_two++;
+        foreach (a[k]) t2_n.push_back(cand(a[k], c));
+      end else if (slot_valid[s] && slot_lap[s] == (c / ChainSlots)) begin
+        n_chain_dead_depth++;
+      end else begin
+        n_chain_dead_lap++;
+      end
+    end
+    if (t1_init_valid) begin
+      n_init_trig++;
+      init_addrs(t1_init, a);
+      if (a.size() != 0) begin
+        int unsigned c;
+        int unsigned s;
+        c = (last_tag + 1) % (2 * ChainSlots);
+        s = c % ChainSlots;
+        n_alloc++;
+        if (slot_valid[s]) n_alloc_reuse++;
+        if (t1_chain_valid && (t1_chain.tag % ChainSlots) == s) n_alloc_and_chain_same_slot++;
+        n_init_addr[int'(t1_init.data.br_type)]++;
+        last_tag_n = c;
+        slot_valid_n[s] = 1;
+        slot_lap_n[s] = (c / ChainSlots) != 0;
+        slot_ctr_n[s] = ChainDepth;
+        t2_n.push_back(cand(a[0], c));
+      end
+    end
+
+    // ---- R2: fill, free or drop; the chain trigger of a fill goes to T1
+    fill_n = 0;
+    fill = '0;
+    if (r2.valid) begin
+      if (r2.gen != gen) begin
+        n_gen_drop++;
+      end else if (rsp.valid && rsp.hit) begin
+        n_fill++;
+        fill_n = 1;
+        fill.pc = pb[r2.idx].pc;
+        fill.data = rsp.data;
+        fill.tag = r2.tag;
+      end else begin
+        n_free++;
+      end
+    end
+
+    // ---- E1 and E2
+    e2_valid_n = e2_valid && !granted;
+    e2_n = e2;
+    if (q.size() != 0 && (!e2_valid || granted)) begin
+      tb_cand_t h;
+      h = q[0];
+      void'(q_n.pop_front());
+      if (l1_shadow_match(h.pc, h.ctag)) begin
+        n_cancel_l1++;
+      end else if (pb_shadow_match(h.ctag)) begin
+        n_cancel_pb++;
+      end else if (e2_valid && e2.ctag == h.ctag) begin
+        n_cancel_e2++;
+      end else begin
+        e2_valid_n = 1;
+        e2_n = h;
+      end
+    end
+    if (e2_valid && !can_reserve()) n_req_blocked++;
+
+    // ---- R1 and R2 registers
+    r2_n = r1;
+    r1_n = '0;
+
+    // ---- Prefetch buffer. Per entry and edge the section's priority is fence.i clear,
+    // reservation, fill or free, L1-BTB write invalidation: applied here from the lowest to the
+    // highest (fence.i below), each later one overriding. The invalidation takes entries
+    // arrived at the start of the cycle (a reserved entry's answer is in flight). LRU: probe
+    // hits (start of the cycle), then the reservation, become the newest.
+    for (int i = 0; i < PfbEntries; i++) begin
+      if (pb[i].valid && pb[i].pc[63:1] == probe_pc[63:1]) begin
+        make_newest(i);
+        if (pb[i].arrived) n_probe_hit++;
+        else n_probe_pend++;
+      end
+    end
+    if (l1wr.valid) begin
+      for (int i = 0; i < PfbEntries; i++) begin
+        if (pb[i].valid && pb[i].arrived && pb[i].pc[63:1] == l1wr.pc[63:1]) begin
+          pb[i].valid = 0;
+          pb[i].arrived = 0;
+          n_l1_inval++;
+        end
+      end
+      // L1-BTB shadow: the written set and way
+      for (int w = 0; w < L1Ways; w++) begin
+        if (l1wr.way[w]) begin
+          l1s_valid[tb_index(l1wr.pc, L1SetW)][w] = 1;
+          l1s_ctag[tb_index(l1wr.pc, L1SetW)][w] = tb_ctag(l1wr.pc);
+        end
+      end
+    end
+    if (r2.valid && r2.gen == gen) begin
+      if (rsp.valid && rsp.hit) begin
+        pb[r2.idx].valid = 1;
+        pb[r2.idx].arrived = 1;
+        pb[r2.idx].data = rsp.data;
+        pb[r2.idx].l2_way = int'(rsp.way);
+      end else begin
+        pb[r2.idx].valid = 0;
+        pb[r2.idx].arrived = 0;
+      end
+    end
+    if (granted) begin
+      n_grant++;
+      if (victim < 0) tb_error("btbpf model: grant without a victim");
+      else begin
+        if (pb[victim].valid) n_victim_arrived++;
+        pb[victim].valid = 1;
+        pb[victim].arrived = 0;
+        pb[victim].pc = e2.pc;
+        pb[victim].data = '0;
+        pb[victim].l2_way = 0;
+        make_newest(victim);
+        r1_n.valid = 1;
+        r1_n.idx = victim;
+        r1_n.tag = e2.tag;
+        r1_n.gen = gen;
+      end
+    end
+
+    // ---- Triggers into T1 (enable of this cycle)
+    t1_init_valid = trig.valid && enable;
+    t1_init.pc = trig.pc;
+    t1_init.data = trig.data;
+    t1_init.taken = trig.taken;
+    if (trig.valid && !enable) n_trig_disabled++;
+    t1_chain_valid = fill_n && enable;
+    t1_chain = fill;
+
+    // ---- Commit the next state
+    t2 = t2_n;
+    q = q_n;
+    slot_valid = slot_valid_n;
+    slot_lap = slot_lap_n;
+    slot_ctr = slot_ctr_n;
+    last_tag = last_tag_n;
+    e2_valid = e2_valid_n;
+    e2 = e2_n;
+    r1 = r1_n;
+    r2 = r2_n;
+    evt_issue_q = granted;
+
+    // ---- fence.i: everything but the L1-BTB shadow and the reads in flight
+    if (fence) begin
+      n_fence++;
+      if (r1.valid || r2.valid) n_fence_inflight++;
+      t1_init_valid = 0;
+      t1_chain_valid = 0;
+      t2.delete();
+      q.delete();
+      e2_valid = 0;
+      for (int i = 0; i < PfbEntries; i++) begin
+        pb[i].valid = 0;
+        pb[i].arrived = 0;
+      end
+      for (int s = 0; s < ChainSlots; s++) slot_valid[s] = 0;
+      last_tag = 2 * ChainSlots - 1;
+      gen = (gen + 1) % 4;
+    end
+  endfunction
+endclass
