@@ -17,6 +17,8 @@ module tb_bpu;
   logic             clk;
   logic             rst_n;
   wk_vaddr_t        boot_pc;
+  logic             tage_en;
+  logic             ittage_en;
   // wk_bpu and wk_ftq link
   logic             bpu_ftq_enq_valid;
   wk_bpu_pred_t     bpu_ftq_enq;
@@ -57,6 +59,10 @@ module tb_bpu;
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .boot_pc_i            (boot_pc),
+`ifdef WK_BPU_TB_TAGE
+      .tage_en_i            (tage_en),
+      .ittage_en_i          (ittage_en),
+`endif
       .bpu_ftq_enq_valid_o  (bpu_ftq_enq_valid),
       .bpu_ftq_enq_o        (bpu_ftq_enq),
       .ftq_bpu_enq_ready_i  (ftq_bpu_enq_ready),
@@ -112,6 +118,8 @@ module tb_bpu;
 
   task automatic drive(wk_bpu_tb_drv d);
     rst_n = d.rst_n;
+    tage_en = d.tage_en;
+    ittage_en = d.ittage_en;
     ifu_ftq_fetch_ready = d.fetch_ready;
     ifu_ftq_pf_ready = d.pf_ready;
     ifu_ftq_resteer = d.resteer;

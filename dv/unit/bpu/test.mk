@@ -4,7 +4,10 @@ UNIT_TESTS += bpu bpu_sensor
 
 BPU_TB_RTL := rtl/bpu/wk_bpu_pkg.sv $(filter-out rtl/bpu/wk_bpu_pkg.sv,$(wildcard rtl/bpu/*.sv)) \
               $(wildcard rtl/ifu/wk_ftq*.sv)
-BPU_TB_SOURCES = rtl/pkg/wk_pkg.sv $(COMMON_TB_SOURCES) $(BPU_TB_RTL) \
+# With the TAGE-class and indirect predictors in the RTL (rtl/bpu/wk_bpu_tage.sv), the model
+# adds them (WK_BPU_TB_TAGE): P1 lookups, P3 override and metadata, T-stage training.
+BPU_TB_DEFINES := $(if $(wildcard rtl/bpu/wk_bpu_tage.sv),+define+WK_BPU_TB_TAGE)
+BPU_TB_SOURCES = $(BPU_TB_DEFINES) rtl/pkg/wk_pkg.sv $(COMMON_TB_SOURCES) $(BPU_TB_RTL) \
                  -f dv/assertions/bpu/wk_bpu_sva.f -f dv/assertions/ftq/wk_ftq_sva.f \
                  +incdir+dv/agents +incdir+dv/unit/bpu dv/unit/bpu/wk_bpu_tb_pkg.sv \
                  dv/unit/bpu/tb_bpu.sv

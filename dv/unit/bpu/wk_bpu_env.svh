@@ -96,6 +96,13 @@ class wk_bpu_env;
     p.p_flush_misp = 30;
     p.res_max = 5;
     phases.push_back(p);
+`ifdef WK_BPU_TB_TAGE
+    p = new("predictors-off", 3000);
+    p.random(85, 75, 2);
+    p.tage_en = 0;
+    p.ittage_en = 0;
+    phases.push_back(p);
+`endif
     p = new("fast", 3000);
     p.random(100, 100, 1);
     p.dec_extra = 0;
@@ -120,6 +127,10 @@ class wk_bpu_env;
     end
     p = phases[ph];
     $display("INFO cycle %0d: phase %s (%0d cycles)", cyc, p.name, p.cycles);
+`ifdef WK_BPU_TB_TAGE
+    bm.tage_en = p.tage_en;
+    bm.ittage_en = p.ittage_en;
+`endif
     fa.p_ready = p.run ? p.p_ready : 0;
     fa.p_pf_ready = p.p_pf_ready;
     fa.p_decode = p.p_decode;
@@ -199,6 +210,23 @@ class wk_bpu_env;
           )
           ));
     end
+`ifdef WK_BPU_TB_TAGE
+    // The P3 write: compared unless a redirect or a P4 squash of the cycle drops it
+    if (!ext && !bm.ovr.squash) begin
+      chk(o.ovr.p3.valid === bm.ovr.p3.valid, $sformatf(
+          "bpu_ftq_ovr_o.p3.valid %b, model %b (P3 block %h)", o.ovr.p3.valid, bm.ovr.p3.valid,
+          bm.p3.start));
+      if (bm.ovr.p3.valid) begin
+        chk(o.ovr.p3.ovr === bm.ovr.p3.ovr && o.ovr.p3.ftq_idx === bm.ovr.p3.ftq_idx &&
+            tb_meta_eq(o.ovr.p3.meta, bm.ovr.p3.meta) &&
+            (!bm.ovr.p3.ovr || tb_br_eq(o.ovr.p3.br, bm.ovr.p3.br)), $sformatf(
+            "bpu_ftq_ovr_o.p3 ovr %b idx %0d %s %s, model ovr %b idx %0d %s %s (block %h)",
+            o.ovr.p3.ovr, o.ovr.p3.ftq_idx, tb_br_str(o.ovr.p3.br), tb_meta_str(o.ovr.p3.meta),
+            bm.ovr.p3.ovr, bm.ovr.p3.ftq_idx, tb_br_str(bm.ovr.p3.br),
+            tb_meta_str(bm.ovr.p3.meta), bm.p3.start));
+      end
+    end
+`endif
     rule = bm.train_ready_rule(fm.fix.valid, ext);
     if (rule != 2) begin
       chk(o.train_ready === rule[0], $sformatf(
@@ -316,6 +344,13 @@ class wk_bpu_env;
               "ctr %0d", fm.train.ctr
           )
           ));
+`ifdef WK_BPU_TB_TAGE
+      chk(tb_meta_eq(o.train.meta, fm.train.meta) && o.train.ghist === fm.train.ghist &&
+          o.train.phist === fm.train.phist, $sformatf(
+          "ftq_bpu_train_o %h meta %s gh %h ph %h, model %s gh %h ph %h", o.train.start_pc,
+          tb_meta_str(o.train.meta), o.train.ghist, o.train.phist, tb_meta_str(fm.train.meta),
+          fm.train.ghist, fm.train.phist));
+`endif
     end
     chk(o.fetch_valid === fm.fetch_valid, $sformatf(
         "ftq_ifu_fetch_valid_o %b, model %b", o.fetch_valid, fm.fetch_valid));
@@ -416,6 +451,10 @@ class wk_bpu_env;
     bit kill;
     nc = cyc + 1;
     d.clear();
+`ifdef WK_BPU_TB_TAGE
+    d.tage_en = bm.tage_en;
+    d.ittage_en = bm.ittage_en;
+`endif
     if (be.hung(cyc)) begin
       tb_error("no commit for 4000 cycles (the front end hangs)");
       be.last_commit = cyc;
@@ -561,6 +600,26 @@ class wk_bpu_env;
     goal("redirects with no live entry", fm.n_redirect_empty, 1);
     goal("redirects in an enqueue cycle", fm.n_redirect_enq, 100);
     goal("resets under traffic", n_resets, 1);
+`ifdef WK_BPU_TB_TAGE
+    goal("TAGE lookups", bm.tg.n_lookups, 100);
+    goal("TAGE lookups with a provider", bm.tg.n_prov, 50);
+    goal("TAGE alternate used (weak new provider)", bm.tg.n_alt_used, 1);
+    goal("TAGE trainings", bm.tg.n_trainings, 50);
+    goal("TAGE allocations", bm.tg.n_alloc, 10);
+    goal("TAGE graceful aging (no free candidate)", bm.tg.n_aging, 1);
+    goal("TAGE useful increments", bm.tg.n_u_up, 1);
+    goal("TAGE useful decrements", bm.tg.n_u_down, 0);
+    goal("TAGE overrides (P3)", bm.n_p3_ovr_tage, 10);
+    goal("indirect lookups", bm.tg.n_it_lookups, 50);
+    goal("indirect trainings", bm.tg.n_it_trainings, 20);
+    goal("indirect allocations", bm.tg.n_it_alloc, 5);
+    goal("indirect confidence increments", bm.tg.n_it_conf_up, 1);
+    goal("indirect confidence decrements", bm.tg.n_it_conf_down, 1);
+    goal("indirect overrides (P3)", bm.n_p3_ovr_itc, 1);
+    goal("P3 writes applied", fm.n_p3_writes, 100);
+    goal("P3 overrides dropped by a redirect", bm.n_p3_dropped, 1);
+    goal("P3 write beside a P4 correction", bm.n_p3_with_p4_no_squash, 0);
+`endif
     for (int k = 0; k < 4; k++) begin
       string kn;
       case (k)

@@ -46,12 +46,34 @@ class wk_bpu_model;
   int unsigned                n_ureq_alt;
   int unsigned                n_bim_train;
   int unsigned                n_ext_with_p4;
+`ifdef WK_BPU_TB_TAGE
+  // ---- TAGE-class and indirect predictors, P3 override
+  wk_bpu_model_tage           tg;
+  bit                         tage_en;
+  bit                         ittage_en;
+  logic                [31:0] phist;
+  wk_bpu_p3wr_t               p3wr;      // P3 write of the cycle (eval)
+  bit                         p3_ovr;    // the P3 block overrides
+  bit                         p3_is_tage;
+  wk_bpu_br_t                 p3_br;     // its corrected branch
+  logic                [63:0] p3_next;
+  int unsigned                n_p3_writes;
+  int unsigned                n_p3_ovr_tage;
+  int unsigned                n_p3_ovr_itc;
+  int unsigned                n_p3_dropped;
+  int unsigned                n_p3_with_p4_no_squash;
+`endif
 
   function new(logic [63:0] boot);
     l1 = new();
     l2 = new();
     bim = new();
     ras = new();
+`ifdef WK_BPU_TB_TAGE
+    tg = new();
+    tage_en = 1;
+    ittage_en = 1;
+`endif
     boot_pc = boot;
     reset();
   endfunction
@@ -61,6 +83,10 @@ class wk_bpu_model;
     l2.reset();
     bim.reset();
     ras.reset();
+`ifdef WK_BPU_TB_TAGE
+    tg.reset();
+    phist = '0;
+`endif
     started = 0;
     pc_p1 = '0;
     ghist = '0;
@@ -78,6 +104,9 @@ class wk_bpu_model;
     c.ras_top_valid = ras.top_valid();
     c.ras_top = ras.word[ras.ptr];
     c.ghist = ghist;
+`ifdef WK_BPU_TB_TAGE
+    c.phist = phist;
+`endif
     return c;
   endfunction
 
@@ -89,11 +118,18 @@ class wk_bpu_model;
       BR_RET: if (d) ras.pop();
       default: ;
     endcase
+`ifdef WK_BPU_TB_TAGE
+    // Path history: four bits per taken branch of any type.
+    if (d) phist = {phist[27:0], br_pc[4:1] ^ br_pc[8:5]};
+`endif
   endfunction
 
   function void restore(wk_bpu_ckpt_t c);
     ras.restore(c);
     ghist = c.ghist;
+`ifdef WK_BPU_TB_TAGE
+    phist = c.phist;
+`endif
   endfunction
 
   function void eval();
@@ -160,8 +196,39 @@ class wk_bpu_model;
       ovr.br.target = cg;
       ovr_next = ct ? cg : tb_region_next(p4.start);
     end
+`ifdef WK_BPU_TB_TAGE
+    // ---- P3: the TAGE or indirect-table result of a block that made a lookup in P1; the P3
+    // write carries its metadata, and the corrected branch when the result differs from P1.
+    p3wr = '0;
+    p3_ovr = 0;
+    p3_is_tage = 0;
+    p3_br = p3.br;
+    p3_next = '0;
+    if (p3.valid && (p3.look || p3.itc_look)) begin
+      p3wr.valid = 1'b1;
+      p3wr.ftq_idx = p3.idx;
+      p3wr.meta = p3.meta;
+      if (p3.look && p3.meta.tage_pred != p3.br.taken) begin
+        p3_ovr = 1;
+        p3_is_tage = 1;
+        p3_br.taken = p3.meta.tage_pred;
+      end
+      if (p3.itc_look && p3.meta.itc_hit && p3.itc_target != p3.br.target) begin
+        p3_ovr = 1;
+        p3_br.target = p3.itc_target;
+      end
+      p3wr.ovr = p3_ovr;
+      p3wr.br = p3_br;
+      p3_next = p3_br.taken ? p3_br.target : tb_region_next(p3.start);
+    end
+    ovr.p3 = p3wr;
+    // The enqueue depends on the state only: none in the first cycle and none under a P4 or
+    // P3 override
+    enq_valid = started && !ovr.squash && !p3_ovr;
+`else
     // The enqueue depends on the state only: none in the first cycle and none under an override
     enq_valid = started && !ovr.squash;
+`endif
   endfunction
 
   // Training ready: 0 (must), 1 (must) or 2 (either: a P4 hit that an external redirect kills
@@ -178,6 +245,7 @@ class wk_bpu_model;
     bit accept;
     bit p4_live;
     bit squash;
+    bit p3_live;
     bit made;
     bit p2_req;
     tb_l2_set_t rd;
@@ -190,6 +258,15 @@ class wk_bpu_model;
 
     p4_live = p4_hit && !r.valid;
     squash  = p4_live && ovr.squash;
+`ifdef WK_BPU_TB_TAGE
+    p3_live = p3_ovr && !r.valid && !squash;
+    if (p3_ovr && !p3_live) n_p3_dropped++;
+    if (p3wr.valid && !r.valid && !squash) n_p3_writes++;
+    if (p3wr.valid && p4_live && !squash) n_p3_with_p4_no_squash++;
+    // T stage: the writes of the message accepted in the previous cycle, before this cycle's
+    // P1 reads
+    tg.write_t();
+`endif
     accept  = enq_valid && ftq_ready && !r.valid;
     if (p4_hit && r.valid) begin
       n_p4_killed++;
@@ -268,6 +345,18 @@ class wk_bpu_model;
         evt_n[EVT_L2BTB_OVERRIDE] = ovr.squash;
       end
     end
+`ifdef WK_BPU_TB_TAGE
+    // The P3 override events; free when a redirect or a P4 squash drops the override
+    if (p3_live) begin
+      evt_n[EVT_TAGE_OVERRIDE] = p3_is_tage;
+      evt_n[EVT_ITTAGE_OVERRIDE] = !p3_is_tage;
+      if (p3_is_tage) n_p3_ovr_tage++;
+      else n_p3_ovr_itc++;
+    end else if (p3_ovr) begin
+      loose_n[EVT_TAGE_OVERRIDE] = 1'b1;
+      loose_n[EVT_ITTAGE_OVERRIDE] = 1'b1;
+    end
+`endif
     evt_q = evt_n;
     evt_loose_q = loose_n;
     if (p4_live) begin
@@ -292,6 +381,12 @@ class wk_bpu_model;
       pc_p1 = ovr_next;
       restore(p4.ckpt);
       effect(p4_e.br_type, 1'b1, {p4.start[63:5], p4_e.br_off, 1'b0}, p4_e.br_rvc);
+`ifdef WK_BPU_TB_TAGE
+    end else if (p3_live) begin
+      pc_p1 = p3_next;
+      restore(p3.ckpt);
+      effect(p3_br.br_type, p3_br.taken, {p3.start[63:5], p3_br.br_off, 1'b0}, p3_br.br_rvc);
+`endif
     end else if (accept) begin
       pc_p1 = p1_next;
       if (enq.br.br_valid) begin
@@ -308,6 +403,20 @@ class wk_bpu_model;
       p2_n.l1_hit = p1_hit;
       p2_n.ctr = enq.ctr;
       p2_n.ckpt = enq.ckpt;
+`ifdef WK_BPU_TB_TAGE
+      // P1 lookups of the P3 predictors (their RAMs read in this cycle)
+      p2_n.br = enq.br;
+      p2_n.look = tage_en && !tg.sweeping() && enq.br.br_valid && p1_e.br_type == BR_COND &&
+          p1_e.alt;
+      p2_n.itc_look = ittage_en && !tg.it_sweeping() && enq.br.br_valid &&
+          (p1_e.br_type == BR_IJUMP || p1_e.br_type == BR_ICALL);
+      if (p2_n.look) p2_n.meta = tg.lookup(enq.start_pc, 64'(enq.ckpt.ghist), enq.ctr);
+      if (p2_n.itc_look) begin
+        logic [63:0] t;
+        p2_n.meta = tg.it_lookup(enq.start_pc, 32'(enq.ckpt.phist), t);
+        p2_n.itc_target = t;
+      end
+`endif
     end
     p3_n = p2;
     p3_n.made = made;
@@ -317,6 +426,12 @@ class wk_bpu_model;
       p3_n = '0;
       p4_n = '0;
     end
+`ifdef WK_BPU_TB_TAGE
+    // A P3 override kills the block in P2; the overriding block moves on to P4
+    if (p3_live) p3_n = '0;
+    if (train_acc) tg.train(tr);
+    tg.end_cycle();
+`endif
     p2 = p2_n;
     p3 = p3_n;
     p4 = p4_n;

@@ -25,6 +25,8 @@ class wk_bpu_phase;
   int unsigned        p_wp_misp;
   int unsigned        p_oldest;
   int unsigned        p_flush_misp;
+  bit                 tage_en;  // wkctrl.TAGE and wkctrl.ITTAGE as driven in the phase
+  bit                 ittage_en;
 
   function new(string n, int unsigned c);
     name = n;
@@ -48,6 +50,8 @@ class wk_bpu_phase;
     p_wp_misp = 0;
     p_oldest = 100;
     p_flush_misp = 0;
+    tage_en = 1;
+    ittage_en = 1;
   endfunction
 
   // Random traffic with the given fetch readiness, commit rate and flush rate.

@@ -2,6 +2,8 @@
 // fetch unit, decode, the branch unit and the ROB), decided at the end of the cycle before.
 class wk_bpu_tb_drv;
   logic           rst_n;
+  logic           tage_en;  // the control bits of the P3 predictors, from the phase
+  logic           ittage_en;
   logic           fetch_ready;
   logic           pf_ready;
   wk_resteer_t    resteer;
@@ -17,6 +19,8 @@ class wk_bpu_tb_drv;
 
   function new();
     rst_n = 1'b0;
+    tage_en = 1'b1;
+    ittage_en = 1'b1;
     clear();
   endfunction
 

@@ -58,6 +58,13 @@ package wk_bpu_tb_pkg;
     wk_bpu_ckpt_t ckpt;
     logic         made;    // the L2-BTB lookup was made in P2; rd holds the four ways
     tb_l2_set_t   rd;
+`ifdef WK_BPU_TB_TAGE
+    logic         look;      // TAGE lookup made in P1 (tage_look)
+    logic         itc_look;  // indirect-table lookup made in P1 (itc_look)
+    wk_bpu_meta_t meta;      // the lookup's result, read in P1
+    logic [63:0]  itc_target;  // the indirect table's target, read in P1
+    wk_bpu_br_t   br;        // the P1 branch
+`endif
   } tb_stage_t;
 
   // An L1-BTB update request for the U stage.
@@ -78,6 +85,9 @@ package wk_bpu_tb_pkg;
     wk_bpu_ckpt_t ckpt;
     logic         corrected;
     logic         res_valid;
+`ifdef WK_BPU_TB_TAGE
+    wk_bpu_meta_t meta;
+`endif
   } tb_ftq_entry_t;
 
   // ---- Error reporting (any error fails the test)
@@ -140,9 +150,35 @@ package wk_bpu_tb_pkg;
   function automatic bit tb_ckpt_eq(wk_bpu_ckpt_t a, wk_bpu_ckpt_t b);
     if (a.ras_ptr !== b.ras_ptr || a.ras_top_valid !== b.ras_top_valid) return 0;
     if (a.ghist !== b.ghist) return 0;
+`ifdef WK_BPU_TB_TAGE
+    if (a.phist !== b.phist) return 0;
+`endif
     if (a.ras_top_valid && a.ras_top !== b.ras_top) return 0;
     return 1;
   endfunction
+
+`ifdef WK_BPU_TB_TAGE
+  // Prediction metadata: the TAGE fields when tage_used (provider fields when prov_valid), the
+  // indirect fields when itc_used.
+  function automatic bit tb_meta_eq(wk_bpu_meta_t a, wk_bpu_meta_t b);
+    if (a.tage_used !== b.tage_used || a.itc_used !== b.itc_used) return 0;
+    if (a.tage_used) begin
+      if (a.tage_hit !== b.tage_hit || a.prov_valid !== b.prov_valid ||
+          a.alt_pred !== b.alt_pred || a.tage_pred !== b.tage_pred || a.tage_u !== b.tage_u)
+        return 0;
+      if (a.prov_valid && (a.prov !== b.prov || a.prov_ctr !== b.prov_ctr)) return 0;
+    end
+    if (a.itc_used && (a.itc_hit !== b.itc_hit || a.itc_conf !== b.itc_conf)) return 0;
+    return 1;
+  endfunction
+
+  function automatic string tb_meta_str(wk_bpu_meta_t m);
+    return $sformatf(
+        "{tage %0d hit %b prov %0d/%0d ctr %0d alt %0d pred %0d u %h; itc %0d hit %0d conf %0d}",
+        m.tage_used, m.tage_hit, m.prov_valid, m.prov, m.prov_ctr, m.alt_pred, m.tage_pred,
+        m.tage_u, m.itc_used, m.itc_hit, m.itc_conf);
+  endfunction
+`endif
 
   function automatic string tb_br_str(wk_bpu_br_t b);
     return $sformatf(
@@ -169,6 +205,9 @@ package wk_bpu_tb_pkg;
   `include "wk_bpu_model_l2btb.svh"
   `include "wk_bpu_model_bimodal.svh"
   `include "wk_bpu_model_ras.svh"
+`ifdef WK_BPU_TB_TAGE
+  `include "wk_bpu_model_tage.svh"
+`endif
   `include "wk_bpu_model.svh"
   `include "wk_ftq_model.svh"
   `include "wk_bpu_prog_insn.svh"

@@ -36,6 +36,7 @@ class wk_ftq_model;
   int unsigned             n_redirect_empty;
   int unsigned             n_redirect_enq;
   int unsigned             n_flush_no_ckpt;
+  int unsigned             n_p3_writes;
   int unsigned             n_squash_out;
   int unsigned             n_squash_withheld;
   int unsigned             n_ovr_no_squash;
@@ -156,6 +157,11 @@ class wk_ftq_model;
         ent[idx(head)].br.br_type == BR_COND;
     train.corrected = ent[idx(head)].corrected;
     train.ctr = ent[idx(head)].ctr;
+`ifdef WK_BPU_TB_TAGE
+    train.meta = ent[idx(head)].meta;
+    train.ghist = ent[idx(head)].ckpt.ghist;
+    train.phist = ent[idx(head)].ckpt.phist;
+`endif
     // Fetch request and probe
     // The squash of an override is withheld in a cycle with a resteer input (the resteer drops
     // that block anyway); the fetch request stays off in that cycle
@@ -183,6 +189,8 @@ class wk_ftq_model;
     bit squash_n;
     wk_ftq_idx_t k;
     wk_bpu_br_t nb;
+    wk_ftq_idx_t sq_idx;
+    bit p3_squash;
 
     if (d(tail) == FtqEntries) n_full_cycles++;
     if (d(tail) == 0) n_empty_cycles++;
@@ -206,6 +214,9 @@ class wk_ftq_model;
       ent[idx(tail)].ckpt = enq.ckpt;
       ent[idx(tail)].corrected = 1'b0;
       ent[idx(tail)].res_valid = 1'b0;
+`ifdef WK_BPU_TB_TAGE
+      ent[idx(tail)].meta = '0;
+`endif
     end
     // A resolution without mispredict marks the direction resolved (before any correction)
     if (in.br_update.valid && !in.br_update.mispredict && !in.flush.valid) begin
@@ -252,6 +263,8 @@ class wk_ftq_model;
         tail_n = inc(posn(k));
       end
       default: begin
+        sq_idx = ovr.ftq_idx;
+        p3_squash = 0;
         if (ovr.valid) begin
           k = ovr.ftq_idx;
           ent[k].br = ovr.br;
@@ -267,7 +280,28 @@ class wk_ftq_model;
             n_ovr_no_squash++;
           end
         end
-        if (enq_acc && !(ovr.valid && ovr.squash)) tail_n = inc(tail);
+`ifdef WK_BPU_TB_TAGE
+        // The P3 write (metadata, and with ovr the branch and a squash), unless a P4 correction
+        // squashes: the P4 block is older, and with a P4 correction without squash both apply
+        if (ovr.p3.valid && !(ovr.valid && ovr.squash)) begin
+          k = ovr.p3.ftq_idx;
+          ent[k].meta = ovr.p3.meta;
+          n_p3_writes++;
+          if (ovr.p3.ovr) begin
+            ent[k].br = ovr.p3.br;
+            p3_squash = 1;
+            sq_idx = k;
+            tail_n = inc(posn(k));
+            if (d(fch_n) > d(posn(k))) begin
+              fch_n = posn(k);
+              squash_n = 1;
+            end else begin
+              n_ovr_unsent++;
+            end
+          end
+        end
+`endif
+        if (enq_acc && !(ovr.valid && ovr.squash) && !p3_squash) tail_n = inc(tail);
       end
     endcase
     // fch and pf limited to tail; pf raised to fch
@@ -276,7 +310,7 @@ class wk_ftq_model;
     if (d(pf_n) > d(tail_n)) pf_n = tail_n;
     if (squash_out) n_squash_out++;
     if (squash_q && !squash_out) n_squash_withheld++;
-    squash_idx_q = ovr.ftq_idx;
+    squash_idx_q = (red_kind == RedNone) ? sq_idx : ovr.ftq_idx;
     squash_q = squash_n;
     cmt = cmt_after;
     fch = fch_n;

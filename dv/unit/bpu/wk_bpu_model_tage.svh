@@ -1,0 +1,263 @@
+// wk_bpu_model_tage: reference model of the TAGE-class direction predictor and the indirect
+// target table, from the prediction-unit section: the four tagged tables ({tag, 3-bit ctr}
+// words and 2-bit useful counters), the indirect table ({valid, tag, target} words and 2-bit
+// confidence counters), their index and tag hashes over the global and path history, the
+// initialization sweeps, the P3 provider, alternate and final direction, the indirect hit and
+// target, the metadata, and the training rules of the T stage (provider counter, useful
+// counter, allocation with graceful aging; the indirect table's confidence and replacement).
+// In each cycle: write_t() performs the T-stage writes of the message registered in the cycle
+// before; lookup() and it_lookup() then read the tables (a P1 read of a word written in the
+// same cycle returns the new word); train() registers the message accepted in the cycle;
+// end_cycle() counts the sweeps.
+class wk_bpu_model_tage;
+  // Sizes of the configuration (wk_cfg_pkg), history lengths of the section
+  localparam int unsigned Tables = 4;
+  localparam int unsigned Entries = wk_cfg_pkg::TAGE_ENTRIES;
+  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned TagW = wk_cfg_pkg::TAGE_TAG_W;
+  localparam int unsigned ItEntries = wk_cfg_pkg::ITTAGE_ENTRIES;
+  localparam int unsigned ItIdxW = $clog2(ItEntries);
+  localparam int unsigned ItTagW = wk_cfg_pkg::ITTAGE_TAG_W;
+  localparam int unsigned PhistW = 32;
+  localparam int unsigned HistLen[Tables] = '{8, 16, 32, 64};
+
+  logic        [TagW-1:0] tag      [Tables] [Entries];
+  logic        [     2:0] ctr      [Tables] [Entries];
+  logic        [     1:0] u        [Tables] [Entries];
+  bit                     it_valid [ItEntries];
+  logic      [ItTagW-1:0] it_tag   [ItEntries];
+  logic        [    62:0] it_target[ItEntries];
+  logic        [     1:0] it_conf  [ItEntries];
+  int unsigned            sweep_left;
+  int unsigned            it_sweep_left;
+  // The training message registered into T (written at the end of the next cycle)
+  bit                     t_valid;
+  wk_bpu_train_t          t_msg;
+
+  // Counts
+  int unsigned            n_lookups;
+  int unsigned            n_it_lookups;
+  int unsigned            n_prov;
+  int unsigned            n_alt_used;
+  int unsigned            n_alloc;
+  int unsigned            n_aging;
+  int unsigned            n_u_up;
+  int unsigned            n_u_down;
+  int unsigned            n_it_alloc;
+  int unsigned            n_it_conf_up;
+  int unsigned            n_it_conf_down;
+  int unsigned            n_trainings;
+  int unsigned            n_it_trainings;
+
+  function new();
+    reset();
+  endfunction
+
+  // The state the sweeps leave: every word {tag 0, ctr 3}, u 0; indirect words invalid, conf 0.
+  // The sweeps' cycles are counted by clock().
+  function void reset();
+    for (int t = 0; t < Tables; t++) begin
+      for (int i = 0; i < Entries; i++) begin
+        tag[t][i] = '0;
+        ctr[t][i] = 3'd3;
+        u[t][i] = '0;
+      end
+    end
+    for (int i = 0; i < ItEntries; i++) begin
+      it_valid[i] = 0;
+      it_tag[i] = '0;
+      it_target[i] = '0;
+      it_conf[i] = '0;
+    end
+    sweep_left = Entries;
+    it_sweep_left = ItEntries;
+    t_valid = 0;
+    t_msg = '0;
+  endfunction
+
+  function bit sweeping();
+    return sweep_left > 0;
+  endfunction
+
+  function bit it_sweeping();
+    return it_sweep_left > 0;
+  endfunction
+
+  // hfold(h, L, W): bit j is the XOR of h[k*W + j] over k >= 0 with k*W + j < L.
+  static function logic [31:0] hfold(logic [63:0] h, int unsigned len, int unsigned w);
+    logic [31:0] r;
+    r = '0;
+    for (int unsigned i = 0; i < len; i++) r[i%w] = r[i%w] ^ h[i];
+    return r;
+  endfunction
+
+  static function int unsigned idx_of(logic [63:0] s, logic [63:0] gh, int unsigned t);
+    return (tb_index(s, IdxW) ^ int'(hfold(gh, HistLen[t], IdxW))) % Entries;
+  endfunction
+
+  static function logic [TagW-1:0] tag_of(logic [63:0] s, logic [63:0] gh, int unsigned t);
+    logic [TagW-1:0] a;
+    logic [TagW-1:0] b;
+    logic [TagW-1:0] c;
+    a = TagW'(s >> (5 + IdxW));
+    b = TagW'(hfold(gh, HistLen[t], TagW));
+    c = TagW'(hfold(gh, HistLen[t], TagW - 1)) << 1;
+    return a ^ b ^ c;
+  endfunction
+
+  static function int unsigned it_idx_of(logic [63:0] s, logic [31:0] ph);
+    return (tb_index(s, ItIdxW) ^ int'(hfold(64'(ph), PhistW, ItIdxW))) % ItEntries;
+  endfunction
+
+  static function logic [ItTagW-1:0] it_tag_of(logic [63:0] s, logic [31:0] ph);
+    return ItTagW'(s >> (5 + ItIdxW)) ^ ItTagW'(hfold(64'(ph), PhistW, ItTagW));
+  endfunction
+
+  // P3 of a TAGE lookup made in P1 for block s with history gh and bimodal counter ctr_b:
+  // the metadata (tage fields) and the final direction.
+  function wk_bpu_meta_t lookup(logic [63:0] s, logic [63:0] gh, logic [1:0] ctr_b);
+    wk_bpu_meta_t m;
+    int prov;
+    int alt;
+    m = '0;
+    m.tage_used = 1'b1;
+    prov = -1;
+    alt = -1;
+    for (int t = 0; t < Tables; t++) begin
+      int unsigned i;
+      i = idx_of(s, gh, t);
+      m.tage_hit[t] = (tag[t][i] == tag_of(s, gh, t));
+      m.tage_u[t] = u[t][i];
+      if (m.tage_hit[t]) begin
+        alt = prov;
+        prov = t;
+      end
+    end
+    m.prov_valid = (prov >= 0);
+    m.prov = 2'(prov >= 0 ? prov : 0);
+    m.prov_ctr = prov >= 0 ? ctr[prov][idx_of(s, gh, prov)] : 3'd0;
+    m.alt_pred = (alt >= 0) ? ctr[alt][idx_of(s, gh, alt)][2] : ctr_b[1];
+    if (prov < 0) m.tage_pred = ctr_b[1];
+    else if ((m.prov_ctr == 3'd3 || m.prov_ctr == 3'd4) && m.tage_u[prov] == 2'd0) begin
+      m.tage_pred = m.alt_pred;
+      n_alt_used++;
+    end else m.tage_pred = m.prov_ctr[2];
+    n_lookups++;
+    if (prov >= 0) n_prov++;
+    return m;
+  endfunction
+
+  // P3 of an indirect lookup: the metadata (itc fields) and, on a hit, the table's target.
+  function wk_bpu_meta_t it_lookup(logic [63:0] s, logic [31:0] ph, output logic [63:0] target);
+    wk_bpu_meta_t m;
+    int unsigned i;
+    m = '0;
+    i = it_idx_of(s, ph);
+    m.itc_used = 1'b1;
+    m.itc_hit = it_valid[i] && it_tag[i] == it_tag_of(s, ph);
+    m.itc_conf = it_conf[i];
+    target = {it_target[i], 1'b0};
+    n_it_lookups++;
+    return m;
+  endfunction
+
+  // An accepted training message: registered into T when it trains either table.
+  function void train(wk_bpu_train_t tr);
+    bit tage_tr;
+    bit it_tr;
+    tage_tr = tr.meta.tage_used && tr.dir_valid;
+    it_tr = tr.meta.itc_used && tr.br.br_valid && tr.br.taken &&
+        (tr.br.br_type == BR_IJUMP || tr.br.br_type == BR_ICALL);
+    t_valid = tage_tr || it_tr;
+    t_msg = tr;
+  endfunction
+
+  function logic [2:0] ctr_step(logic [2:0] c, bit o);
+    if (o) return (c == 3'd7) ? c : c + 3'd1;
+    return (c == 3'd0) ? c : c - 3'd1;
+  endfunction
+
+  // The T-stage writes of the message registered in the previous cycle (dropped during a
+  // sweep).
+  function void write_t();
+    if (t_valid) begin
+      wk_bpu_train_t tr;
+      wk_bpu_meta_t m;
+      logic [63:0] s;
+      logic [63:0] gh;
+      logic [31:0] ph;
+      tr = t_msg;
+      m = tr.meta;
+      s = tr.start_pc;
+      gh = 64'(tr.ghist);
+      ph = 32'(tr.phist);
+      if (m.tage_used && tr.dir_valid && !sweeping()) begin
+        bit o;
+        int p;
+        o = tr.br.taken;
+        p = m.prov_valid ? int'(m.prov) : -1;
+        n_trainings++;
+        if (p >= 0) begin
+          int unsigned i;
+          i = idx_of(s, gh, p);
+          tag[p][i] = tag_of(s, gh, p);
+          ctr[p][i] = ctr_step(m.prov_ctr, o);
+          if (m.prov_ctr[2] != m.alt_pred) begin
+            if (m.prov_ctr[2] == o) begin
+              u[p][i] = (m.tage_u[p] == 2'd3) ? 2'd3 : m.tage_u[p] + 2'd1;
+              n_u_up++;
+            end else begin
+              u[p][i] = (m.tage_u[p] == 2'd0) ? 2'd0 : m.tage_u[p] - 2'd1;
+              n_u_down++;
+            end
+          end
+        end
+        if (m.tage_pred != o && p != Tables - 1) begin
+          int j;
+          j = -1;
+          for (int t = p + 1; t < Tables; t++) begin
+            if (j < 0 && m.tage_u[t] == 2'd0) j = t;
+          end
+          if (j >= 0) begin
+            int unsigned i;
+            i = idx_of(s, gh, j);
+            tag[j][i] = tag_of(s, gh, j);
+            ctr[j][i] = o ? 3'd4 : 3'd3;
+            u[j][i] = 2'd0;
+            n_alloc++;
+          end else begin
+            for (int t = p + 1; t < Tables; t++) begin
+              u[t][idx_of(s, gh, t)] = m.tage_u[t] - 2'd1;
+            end
+            n_aging++;
+          end
+        end
+      end
+      if (m.itc_used && tr.br.br_valid && tr.br.taken &&
+          (tr.br.br_type == BR_IJUMP || tr.br.br_type == BR_ICALL) && !it_sweeping()) begin
+        int unsigned i;
+        i = it_idx_of(s, ph);
+        n_it_trainings++;
+        if (m.itc_hit && !tr.corrected) begin
+          it_conf[i] = (m.itc_conf == 2'd3) ? 2'd3 : m.itc_conf + 2'd1;
+          n_it_conf_up++;
+        end else if (tr.corrected && m.itc_conf != 2'd0) begin
+          it_conf[i] = m.itc_conf - 2'd1;
+          n_it_conf_down++;
+        end else if (tr.corrected) begin
+          it_valid[i] = 1;
+          it_tag[i] = it_tag_of(s, ph);
+          it_target[i] = tr.br.target[63:1];
+          it_conf[i] = 2'd0;
+          n_it_alloc++;
+        end
+      end
+      t_valid = 0;
+    end
+  endfunction
+
+  function void end_cycle();
+    if (sweep_left > 0) sweep_left--;
+    if (it_sweep_left > 0) it_sweep_left--;
+  endfunction
+endclass
