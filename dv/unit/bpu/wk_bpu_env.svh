@@ -99,7 +99,7 @@ class wk_bpu_env;
 `ifdef WK_BPU_TB_TAGE
     p = new("predictors-off", 3000);
     p.random(85, 75, 2);
-    p.tage_en = 0;
+    p.tage_en   = 0;
     p.ittage_en = 0;
     phases.push_back(p);
 `endif
@@ -128,7 +128,7 @@ class wk_bpu_env;
     p = phases[ph];
     $display("INFO cycle %0d: phase %s (%0d cycles)", cyc, p.name, p.cycles);
 `ifdef WK_BPU_TB_TAGE
-    bm.tage_en = p.tage_en;
+    bm.tage_en   = p.tage_en;
     bm.ittage_en = p.ittage_en;
 `endif
     fa.p_ready = p.run ? p.p_ready : 0;
@@ -214,16 +214,34 @@ class wk_bpu_env;
     // The P3 write: compared unless a redirect or a P4 squash of the cycle drops it
     if (!ext && !bm.ovr.squash) begin
       chk(o.ovr.p3.valid === bm.ovr.p3.valid, $sformatf(
-          "bpu_ftq_ovr_o.p3.valid %b, model %b (P3 block %h)", o.ovr.p3.valid, bm.ovr.p3.valid,
-          bm.p3.start));
+          "bpu_ftq_ovr_o.p3.valid %b, model %b (P3 block %h)",
+          o.ovr.p3.valid,
+          bm.ovr.p3.valid,
+          bm.p3.start
+          ));
       if (bm.ovr.p3.valid) begin
-        chk(o.ovr.p3.ovr === bm.ovr.p3.ovr && o.ovr.p3.ftq_idx === bm.ovr.p3.ftq_idx &&
-            tb_meta_eq(o.ovr.p3.meta, bm.ovr.p3.meta) &&
-            (!bm.ovr.p3.ovr || tb_br_eq(o.ovr.p3.br, bm.ovr.p3.br)), $sformatf(
+        chk(o.ovr.p3.ovr === bm.ovr.p3.ovr && o.ovr.p3.ftq_idx === bm.ovr.p3.ftq_idx && tb_meta_eq(
+            o.ovr.p3.meta, bm.ovr.p3.meta) && (!bm.ovr.p3.ovr || tb_br_eq(o.ovr.p3.br, bm.ovr.p3.br
+            )), $sformatf(
             "bpu_ftq_ovr_o.p3 ovr %b idx %0d %s %s, model ovr %b idx %0d %s %s (block %h)",
-            o.ovr.p3.ovr, o.ovr.p3.ftq_idx, tb_br_str(o.ovr.p3.br), tb_meta_str(o.ovr.p3.meta),
-            bm.ovr.p3.ovr, bm.ovr.p3.ftq_idx, tb_br_str(bm.ovr.p3.br),
-            tb_meta_str(bm.ovr.p3.meta), bm.p3.start));
+            o.ovr.p3.ovr,
+            o.ovr.p3.ftq_idx,
+            tb_br_str(
+                o.ovr.p3.br
+            ),
+            tb_meta_str(
+                o.ovr.p3.meta
+            ),
+            bm.ovr.p3.ovr,
+            bm.ovr.p3.ftq_idx,
+            tb_br_str(
+                bm.ovr.p3.br
+            ),
+            tb_meta_str(
+                bm.ovr.p3.meta
+            ),
+            bm.p3.start
+            ));
       end
     end
 `endif
@@ -345,11 +363,21 @@ class wk_bpu_env;
           )
           ));
 `ifdef WK_BPU_TB_TAGE
-      chk(tb_meta_eq(o.train.meta, fm.train.meta) && o.train.ghist === fm.train.ghist &&
-          o.train.phist === fm.train.phist, $sformatf(
-          "ftq_bpu_train_o %h meta %s gh %h ph %h, model %s gh %h ph %h", o.train.start_pc,
-          tb_meta_str(o.train.meta), o.train.ghist, o.train.phist, tb_meta_str(fm.train.meta),
-          fm.train.ghist, fm.train.phist));
+      chk(tb_meta_eq(o.train.meta, fm.train.meta
+          ) && o.train.ghist === fm.train.ghist && o.train.phist === fm.train.phist, $sformatf(
+          "ftq_bpu_train_o %h meta %s gh %h ph %h, model %s gh %h ph %h",
+          o.train.start_pc,
+          tb_meta_str(
+              o.train.meta
+          ),
+          o.train.ghist,
+          o.train.phist,
+          tb_meta_str(
+              fm.train.meta
+          ),
+          fm.train.ghist,
+          fm.train.phist
+          ));
 `endif
     end
     chk(o.fetch_valid === fm.fetch_valid, $sformatf(
@@ -452,7 +480,7 @@ class wk_bpu_env;
     nc = cyc + 1;
     d.clear();
 `ifdef WK_BPU_TB_TAGE
-    d.tage_en = bm.tage_en;
+    d.tage_en   = bm.tage_en;
     d.ittage_en = bm.ittage_en;
 `endif
     if (be.hung(cyc)) begin

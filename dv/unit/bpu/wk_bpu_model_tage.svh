@@ -21,33 +21,33 @@ class wk_bpu_model_tage;
   localparam int unsigned PhistW = 32;
   localparam int unsigned HistLen[Tables] = '{8, 16, 32, 64};
 
-  logic        [TagW-1:0] tag      [Tables] [Entries];
-  logic        [     2:0] ctr      [Tables] [Entries];
-  logic        [     1:0] u        [Tables] [Entries];
-  bit                     it_valid [ItEntries];
-  logic      [ItTagW-1:0] it_tag   [ItEntries];
-  logic        [    62:0] it_target[ItEntries];
-  logic        [     1:0] it_conf  [ItEntries];
-  int unsigned            sweep_left;
-  int unsigned            it_sweep_left;
+  logic          [  TagW-1:0] tag            [   Tables] [Entries];
+  logic          [       2:0] ctr            [   Tables] [Entries];
+  logic          [       1:0] u              [   Tables] [Entries];
+  bit                         it_valid       [ItEntries];
+  logic          [ItTagW-1:0] it_tag         [ItEntries];
+  logic          [      62:0] it_target      [ItEntries];
+  logic          [       1:0] it_conf        [ItEntries];
+  int unsigned                sweep_left;
+  int unsigned                it_sweep_left;
   // The training message registered into T (written at the end of the next cycle)
-  bit                     t_valid;
-  wk_bpu_train_t          t_msg;
+  bit                         t_valid;
+  wk_bpu_train_t              t_msg;
 
   // Counts
-  int unsigned            n_lookups;
-  int unsigned            n_it_lookups;
-  int unsigned            n_prov;
-  int unsigned            n_alt_used;
-  int unsigned            n_alloc;
-  int unsigned            n_aging;
-  int unsigned            n_u_up;
-  int unsigned            n_u_down;
-  int unsigned            n_it_alloc;
-  int unsigned            n_it_conf_up;
-  int unsigned            n_it_conf_down;
-  int unsigned            n_trainings;
-  int unsigned            n_it_trainings;
+  int unsigned                n_lookups;
+  int unsigned                n_it_lookups;
+  int unsigned                n_prov;
+  int unsigned                n_alt_used;
+  int unsigned                n_alloc;
+  int unsigned                n_aging;
+  int unsigned                n_u_up;
+  int unsigned                n_u_down;
+  int unsigned                n_it_alloc;
+  int unsigned                n_it_conf_up;
+  int unsigned                n_it_conf_down;
+  int unsigned                n_trainings;
+  int unsigned                n_it_trainings;
 
   function new();
     reset();
@@ -60,7 +60,7 @@ class wk_bpu_model_tage;
       for (int i = 0; i < Entries; i++) begin
         tag[t][i] = '0;
         ctr[t][i] = 3'd3;
-        u[t][i] = '0;
+        u[t][i]   = '0;
       end
     end
     for (int i = 0; i < ItEntries; i++) begin
@@ -129,7 +129,7 @@ class wk_bpu_model_tage;
       m.tage_hit[t] = (tag[t][i] == tag_of(s, gh, t));
       m.tage_u[t] = u[t][i];
       if (m.tage_hit[t]) begin
-        alt = prov;
+        alt  = prov;
         prov = t;
       end
     end
@@ -150,7 +150,7 @@ class wk_bpu_model_tage;
   // P3 of an indirect lookup: the metadata (itc fields) and, on a hit, the table's target.
   function wk_bpu_meta_t it_lookup(logic [63:0] s, logic [31:0] ph, output logic [63:0] target);
     wk_bpu_meta_t m;
-    int unsigned i;
+    int unsigned  i;
     m = '0;
     i = it_idx_of(s, ph);
     m.itc_used = 1'b1;
@@ -187,8 +187,8 @@ class wk_bpu_model_tage;
       logic [63:0] gh;
       logic [31:0] ph;
       tr = t_msg;
-      m = tr.meta;
-      s = tr.start_pc;
+      m  = tr.meta;
+      s  = tr.start_pc;
       gh = 64'(tr.ghist);
       ph = 32'(tr.phist);
       if (m.tage_used && tr.dir_valid && !sweeping()) begin

@@ -12,10 +12,10 @@ class wk_bpu_tb_drv;
   wk_ftq_commit_t commit;
   wk_flush_t      flush;
   wk_ftq_idx_t    exu_rd_idx;
-  wk_ftq_idx_t    rob_rd_idx                                                     [CommitW];
+  wk_ftq_idx_t    rob_rd_idx                                                        [CommitW];
   // Whether the read indices name live entries (only then is the read data compared)
   bit             exu_rd_live;
-  bit             rob_rd_live                                                    [CommitW];
+  bit             rob_rd_live                                                       [CommitW];
 
   function new();
     rst_n = 1'b0;

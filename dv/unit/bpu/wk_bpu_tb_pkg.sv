@@ -53,17 +53,17 @@ package wk_bpu_tb_pkg;
     logic         valid;
     logic [63:0]  start;
     wk_ftq_idx_t  idx;
-    logic         l1_hit;  // P1 found an L1-BTB entry (also a negative one): no L2 lookup
+    logic         l1_hit;      // P1 found an L1-BTB entry (also a negative one): no L2 lookup
     logic [1:0]   ctr;
     wk_bpu_ckpt_t ckpt;
-    logic         made;    // the L2-BTB lookup was made in P2; rd holds the four ways
+    logic         made;        // the L2-BTB lookup was made in P2; rd holds the four ways
     tb_l2_set_t   rd;
 `ifdef WK_BPU_TB_TAGE
-    logic         look;      // TAGE lookup made in P1 (tage_look)
-    logic         itc_look;  // indirect-table lookup made in P1 (itc_look)
-    wk_bpu_meta_t meta;      // the lookup's result, read in P1
+    logic         look;        // TAGE lookup made in P1 (tage_look)
+    logic         itc_look;    // indirect-table lookup made in P1 (itc_look)
+    wk_bpu_meta_t meta;        // the lookup's result, read in P1
     logic [63:0]  itc_target;  // the indirect table's target, read in P1
-    wk_bpu_br_t   br;        // the P1 branch
+    wk_bpu_br_t   br;          // the P1 branch
 `endif
   } tb_stage_t;
 
@@ -175,8 +175,18 @@ package wk_bpu_tb_pkg;
   function automatic string tb_meta_str(wk_bpu_meta_t m);
     return $sformatf(
         "{tage %0d hit %b prov %0d/%0d ctr %0d alt %0d pred %0d u %h; itc %0d hit %0d conf %0d}",
-        m.tage_used, m.tage_hit, m.prov_valid, m.prov, m.prov_ctr, m.alt_pred, m.tage_pred,
-        m.tage_u, m.itc_used, m.itc_hit, m.itc_conf);
+        m.tage_used,
+        m.tage_hit,
+        m.prov_valid,
+        m.prov,
+        m.prov_ctr,
+        m.alt_pred,
+        m.tage_pred,
+        m.tage_u,
+        m.itc_used,
+        m.itc_hit,
+        m.itc_conf
+    );
   endfunction
 `endif
 
@@ -194,8 +204,21 @@ package wk_bpu_tb_pkg;
   endfunction
 
   function automatic string tb_ckpt_str(wk_bpu_ckpt_t c);
+`ifdef WK_BPU_TB_TAGE
+    return $sformatf(
+        "{ptr%0d v%0d top %h gh %h ph %h}",
+        c.ras_ptr,
+        c.ras_top_valid,
+        {
+          c.ras_top, 1'b0
+        },
+        c.ghist,
+        c.phist
+    );
+`else
     return $sformatf("{ptr%0d v%0d top %h gh %h}", c.ras_ptr, c.ras_top_valid, {c.ras_top, 1'b0},
                      c.ghist);
+`endif
   endfunction
 
   `include "wk_rng.svh"

@@ -158,7 +158,7 @@ class wk_ftq_model;
     train.corrected = ent[idx(head)].corrected;
     train.ctr = ent[idx(head)].ctr;
 `ifdef WK_BPU_TB_TAGE
-    train.meta = ent[idx(head)].meta;
+    train.meta  = ent[idx(head)].meta;
     train.ghist = ent[idx(head)].ckpt.ghist;
     train.phist = ent[idx(head)].ckpt.phist;
 `endif

@@ -13,49 +13,49 @@
 // L1-BTB write of the block freed it or a reservation took it in between), and no probe ever
 // hits an entry granted before the last fence.i.
 class wk_btbpf_env;
-  wk_btbpf_model                  m;
-  wk_btbpf_prog                   prog;
-  wk_rng                          rng;
-  bit                             done;
-  int unsigned                    cyc;
-  int unsigned                    phase;
-  int unsigned                    phase_end                [8];
+  wk_btbpf_model           m;
+  wk_btbpf_prog            prog;
+  wk_rng                   rng;
+  bit                      done;
+  int unsigned             cyc;
+  int unsigned             phase;
+  int unsigned             phase_end        [8];
 
   // ---- Inputs of the next cycle
-  bit                             rst_n;
-  bit                             enable;
-  wk_flush_t                      flush;
-  logic                    [63:0] probe_pc;
-  wk_bpu_pf_chk_t                 chk;
-  wk_bpu_pf_trig_t                trig;
-  wk_bpu_pf_l1wr_t                l1wr;
-  bit                             gnt;
-  wk_bpu_pf_l2rsp_t               rsp;
+  bit                      rst_n;
+  bit                      enable;
+  wk_flush_t               flush;
+  logic             [63:0] probe_pc;
+  wk_bpu_pf_chk_t          chk;
+  wk_bpu_pf_trig_t         trig;
+  wk_bpu_pf_l1wr_t         l1wr;
+  bit                      gnt;
+  wk_bpu_pf_l2rsp_t        rsp;
 
   // ---- Bookkeeping of the environment
-  logic                    [63:0] granted_pc               [3];  // grant pc 0, 1, 2 cycles ago
-  bit                             granted                  [3];
-  logic                    [63:0] recent                   [$];  // recently granted blocks
-  logic                    [63:0] recent_hits              [$];  // recent probe hits
-  wk_bpu_pf_chk_t                 chk_due                  [2];  // P3 checks 1 and 2 cycles ahead
-  bit                             chk_due_expect           [2];
-  longint                         last_fence;
-  longint                         grant_cycle              [logic [63:0]];
-  bit                             grant_hit                [logic [63:0]];
-  longint                         l1wr_cycle               [logic [63:0]];
-  int unsigned                    n_chk_claim;
-  int unsigned                    n_corner;
-  int unsigned                    n_corner_flush;
-  int unsigned                    n_resets;
-  int unsigned                    n_fence_e2;
-  int unsigned                    n_fence_queue;
+  logic             [63:0] granted_pc       [3];  // grant pc 0, 1, 2 cycles ago
+  bit                      granted          [3];
+  logic             [63:0] recent           [$];  // recently granted blocks
+  logic             [63:0] recent_hits      [$];  // recent probe hits
+  wk_bpu_pf_chk_t          chk_due          [2];  // P3 checks 1 and 2 cycles ahead
+  bit                      chk_due_expect   [2];
+  longint                  last_fence;
+  longint                  grant_cycle[logic                                        [63:0]];
+  bit                      grant_hit[logic                                          [63:0]];
+  longint                  l1wr_cycle[logic                                         [63:0]];
+  int unsigned             n_chk_claim;
+  int unsigned             n_corner;
+  int unsigned             n_corner_flush;
+  int unsigned             n_resets;
+  int unsigned             n_fence_e2;
+  int unsigned             n_fence_queue;
 
   // ---- Knobs of the phase
-  int unsigned                    p_trig;
-  int unsigned                    p_gnt;
-  int unsigned                    p_l1wr;
-  int unsigned                    p_flush;
-  int unsigned                    p_fence;
+  int unsigned             p_trig;
+  int unsigned             p_gnt;
+  int unsigned             p_l1wr;
+  int unsigned             p_flush;
+  int unsigned             p_fence;
 
   function new(longint unsigned seed);
     m = new();
@@ -83,25 +83,25 @@ class wk_btbpf_env;
   endfunction
 
   function void knobs();
-    p_trig = 40;
-    p_gnt = 60;
-    p_l1wr = 15;
+    p_trig  = 40;
+    p_gnt   = 60;
+    p_l1wr  = 15;
     p_flush = 3;
     p_fence = 0;
     case (phase)
       0: p_fence = 1;
       1: begin
         p_trig = 90;
-        p_gnt = 15;
+        p_gnt  = 15;
       end
       2: p_fence = 1;
       3: begin
         p_fence = 6;
-        p_gnt = 80;
+        p_gnt   = 80;
       end
       4: begin
-        p_trig = 70;
-        p_gnt = 90;
+        p_trig  = 70;
+        p_gnt   = 90;
         p_flush = 0;
       end
       6: p_fence = 1;
@@ -117,18 +117,31 @@ class wk_btbpf_env;
         ((m.probe.hit || m.probe.pend) && probe_o.idx !== m.probe.idx) ||
         (m.probe.hit && (probe_o.data !== m.probe.data || probe_o.l2_way !== m.probe.l2_way)))
       tb_error($sformatf(
-               "probe %h: dut hit %b pend %b idx %0d way %0d data %h, model hit %b pend %b idx %0d way %0d data %h",
-               probe_pc, probe_o.hit, probe_o.pend, probe_o.idx, probe_o.l2_way, probe_o.data,
-               m.probe.hit, m.probe.pend, m.probe.idx, m.probe.l2_way, m.probe.data));
+               {
+                 "probe %h: dut hit %b pend %b idx %0d way %0d data %h, ",
+                 "model hit %b pend %b idx %0d way %0d data %h"
+               },
+               probe_pc,
+               probe_o.hit,
+               probe_o.pend,
+               probe_o.idx,
+               probe_o.l2_way,
+               probe_o.data,
+               m.probe.hit,
+               m.probe.pend,
+               m.probe.idx,
+               m.probe.l2_way,
+               m.probe.data
+               ));
     if (chk_o.hit !== m.chk.hit ||
         (m.chk.hit && (chk_o.data !== m.chk.data || chk_o.l2_way !== m.chk.l2_way)))
-      tb_error($sformatf("check idx %0d pc %h: dut hit %b, model hit %b", chk.idx, chk.pc,
-                         chk_o.hit, m.chk.hit));
+      tb_error(
+          $sformatf(
+          "check idx %0d pc %h: dut hit %b, model hit %b", chk.idx, chk.pc, chk_o.hit, m.chk.hit));
     if (req_o.valid !== m.req.valid || (m.req.valid && req_o.pc[63:1] !== m.req.pc[63:1]))
-      tb_error($sformatf("L2 request: dut %b %h, model %b %h", req_o.valid, req_o.pc,
-                         m.req.valid, m.req.pc));
-    if (busy_o !== m.busy)
-      tb_error($sformatf("clock enable: dut %b, model %b", busy_o, m.busy));
+      tb_error($sformatf(
+               "L2 request: dut %b %h, model %b %h", req_o.valid, req_o.pc, m.req.valid, m.req.pc));
+    if (busy_o !== m.busy) tb_error($sformatf("clock enable: dut %b, model %b", busy_o, m.busy));
     ev = '0;
     ev[EVT_BTB_PF_ISSUE] = m.evt_issue_q;
     if (evt_o !== ev) tb_error($sformatf("events: dut %h, model %h", evt_o, ev));
@@ -143,10 +156,12 @@ class wk_btbpf_env;
                  "P3 check of block %h two cycles after it was found reserved: no hit", chk.pc));
     end
     if (probe_o.hit) begin
-      if (!grant_cycle.exists(probe_pc) || grant_cycle[probe_pc] <= last_fence ||
-          grant_cycle[probe_pc] + 3 > longint'(tb_cycle))
-        tb_error($sformatf("probe hit on block %h not prefetched since the last fence.i",
-                           probe_pc));
+      if (!grant_cycle.exists(
+              probe_pc
+          ) || grant_cycle[probe_pc] <= last_fence ||
+              grant_cycle[probe_pc] + 3 > longint'(tb_cycle))
+        tb_error($sformatf("probe hit on block %h not prefetched since the last fence.i", probe_pc
+                 ));
     end
   endfunction
 
@@ -171,8 +186,8 @@ class wk_btbpf_env;
   endfunction
 
   // ---- One cycle: outputs sampled after the inputs were driven
-  function void cycle(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o,
-                      wk_bpu_pf_l2req_t req_o, bit busy_o, wk_events_t evt_o);
+  function void cycle(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o, wk_bpu_pf_l2req_t req_o,
+                      bit busy_o, wk_events_t evt_o);
     bit fence;
     tb_cycle++;
     cyc++;
@@ -191,7 +206,7 @@ class wk_btbpf_env;
       // Bookkeeping of the grant (before the model's clock, which consumes the request)
       if (gnt && m.req.valid) begin
         grant_cycle[m.req.pc] = longint'(tb_cycle);
-        grant_hit[m.req.pc] = prog.answer(m.req.pc).hit;
+        grant_hit[m.req.pc]   = prog.answer(m.req.pc).hit;
         recent.push_back(m.req.pc);
         if (recent.size() > 12) void'(recent.pop_front());
       end
@@ -260,24 +275,24 @@ class wk_btbpf_env;
     flush.pc = {32'h8000_0000, rng.range(0, 32'hFFFF) << 2};
     if (rng.chance(p_fence)) begin
       flush.valid = 1'b1;
-      flush.kind = FLUSH_FENCE_I;
+      flush.kind  = FLUSH_FENCE_I;
     end else if (rng.chance(p_flush)) begin
       flush.valid = 1'b1;
-      flush.kind = wk_flush_kind_e'(rng.range(0, 3));
+      flush.kind  = wk_flush_kind_e'(rng.range(0, 3));
     end
     // Fence racing (phase 3): a fence.i one to three cycles after a grant, so that it meets
     // the read in R1 or R2, or with the request in E2
     if (phase == 3 && granted[0] && rng.chance(30)) begin
       flush.valid = 1'b1;
-      flush.kind = FLUSH_FENCE_I;
+      flush.kind  = FLUSH_FENCE_I;
     end
     if (phase == 3 && m.e2_valid && rng.chance(5)) begin
       flush.valid = 1'b1;
-      flush.kind = FLUSH_FENCE_I;
+      flush.kind  = FLUSH_FENCE_I;
     end
 
     // P1 probe
-    if (recent.size() != 0 && rng.chance(45)) probe_pc = recent[rng.range(0, recent.size() - 1)];
+    if (recent.size() != 0 && rng.chance(45)) probe_pc = recent[rng.range(0, recent.size()-1)];
     else if (rng.chance(70)) probe_pc = prog.pick();
     else probe_pc = {32'h8000_0000, rng.range(0, 32'hFFFF) << 1};
     // Corner case (phase 4): probe the block granted last cycle (reserved, not arrived) with a
@@ -287,7 +302,7 @@ class wk_btbpf_env;
       n_corner++;
       if (rng.chance(50)) begin
         flush.valid = 1'b1;
-        flush.kind = rng.chance(50) ? FLUSH_TRAP : FLUSH_REPLAY;
+        flush.kind  = rng.chance(50) ? FLUSH_TRAP : FLUSH_REPLAY;
       end
     end
 
@@ -299,7 +314,7 @@ class wk_btbpf_env;
       chk = chk_due[0];
     end else if (rng.chance(10)) begin
       chk.valid = 1'b1;
-      if (recent.size() != 0 && rng.chance(50)) chk.pc = recent[rng.range(0, recent.size() - 1)];
+      if (recent.size() != 0 && rng.chance(50)) chk.pc = recent[rng.range(0, recent.size()-1)];
     end
 
     // Initial trigger: a program block in the L2-BTB with its entry and a direction
@@ -312,7 +327,7 @@ class wk_btbpf_env;
     // L1-BTB write: a promotion of a recent probe hit, or another block
     l1wr = '0;
     l1wr.pc = (recent_hits.size() != 0 && rng.chance(50)) ?
-        recent_hits[rng.range(0, recent_hits.size() - 1)] : prog.pick();
+        recent_hits[rng.range(0, recent_hits.size()-1)] : prog.pick();
     l1wr.way = L1Ways'(1) << rng.range(0, L1Ways - 1);
     l1wr.valid = rng.chance(p_l1wr);
 

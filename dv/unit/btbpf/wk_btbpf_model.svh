@@ -7,72 +7,72 @@
 // L1-BTB write invalidations, and fence.i, which empties everything but the L1-BTB shadow.
 class wk_btbpf_model;
   // ---- Trigger pipeline
-  bit               t1_init_valid;
-  tb_trig_t         t1_init;
-  bit               t1_chain_valid;
-  tb_fill_t         t1_chain;
-  tb_cand_t         t2                                       [$];
+  bit t1_init_valid;
+  tb_trig_t t1_init;
+  bit t1_chain_valid;
+  tb_fill_t t1_chain;
+  tb_cand_t t2[$];
   // ---- Chain table
-  bit               slot_valid                               [ChainSlots];
-  bit               slot_lap                                 [ChainSlots];
-  int unsigned      slot_ctr                                 [ChainSlots];
-  int unsigned      last_tag;
+  bit slot_valid[ChainSlots];
+  bit slot_lap[ChainSlots];
+  int unsigned slot_ctr[ChainSlots];
+  int unsigned last_tag;
   // ---- Queue and engine
-  tb_cand_t         q                                        [$];
-  bit               e2_valid;
-  tb_cand_t         e2;
-  tb_inflight_t     r1;
-  tb_inflight_t     r2;
-  int unsigned      gen;
+  tb_cand_t q[$];
+  bit e2_valid;
+  tb_cand_t e2;
+  tb_inflight_t r1;
+  tb_inflight_t r2;
+  int unsigned gen;
   // ---- Prefetch buffer: entries and the LRU order (front = oldest)
-  tb_pb_entry_t     pb                                       [PfbEntries];
-  int unsigned      lru                                      [$];
+  tb_pb_entry_t pb[PfbEntries];
+  int unsigned lru[$];
   // ---- L1-BTB shadow: valid and compressed tag per set and way
-  bit               l1s_valid                                [L1Sets] [L1Ways];
-  logic      [ 9:0] l1s_ctag                                 [L1Sets] [L1Ways];
+  bit l1s_valid[L1Sets][L1Ways];
+  logic [9:0] l1s_ctag[L1Sets][L1Ways];
   // ---- Registered event
-  bit               evt_issue_q;
+  bit evt_issue_q;
 
   // ---- Outputs of the cycle (eval)
   wk_bpu_pf_probe_t probe;
   wk_bpu_pf_chk_rsp_t chk;
   wk_bpu_pf_l2req_t req;
-  bit               busy;
-  int               victim;  // reservation victim of this cycle, -1: none
+  bit busy;
+  int victim;  // reservation victim of this cycle, -1: none
 
   // ---- Counts (cover points)
-  int unsigned      n_init_trig;
-  int unsigned      n_init_addr                              [7];  // by wk_br_type_e
-  int unsigned      n_chain_trig;
-  int unsigned      n_chain_alive;
-  int unsigned      n_chain_dead_lap;
-  int unsigned      n_chain_dead_depth;
-  int unsigned      n_chain_two;
-  int unsigned      n_alloc;
-  int unsigned      n_alloc_reuse;
-  int unsigned      n_alloc_and_chain_same_slot;
-  int unsigned      n_dup_queue;
-  int unsigned      n_dup_e2;
-  int unsigned      n_dup_pb;
-  int unsigned      n_dup_cand;
-  int unsigned      n_q_full_drop;
-  int unsigned      n_cancel_l1;
-  int unsigned      n_cancel_pb;
-  int unsigned      n_cancel_e2;
-  int unsigned      n_grant;
-  int unsigned      n_victim_arrived;
-  int unsigned      n_req_blocked;
-  int unsigned      n_fill;
-  int unsigned      n_free;
-  int unsigned      n_gen_drop;
-  int unsigned      n_fence;
-  int unsigned      n_fence_inflight;
-  int unsigned      n_l1_inval;
-  int unsigned      n_probe_hit;
-  int unsigned      n_probe_pend;
-  int unsigned      n_chk_hit;
-  int unsigned      n_trig_disabled;
-  int unsigned      n_depth_reached;
+  int unsigned n_init_trig;
+  int unsigned n_init_addr[7];  // by wk_br_type_e
+  int unsigned n_chain_trig;
+  int unsigned n_chain_alive;
+  int unsigned n_chain_dead_lap;
+  int unsigned n_chain_dead_depth;
+  int unsigned n_chain_two;
+  int unsigned n_alloc;
+  int unsigned n_alloc_reuse;
+  int unsigned n_alloc_and_chain_same_slot;
+  int unsigned n_dup_queue;
+  int unsigned n_dup_e2;
+  int unsigned n_dup_pb;
+  int unsigned n_dup_cand;
+  int unsigned n_q_full_drop;
+  int unsigned n_cancel_l1;
+  int unsigned n_cancel_pb;
+  int unsigned n_cancel_e2;
+  int unsigned n_grant;
+  int unsigned n_victim_arrived;
+  int unsigned n_req_blocked;
+  int unsigned n_fill;
+  int unsigned n_free;
+  int unsigned n_gen_drop;
+  int unsigned n_fence;
+  int unsigned n_fence_inflight;
+  int unsigned n_l1_inval;
+  int unsigned n_probe_hit;
+  int unsigned n_probe_pend;
+  int unsigned n_chk_hit;
+  int unsigned n_trig_disabled;
+  int unsigned n_depth_reached;
 
   function new();
     reset();
@@ -86,8 +86,8 @@ class wk_btbpf_model;
     t2.delete();
     for (int s = 0; s < ChainSlots; s++) begin
       slot_valid[s] = 0;
-      slot_lap[s] = 0;
-      slot_ctr[s] = 0;
+      slot_lap[s]   = 0;
+      slot_ctr[s]   = 0;
     end
     last_tag = 2 * ChainSlots - 1;
     q.delete();
@@ -104,7 +104,7 @@ class wk_btbpf_model;
     for (int s = 0; s < L1Sets; s++) begin
       for (int w = 0; w < L1Ways; w++) begin
         l1s_valid[s][w] = 0;
-        l1s_ctag[s][w] = '0;
+        l1s_ctag[s][w]  = '0;
       end
     end
     evt_issue_q = 0;
@@ -215,9 +215,9 @@ class wk_btbpf_model;
 
   function tb_cand_t cand(logic [63:0] pc, int unsigned tag);
     tb_cand_t c;
-    c.pc = {pc[63:1], 1'b0};
+    c.pc   = {pc[63:1], 1'b0};
     c.ctag = tb_ctag(pc);
-    c.tag = 8'(tag);
+    c.tag  = 8'(tag);
     return c;
   endfunction
 
@@ -276,9 +276,9 @@ class wk_btbpf_model;
 
     // ---- T1: chain table and candidates (from the table at the start of the cycle)
     slot_valid_n = slot_valid;
-    slot_lap_n = slot_lap;
-    slot_ctr_n = slot_ctr;
-    last_tag_n = last_tag;
+    slot_lap_n   = slot_lap;
+    slot_ctr_n   = slot_ctr;
+    last_tag_n   = last_tag;
     t2_n.delete();
     if (t1_chain_valid) begin
       int unsigned c;
@@ -321,7 +321,7 @@ class wk_btbpf_model;
 
     // ---- R2: fill, free or drop; the chain trigger of a fill goes to T1
     fill_n = 0;
-    fill = '0;
+    fill   = '0;
     if (r2.valid) begin
       if (r2.gen != gen) begin
         n_gen_drop++;
@@ -375,7 +375,7 @@ class wk_btbpf_model;
     if (l1wr.valid) begin
       for (int i = 0; i < PfbEntries; i++) begin
         if (pb[i].valid && pb[i].arrived && pb[i].pc[63:1] == l1wr.pc[63:1]) begin
-          pb[i].valid = 0;
+          pb[i].valid   = 0;
           pb[i].arrived = 0;
           n_l1_inval++;
         end
@@ -384,7 +384,7 @@ class wk_btbpf_model;
       for (int w = 0; w < L1Ways; w++) begin
         if (l1wr.way[w]) begin
           l1s_valid[tb_index(l1wr.pc, L1SetW)][w] = 1;
-          l1s_ctag[tb_index(l1wr.pc, L1SetW)][w] = tb_ctag(l1wr.pc);
+          l1s_ctag[tb_index(l1wr.pc, L1SetW)][w]  = tb_ctag(l1wr.pc);
         end
       end
     end
@@ -395,7 +395,7 @@ class wk_btbpf_model;
         pb[r2.idx].data = rsp.data;
         pb[r2.idx].l2_way = int'(rsp.way);
       end else begin
-        pb[r2.idx].valid = 0;
+        pb[r2.idx].valid   = 0;
         pb[r2.idx].arrived = 0;
       end
     end
@@ -411,9 +411,9 @@ class wk_btbpf_model;
         pb[victim].l2_way = 0;
         make_newest(victim);
         r1_n.valid = 1;
-        r1_n.idx = victim;
-        r1_n.tag = e2.tag;
-        r1_n.gen = gen;
+        r1_n.idx   = victim;
+        r1_n.tag   = e2.tag;
+        r1_n.gen   = gen;
       end
     end
 
@@ -443,13 +443,13 @@ class wk_btbpf_model;
     if (fence) begin
       n_fence++;
       if (r1.valid || r2.valid) n_fence_inflight++;
-      t1_init_valid = 0;
+      t1_init_valid  = 0;
       t1_chain_valid = 0;
       t2.delete();
       q.delete();
       e2_valid = 0;
       for (int i = 0; i < PfbEntries; i++) begin
-        pb[i].valid = 0;
+        pb[i].valid   = 0;
         pb[i].arrived = 0;
       end
       for (int s = 0; s < ChainSlots; s++) slot_valid[s] = 0;

@@ -7,10 +7,10 @@
 class wk_btbpf_prog;
   localparam int unsigned Regions = 80;
 
-  logic             [63:0] blocks      [$];
-  bit                      in_l2       [logic [63:0]];
-  wk_bpu_btb_data_t        entry       [logic [63:0]];
-  int unsigned             way         [logic [63:0]];
+  logic             [63:0] blocks     [$];
+  bit                      in_l2[logic     [63:0]];
+  wk_bpu_btb_data_t        entry[logic     [63:0]];
+  int unsigned             way[logic       [63:0]];
   wk_rng                   rng;
 
   function new(longint unsigned seed);
@@ -23,7 +23,7 @@ class wk_btbpf_prog;
       // Some blocks start inside the region (after a taken branch into it).
       if (rng.chance(30)) pcs.push_back(base + 64'(2 * rng.range(1, 12)));
     end
-    for (int k = 0; k < 6; k++) pcs.push_back(pcs[rng.range(0, pcs.size() - 1)] ^ 64'h802);
+    for (int k = 0; k < 6; k++) pcs.push_back(pcs[rng.range(0, pcs.size()-1)] ^ 64'h802);
     foreach (pcs[i]) add_block(pcs[i], pcs);
   endfunction
 
@@ -43,12 +43,12 @@ class wk_btbpf_prog;
     else if (r < 77) e.br_type = BR_JUMP;
     else if (r < 83) e.br_type = BR_IJUMP;
     else e.br_type = BR_RET;
-    e.br_off = 4'(rng.range(int'(pc[4:1]), 15));
-    e.br_rvc = rng.chance(30);
-    e.target = pcs[rng.range(0, pcs.size() - 1)][63:1];
+    e.br_off  = 4'(rng.range(int'(pc[4:1]), 15));
+    e.br_rvc  = rng.chance(30);
+    e.target  = pcs[rng.range(0, pcs.size()-1)][63:1];
     entry[pc] = e;
     in_l2[pc] = rng.chance(85);
-    way[pc] = rng.range(0, L2Ways - 1);
+    way[pc]   = rng.range(0, L2Ways - 1);
     // A call's return address is a block of its own.
     if (e.br_type == BR_CALL || e.br_type == BR_ICALL) begin
       logic [63:0] ret;
@@ -59,7 +59,7 @@ class wk_btbpf_prog;
         re = '0;
         re.br_type = rng.chance(50) ? BR_RET : BR_JUMP;
         re.br_off = 4'(rng.range(int'(ret[4:1]), 15));
-        re.target = pcs[rng.range(0, pcs.size() - 1)][63:1];
+        re.target = pcs[rng.range(0, pcs.size()-1)][63:1];
         entry[ret] = re;
         in_l2[ret] = rng.chance(80);
         way[ret] = rng.range(0, L2Ways - 1);
@@ -68,7 +68,7 @@ class wk_btbpf_prog;
   endfunction
 
   function logic [63:0] pick();
-    return blocks[rng.range(0, blocks.size() - 1)];
+    return blocks[rng.range(0, blocks.size()-1)];
   endfunction
 
   // The L2-BTB's answer for a block: hit, way and entry (a block outside the program misses).
@@ -77,8 +77,8 @@ class wk_btbpf_prog;
     a = '0;
     a.valid = 1'b1;
     if (in_l2.exists(pc) && in_l2[pc]) begin
-      a.hit = 1'b1;
-      a.way = PfL2WayW'(way[pc]);
+      a.hit  = 1'b1;
+      a.way  = PfL2WayW'(way[pc]);
       a.data = entry[pc];
     end
     return a;
