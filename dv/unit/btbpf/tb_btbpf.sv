@@ -13,21 +13,21 @@ module tb_btbpf;
 
   localparam time ClkPeriod = 10ns;
 
-  logic               clk;
-  logic               rst_n;
-  logic               csr_pf_enable;
-  wk_flush_t          rob_flush;
-  wk_vaddr_t          bpu_pf_probe_pc;
-  wk_bpu_pf_probe_t   pf_bpu_probe;
-  wk_bpu_pf_chk_t     bpu_pf_chk;
-  wk_bpu_pf_chk_rsp_t pf_bpu_chk;
-  wk_bpu_pf_trig_t    bpu_pf_trig;
-  wk_bpu_pf_l1wr_t    bpu_pf_l1_wr;
-  wk_bpu_pf_l2req_t   pf_bpu_l2_req;
-  logic               bpu_pf_l2_gnt;
-  wk_bpu_pf_l2rsp_t   bpu_pf_l2_rsp;
-  logic               pf_pmu_busy;
-  wk_events_t         pf_evt;
+  logic             clk;
+  logic             rst_n;
+  logic             csr_pf_enable;
+  wk_flush_t        rob_flush;
+  wk_vaddr_t        bpu_pf_probe_pc;
+  wk_bpu_pf_probe_t pf_bpu_probe;
+  wk_bpu_pf_chk_t   bpu_pf_chk;
+  wk_bpu_pf_late_t  pf_bpu_chk;
+  wk_bpu_pf_trig_t  bpu_pf_trig;
+  wk_bpu_pf_l1wr_t  bpu_pf_l1_wr;
+  wk_bpu_pf_l2req_t pf_bpu_l2_req;
+  logic             bpu_pf_l2_gnt;
+  wk_bpu_pf_l2rsp_t bpu_pf_l2_rsp;
+  logic             pf_pmu_busy;
+  wk_events_t       pf_evt;
 
   wk_btbpf u_btbpf (
       .clk_i            (clk),
@@ -68,6 +68,7 @@ module tb_btbpf;
     wk_btbpf_env env;
     longint unsigned seed;
     if (!$value$plusargs("btbpf_seed=%d", seed)) seed = 1;
+    if ($test$plusargs("btbpf_trace")) tb_trace = 1;
     $display("INFO tb_btbpf: configuration %s, seed %0d", wk_cfg_pkg::CFG_NAME, seed);
     env = new(seed);
     drive(env);

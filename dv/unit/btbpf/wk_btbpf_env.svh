@@ -110,8 +110,8 @@ class wk_btbpf_env;
   endfunction
 
   // ---- Compare the outputs of the cycle with the model
-  function void compare(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o,
-                        wk_bpu_pf_l2req_t req_o, bit busy_o, wk_events_t evt_o);
+  function void compare(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_late_t chk_o, wk_bpu_pf_l2req_t req_o,
+                        bit busy_o, wk_events_t evt_o);
     wk_events_t ev;
     if (probe_o.hit !== m.probe.hit || probe_o.pend !== m.probe.pend ||
         ((m.probe.hit || m.probe.pend) && probe_o.idx !== m.probe.idx) ||
@@ -148,7 +148,7 @@ class wk_btbpf_env;
   endfunction
 
   // ---- Checks independent of the model
-  function void side_checks(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o);
+  function void side_checks(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_late_t chk_o);
     if (chk.valid && chk_due_expect[0]) begin
       n_chk_claim++;
       if (!chk_o.hit)
@@ -186,7 +186,7 @@ class wk_btbpf_env;
   endfunction
 
   // ---- One cycle: outputs sampled after the inputs were driven
-  function void cycle(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_chk_rsp_t chk_o, wk_bpu_pf_l2req_t req_o,
+  function void cycle(wk_bpu_pf_probe_t probe_o, wk_bpu_pf_late_t chk_o, wk_bpu_pf_l2req_t req_o,
                       bit busy_o, wk_events_t evt_o);
     bit fence;
     tb_cycle++;

@@ -35,7 +35,7 @@ class wk_btbpf_model;
 
   // ---- Outputs of the cycle (eval)
   wk_bpu_pf_probe_t probe;
-  wk_bpu_pf_chk_rsp_t chk;
+  wk_bpu_pf_late_t chk;
   wk_bpu_pf_l2req_t req;
   bit busy;
   int victim;  // reservation victim of this cycle, -1: none
@@ -267,10 +267,19 @@ class wk_btbpf_model;
           if (dup) n_dup_cand++;
         end
         if (!dup) kept.push_back(t2[k]);
+        else if (tb_trace) $display("TRACE %0d T2 %h duplicate", tb_cycle, t2[k].pc);
       end
       foreach (kept[k]) begin
         if (k < free_slots) q_n.push_back(kept[k]);
         else n_q_full_drop++;
+        if (tb_trace)
+          $display(
+              "TRACE %0d T2 %h tag %0d %s",
+              tb_cycle,
+              kept[k].pc,
+              kept[k].tag,
+              k < free_slots ? "queued" : "dropped (full)"
+          );
       end
     end
 
@@ -291,11 +300,24 @@ class wk_btbpf_model;
         slot_ctr_n[s] = slot_ctr[s] - 1;
         if (slot_ctr[s] == 1) n_depth_reached++;
         chain_addrs(t1_chain, a);
+        if (tb_trace)
+          $display(
+              "TRACE %0d T1 chain %h %s tag %0d counter %0d: %0d addresses",
+              tb_cycle,
+              t1_chain.pc,
+              t1_chain.data.br_type.name(),
+              c,
+              slot_ctr[s],
+              a.size()
+          );
         if (a.size() == 2) n_chain_two++;
         foreach (a[k]) t2_n.push_back(cand(a[k], c));
       end else if (slot_valid[s] && slot_lap[s] == (c / ChainSlots)) begin
+        if (tb_trace)
+          $display("TRACE %0d T1 chain %h tag %0d past depth", tb_cycle, t1_chain.pc, c);
         n_chain_dead_depth++;
       end else begin
+        if (tb_trace) $display("TRACE %0d T1 chain %h tag %0d ended", tb_cycle, t1_chain.pc, c);
         n_chain_dead_lap++;
       end
     end
@@ -312,9 +334,17 @@ class wk_btbpf_model;
         if (t1_chain_valid && (t1_chain.tag % ChainSlots) == s) n_alloc_and_chain_same_slot++;
         n_init_addr[int'(t1_init.data.br_type)]++;
         last_tag_n = c;
+        if (tb_trace)
+          $display(
+              "TRACE %0d T1 initial %h %s allocates tag %0d",
+              tb_cycle,
+              t1_init.pc,
+              t1_init.data.br_type.name(),
+              c
+          );
         slot_valid_n[s] = 1;
-        slot_lap_n[s] = (c / ChainSlots) != 0;
-        slot_ctr_n[s] = ChainDepth;
+        slot_lap_n[s]   = (c / ChainSlots) != 0;
+        slot_ctr_n[s]   = ChainDepth;
         t2_n.push_back(cand(a[0], c));
       end
     end
@@ -343,6 +373,7 @@ class wk_btbpf_model;
       tb_cand_t h;
       h = q[0];
       void'(q_n.pop_front());
+      if (tb_trace) $display("TRACE %0d E1 %h", tb_cycle, h.pc);
       if (l1_shadow_match(h.pc, h.ctag)) begin
         n_cancel_l1++;
       end else if (pb_shadow_match(h.ctag)) begin
@@ -401,6 +432,7 @@ class wk_btbpf_model;
     end
     if (granted) begin
       n_grant++;
+      if (tb_trace) $display("TRACE %0d grant %h into %0d", tb_cycle, e2.pc, victim);
       if (victim < 0) tb_error("btbpf model: grant without a victim");
       else begin
         if (pb[victim].valid) n_victim_arrived++;

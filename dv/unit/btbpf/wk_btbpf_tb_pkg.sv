@@ -62,6 +62,7 @@ package wk_btbpf_tb_pkg;
   // ---- Error reporting (any error fails the test)
   longint unsigned tb_cycle = 0;
   int unsigned tb_errors = 0;
+  bit tb_trace;  // +btbpf_trace: log the model's queue, engine and buffer events
   localparam int unsigned MaxErrors = 20;
 
   function automatic void tb_error(string msg);
