@@ -48,6 +48,11 @@ stores, device DECERR            ``trap_sync``                                 a
 device accesses of every size,   ``dev_access``                                mem kind x size
 atomics and fetch on device
 fence.i and modified code        ``fencei_smc``                                class fence
+custom CSRs: wkctrl mask and     ``csr_custom`` (every access executed and     class csr
+reset, bus-error registers,      compared by Spike, which models wkctrl)
+illegal custom addresses
+prediction unit, directed        ``bpu_fencei_pf``, ``bpu_hist_repair``,       class branch,
+(below)                          ``bpu_jalr_kind``, ``bpu_nonbranch``          jalr, fence
 random streams (fixed seeds)     ``rand_int_1``, ``rand_int_2``,               all
                                  ``rand_br_1``, ``rand_br_2``,
                                  ``rand_mem_1``, ``rand_mem_2``,
@@ -73,8 +78,14 @@ Requirement figures
 -------------------
 
 Each performance program prints its figure and the requirement's target as
-``PERF <name> <figure> <unit> target <target>``; the figure is printed, not judged against
-the design.
+``PERF <name> <figure> <unit> target <target>``. The five programs of the first table
+print their figure and do not judge it. The prediction-unit programs of the second table
+judge theirs: each is built twice, ``<prog>_judged`` (``-DWK_JUDGE``, run by
+``test-top_edge_<prog>``) fails with its own fail code when the figure misses the target
+typed into the program, and ``<prog>`` (``test-top_sensor_<prog>`` and the reference-core
+run of ``test-sb_programs``) only prints. They set the control register ``wkctrl``
+(``sw/wk_csr.h``) and count events with ``mhpmcounter3`` upward (``doc/registers.rst``);
+standalone Spike has no ``wkctrl``, so they are not in ``test-spike_programs``.
 
 ======================================== ================== ================= =============
 requirement                              program            figure            target
@@ -87,8 +98,8 @@ load-to-use on a hit                     ``perf_ptrchase``  cycles per load   30
                                                             x1000
 L1-BTB miss hitting the L2-BTB: at most  ``perf_l2btb``     bubbles per       3000
 three bubbles                                               L2-BTB hit x1000
-prefetcher removes 25 % of L1-BTB demand not yet written    miss reduction    25 %
-misses on the region-transition kernel
+prefetcher removes 25 % of L1-BTB demand ``perf_region``    miss reduction    25 %
+misses on the region-transition kernel   (judged, below)    in percent
 four misses in flight at 80 % of AXI     ``perf_stream``    read bandwidth    800; 4000
 read bandwidth (streaming read)          (fast AXI profile) use x1000; misses
                                                             in flight x1000
@@ -96,21 +107,93 @@ fetch within 12 core cycles of a wake    ``irq_wfi``        functional only;  12
 interrupt after WFI                                         figure not yet
 ======================================== ================== ================= =============
 
+Prediction-unit programs (``dv/tests/cases``), judged on edge-application:
+
+===================== ============================================================= ==============
+program               what it runs and measures                                     target
+===================== ============================================================= ==============
+``perf_region``       region-transition kernel: a loop of 24 calls, one per 4-byte  at least 25 %
+                      slot, to 24 small functions, each a three-iteration loop      fewer L1-BTB
+                      (loop exit) and a branch that alternates with the outer       demand misses
+                      iteration: about 120 block lookups over 144 blocks per        with the
+                      iteration, more than the L1-BTB holds. Eight measured         prefetcher
+                      iterations with ``wkctrl.BTB_PREFETCH`` clear, then set;      than without
+                      ``EVT_L1BTB_DEMAND_MISS`` of each, the reduction in percent
+                      (``EVT_PFB_HIT`` and ``EVT_BTB_PF_ISSUE`` printed)
+``perf_tage``         four branches with periods 2, 3, 4 and 6, a branch on a       mispredicts
+                      xorshift bit and a branch repeating it, each the last         with the
+                      instruction of its 32-byte region; 192 measured iterations    predictor at
+                      with ``wkctrl.TAGE`` clear, then set; ``EVT_BR_MISPREDICT``   most half of
+                      per 1000 conditional branches of each and their ratio         those without
+``perf_indirect``     interpreter loop: one ``jr`` to 8 handlers in the repeating   at least 900
+                      16-step sequence 0..7, 7 5 3 1 6 4 2 0; 512 dispatches after  of 1000
+                      256 of warm-up, every mispredict of the window charged to     dispatches
+                      the dispatch; also run with ``wkctrl.ITTAGE`` clear           predicted
+                      (printed)                                                     right
+``bpu_hist_repair``   B1 (period 3, overridden by the TAGE-class predictor at P3),  at most 650
+                      B2 (xorshift bit: mispredicted right after B1's override),    mispredicts
+                      B3 repeating B1 two history bits later: B3 is predicted       per 1000
+                      right only if B2's mispredict restores the history with       iterations;
+                      B1's overridden bit. 384 iterations, predictor on (judged)    overrides at
+                      and off (printed)                                             least 1 per 8
+===================== ============================================================= ==============
+
+Directed prediction-unit programs, self-checking on the path taken, with exact event counts
+(both configurations; on the core only, as the reference core perturbs counters):
+
+===================== ===========================================================================
+program               checks
+===================== ===========================================================================
+``bpu_fencei_pf``     fence.i racing stale prefetched entries: block X (``j X_old``) is the return
+                      point of call C; a chain of jumps in the L1-BTB sets of C and X evicts both
+                      to the L2-BTB; the next call of C hits the L2-BTB and triggers a prefetch of
+                      X; the callee waits 0 to 32 iterations (the prefetch queued, reserved, in
+                      flight or arrived), rewrites X into ``j X_new`` and executes fence.i, then
+                      returns to X. Every trial must take X_new, and no prefetch-buffer hit
+                      (``EVT_PFB_HIT``) may be counted from after the fence to the end of X_new
+``bpu_jalr_kind``     one block address holds ``jr t0`` rewritten into ``ret`` (a return predicted
+                      as an indirect jump), then ``ret`` rewritten into ``jr t0`` (the reverse):
+                      the first call after each rewrite has exactly one decode-time resteer
+                      (``EVT_RESTEER``) and at most one mispredict, the six calls after it none,
+                      counted up to the return of F's caller (return-stack repair)
+``bpu_nonbranch``     a conditional branch replaced by a nop, predicted taken (``beq zero,
+                      zero``) and predicted not taken (taken once, then not): four rounds of the
+                      block and a chain of six jumps that evicts its L1-BTB set; exactly one
+                      resteer in the rounds (the entry is removed from the L1-BTB and, through
+                      its way hint, from the L2-BTB); demand misses of the rounds printed
+===================== ===========================================================================
+
+Results (``make test-top_<cfg>_<prog>``). On main (commit 4cf4218), edge-application:
+``perf_region`` 1360 demand misses off, 1410 on, 0 % (fails: no prefetcher),
+``perf_tage`` 350 mispredicts per 1000 branches off and on (fails: no TAGE), ``perf_indirect``
+0 of 1000 right (fails), ``bpu_hist_repair`` 1427 per 1000 iterations (fails),
+``bpu_jalr_kind`` fails (no resteer: code 0x61), ``bpu_nonbranch`` fails (taken case 4
+resteers, not-taken case 0), ``bpu_fencei_pf`` and ``csr_custom`` pass. The results on the
+merged prediction-unit RTL are in ``testplan_bpu.rst``.
 Corner cases of the requirements
 --------------------------------
 
 ================================================ =============================================
 corner case                                      test
 ================================================ =============================================
-prefetch-buffer reservation in flight with a     not yet written (needs the prefetcher and its
-demand miss for the same block and a mispredict  counters; unit testbench of the prediction
-flush                                            unit)
+prefetch-buffer reservation in flight with a     ``test-btbpf``/``test-btbpf_sensor`` phase
+demand miss for the same block and a mispredict  "corner": the P1 probe of a block granted one
+flush                                            or two cycles before (reserved), its P3 check
+                                                 two cycles later, with trap and replay flushes
+                                                 in the same and adjacent cycles (the
+                                                 prefetcher must ignore them); the check must
+                                                 hit (``testplan_bpu.rst``). At the prediction
+                                                 unit's ports (wait, P4 use) not yet covered
 satp write or sfence.vma during a walk           not yet written (MMU programs come with Sv39)
 forwarded store that later faults                ``axi_err`` (store to an error window with a
                                                  younger load of the same address)
 Q-Channel request in the cycle of a wake         not yet written (Q-Channel agent and checker
 interrupt with a write-back on AXI               are in place; needs the power controller)
-fence.i racing stale prefetched BTB entries      ``fencei_smc``
+fence.i racing stale prefetched BTB entries      ``bpu_fencei_pf`` (top level, 13 race
+                                                 distances), ``fencei_smc``, and the
+                                                 "fence racing" phase of ``test-btbpf``
+                                                 (fence.i with the request queued, in E2, in
+                                                 R1 and R2)
 ================================================ =============================================
 
 Cover points
@@ -129,9 +212,10 @@ memory issue queues, LQ and SQ in six levels from empty to full. Every top-level
 ``$(BUILD_DIR)/top_<cfg>_<test>/coverage.dat``; ``make coverage-top`` merges them and lists
 every bin with its count and the bins never hit.
 
-Not yet covered (they come with their units or with more probes): FTQ, prefetch queue and
-buffer, MSHRs in use, store-to-load forwarding and partial-overlap stalls, memory-ordering
-replays, chain-table slots, walker concurrency, clock-gate enables during idle, Q-Channel
+The prefetcher's queue, chain table, engine and buffer events are cover points of the unit
+test ``test-btbpf`` (``testplan_bpu.rst``). Not yet covered (they come with their units or with
+more probes): FTQ, MSHRs in use, store-to-load forwarding and partial-overlap stalls, memory-ordering
+replays, walker concurrency, clock-gate enables during idle, Q-Channel
 states.
 
 Testbench self-tests

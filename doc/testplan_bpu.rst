@@ -20,6 +20,8 @@ make target                  configuration             seed
 ============================ ========================= ===============================
 ``test-bpu``                 edge-application          41
 ``test-bpu_sensor``          sensor-gateway            42
+``test-btbpf``               edge-application          43 (L1-BTB prefetcher, below)
+``test-btbpf_sensor``        sensor-gateway            44
 ============================ ========================= ===============================
 
 Each prints ``tb_bpu: PASSED`` or fails with a non-zero exit: any mismatch with the model, any
@@ -47,6 +49,8 @@ file                              role
 ``wk_bpu_model_l2btb.svh``        L2-BTB model: way RAMs, port priority, write queue, sweep
 ``wk_bpu_model_bimodal.svh``      bimodal counters and their delayed write
 ``wk_bpu_model_ras.svh``          return stack with pointer-and-top checkpoints
+``wk_bpu_model_tage.svh``         TAGE-class tables, indirect table, hashes, P3 selection,
+                                  T-stage training (with the RTL that has them, below)
 ``wk_ftq_model.svh``              cycle model of ``wk_ftq``: pointers, entries, commit,
                                   redirects, override, squash, probes, training
 ``wk_bpu_prog.svh``,              the random program: functions in levels, a call chain
@@ -289,12 +293,131 @@ resteer size dropped in the FTQ      ``wk_ftq``: ``corr_new.br_rvc`` tied to   m
 The full-queue fault is found in the write-pressure phase; an edge-application run without
 that phase had no lookup meeting a full write queue.
 
+TAGE-class and indirect predictors
+----------------------------------
+
+When the RTL has them (``rtl/bpu/wk_bpu_tage.sv`` exists, ``test.mk`` then defines
+``WK_BPU_TB_TAGE``), the model adds them from the prediction-unit section; with today's main
+RTL the define is absent and the test is the one described above. ``wk_bpu_model_tage`` holds
+its own tables: four tagged tables of ``{tag, ctr}`` words and useful counters, the indirect
+table of ``{valid, tag, target}`` words and confidence counters, both sweeps (counted from the
+reset release), the index and tag hashes (``fold`` of the block PC, ``hfold`` of the global
+history over 8, 16, 32 and 64 bits, of the 32-bit path history for the indirect table). The
+cycle model then:
+
+* keeps the path history (four bits ``br_pc[4:1] ^ br_pc[8:5]`` per taken branch) beside the
+  global history, in every checkpoint and repair, and compares it wherever a checkpoint is
+  compared (enqueue, redirect);
+* makes the P1 lookups (``tage_look``, ``itc_look``) of every accepted block, reading the
+  tables after the T-stage writes of the same cycle;
+* in P3 computes provider, alternate, final direction, the indirect hit and target, the
+  metadata and the override, and expects ``bpu_ftq_ovr_o.p3`` (valid, ``ovr``, index,
+  metadata, and the corrected branch when it overrides) in every cycle without an external
+  redirect or a P4 squash, the enqueue withheld in an override cycle, the redirect of P1 with
+  the repair from the block's checkpoint and the corrected effect, the P2 block killed, and
+  ``EVT_TAGE_OVERRIDE`` or ``EVT_ITTAGE_OVERRIDE`` one cycle later (either value when the
+  override is dropped);
+* in the FTQ model clears the metadata at enqueue, applies the P3 write (metadata, branch,
+  squash with the squash source rule of the FTQ section) and expects the metadata and both
+  histories in the training message;
+* registers every accepted training message into T and applies, one cycle later, the provider
+  counter, useful-counter, allocation and graceful-aging rules, and the indirect table's
+  confidence, replacement and allocation rules, from the message's metadata.
+
+Metadata fields that the section leaves open are not compared: the TAGE fields without
+``tage_used``, ``prov`` and ``prov_ctr`` without ``prov_valid``, the indirect fields without
+``itc_used``. Both predictors are on in every phase but one, ``predictors-off`` (3,000 cycles of
+random traffic with ``tage_en_i`` and ``ittage_en_i`` low), which checks that nothing is looked
+up, overridden or trained then. Added cover points (minimum): TAGE lookups (100), with a
+provider (50), alternate used (1), trainings (50), allocations (10), graceful aging (1), useful
+increments (1), TAGE overrides (10), indirect lookups (50), indirect trainings (20),
+allocations (5), confidence increments (1) and decrements (1), indirect overrides (1), P3
+writes applied (100), P3 overrides dropped by a redirect (1).
+
+L1-BTB prefetcher (tb_btbpf)
+----------------------------
+
+``dv/unit/btbpf`` tests ``wk_btbpf`` alone against a cycle model written from the L1-BTB
+prefetcher section (``wk_btbpf_model.svh``). The environment plays the prediction unit and
+the L2-BTB port; it needs the prefetcher's RTL (``rtl/btbpf``) and checkers
+(``dv/assertions/btbpf``), which main does not have yet: there the build, and so the test,
+fails.
+
+The model keeps T1 (initial and chain trigger), T2 (up to three candidates), the chain table
+(valid, lap bit, counter per slot, ``last_tag``), the queue, E2, R1 and R2 with their
+generation, the buffer (valid, arrived, tag, data, L2 way) with its true LRU order, and the
+L1-BTB shadow; each cycle it predicts the P1 probe answer (hit, pend, index, data, way), the
+P3 check answer, the L2-BTB request (valid and address), the clock enable and the registered
+``EVT_BTB_PF_ISSUE``, and compares every one of them. Its rules, from the section: Table I
+addresses per branch type for initial and chain triggers (fall-through of a call is its return
+address), allocation round-robin with tags ``(last + 1) mod 2M``, slot ``c mod M`` and lap bit
+``c / M``, chain triggers alive only with a matching lap and a non-zero counter; duplicate
+suppression in T2 against the queue, E2, the buffer shadow and earlier candidates, and the
+free-entry rule; E1 cancels by the L1-BTB shadow set, the buffer shadow and E2; reservation of
+the lowest invalid or LRU arrived entry at the grant; answers two cycles after the grant,
+dropped on a changed generation; fill or free; L1-BTB write invalidation of arrived entries;
+the per-entry priority fence.i, reservation, fill or free, invalidation; fence.i emptying
+everything but the L1-BTB shadow and the reads in flight; the enable gating triggers only.
+
+Stimulus (``wk_btbpf_prog.svh``, ``wk_btbpf_env.svh``): a program of 80 regions in two code
+areas with blocks at region starts, inside regions and at every call's return address, six
+blocks whose compressed tag equals another's, entries of every type with targets inside the
+program, 85 % of the blocks in the L2-BTB. Each cycle a P1 probe (a recent prefetch, a program
+block or another address), the P3 check two cycles after a probe that found a reserved entry
+(as the prediction unit sends it), initial triggers, L1-BTB writes (promotions of recent probe
+hits and other blocks, one-hot random way), grants with back-pressure and answers from the
+program, flushes of every kind. Phases: random (8,000 cycles), trigger pressure with a slow
+port (4,000), the enable toggled (4,000), fence.i racing (6,000: fence.i one to three cycles
+after a grant and with a request in E2), the reservation corner case (5,000: the block granted
+in one of the last two cycles is probed, with trap or replay flushes in the same or adjacent
+cycles), a reset under traffic, random again (to 36,000 cycles). Every flop starts random.
+
+Checks independent of the model: a P3 check two cycles after a probe that found a reserved
+entry must hit (the section's timing argument), unless the L2-BTB missed, a fence.i came, an
+L1-BTB write of the block freed it or a reservation took the entry; and no probe ever hits an
+entry whose grant came before the last fence.i or less than three cycles before.
+
+Cover points (minimum; counts of the seeds above): initial triggers (100), allocations of a
+conditional (10), a call (10), an indirect call (5), allocation over a live slot (10),
+allocation and chain trigger in one slot in one cycle (1), chain triggers (100), alive (50),
+of an ended chain (5), past the depth (1), chains reaching the depth (1), with two addresses
+(10), duplicates of a queue entry (10), of E2 (1), of a buffer entry (10), queue-full drops
+(10), cancels by the L1-BTB shadow (10), grants (100), reservations replacing an arrived entry
+(10), fills (50), frees (10), generation drops (5), fence.i (20), with a read in flight (5),
+with a request in E2 (5), with a queued address (5), L1-BTB write invalidations (10), probe
+hits (50), probes finding a reserved entry (20), P3 check claims (10), corner-case probes
+(20), with a flush in the cycle (5), triggers while disabled (10), resets under traffic (1).
+Reported only (0): cancels by the buffer shadow or E2 and cycles with no entry to reserve,
+which the section's filters and the three-cycle read make unreachable (T2 already drops an
+address the buffer or E2 holds; at most three entries are reserved at once).
+
+Questions to the specification and the assumptions made:
+
+* **Chain counter and a trigger without addresses.** The section says an alive chain's
+  counter is decremented by its chain trigger, and a return's fill is a chain trigger with no
+  address. The model decrements it (so a return on one path of a bidirectional chain uses up
+  a generation of the other path). The RTL of commit 3d17273 does not decrement for a trigger
+  without addresses: ``test-btbpf_sensor`` fails at cycle 130 of seed 44 (a chain trigger the
+  model finds past its depth is queued by the RTL). With the model changed to the RTL's rule
+  (scratch only) both seeds pass, so this is the only difference found. Either the section or
+  the RTL must change.
+* **LRU order of a probe hit and a reservation in one cycle.** Both make an entry the newest;
+  the section does not order them. The model takes the probe hits first, the reservation
+  newest (agrees with the RTL on both seeds).
+* **Invalidation at the fill edge.** The invalidation by an L1-BTB write applies to entries
+  arrived at the start of the cycle (the section's priority list; a fill of the same edge wins).
+
 Not covered
 -----------
 
-* The P3 override is tied to "no override" in this release (no TAGE predictor); its path in
-  ``wk_bpu`` is not exercised. The indirect target predictor and the L1-BTB prefetcher ports
-  are not built.
+* The attachment of the prefetcher inside ``wk_bpu`` (P1 prediction from the buffer,
+  promotion in P2, the wait for a reserved entry and its P4 use, the triggers it sends, the
+  L2-BTB port priorities with the prefetch read and the wait bounds, the per-set pseudo-LRU of
+  the L2-BTB) is not in the cycle model: ``tb_bpu`` leaves the prefetcher ports unconnected and
+  its L2-BTB model keeps the round-robin victim pointer and the four-level port priority of
+  main. The section does not give the encoding of the per-set three-bit pseudo-LRU tree,
+  which a model needs to predict victim ways. These are checked only end to end, at the top
+  level (``perf_region``, ``bpu_fencei_pf``, Spike lockstep).
 * The bimodal's RAM implementation (more than 4,096 bits) is not used by either configuration
   and not run here; the model takes its sizes from the configuration package.
 * The fetch unit, decoder and branch unit are behavioural here; their own behaviour is
