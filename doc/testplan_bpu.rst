@@ -407,6 +407,29 @@ Questions to the specification and the assumptions made:
 * **Invalidation at the fill edge.** The invalidation by an L1-BTB write applies to entries
   arrived at the start of the cycle (the section's priority list; a fill of the same edge wins).
 
+Results on the prediction-unit RTL of the feature branches
+----------------------------------------------------------
+
+Run on a scratch merge of main (4cf4218) with the TAGE branch (4728647), the prefetcher
+branch (3d17273; two conflicts in ``wk_bpu.sv``, a header comment and the event vector, resolved
+by keeping both sides) and this testbench:
+
+================================ =========================================================
+make target                      result
+================================ =========================================================
+``test-btbpf``                   passes: 36,000 cycles, every output equal to the model,
+                                 every cover point reached
+``test-btbpf_sensor``            fails at cycle 130: the chain-counter question above; with
+                                 the model changed to the RTL's rule (not committed) it
+                                 passes
+``test-bpu``                     fails at cycle 2815 (phase ``l2-alias-twin``): a P4 hit that
+                                 the model does not have, from the L2-BTB's per-set
+                                 pseudo-LRU, which the model does not have (below)
+================================ =========================================================
+
+On main (no ``rtl/btbpf``, no ``rtl/bpu/wk_bpu_tage.sv``): ``test-bpu`` passes (the model
+without ``WK_BPU_TB_TAGE``), ``test-btbpf`` and ``test-btbpf_sensor`` fail (no RTL to build).
+
 Not covered
 -----------
 
