@@ -629,6 +629,7 @@ class wk_bpu_env;
     goal("redirects in an enqueue cycle", fm.n_redirect_enq, 100);
     goal("resets under traffic", n_resets, 1);
 `ifdef WK_BPU_TB_TAGE
+    goal("L2-BTB copies removed by an invalidation", bm.l1.n_l2_removals, 1);
     goal("TAGE lookups", bm.tg.n_lookups, 100);
     goal("TAGE lookups with a provider", bm.tg.n_prov, 50);
     goal("TAGE alternate used (weak new provider)", bm.tg.n_alt_used, 1);

@@ -23,6 +23,7 @@ class wk_bpu_model_l1btb;
   int unsigned             n_negative;
   int unsigned             n_victims;
   int unsigned             n_rr_victims;
+  int unsigned             n_l2_removals;
 
   function new();
     reset();
@@ -96,6 +97,18 @@ class wk_bpu_model_l1btb;
     end
     n_writes++;
     if (w >= 0) begin
+`ifdef WK_BPU_TB_TAGE
+      // A decode-time invalidation that hits an entry with an L2 way hint also removes the
+      // L2-BTB copy: a word of type BR_NONE for the hint's way, queued on the victim path.
+      if (kind == UPD_NONE && hint_valid[s][w]) begin
+        vict_valid = 1;
+        vict_start = pc;
+        vict_data = d;
+        vict_hint_valid = 1;
+        vict_hint_way = hint_way[s][w];
+        n_l2_removals++;
+      end
+`endif
       if (data[s][w].br_type == BR_COND && d.br_type == BR_COND && data[s][w].br_off == d.br_off)
         d.alt = d.alt | data[s][w].alt;
       data[s][w] = d;
