@@ -2,16 +2,19 @@
  * holds a jalr whose kind changes by self-modifying code (store, fence.i), so the BTB entry
  * trained for the old kind predicts the new one:
  *
- * 1. F = jr t0 (an indirect jump, trained with target jk_land), rewritten into ret: the
+ * 1. F = jr t3 (an indirect jump, trained with target jk_land), rewritten into ret: the
  *    return is predicted as an indirect jump to jk_land.
- * 2. F = ret (trained as a return), rewritten into jr t0 with t0 = jk_land: the indirect
+ * 2. F = ret (trained as a return), rewritten into jr t3 with t3 = jk_land: the indirect
  *    jump is predicted as a return (to the return-stack top, the caller).
  *
  * The fetch unit's decode rule (doc/ifu.rst, decode-time resteer) resteers a jalr at the
  * predicted offset whose class differs from the predicted type, writes its class into the
  * BTB and repairs the return stack with it; the branch unit then corrects the target. So the
  * first call after each rewrite has exactly one decode-time resteer (mhpmcounter3,
- * EVT_RESTEER) and at most one mispredict (mhpmcounter4, the target), and the REPEAT calls
+ * EVT_RESTEER) and at most two mispredicts (mhpmcounter4: the target, which the branch unit
+ * corrects, and possibly the return of jk_land: the resteer goes to the predicted target,
+ * and that wrong-path return may resolve and be counted before the older mispredict flushes
+ * it; EVT_BR_MISPREDICT counts every report of the branch unit), and the REPEAT calls
  * after it none of either (the entry now has the right class and target). The counted
  * window runs to the return of F's caller, so a return stack left wrong by the repair
  * shows as a mispredicted return. Every call checks the path it took (a1). */
@@ -21,9 +24,10 @@
 #define EVT_RESTEER 11
 #define TRAIN 8
 #define REPEAT 6
-/* ret (jalr x0, 0(x1)) and jr t0 (jalr x0, 0(x5)). */
+/* ret (jalr x0, 0(x1)) and jr t3 (jalr x0, 0(x28)): x28 is not a link register, so this
+   jalr is an indirect jump (with x1 or x5 as its source it would be a return). */
 #define WORD_RET 0x00008067
-#define WORD_JR_T0 0x00028067
+#define WORD_JR_T3 0x000E0067
 #define FAIL_PATH 0x60
 #define FAIL_RESTEERS_1 0x61
 #define FAIL_MISPREDICTS_1 0x62
@@ -44,8 +48,8 @@ main:
   li t0, EVT_BR_MISPREDICT
   csrw mhpmevent4, t0
 
-  /* Case 1: F = jr t0, trained. */
-  li a2, WORD_JR_T0
+  /* Case 1: F = jr t3, trained. */
+  li a2, WORD_JR_T3
   call jk_patch
   li s0, TRAIN
 1:
@@ -59,7 +63,7 @@ main:
   call jk_outer
   CHECK_EQ a1, 1, FAIL_PATH
   CHECK_EQ a3, 1, FAIL_RESTEERS_1
-  li t0, 2
+  li t0, 3
   bltu a4, t0, 2f
   li a0, FAIL_MISPREDICTS_1
   j wk_fail
@@ -75,14 +79,14 @@ main:
   bnez s0, 3b
   CHECK_EQ s1, 0, FAIL_REPEAT_1
 
-  /* Case 2: F = ret, trained (the repeats above trained it). F = jr t0 with t0 = jk_land:
+  /* Case 2: F = ret, trained (the repeats above trained it). F = jr t3 with t3 = jk_land:
      predicted as a return. */
-  li a2, WORD_JR_T0
+  li a2, WORD_JR_T3
   call jk_patch
   call jk_outer
   CHECK_EQ a1, 2, FAIL_PATH
   CHECK_EQ a3, 1, FAIL_RESTEERS_2
-  li t0, 2
+  li t0, 3
   bltu a4, t0, 4f
   li a0, FAIL_MISPREDICTS_2
   j wk_fail
@@ -137,7 +141,7 @@ jk_outer:
 jk_mid:
   addi sp, sp, -16
   sd ra, 0(sp)
-  la t0, jk_land
+  la t3, jk_land
   li a1, 1
   csrr t1, mhpmcounter3
   csrr t2, mhpmcounter4
@@ -149,7 +153,7 @@ jk_mid:
 /* F, at a block start of its own. */
   .balign 32
 jk_f:
-  jr t0
+  jr t3
   nop
   nop
   nop

@@ -159,7 +159,7 @@ measure:
   .option norelax
 
 /* interp(a0 dispatches, a multiple of 16): returns the checksum. a1 bytecode pointer,
-   a2 bytecode index, a3 table, a4 count, a5 checksum. */
+   a2 bytecode index, a3 table, a4 count, a5 checksum, a6 handler address. */
 interp:
   la a1, bytecode
   li a2, 0
@@ -174,8 +174,10 @@ interp_dispatch:
   andi a2, a2, 15
   slli t0, t0, 3
   add t0, t0, a3
-  ld t0, 0(t0)
-  jr t0
+  ld a6, 0(t0)
+  /* The dispatch: a6 (x16) is not a link register, so this jalr is an indirect jump (with
+     x1 or x5 as its source it would be a return, predicted by the return stack). */
+  jr a6
 interp_done:
   mv a0, a5
   ret
