@@ -36,6 +36,11 @@
 #define FAIL_REPEAT_1 0x65
 #define FAIL_REPEAT_2 0x66
 
+  .bss
+  .align 3
+jk_counts:
+  .skip 16 * (REPEAT + 2)
+
   .text
   .globl main
 main:
@@ -51,61 +56,66 @@ main:
   /* Case 1: F = jr t3, trained. */
   li a2, WORD_JR_T3
   call jk_patch
-  li s0, TRAIN
-1:
-  call jk_outer
-  CHECK_EQ a1, 2, FAIL_PATH
-  addi s0, s0, -1
-  bnez s0, 1b
+  li a0, TRAIN
+  li a2, 2
+  call jk_run
   /* F = ret: predicted as an indirect jump. */
   li a2, WORD_RET
   call jk_patch
-  call jk_outer
-  CHECK_EQ a1, 1, FAIL_PATH
-  CHECK_EQ a3, 1, FAIL_RESTEERS_1
-  li t0, 3
-  bltu a4, t0, 2f
-  li a0, FAIL_MISPREDICTS_1
-  j wk_fail
-2:
-  li s0, REPEAT
-  li s1, 0
-3:
-  call jk_outer
-  CHECK_EQ a1, 1, FAIL_PATH
-  add s1, s1, a3
-  add s1, s1, a4
-  addi s0, s0, -1
-  bnez s0, 3b
-  CHECK_EQ s1, 0, FAIL_REPEAT_1
+  li a0, REPEAT + 2
+  li a2, 1
+  call jk_run
+  li a0, FAIL_RESTEERS_1
+  li a1, FAIL_MISPREDICTS_1
+  li a2, FAIL_REPEAT_1
+  call jk_check
 
-  /* Case 2: F = ret, trained (the repeats above trained it). F = jr t3 with t3 = jk_land:
+  /* Case 2: F = ret, trained (the calls above trained it). F = jr t3 with t3 = jk_land:
      predicted as a return. */
   li a2, WORD_JR_T3
   call jk_patch
-  call jk_outer
-  CHECK_EQ a1, 2, FAIL_PATH
-  CHECK_EQ a3, 1, FAIL_RESTEERS_2
-  li t0, 3
-  bltu a4, t0, 4f
-  li a0, FAIL_MISPREDICTS_2
-  j wk_fail
-4:
-  li s0, REPEAT
-  li s1, 0
-5:
-  call jk_outer
-  CHECK_EQ a1, 2, FAIL_PATH
-  add s1, s1, a3
-  add s1, s1, a4
-  addi s0, s0, -1
-  bnez s0, 5b
-  CHECK_EQ s1, 0, FAIL_REPEAT_2
+  li a0, REPEAT + 2
+  li a2, 2
+  call jk_run
+  li a0, FAIL_RESTEERS_2
+  li a1, FAIL_MISPREDICTS_2
+  li a2, FAIL_REPEAT_2
+  call jk_check
   ld ra, 0(sp)
   ld s0, 8(sp)
   ld s1, 16(sp)
   addi sp, sp, 32
   li a0, 0
+  ret
+
+/* jk_check(a0, a1, a2 fail codes): the first call after the rewrite had exactly one resteer
+   and at most two mispredicts, the REPEAT calls after it none (the last call of the run is
+   not checked: its window may hold the mispredicted exit of jk_run's loop). */
+jk_check:
+  la t0, jk_counts
+  ld t1, 0(t0)
+  ld t2, 8(t0)
+  li t3, 1
+  beq t1, t3, 1f
+  j wk_fail
+1:
+  li t3, 3
+  bltu t2, t3, 2f
+  mv a0, a1
+  j wk_fail
+2:
+  li t4, REPEAT
+3:
+  addi t0, t0, 16
+  ld t1, 0(t0)
+  ld t2, 8(t0)
+  or t1, t1, t2
+  beqz t1, 4f
+  mv a0, a2
+  j wk_fail
+4:
+  addi t4, t4, -1
+  bnez t4, 3b
   ret
 
   .section .text.wk_jk, "ax", @progbits
@@ -118,6 +128,41 @@ jk_patch:
   la t0, jk_f
   sw a2, 0(t0)
   fence.i
+  ret
+
+/* jk_run(a0 calls, a2 the path every call must take): calls jk_outer a0 times and stores
+   each call's resteers and mispredicts into jk_counts. Branch-free between the calls, so
+   that no branch of its own (younger than a window's end, resolved early) is counted in a
+   window, and the same code for training and measuring, so that none of it is new (an
+   unpredicted jump decoded before a window closes would count as a resteer). */
+jk_run:
+  addi sp, sp, -32
+  sd ra, 0(sp)
+  sd s0, 8(sp)
+  sd s1, 16(sp)
+  sd s2, 24(sp)
+  mv s0, a0
+  la s1, jk_counts
+  li s2, 0
+  .balign 32
+1:
+  jal ra, jk_outer
+  sd a3, 0(s1)
+  sd a4, 8(s1)
+  addi s1, s1, 16
+  xor t4, a1, a2
+  or s2, s2, t4
+  addi s0, s0, -1
+  bnez s0, 1b
+  beqz s2, 2f
+  li a0, FAIL_PATH
+  j wk_fail
+2:
+  ld ra, 0(sp)
+  ld s0, 8(sp)
+  ld s1, 16(sp)
+  ld s2, 24(sp)
+  addi sp, sp, 32
   ret
 
 /* jk_outer: calls F through jk_mid (two return addresses on the return stack) and returns

@@ -53,6 +53,8 @@ class wk_bpu_fetch_agent;
   // cycle), and an override with squash of a received block (squash expected next cycle).
   function void observe(wk_bpu_tb_obs o, wk_bpu_tb_drv dr, longint unsigned cyc);
     bit ext;
+    bit sq_new_valid;
+    wk_ftq_idx_t sq_new;
     wk_bpu_tb_block b;
     ext = dr.winner() != RedNone;
     // A resteer in the squash cycle withholds the squash: it drops the block anyway
@@ -74,13 +76,22 @@ class wk_bpu_fetch_agent;
       q.push_back(b);
       n_recv++;
     end
-    if (!ext && o.ovr.valid === 1'b1 && o.ovr.squash === 1'b1) begin
+    // The squash source of the FTQ: the P4 correction when it squashes, else a P3 override
+    sq_new_valid = !ext && o.ovr.valid === 1'b1 && o.ovr.squash === 1'b1;
+    sq_new = o.ovr.ftq_idx;
+`ifdef WK_BPU_TB_TAGE
+    if (!sq_new_valid && !ext && o.ovr.p3.valid === 1'b1 && o.ovr.p3.ovr === 1'b1) begin
+      sq_new_valid = 1;
+      sq_new = o.ovr.p3.ftq_idx;
+    end
+`endif
+    if (sq_new_valid) begin
       foreach (q[i]) begin
-        if (q[i].req.ftq_idx == o.ovr.ftq_idx) begin
+        if (q[i].req.ftq_idx == sq_new) begin
           n_squash_drop += q.size() - i;
           while (q.size() > i) void'(q.pop_back());
           sq_expect = 1;
-          sq_idx = o.ovr.ftq_idx;
+          sq_idx = sq_new;
           break;
         end
       end
