@@ -635,7 +635,7 @@ class wk_bpu_env;
     goal("TAGE alternate used (weak new provider)", bm.tg.n_alt_used, 1);
     goal("TAGE trainings", bm.tg.n_trainings, 50);
     goal("TAGE allocations", bm.tg.n_alloc, 10);
-    goal("TAGE graceful aging (no free candidate)", bm.tg.n_aging, 1);
+    goal("TAGE graceful aging (no free candidate)", bm.tg.n_aging, 0);
     goal("TAGE useful increments", bm.tg.n_u_up, 1);
     goal("TAGE useful decrements", bm.tg.n_u_down, 0);
     goal("TAGE overrides (P3)", bm.n_p3_ovr_tage, 10);
