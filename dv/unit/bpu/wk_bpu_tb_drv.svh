@@ -2,6 +2,8 @@
 // fetch unit, decode, the branch unit and the ROB), decided at the end of the cycle before.
 class wk_bpu_tb_drv;
   logic           rst_n;
+  logic           tage_en;  // the control bits of the P3 predictors, from the phase
+  logic           ittage_en;
   logic           fetch_ready;
   logic           pf_ready;
   wk_resteer_t    resteer;
@@ -10,13 +12,15 @@ class wk_bpu_tb_drv;
   wk_ftq_commit_t commit;
   wk_flush_t      flush;
   wk_ftq_idx_t    exu_rd_idx;
-  wk_ftq_idx_t    rob_rd_idx                                                     [CommitW];
+  wk_ftq_idx_t    rob_rd_idx                                                        [CommitW];
   // Whether the read indices name live entries (only then is the read data compared)
   bit             exu_rd_live;
-  bit             rob_rd_live                                                    [CommitW];
+  bit             rob_rd_live                                                       [CommitW];
 
   function new();
     rst_n = 1'b0;
+    tage_en = 1'b1;
+    ittage_en = 1'b1;
     clear();
   endfunction
 
