@@ -63,7 +63,7 @@ rtl/dec      decoder, rename, dispatch                                    ``deco
                                                                           ``rename.rst``
 rtl/isu      issue queues, register files, bypass network                 ``isu.rst``
 rtl/exu      ALUs, branch unit, multiplier, divider                       ``exu.rst``
-rtl/fpu      floating point                                               (not built yet)
+rtl/fpu      FMA pipeline, short FP ops, divide and square root           ``fpu.rst``
 rtl/lsu      load-store unit                                              ``lsu.rst``
 rtl/dcache   L1 data cache                                                ``dcache.rst``
 rtl/mmu      TLBs, walkers, PMP                                           (not built yet)

@@ -73,7 +73,10 @@ Field rules:
   ``rd_we`` is never set for integer ``x0``; ``*_fp`` mark FP registers.
 * ``fu`` and ``iq``: ``FU_ALU`` (``lui`` and ALU ops), ``FU_BRU`` (branches, ``jal``,
   ``jalr``, ``auipc``), ``FU_MUL``, ``FU_DIV``, ``FU_CSR`` on ``IQ_INT``; ``FU_LSU`` on
-  ``IQ_MEM`` (loads, stores, FP loads and stores, LR/SC, AMOs, ``sfence.vma``); ``FU_FPU`` and
+  ``IQ_MEM`` (loads, stores, FP loads and stores, LR/SC, AMOs, ``sfence.vma``); ``FU_FPU``
+  (FMA pipeline: ``fmadd``, ``fmsub``, ``fnmadd``, ``fnmsub``, ``fadd``, ``fsub``, ``fmul``,
+  ``fcvt.s.d``, ``fcvt.d.s``, conversions from integer), ``FU_FMISC`` (short FP pipeline: sign
+  injection, ``fmin``/``fmax``, compares, ``fclass``, the moves, conversions to integer) and
   ``FU_FDIV`` (divide, square root) on ``IQ_FP``; ``FU_NONE`` with ``IQ_NONE`` for ops that
   complete at dispatch: ``fence``, ``fence.i``, ``mret``, ``sret``, ``wfi``, ``ecall``,
   ``ebreak``, every decode exception, and ``OP_NOP`` (an integer register-register,
@@ -112,7 +115,10 @@ Legality (the RV64GC encoding space, the privileged architecture's system instru
 * CSR instructions are legal at decode; the CSR file checks the address and privilege, and
   the ROB checks the privilege of ``mret``, ``sret``, ``wfi`` and ``sfence.vma``;
 * every F and D encoding (loads, stores, arithmetic, moves, conversions, and the compressed FP
-  loads and stores) is illegal while ``FPU_PRESENT`` is 0, and also when ``mstatus.FS`` is Off.
+  loads and stores) is illegal while ``FPU_PRESENT`` is 0, and also when ``mstatus.FS`` is Off;
+* an F or D op with a rounding-mode field is illegal when the field is 5 or 6, and when it is 7
+  (dynamic) while ``frm`` (input ``frm_i``, the committed value: CSR writes refetch the ops
+  after them) holds 5, 6 or 7.
 
 wk_rvc_expand
 -------------

@@ -109,7 +109,7 @@ Result-bus slots
 
 Divider busy
   ``fpu_isu_fdiv_busy_o`` is high from the cycle after a divide or square root enters at F1
-  until the cycle its result is on the bus (inclusive), or until it is killed. The issue unit
+  until the cycle before its result is on the bus, or until it is killed. The issue unit
   blocks ``FU_FDIV`` selections while it is high or while a ``FU_FDIV`` op is in RR or EX1, so
   the divider never receives an op while it holds one.
 

@@ -17,6 +17,7 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    rename
    isu
    exu
+   fpu
    lsu
    dcache
    biu

@@ -184,7 +184,9 @@ Completion to the ROB ``wk_complete_t``
 
 Ports: 0 ALU0/CSR, 1 ALU1/MUL/DIV, 2 branch unit, 3 LSU pipeline, 4 LSU late completion
 (fills, store data arrivals, device accesses), 5 FPU. A completion carries the exception and
-``tval``; ``data`` and the memory fields feed the retire trace only.
+``tval``; ``data`` and the memory fields feed the retire trace only; ``fflags`` carries the FP
+exception flags of the op (zero from every unit but the FPU), which the ROB accrues into the
+``fflags`` CSR when the op commits.
 
 Commit
 ------

@@ -105,6 +105,9 @@ Port                             Dir   Meaning
 ``lsu_isu_wakeup_i``             in    ``wk_wakeup_t`` late loads, LR, SC, AMOs
 *FP (F1)*
 ``isu_fpu_req_o``                out   ``wk_exec_req_t`` FP port, three operands
+``isu_fpu_rr_valid_o``           out   an FP op is in RR
+``fpu_isu_fmisc_block_i``        in    do not select an ``FU_FMISC`` op
+``fpu_isu_fdiv_wait_i``          in    do not select ``FU_FPU`` or ``FU_FMISC`` ops
 ``fpu_isu_fdiv_busy_i``          in    the FP divide/square-root unit cannot take an op
 ``fpu_isu_wakeup_i``             in    ``wk_wakeup_t`` from the FPU
 *Result buses (W)*
@@ -230,6 +233,10 @@ class and port         blocked in cycle *c* when
                        ``FU_DIV`` op
 ``FU_FDIV`` (FP port)  ``fpu_isu_fdiv_busy_i``, or the FP RR or F1 register holds a valid
                        ``FU_FDIV`` op
+``FU_FMISC`` (FP port) ``fpu_isu_fmisc_block_i`` (the FMA pipeline's F3 holds an op: its result
+                       has the bus-4 slot of a short op selected now) or
+                       ``fpu_isu_fdiv_wait_i``
+``FU_FPU`` (FP port)   ``fpu_isu_fdiv_wait_i`` (the divider's result waits for a bus-4 slot)
 ====================== =====================================================================
 
 "Holds a valid op" reads the stage register as it stands in *c*, before any kill or cancel of
@@ -353,10 +360,11 @@ ready).
 FP port
 -------
 
-The FP queue (``FU_FPU``, ``FU_FDIV``) issues one op per cycle to ``isu_fpu_req_o`` with up to
-three operands (``rs1`` from either file by its tag). The FPU sends its own wakeups on bus 5, two
-cycles before its result is on bus 4. The decoder does not yet produce FP ops, so this port is
-idle until the FPU is built.
+The FP queue (``FU_FPU``, ``FU_FMISC``, ``FU_FDIV``) issues one op per cycle to
+``isu_fpu_req_o`` with up to three operands (``rs1`` from either file by its tag).
+``isu_fpu_rr_valid_o`` tells the FPU that an op is in RR (its clock enable rises then). The FPU
+sends its own wakeups on wakeup bus 5, two cycles before its result is on result bus 4, and
+keeps its bus slots free through the blocks above (``fpu.rst``).
 
 State summary
 -------------

@@ -23,7 +23,7 @@ when:
   the counter's ``mcounteren`` bit clear, or in U with its ``scounteren`` bit clear;
 * it accesses ``satp`` in S with ``mstatus.TVM`` set;
 * it accesses ``fflags``, ``frm`` or ``fcsr`` while the FPU is absent (parameter
-  ``FPU_PRESENT`` = 0, the present state) or ``mstatus.FS`` is Off.
+  ``FPU_PRESENT`` = 0; ``wk_core`` sets it to 1) or ``mstatus.FS`` is Off.
 
 Fields that are not listed read zero and ignore writes. WARL fields keep a legal value as
 stated for each. Reads have no side effects. A write takes effect when the instruction
@@ -48,7 +48,9 @@ address    name             access meaning
            to ``31``
 ========== ================ ====== =====================================================
 
-A write to ``fflags``, ``frm`` or ``fcsr`` sets ``mstatus.FS`` to Dirty. All reset to 0.
+A write to ``fflags``, ``frm`` or ``fcsr`` sets ``mstatus.FS`` to Dirty. All reset to 0. The
+flags of every committed FP op are ORed into ``fflags``; such an op, and every op that writes an
+FP register (FP loads and moves included), sets ``mstatus.FS`` to Dirty.
 
 Supervisor level
 ----------------
@@ -151,8 +153,8 @@ misa
 ~~~~
 
 MXL [63:62] = 2 (RV64) and the extension bits A [0], C [2], I [8], M [12], S [18], U [20],
-plus D [3] and F [5] when ``FPU_PRESENT`` is 1: ``0x8000_0000_0014_1105`` now,
-``0x8000_0000_0014_112D`` with the FPU. The register is read-only: writes are ignored.
+plus D [3] and F [5] when ``FPU_PRESENT`` is 1: ``0x8000_0000_0014_112D`` in ``wk_core``
+(``0x8000_0000_0014_1105`` without the FPU). The register is read-only: writes are ignored.
 
 medeleg
 ~~~~~~~

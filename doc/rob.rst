@@ -126,7 +126,10 @@ entry's ``complete`` at the end of the cycle (commit sees it in the next cycle),
 trace fields and, with ``exc_valid``, raises an event. Each op completes once (the LSU sends a
 store's completion when both its address and its data are known). Completions are ignored in a
 flush cycle, and in a mispredict cycle for ops younger than the branch. ``FU_NONE`` ops never
-complete on a port.
+complete on a port. A completion's ``fflags`` are kept in the entry (cleared at allocation);
+the commit unit ORs the flags of the ops it commits into ``fflags`` (registered through
+``wk_rob_csr_cmt_t``, so the CSR holds them one cycle after the commit) and sets
+``mstatus.FS`` to Dirty when a committed op wrote an FP register or raised a flag.
 
 Mispredict
 ~~~~~~~~~~
@@ -529,7 +532,7 @@ program          causes and features
                  and U, not delegated and delegated
 ``trap_edge``    a 32-bit instruction whose upper half faults (``xtval`` the upper half),
                  loads, stores and a fetch past the 56-bit physical address space
-``trap_illegal`` reserved and unimplemented encodings (32-bit, RVC, F and D without the FPU),
+``trap_illegal`` reserved and unimplemented encodings (32-bit, RVC, F and D with FS Off),
                  the privilege rules of ``mret``, ``sret`` (TSR), ``wfi`` (TW),
                  ``sfence.vma`` in U, ``ebreak`` and ``c.ebreak`` in M, S and U, delegated
                  illegal instruction and breakpoint

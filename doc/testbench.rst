@@ -141,7 +141,7 @@ built into the DPI-C library against the package's headers) per record and compa
 encoding (not for interrupts and fetch faults), privilege, trap, interrupt flag, cause, tval,
 destination register and value, and the memory address, size, write flag and store data.
 Spike is configured as the core: ISA ``+isa`` (``WK_ISA``, now
-``rv64imac_zicsr_zifencei_zicntr_zihpm``; add ``fd`` once the FPU lands), privilege modes
+``rv64imafdc_zicsr_zifencei_zicntr_zihpm``), privilege modes
 MSU, 8 PMP regions with 4-byte granularity, hart 0, reset PC 0x8000_0000, the memory map
 above (error windows and unmapped addresses raise access faults, instruction fetch from
 device memory faults, atomic accesses to device memory fault as the PMA of the architecture

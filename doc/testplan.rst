@@ -48,11 +48,24 @@ stores, device DECERR            ``trap_sync``                                 a
 device accesses of every size,   ``dev_access``                                mem kind x size
 atomics and fetch on device
 fence.i and modified code        ``fencei_smc``                                class fence
+F and D arithmetic: FMA family,  ``isa_fp_arith`` (hard-operand table, five    -
+add, sub, mul, div, sqrt, every  modes through frm, every static mode, flags
+rounding mode, flags             after every op, a full-rate FMA block)
+F and D conversions, compares,   ``isa_fp_misc``                               -
+min/max, sign injection, class,
+moves, NaN-boxing, FP loads and
+stores (also compressed)
+mstatus.FS states, FP CSRs,      ``fp_state``                                  trap illegal x
+reserved frm, illegal FP ops                                                   priv
+under FS Off, context switch of
+the FP registers with a trap
 random streams (fixed seeds)     ``rand_int_1``, ``rand_int_2``,               all
                                  ``rand_br_1``, ``rand_br_2``,
                                  ``rand_mem_1``, ``rand_mem_2``,
                                  ``rand_csr_1``, ``rand_mix_1``,
-                                 ``rand_mix_2``
+                                 ``rand_mix_2``, ``rand_fp_1``, ``rand_fp_2``
+                                 (FP mixed with integer, branch and memory
+                                 code)
 every trap cause, delegation,    ``trap_fetch``, ``trap_edge``,                trap cause x
 mret/sret with MPRV, CSR rules,  ``trap_illegal``, ``trap_tvm``, ``trap_mem``, priv,
 interrupt priority, WFI with TW, ``trap_xret``, ``csr_rules``, ``irq_prio``,   interrupt

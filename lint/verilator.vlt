@@ -11,11 +11,10 @@ lint_off -rule DECLFILENAME -file "rtl/pkg/wk_cfg_pkg_*.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/*.sv"
 
 // The top level connects every unit by its final ports. The power-management unit (Q-Channel,
-// quiesce, clock gating), the MMU's walker, the FPU and the trace port have no RTL yet
-// (doc/known_issues.rst): the idle, busy, clean-done, walker and FPU-request outputs of the
+// quiesce, clock gating), the MMU's walker and the trace port have no RTL yet
+// (doc/known_issues.rst): the idle, busy, clean-done, clock-enable and walker outputs of the
 // landed units have no reader, and the outputs those units will read stay open until they land.
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'qreq_ni'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*_pmu_*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'isu_fpu_req'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'biu_mmu_walk_*"
 lint_off -rule PINCONNECTEMPTY -file "rtl/top/wk_core.sv"

@@ -51,6 +51,7 @@ rtl/exu/wk_exu_pkg.sv
 rtl/dcache/wk_dc_pkg.sv
 rtl/lsu/wk_lsu_pkg.sv
 rtl/rob/wk_rob_pkg.sv
+rtl/fpu/wk_fpu_pkg.sv
 
 // Prediction unit and FTQ
 rtl/bpu/wk_bpu_bimodal.sv
@@ -98,6 +99,10 @@ rtl/exu/wk_bru.sv
 rtl/exu/wk_mul.sv
 rtl/exu/wk_div.sv
 rtl/exu/wk_exu.sv
+rtl/fpu/wk_fpu_fma.sv
+rtl/fpu/wk_fpu_misc.sv
+rtl/fpu/wk_fpu_div.sv
+rtl/fpu/wk_fpu.sv
 
 // Load-store unit and D-cache
 rtl/lsu/wk_lsu_dtlb.sv

@@ -6,7 +6,10 @@ Writes one assembly program for the test programs' start-up code (crt0.S, wk_tes
 Streams: int (integer and M-extension arithmetic), br (forward branches, bounded loops,
 direct and indirect calls), mem (loads, stores, store-load pairs, AMOs, LR/SC on a 4 KiB
 buffer), csr (CSR read-modify-write on scratch and trap CSRs, illegal CSR accesses caught by
-the self-checking handler), mix (all of them). The same name always gives the same program.
+the self-checking handler), mix (all of them), fp (F and D ops in every format and rounding
+mode, FP loads and stores, moves and conversions to and from the integer registers, fflags and
+frm accesses, mixed with integer, branch and memory code; FS is set to Initial and every FP
+register written first). The same name always gives the same program.
 Programs read no counter and no device, so their retire sequence is deterministic: the
 Spike scoreboard checks them, and standalone Spike must run them to the pass exit.
 """
@@ -29,6 +32,21 @@ AMOS = ["amoswap", "amoadd", "amoand", "amoor", "amoxor", "amomax", "amomin", "a
 RW_CSRS = ["mscratch", "sscratch", "mepc", "sepc", "mtval", "stval", "mcause", "scause",
            "mcounteren", "scounteren"]
 RO_CSRS = ["mhartid", "misa"]
+# FP operand patterns (binary64, and binary32 NaN-boxed): zeros, ones, subnormals, extremes,
+# infinities, quiet and signaling NaNs, values one ULP apart, and an improperly boxed one.
+FP_VALUES = [0x0, 0x8000000000000000, 0x3FF0000000000000, 0xBFF8000000000000,
+             0x000FFFFFFFFFFFFF, 0x0000000000000001, 0x7FEFFFFFFFFFFFFF, 0x7FF0000000000000,
+             0xFFF0000000000000, 0x7FF8000000000000, 0x7FF4000000000000, 0x0010000000000000,
+             0x3FF0000000000001, 0x3FB999999999999A, 0xC3E0000000000000, 0x41DFFFFFFFC00000,
+             0xFFFFFFFF00000000, 0xFFFFFFFF80000000, 0xFFFFFFFF3F800000, 0xFFFFFFFF007FFFFF,
+             0xFFFFFFFF00000001, 0xFFFFFFFF7F7FFFFF, 0xFFFFFFFF7F800000, 0xFFFFFFFF7FC00000,
+             0xFFFFFFFF7FA00000, 0xFFFFFFFF00800000, 0xFFFFFFFF3F800001, 0xFFFFFFFF4F000000,
+             0x000000003F800000]
+FP_RM = ["rne", "rtz", "rdn", "rup", "rmm", "dyn"]
+FP_R3 = ["fmadd", "fmsub", "fnmadd", "fnmsub"]
+FP_R2 = ["fadd", "fsub", "fmul"]
+FP_NORM = ["fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax"]
+FP_CMP = ["feq", "flt", "fle"]
 
 
 class Gen:
@@ -124,6 +142,58 @@ class Gen:
                 self.emit(f"csrr x{self.reg()}, 0x8FF")
             self.emit(f"CHECK_TRAPPED {0x100 + self.label % 0x100}")
 
+    def freg(self):
+        return self.rng.randrange(32)
+
+    def fp_op(self):
+        g = self.rng
+        r = g.random()
+        f = g.choice(["s", "d"])
+        rm = g.choice(FP_RM)
+        d, a, b, c = self.freg(), self.freg(), self.freg(), self.freg()
+        if r < 0.22:
+            self.emit(f"{g.choice(FP_R3)}.{f} f{d}, f{a}, f{b}, f{c}, {rm}")
+        elif r < 0.42:
+            self.emit(f"{g.choice(FP_R2)}.{f} f{d}, f{a}, f{b}, {rm}")
+        elif r < 0.47:
+            if g.random() < 0.5:
+                self.emit(f"fdiv.{f} f{d}, f{a}, f{b}, {rm}")
+            else:
+                self.emit(f"fsqrt.{f} f{d}, f{a}, {rm}")
+        elif r < 0.55:
+            self.emit(f"{g.choice(FP_NORM)}.{f} f{d}, f{a}, f{b}")
+        elif r < 0.61:
+            self.emit(f"{g.choice(FP_CMP)}.{f} x{self.reg()}, f{a}, f{b}")
+        elif r < 0.67:
+            it = g.choice(["w", "wu", "l", "lu"])
+            self.emit(f"fcvt.{it}.{f} x{self.reg()}, f{a}, {rm}")
+        elif r < 0.73:
+            it = g.choice(["w", "wu", "l", "lu"])
+            # fcvt.d.w and fcvt.d.wu are exact: the assembler takes no rounding mode.
+            exact = f == "d" and it in ("w", "wu")
+            self.emit(f"fcvt.{f}.{it} f{d}, x{self.reg()}" + ("" if exact else f", {rm}"))
+        elif r < 0.76:
+            if f == "s":
+                self.emit(f"fcvt.s.d f{d}, f{a}, {rm}")
+            else:
+                self.emit(f"fcvt.d.s f{d}, f{a}")
+        elif r < 0.80:
+            self.emit(f"fclass.{f} x{self.reg()}, f{a}")
+        elif r < 0.85:
+            if g.random() < 0.5:
+                self.emit(f"fmv.x.{'w' if f == 's' else 'd'} x{self.reg()}, f{a}")
+            else:
+                self.emit(f"fmv.{'w' if f == 's' else 'd'}.x f{d}, x{self.reg()}")
+        elif r < 0.93:
+            n = 4 if f == "s" else 8
+            op = g.choice(["fl", "fs"]) + ("w" if f == "s" else "d")
+            self.emit(f"{op} f{d}, {self.offset(n)}(s0)")
+        elif r < 0.97:
+            self.emit(f"csrrs x{self.reg()}, fflags, x0" if g.random() < 0.5
+                      else f"fsflags x{self.reg()}, x0")
+        else:
+            self.emit(f"fsrmi x{self.reg()}, {g.randint(0, 4)}")
+
     def branch_block(self, depth=0):
         r = self.rng.random()
         if r < 0.5 or depth > 1:
@@ -173,8 +243,17 @@ class Gen:
         self.emit("la s0, wk_rand_buf + 2048")
         for r in POOL:
             self.emit(f"li x{r}, {self.value()}")
+        if stream == "fp":
+            # FS = Initial, then every FP register gets a pattern (they are unknown at reset).
+            self.emit("li x5, 0x2000")
+            self.emit("csrs mstatus, x5")
+            for fr in range(32):
+                self.emit(f"li x5, {self.rng.choice(FP_VALUES):#x}")
+                self.emit(f"fmv.d.x f{fr}, x5")
+            self.emit(f"fsrmi {self.rng.randint(0, 4)}")
         kinds = {"int": ["int"], "br": ["br", "int"], "mem": ["mem", "int"], "csr": ["csr", "int"],
-                 "mix": ["int", "br", "mem", "csr"]}[stream]
+                 "mix": ["int", "br", "mem", "csr"],
+                 "fp": ["fp", "fp", "fp", "int", "mem", "br"]}[stream]
         n = 0
         while n < length:
             k = self.rng.choice(kinds)
@@ -185,6 +264,8 @@ class Gen:
                 self.branch_block()
             elif k == "mem":
                 self.mem_op()
+            elif k == "fp":
+                self.fp_op()
             else:
                 self.csr_op()
             n += len(self.out) - before
@@ -208,10 +289,11 @@ def main():
     ap.add_argument("-o", "--output", required=True)
     args = ap.parse_args()
     parts = args.name.split("_")
-    if len(parts) != 3 or parts[0] != "rand" or parts[1] not in ("int", "br", "mem", "csr", "mix"):
-        sys.exit(f"{args.name}: expected rand_<int|br|mem|csr|mix>_<seed>")
+    streams = ["int", "br", "mem", "csr", "mix", "fp"]
+    if len(parts) != 3 or parts[0] != "rand" or parts[1] not in streams:
+        sys.exit(f"{args.name}: expected rand_<int|br|mem|csr|mix|fp>_<seed>")
     stream, seed = parts[1], int(parts[2])
-    text = Gen(seed * 1000 + ["int", "br", "mem", "csr", "mix"].index(stream)).program(
+    text = Gen(seed * 1000 + streams.index(stream)).program(
         stream, args.length)
     header = (f"/* Generated by dv/gen/wk_rand_gen.py --name {args.name}: "
               f"stream {stream}, seed {seed}. */\n")

@@ -21,7 +21,7 @@
 #include "wk_retire_rec.h"
 
 struct wk_hart_cfg {
-  std::string isa = "rv64imac_zicsr_zifencei_zicntr_zihpm";
+  std::string isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm";
   std::string priv = "MSU";
   unsigned pmp_regions = 8;
   unsigned pmp_granularity = 4;

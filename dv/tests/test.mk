@@ -8,14 +8,14 @@
 #   make test-sb_selftest test-sb_programs test-spike_programs test-xcheck_selftest
 #   make test-axi_agent_selftest test-monitor_selftest_edge
 #
-# WK_ISA is Spike's ISA string (add f and d once the FPU lands); WK_SEED the base seed.
+# WK_ISA is Spike's ISA string; WK_SEED the base seed.
 
 WK_PYTHON ?= python3
 WK_RV_GCC ?= riscv64-unknown-elf-gcc
 WK_CXX ?= g++
 WK_SPIKE_VERSION := 0.0.5.dev20
-WK_ISA ?= rv64imac_zicsr_zifencei_zicntr_zihpm
-WK_MARCH ?= rv64imac_zicsr_zifencei
+WK_ISA ?= rv64imafdc_zicsr_zifencei_zicntr_zihpm
+WK_MARCH ?= rv64imafdc_zicsr_zifencei
 WK_SEED ?= 1
 # AXI error windows of the memory agent (inclusive, hex), and the matching memory map of
 # standalone Spike: main memory without the windows, plus the testbench device page.
@@ -39,10 +39,10 @@ WK_PROGS_PY := $(WK_PYTHON) dv/tests/wk_progs.py
 WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns csr_access \
                trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi \
                trap_fetch trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules \
-               fence_order irq_prio irq_wfi_tw irq_storm
+               fence_order irq_prio irq_wfi_tw irq_storm isa_fp_arith isa_fp_misc fp_state
 WK_PERF := perf_fletcher perf_branch perf_ptrchase perf_l2btb perf_stream
 WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
-             rand_mix_1 rand_mix_2
+             rand_mix_1 rand_mix_2 rand_fp_1 rand_fp_2
 WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM)
 # Programs that run only on the core: they check exact counter values, which the reference
 # core of the scoreboard self-tests deliberately perturbs.
@@ -51,11 +51,12 @@ WK_TOP_ONLY := csr_counters
 WK_SPIKE_PROGS := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns \
                   csr_access trap_sync trap_deleg lsu_forward axi_err fencei_smc trap_fetch \
                   trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules $(WK_PERF) \
-                  $(WK_RANDOM)
+                  $(WK_RANDOM) isa_fp_arith isa_fp_misc fp_state
 # ... and of those, the ones whose retire sequence does not depend on timing (cross-check).
 WK_XCHECK_PROGS := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns \
                    csr_access trap_sync lsu_forward axi_err fencei_smc trap_fetch trap_illegal \
-                   trap_tvm trap_xret trap_mem trap_edge csr_rules $(WK_RANDOM)
+                   trap_tvm trap_xret trap_mem trap_edge csr_rules $(WK_RANDOM) isa_fp_arith \
+                   isa_fp_misc fp_state
 WK_ELF = $(WK_PROG_DIR)/$(1).elf
 
 WK_RV_FLAGS := -march=$(WK_MARCH) -mabi=lp64 -mcmodel=medany -static -nostdlib -nostartfiles \

@@ -71,6 +71,7 @@ module wk_decode
     ) u_decoder (
         .fetch_i(ifu_dec_insn_i[k]),
         .fp_on_i(fp_on),
+        .frm_i  (csr_state_i.frm),
         .uop_o  (uop_d1[k])
     );
   end
@@ -121,6 +122,6 @@ module wk_decode
                            exu_br_update_i.taken, exu_br_update_i.target,
                            csr_state_i.priv, csr_state_i.ld_st_priv, csr_state_i.sum,
                            csr_state_i.mxr, csr_state_i.satp_mode, csr_state_i.satp_asid,
-                           csr_state_i.satp_ppn, csr_state_i.frm, csr_state_i.wkctrl};
+                           csr_state_i.satp_ppn, csr_state_i.wkctrl};
 
 endmodule

@@ -2,15 +2,17 @@
 // instruction detection. Combinational, no state. 16-bit instructions arrive expanded by
 // wk_rvc_expand (a reserved one as zero). Fields: doc/decode.rst. Exceptions in priority order:
 // the fetch fault, illegal instruction, ecall (EXC_ECALL_U), ebreak (EXC_BREAKPOINT). Every F
-// and D encoding is illegal unless FPU_PRESENT and fp_on_i (mstatus.FS not Off).
+// and D encoding is illegal unless FPU_PRESENT and fp_on_i (mstatus.FS not Off); an op with a
+// rounding-mode field is illegal with the dynamic mode while frm_i holds a reserved mode.
 module wk_decoder
   import wk_pkg::*;
 #(
     parameter bit FPU_PRESENT = 1'b0
 ) (
-    input  wk_fetch_insn_t fetch_i,  // aligned, expanded instruction from the fetch unit
-    input  logic           fp_on_i,  // mstatus.FS is not Off
-    output wk_uop_t        uop_o     // decoded micro-op (rename and dispatch fields zero)
+    input  wk_fetch_insn_t       fetch_i,  // aligned, expanded instruction from the fetch unit
+    input  logic                 fp_on_i,  // mstatus.FS is not Off
+    input  logic           [2:0] frm_i,    // frm (committed: CSR writes refetch younger ops)
+    output wk_uop_t              uop_o     // decoded micro-op (rename and dispatch fields zero)
 );
 
   localparam logic [4:0] RegZero = 5'd0;
@@ -48,7 +50,7 @@ module wk_decoder
   assign imm_b = {{19{insn[31]}}, insn[31], insn[7], insn[30:25], insn[11:8], 1'b0};
   assign imm_u = {insn[31:12], 12'b0};
   assign imm_j = {{11{insn[31]}}, insn[31], insn[19:12], insn[20], insn[30:21], 1'b0};
-  assign rm_ok = (funct3 <= 3'd4) || (funct3 == 3'd7);
+  assign rm_ok = (funct3 <= 3'd4) || ((funct3 == 3'd7) && (frm_i <= 3'd4));
   assign fp_ok = FPU_PRESENT && fp_on_i;
 
   // Operation decode: uop holds the operation and register fields of a legal encoding;
@@ -319,6 +321,7 @@ module wk_decoder
       end
       5'b00100: begin
         r.uop.op = (funct3 == 3'b000) ? OP_FSGNJ : (funct3 == 3'b001) ? OP_FSGNJN : OP_FSGNJX;
+        r.uop.fu = FU_FMISC;
         r = use_rs1(r, 1'b1);
         r = use_rs2(r, 1'b1);
         r = use_rd_fp(r);
@@ -326,6 +329,7 @@ module wk_decoder
       end
       5'b00101: begin
         r.uop.op = funct3[0] ? OP_FMAX : OP_FMIN;
+        r.uop.fu = FU_FMISC;
         r = use_rs1(r, 1'b1);
         r = use_rs2(r, 1'b1);
         r = use_rd_fp(r);
@@ -339,6 +343,7 @@ module wk_decoder
       end
       5'b10100: begin
         r.uop.op = (funct3 == 3'b010) ? OP_FEQ : (funct3 == 3'b001) ? OP_FLT : OP_FLE;
+        r.uop.fu = FU_FMISC;
         r = use_rs1(r, 1'b1);
         r = use_rs2(r, 1'b1);
         r = use_rd_int(r);
@@ -346,6 +351,7 @@ module wk_decoder
       end
       5'b11000: begin
         r.uop.op = OP_FCVT_F2I;
+        r.uop.fu = FU_FMISC;
         r.uop.word = !rs2[1];
         r.uop.fcvt_unsigned = rs2[0];
         r = use_rs1(r, 1'b1);
@@ -362,12 +368,14 @@ module wk_decoder
       end
       5'b11100: begin
         r.uop.op = funct3[0] ? OP_FCLASS : OP_FMV_F2X;
+        r.uop.fu = FU_FMISC;
         r = use_rs1(r, 1'b1);
         r = use_rd_int(r);
         r.legal = r.legal && (rs2 == RegZero) && (funct3 <= 3'b001);
       end
       5'b11110: begin
         r.uop.op = OP_FMV_X2F;
+        r.uop.fu = FU_FMISC;
         r = use_rs1(r, 1'b0);
         r = use_rd_fp(r);
         r.legal = r.legal && (rs2 == RegZero) && (funct3 == 3'b000);

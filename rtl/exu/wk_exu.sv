@@ -244,6 +244,7 @@ module wk_exu
       exu_rob_complete_o[p].mem_we = 1'b0;
       exu_rob_complete_o[p].mem_addr = '0;
       exu_rob_complete_o[p].mem_wdata = '0;
+      exu_rob_complete_o[p].fflags = '0;
     end
   end
 

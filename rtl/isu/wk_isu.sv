@@ -49,6 +49,9 @@ module wk_isu
     input  wk_wakeup_t                     lsu_isu_wakeup_i,          // late load, LR, SC, AMO
     // FP port (F1)
     output wk_exec_req_t                   isu_fpu_req_o,             // FP op
+    output logic                           isu_fpu_rr_valid_o,        // FP op in RR
+    input  logic                           fpu_isu_fmisc_block_i,     // no short FP op now
+    input  logic                           fpu_isu_fdiv_wait_i,       // no FMA or short op
     input  logic                           fpu_isu_fdiv_busy_i,       // FP divider busy
     input  wk_wakeup_t                     fpu_isu_wakeup_i,          // FPU wakeup
     // Result buses (W)
@@ -80,7 +83,8 @@ module wk_isu
     fu_bit(FU_ALU) | fu_bit(FU_CSR)
   };
   localparam wk_fu_mask_t [0:0] MEM_PORT_FU = {fu_bit(FU_LSU)};
-  localparam wk_fu_mask_t [0:0] FP_PORT_FU = {fu_bit(FU_FPU) | fu_bit(FU_FDIV)};
+  localparam wk_fu_mask_t FP_FU = fu_bit(FU_FPU) | fu_bit(FU_FMISC) | fu_bit(FU_FDIV);
+  localparam wk_fu_mask_t [0:0] FP_PORT_FU = {FP_FU};
 
   // Integer register-file read ports
   localparam int unsigned INT_RD_N = 9;
@@ -593,8 +597,12 @@ module wk_isu
     if (x1_mul || isu_exu_div_gnt_o) int_block[1] = int_block[1] | fu_bit(FU_ALU);
     if (exu_isu_div_req_i) int_block[1] = int_block[1] | fu_bit(FU_MUL);
     if (exu_isu_div_busy_i || div_in_flight) int_block[1] = int_block[1] | fu_bit(FU_DIV);
+    // FP result-bus slots (doc/fpu.rst): a short op selected now would meet the FMA op in F3
+    // on bus 4; a divider result waiting for its slot holds back the pipelined classes.
     fp_block = '0;
-    if (fpu_isu_fdiv_busy_i || fdiv_in_flight) fp_block = fu_bit(FU_FDIV);
+    if (fpu_isu_fdiv_busy_i || fdiv_in_flight) fp_block = fp_block | fu_bit(FU_FDIV);
+    if (fpu_isu_fmisc_block_i) fp_block = fp_block | fu_bit(FU_FMISC);
+    if (fpu_isu_fdiv_wait_i) fp_block = fp_block | fu_bit(FU_FPU) | fu_bit(FU_FMISC);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -605,6 +613,7 @@ module wk_isu
   assign isu_exu_bru_rr_ftq_idx_o = int_rr_uop[2].ftq_idx;
   assign isu_lsu_req_o = mem_req;
   assign isu_fpu_req_o = fp_req;
+  assign isu_fpu_rr_valid_o = fp_rr_valid;
 
   always_comb begin
     isu_lsu_std_o.valid = std_req.valid;

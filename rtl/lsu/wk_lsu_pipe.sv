@@ -687,6 +687,7 @@ module wk_lsu_pipe
       cpl_q.mem_we <= w_mem_we;
       cpl_q.mem_addr <= m3a_va_q;
       cpl_q.mem_wdata <= w_wdata;
+      cpl_q.fflags <= '0;
     end
   end
 

@@ -268,15 +268,17 @@ package wk_pkg;
   // ==========================================================================================
   // Execution class: selects the issue queue and the unit.
   typedef enum logic [3:0] {
-    FU_NONE = 4'd0,  // completes at dispatch (nop, fence, mret, sret, wfi, fence.i, decode traps)
-    FU_ALU  = 4'd1,  // integer queue, ALU0 or ALU1
-    FU_BRU  = 4'd2,  // integer queue, branch unit port: branches, jal, jalr, auipc
-    FU_MUL  = 4'd3,  // integer queue, ALU1/MDU port
-    FU_DIV  = 4'd4,  // integer queue, ALU1/MDU port
-    FU_CSR  = 4'd5,  // integer queue, ALU0 port, CSR access at the ROB head
-    FU_LSU  = 4'd6,  // memory queue: loads, stores, LR/SC, AMOs, sfence.vma
-    FU_FPU  = 4'd7,  // FP queue, FMA pipeline and conversions
-    FU_FDIV = 4'd8   // FP queue, divide and square root
+    FU_NONE  = 4'd0,  // completes at dispatch (nop, fence, mret, sret, wfi, fence.i, traps)
+    FU_ALU   = 4'd1,  // integer queue, ALU0 or ALU1
+    FU_BRU   = 4'd2,  // integer queue, branch unit port: branches, jal, jalr, auipc
+    FU_MUL   = 4'd3,  // integer queue, ALU1/MDU port
+    FU_DIV   = 4'd4,  // integer queue, ALU1/MDU port
+    FU_CSR   = 4'd5,  // integer queue, ALU0 port, CSR access at the ROB head
+    FU_LSU   = 4'd6,  // memory queue: loads, stores, LR/SC, AMOs, sfence.vma
+    FU_FPU   = 4'd7,  // FP queue, FMA pipeline: FMA, add, multiply, conversions to FP
+    FU_FDIV  = 4'd8,  // FP queue, divide and square root
+    FU_FMISC = 4'd9   // FP queue, short FP pipeline: sign, min/max, compare, class, moves,
+                      // conversions to integer
   } wk_fu_e;
 
   typedef enum logic [1:0] {
@@ -624,6 +626,7 @@ package wk_pkg;
     logic          mem_we;
     wk_vaddr_t     mem_addr;
     wk_xlen_t      mem_wdata;
+    logic [4:0]    fflags;     // FP exception flags (NV DZ OF UF NX), accrued at commit
   } wk_complete_t;
 
   // Commit of one op, in program order, to rename (committed map, free list).

@@ -584,6 +584,9 @@ module wk_csr
         fflags_q <= '0;
         frm_q    <= '0;
       end else begin
+        // Flags of the FP ops retired in the previous cycle accrue; a CSR op commits alone,
+        // so its write never meets them (it would win).
+        if (rob_csr_cmt_i.fflags != '0) fflags_q <= fflags_q | rob_csr_cmt_i.fflags;
         if (we_of(wr_en, hw_addr_q, CSR_FFLAGS)) fflags_q <= w[4:0];
         if (we_of(wr_en, hw_addr_q, CSR_FRM)) frm_q <= w[2:0];
         if (we_of(wr_en, hw_addr_q, CSR_FCSR)) begin

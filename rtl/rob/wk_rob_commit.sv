@@ -347,6 +347,8 @@ module wk_rob_commit
         loads_d                = loads_d + CntW'(slot_i[k].cmt.is_load);
         stores_d               = stores_d + CntW'(slot_i[k].cmt.is_store);
         if (slot_i[k].cmt.rd_we && slot_i[k].cmt.rd_fp) csr_cmt_d.fp_dirty = 1'b1;
+        if (slot_i[k].fflags != '0) csr_cmt_d.fp_dirty = 1'b1;
+        csr_cmt_d.fflags = csr_cmt_d.fflags | slot_i[k].fflags;
       end
     end
     csr_cmt_d.retired    = commit_cnt_o;

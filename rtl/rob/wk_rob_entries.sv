@@ -294,6 +294,16 @@ module wk_rob_entries
     end
   end
 
+  // FP exception flags (payload, no reset): none until the op's completion brings them.
+  logic [ENTRIES-1:0][4:0] fflags_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (alloc_we[e]) fflags_q[e] <= '0;
+      else if (cpl_hit[e]) fflags_q[e] <= cpl_sel[e].fflags;
+    end
+  end
+
   // Trace fields: cleared at allocation (an op that never completes on a port has no
   // destination value and no memory access), written by its completion.
   always_ff @(posedge clk_i) begin
@@ -325,6 +335,7 @@ module wk_rob_entries
       slot_o[k].ptr      = head_q[k];
       slot_o[k].complete = complete_q[head_q[k].idx];
       slot_o[k].cmt      = cmt_q[head_q[k].idx];
+      slot_o[k].fflags   = fflags_q[head_q[k].idx];
       slot_trc_o[k]      = trc_q[head_q[k].idx];
     end
   end

@@ -64,6 +64,7 @@ package wk_rob_pkg;
     wk_rob_ptr_t ptr;
     logic        complete;
     wk_rob_cmt_t cmt;
+    logic [4:0]  fflags;    // FP exception flags of its completion
   } wk_rob_slot_t;
 
   // Where the tval of an event comes from.
@@ -98,7 +99,9 @@ package wk_rob_pkg;
     logic                    csr_commit;  // the CSR op with the held write retired
     logic                    mret;
     logic                    sret;
-    logic                    fp_dirty;    // an op that writes an FP register retired
+    logic                    fp_dirty;    // an op that writes an FP register or raises a
+                                          // flag retired
+    logic [4:0]              fflags;      // OR of the retired ops' FP exception flags
   } wk_rob_csr_cmt_t;
 
   // CSR file state that commit and allocation need (every field from flops).

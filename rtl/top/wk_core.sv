@@ -205,11 +205,19 @@ module wk_core
   logic isu_pmu_idle;
   logic exu_pmu_idle;
 
-  // FPU side of the issue unit (no FPU yet: see doc/known_issues.rst)
+  // FPU
   wk_exec_req_t isu_fpu_req;
+  logic isu_fpu_rr_valid;
+  logic fpu_isu_fmisc_block;
+  logic fpu_isu_fdiv_wait;
+  logic fpu_isu_fdiv_busy;
   wk_wb_t fpu_isu_wb;
   wk_wakeup_t fpu_isu_wakeup;
   wk_complete_t fpu_rob_complete;
+  // FPU clock enable: an FP op is in RR or in the FPU and mstatus.FS is not Off. The power
+  // controller, which will drive the FPU's clock gate from it, is not built yet: the enable
+  // waits on this wire.
+  logic fpu_pmu_clk_en;
 
   // Load-store unit
   wk_exec_req_t isu_lsu_req;
@@ -400,7 +408,9 @@ module wk_core
   // ==========================================================================================
   // Decode, rename, dispatch
   // ==========================================================================================
-  wk_decode u_decode (
+  wk_decode #(
+      .FPU_PRESENT(1'b1)
+  ) u_decode (
       .clk_i                 (clk_core_i),
       .rst_ni                (rst_n),
       .ifu_dec_valid_i       (ifu_dec_valid),
@@ -460,12 +470,6 @@ module wk_core
   // ==========================================================================================
   // Issue and execution
   // ==========================================================================================
-  // No FPU yet: the decoder makes every F and D instruction illegal, so the FP queue stays
-  // empty and these inputs stay idle (doc/known_issues.rst).
-  assign fpu_isu_wb = '0;
-  assign fpu_isu_wakeup = '0;
-  assign fpu_rob_complete = '0;
-
   wk_isu u_isu (
       .clk_i                   (clk_core_i),
       .rst_ni                  (rst_n),
@@ -488,7 +492,10 @@ module wk_core
       .lsu_isu_load_spec_i     (lsu_isu_load_spec),
       .lsu_isu_wakeup_i        (lsu_isu_wakeup),
       .isu_fpu_req_o           (isu_fpu_req),
-      .fpu_isu_fdiv_busy_i     (1'b0),
+      .isu_fpu_rr_valid_o      (isu_fpu_rr_valid),
+      .fpu_isu_fmisc_block_i   (fpu_isu_fmisc_block),
+      .fpu_isu_fdiv_wait_i     (fpu_isu_fdiv_wait),
+      .fpu_isu_fdiv_busy_i     (fpu_isu_fdiv_busy),
       .fpu_isu_wakeup_i        (fpu_isu_wakeup),
       .exu_isu_wb_i            (exu_isu_wb),
       .lsu_isu_wb_i            (lsu_isu_wb),
@@ -519,6 +526,24 @@ module wk_core
       .exu_br_update_o         (exu_br_update),
       .rob_flush_i             (rob_flush),
       .exu_pmu_idle_o          (exu_pmu_idle)
+  );
+
+  wk_fpu u_fpu (
+      .clk_i                (clk_core_i),
+      .rst_ni               (rst_n),
+      .isu_fpu_req_i        (isu_fpu_req),
+      .isu_fpu_rr_valid_i   (isu_fpu_rr_valid),
+      .fpu_isu_fmisc_block_o(fpu_isu_fmisc_block),
+      .fpu_isu_fdiv_wait_o  (fpu_isu_fdiv_wait),
+      .fpu_isu_fdiv_busy_o  (fpu_isu_fdiv_busy),
+      .exu_br_update_i      (exu_br_update),
+      .rob_flush_i          (rob_flush),
+      .csr_fpu_frm_i        (csr_state.frm),
+      .csr_fpu_fs_on_i      (csr_state.fs != 2'b00),
+      .fpu_isu_wakeup_o     (fpu_isu_wakeup),
+      .fpu_isu_wb_o         (fpu_isu_wb),
+      .fpu_rob_complete_o   (fpu_rob_complete),
+      .fpu_pmu_busy_o       (fpu_pmu_clk_en)
   );
 
   // ==========================================================================================
@@ -611,7 +636,9 @@ module wk_core
   // ==========================================================================================
   // ROB, commit, CSR file
   // ==========================================================================================
-  wk_rob u_rob (
+  wk_rob #(
+      .FPU_PRESENT(1'b1)
+  ) u_rob (
       .clk_i                  (clk_core_i),
       .clk_irq_i              (clk_core_i),
       .rst_ni                 (rst_n),

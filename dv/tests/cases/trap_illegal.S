@@ -1,8 +1,8 @@
 /* Illegal instruction and breakpoint traps, each checked by the handler (cause, xepc and
  * xtval: the encoding, 16-bit ones zero-extended, or the PC for a breakpoint):
  * - reserved and unimplemented encodings: 32-bit opcodes and functions that no enabled
- *   extension defines, F and D instructions and the FP CSR without the FPU, reserved RVC
- *   encodings and the compressed FP loads and stores;
+ *   extension defines, F and D instructions and the FP CSR with mstatus.FS Off (its reset
+ *   value), reserved RVC encodings and the compressed FP loads and stores under FS Off;
  * - the privilege rules of the system instructions: mret outside M; sret in U and in S with
  *   mstatus.TSR; wfi in U whatever TW says and in S with mstatus.TW; sfence.vma in U; and the
  *   same instructions where they are legal (wfi in M with TW, sret in M with TSR, wfi in S
@@ -83,7 +83,7 @@ main:
   ILL32 0x7B200073, 7    /* dret outside debug mode */
   ILL32 0x000000F3, 8    /* ecall with rd = 1 */
   ILL32 0x0000005B, 9    /* custom-2 */
-  /* F and D without the FPU. */
+  /* F and D with mstatus.FS Off. */
   ILL32 0x00012007, 10   /* flw ft0, 0(sp) */
   ILL32 0x02007053, 11   /* fadd.d ft0, ft0, ft0 */
   ILL32 0xE2000553, 12   /* fmv.x.d a0, ft0 */

@@ -37,6 +37,7 @@ module tb_decoder;
   ) u_dut (
       .fetch_i(fetch),
       .fp_on_i(fp_on),
+      .frm_i  (3'd0),
       .uop_o  (uop)
   );
 

@@ -1,0 +1,26 @@
+// Binds the FPU checker into wk_fpu.
+bind wk_fpu wk_fpu_sva u_wk_fpu_sva (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .isu_fpu_req_i        (isu_fpu_req_i),
+    .isu_fpu_rr_valid_i   (isu_fpu_rr_valid_i),
+    .fpu_isu_fmisc_block_o(fpu_isu_fmisc_block_o),
+    .fpu_isu_fdiv_wait_o  (fpu_isu_fdiv_wait_o),
+    .fpu_isu_fdiv_busy_o  (fpu_isu_fdiv_busy_o),
+    .exu_br_update_i      (exu_br_update_i),
+    .rob_flush_i          (rob_flush_i),
+    .csr_fpu_fs_on_i      (csr_fpu_fs_on_i),
+    .fpu_isu_wakeup_o     (fpu_isu_wakeup_o),
+    .fpu_isu_wb_o         (fpu_isu_wb_o),
+    .fpu_rob_complete_o   (fpu_rob_complete_o),
+    .fpu_pmu_busy_o       (fpu_pmu_busy_o),
+    .fma_out_valid        (fma_out.valid),
+    .misc_out_valid       (misc_out.valid),
+    .div_out_valid        (div_out.valid),
+    .fma_wake             (fma_f5_valid),
+    .div_gnt              (div_gnt),
+    .div_wait             (div_wait),
+    .fma_busy             (fma_busy),
+    .misc_busy            (misc_busy),
+    .res_valid_q          (res_valid_q)
+);
