@@ -291,8 +291,21 @@ Integration
 Verification
 ------------
 
-A unit testbench compares every operation against Berkeley SoftFloat (the library inside the
-Spike package) through DPI-C on random and corner operands (zeros, infinities, NaNs of both
-kinds, subnormals, rounding boundaries) in every rounding mode, checking results and flags, and
-measures the FMA latency and throughput. The top-level programs ``isa_fp*`` and ``rand_fp_*``
-run against Spike in lockstep.
+The FPU unit testbench (``dv/unit``, written from this document by the verification engineer)
+compares every operation against Berkeley SoftFloat (the library inside the Spike package)
+through DPI-C on random and corner operands (zeros, infinities, NaNs of both kinds,
+subnormals, rounding boundaries) in every rounding mode, checking results and flags, and
+measures the FMA latency and throughput; it is not part of this landing.
+
+Top-level programs, compared with Spike in lockstep (every FP destination value, and
+``fflags`` after every non-CSR instruction): ``isa_fp_arith`` (FMA family, add, subtract,
+multiply, divide and square root of both formats over a table of hard operands in every
+rounding mode, the flags of every op, a full-rate FMA block), ``isa_fp_misc`` (conversions,
+compares, min/max, sign injection, classify, moves, NaN-boxing, FP loads and stores with the
+compressed forms), ``fp_state`` (``mstatus.FS`` transitions and the illegal-instruction cases,
+the FP CSRs, reserved ``frm``, a context switch of the FP registers with a trap under FS Off),
+and the random FP streams ``rand_fp_1`` and ``rand_fp_2``. The FMA latency (six cycles from F1
+to the result bus) and throughput (one result per cycle back to back) were measured in
+simulation of ``wk_fpu`` alone with 2,000 back-to-back FMA-pipeline ops; the timing estimates
+of the stage table are from the cell delays quoted there, not from synthesis (``make synth``
+was not run on the FPU).
