@@ -139,7 +139,11 @@ first divergence in ``wk_tb_pkg::test_status`` and samples the covergroups.
 The scoreboard steps one Spike hart (``libriscv`` of the PyPI package ``spike`` 0.0.5.dev20,
 built into the DPI-C library against the package's headers) per record and compares PC,
 encoding (not for interrupts and fetch faults), privilege, trap, interrupt flag, cause, tval,
-destination register and value, and the memory address, size, write flag and store data.
+destination register and value, the memory address, size, write flag and store data, and
+``fflags``: for every instruction but the CSR ones, the flags the core's record says it raised,
+ORed onto Spike's ``fflags`` before the step, must give Spike's ``fflags`` after it (CSR
+instructions show ``fflags`` in their read values). ``mstatus.FS`` is compared through the
+programs' reads of ``mstatus`` and ``sstatus``.
 Spike is configured as the core: ISA ``+isa`` (``WK_ISA``, now
 ``rv64imafdc_zicsr_zifencei_zicntr_zihpm``), privilege modes
 MSU, 8 PMP regions with 4-byte granularity, hart 0, reset PC 0x8000_0000, the memory map

@@ -100,6 +100,7 @@ module wk_monitor_selftest_tb;
           r.mem_addr = mem_addr;
           r.mem_wdata = mem_wdata;
           r.mem_size = mem_size[1:0];
+          r.fflags = 5'(flags >> RecFflagsLsb);
           trace[s] = r;
         end
       end

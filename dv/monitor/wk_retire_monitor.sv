@@ -55,7 +55,8 @@ module wk_retire_monitor
   function automatic int unsigned flags_of(wk_retire_t r);
     return (r.trap ? RecTrap : 0) | (r.irq ? RecInterrupt : 0) |
            (r.rd_we ? RecRdWe : 0) | (r.frd_we ? RecFrdWe : 0) |
-           (r.mem_valid ? RecMemValid : 0) | (r.mem_we ? RecMemWe : 0);
+           (r.mem_valid ? RecMemValid : 0) | (r.mem_we ? RecMemWe : 0) |
+           (32'(r.fflags) << RecFflagsLsb);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin

@@ -22,6 +22,7 @@ package wk_cosim_pkg;
   localparam int unsigned RecFrdWe = 32'h08;
   localparam int unsigned RecMemValid = 32'h10;
   localparam int unsigned RecMemWe = 32'h20;
+  localparam int unsigned RecFflagsLsb = 8;  // [12:8]: FP exception flags of the record
 
   import "DPI-C" function int wk_map_config(
     input string slverr,

@@ -7,7 +7,8 @@
 uint32_t wk_retire_rec::flags() const {
   return (trap ? WK_REC_TRAP : 0) | (interrupt ? WK_REC_INTERRUPT : 0) |
          (rd_we ? WK_REC_RD_WE : 0) | (frd_we ? WK_REC_FRD_WE : 0) |
-         (mem_valid ? WK_REC_MEM_VALID : 0) | (mem_we ? WK_REC_MEM_WE : 0);
+         (mem_valid ? WK_REC_MEM_VALID : 0) | (mem_we ? WK_REC_MEM_WE : 0) |
+         ((fflags & 0x1F) << WK_REC_FFLAGS_LSB);
 }
 
 void wk_retire_rec::set_flags(uint32_t f) {
@@ -17,6 +18,7 @@ void wk_retire_rec::set_flags(uint32_t f) {
   frd_we = f & WK_REC_FRD_WE;
   mem_valid = f & WK_REC_MEM_VALID;
   mem_we = f & WK_REC_MEM_WE;
+  fflags = (f >> WK_REC_FFLAGS_LSB) & 0x1F;
 }
 
 std::string wk_format_rec(uint64_t cycle, const wk_retire_rec &r, bool nondet) {

@@ -13,7 +13,8 @@ enum : uint32_t {
   WK_REC_RD_WE = 1u << 2,
   WK_REC_FRD_WE = 1u << 3,
   WK_REC_MEM_VALID = 1u << 4,
-  WK_REC_MEM_WE = 1u << 5
+  WK_REC_MEM_WE = 1u << 5,
+  WK_REC_FFLAGS_LSB = 8  // [12:8]: FP exception flags
 };
 
 struct wk_retire_rec {
@@ -33,6 +34,10 @@ struct wk_retire_rec {
   uint64_t mem_addr = 0;
   uint64_t mem_wdata = 0;
   uint32_t mem_size = 0;
+  // FP flags: the core's record holds the flags the instruction raised; the reference's
+  // record holds fflags after the instruction, and fflags_before the value before it.
+  uint32_t fflags = 0;
+  uint32_t fflags_before = 0;
 
   uint32_t flags() const;
   void set_flags(uint32_t f);

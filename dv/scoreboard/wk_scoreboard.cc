@@ -91,6 +91,11 @@ bool wk_scoreboard::compare(const wk_retire_rec &c, const wk_retire_rec &r, bool
   if (c.frd_we != r.frd_we) diff("frd_we");
   if ((c.rd_we || c.frd_we) && c.rd != r.rd) diff("rd");
   if ((c.rd_we || c.frd_we) && !nondet && c.rd_value != r.rd_value) diff("rd_value");
+  // fflags after the instruction: the flags it raised accrue onto the value before it (CSR
+  // instructions, which write fflags directly, show in their read values instead).
+  uint32_t csr_addr = 0;
+  if (!wk_insn_is_csr(c.insn, csr_addr) && (r.fflags_before | c.fflags) != r.fflags)
+    diff("fflags");
   if (c.mem_valid != r.mem_valid) diff("mem_valid");
   if (c.mem_valid && r.mem_valid) {
     if (c.mem_we != r.mem_we) diff("mem_we");

@@ -157,6 +157,8 @@ void wk_spike_hart::step(const wk_step_ctl &ctl, wk_retire_rec &out) {
   const uint64_t sc_addr = s->XPR[(out.insn >> 15) & 0x1F];
   atomic_insn_ = (out.insn & 0x7F) == 0x2F;
 
+  // fflags around the step (the scoreboard checks the core's raised flags against them).
+  const uint64_t fflags_before = s->fflags ? s->fflags->read() : 0;
   s->log_reg_write.clear();
   s->log_mem_read.clear();
   s->log_mem_write.clear();
@@ -185,6 +187,8 @@ void wk_spike_hart::step(const wk_step_ctl &ctl, wk_retire_rec &out) {
     out.interrupt = (out.cause >> 63) != 0;
     return;
   }
+  out.fflags_before = static_cast<uint32_t>(fflags_before);
+  out.fflags = static_cast<uint32_t>(s->fflags ? s->fflags->read() : 0);
   for (const auto &w : lw) {
     const reg_t kind = w.first & 0xF;
     const unsigned reg = static_cast<unsigned>(w.first >> 4);

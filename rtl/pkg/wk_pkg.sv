@@ -837,6 +837,7 @@ package wk_pkg;
     logic [63:0] mem_addr;   // virtual address of the access
     logic [63:0] mem_wdata;  // store data in the low bytes
     logic [1:0]  mem_size;   // log2 of the access size in bytes
+    logic [4:0]  fflags;     // FP exception flags the instruction raised (NV DZ OF UF NX)
   } wk_retire_t;
 
 endpackage

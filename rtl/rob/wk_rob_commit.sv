@@ -415,6 +415,7 @@ module wk_rob_commit
       trace_d[k].mem_addr  = slot_trc_i[k].mem_addr;
       trace_d[k].mem_wdata = slot_trc_i[k].mem_wdata;
       trace_d[k].mem_size  = slot_trc_i[k].mem_size;
+      trace_d[k].fflags    = slot_i[k].fflags;
     end
     // A trap record in TRAP: the head op did not retire.
     if (csr_trap_o.valid) begin
