@@ -38,7 +38,7 @@ module wk_retire_monitor
       $error("[retire] +elf=<file> missing");
       test_status = TestError;
     end else begin
-      if (!$value$plusargs("isa=%s", isa)) isa = "rv64imac_zicsr_zifencei_zicntr_zihpm";
+      if (!$value$plusargs("isa=%s", isa)) isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm";
       if (!$value$plusargs("priv=%s", priv)) priv = "MSU";
       if (!$value$plusargs("retire_log=%s", retire_log)) retire_log = "";
       if (!$value$plusargs("spike_log=%s", spike_log)) spike_log = "";
@@ -55,7 +55,8 @@ module wk_retire_monitor
   function automatic int unsigned flags_of(wk_retire_t r);
     return (r.trap ? RecTrap : 0) | (r.irq ? RecInterrupt : 0) |
            (r.rd_we ? RecRdWe : 0) | (r.frd_we ? RecFrdWe : 0) |
-           (r.mem_valid ? RecMemValid : 0) | (r.mem_we ? RecMemWe : 0);
+           (r.mem_valid ? RecMemValid : 0) | (r.mem_we ? RecMemWe : 0) |
+           (32'(r.fflags) << RecFflagsLsb);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin

@@ -363,6 +363,8 @@ module wk_rob_commit
         loads_d                = loads_d + CntW'(slot_i[k].cmt.is_load);
         stores_d               = stores_d + CntW'(slot_i[k].cmt.is_store);
         if (slot_i[k].cmt.rd_we && slot_i[k].cmt.rd_fp) csr_cmt_d.fp_dirty = 1'b1;
+        if (slot_i[k].fflags != '0) csr_cmt_d.fp_dirty = 1'b1;
+        csr_cmt_d.fflags = csr_cmt_d.fflags | slot_i[k].fflags;
       end
     end
     csr_cmt_d.retired    = commit_cnt_o;
@@ -443,6 +445,7 @@ module wk_rob_commit
       trace_d[k].mem_addr  = slot_trc_i[k].mem_addr;
       trace_d[k].mem_wdata = slot_trc_i[k].mem_wdata;
       trace_d[k].mem_size  = slot_trc_i[k].mem_size;
+      trace_d[k].fflags    = slot_i[k].fflags;
     end
     // A trap record in TRAP: the head op did not retire.
     if (csr_trap_o.valid) begin
