@@ -2,56 +2,167 @@ Power controller
 ================
 
 The power controller (``rtl/pmu``, top ``wk_pmu``) owns every clock gate of the core, runs
-WFI light idle and implements the AMBA LPI Q-Channel. Status: specified; the RTL is not built
-yet (see ``known_issues.rst``). Until it lands every unit runs on the ungated core clock,
-``qaccept_no`` is held high (never accepts), ``qdeny_o`` low and ``qactive_o`` high.
+WFI light idle and implements the AMBA LPI Q-Channel. It runs on the free-running core clock
+with the interrupt synchronizers, the bus interface and the core side of the AXI crossing;
+everything else runs on a gated clock.
+
+.. contents::
+   :local:
+
+Parts
+-----
+
+============== =================================================================================
+module         function
+============== =================================================================================
+``wk_pmu``     top: request synchronizer, light-idle and Q-Channel sequencer, gate enables,
+               the seven ``wk_clock_gate`` instances, ``QACTIVE``
+``wk_pmu_seq`` the sequencer: states, drain conditions, clean request, dispatch stop
+============== =================================================================================
 
 Clock gates
 -----------
 
-Every gate is a ``wk_clock_gate`` in ``wk_pmu``, with ``test_en_i`` forcing it on. Each gated
-unit tells the controller it has work (``<unit>_pmu_busy``) and the controller raises the
-enable a cycle before work arrives (from the request that brings it: an issue into the FP
-queue, a trigger of the prefetcher, a TLB miss, a dispatch of a memory op):
+Every gate is a ``wk_clock_gate`` (latch-based, glitch-free, ``test_en_i`` forces it on) fed
+by the free-running core clock; nested domains AND their enables instead of cascading gates,
+so every gated clock has the same insertion depth. Enables are computed in the cycle before
+the edge they open: the gate's latch is transparent while the clock is low, so an enable that
+is high in cycle *t* lets the rising edge that ends cycle *t* through.
 
-================= ====================================================================
-gate              enable
-================= ====================================================================
-FPU               FS not Off, and an FP op in the FP queue or the FPU pipelines
-L1-BTB prefetcher prefetcher enabled and a trigger, queue entry or request in flight
-walkers           a TLB miss pending or a walk in flight
-LSQ               an entry in the LQ or SQ, or a memory op being dispatched
-front end         not in light idle or quiesce
-back end, caches  not in light idle or quiesce
-================= ====================================================================
+=========== ======================================= =============================================
+gated clock units                                   enable
+=========== ======================================= =============================================
+``clk_fe``  prediction unit, FTQ, fetch unit,       ``main_en``: not in light idle and not
+            decode                                  stopped (a wake interrupt opens it at once)
+``clk_be``  rename, dispatch, issue, execution,     ``main_en``
+            ROB and CSR file (its interrupt
+            synchronizers stay on the free clock)
+``clk_mem`` LSU pipeline, D-cache, TLBs             ``main_en``
+``clk_fpu`` FPU                                     ``main_en`` and ``fpu_pmu_busy``
+``clk_pf``  L1-BTB prefetcher                       ``main_en`` and ``pf_pmu_busy``
+``clk_walk`` page-table walkers                     ``main_en`` and ``mmu_pmu_busy``
+``clk_lsq`` load and store queues                   ``main_en`` and ``lsu_pmu_lsq_busy``
+=========== ======================================= =============================================
 
-Only the power controller, the interrupt synchronizers and the bus interface stay on the
-ungated clock.
+Each fine-grained unit computes its own ``*_pmu_busy`` so that it is high at least a cycle
+before work reaches the unit's first register, from the request that brings the work (an
+FP op in the FP issue queue or being dispatched into it, a prefetch trigger, a TLB miss, a
+memory op being dispatched), and low when the unit holds no work. A unit whose clock is off
+holds its state, so ``busy`` from its own registers stays what it was when the clock stopped
+(low, since the clock only stops when it is low). The bound checker
+(``dv/assertions/pmu``) asserts that no unit receives work on an edge its gate blocked, and
+that every enable is low in every cycle of light idle and of the stopped state.
 
-WFI light idle
---------------
+Until a fine-grained unit exists its busy input is tied low at the top level and its gated
+clock drives nothing; every existing unit's enable comes from its real idle condition.
 
-When WFI commits with no enabled interrupt pending, the ROB raises ``rob_pmu_wfi_idle``. The
-controller waits until the core has drained (the ROB empty, no LQ or SQ entry, no MSHR or
-write-back busy, ``biu_pmu_idle_o``), then lowers the front-end, back-end and cache enables;
-every gated unit's enable stays low throughout idle (requirement). A pending enabled
-interrupt (from the synchronizers, before the gated CSR logic) raises the enables again and
-the fetch unit requests the next instruction within 12 core cycles of the interrupt line's
-change (requirement): two cycles of synchronizer, one to raise the enables, one for the gates,
-then the redirect to the trap vector and the I-cache access.
+Light idle
+----------
+
+WFI is a serializing op: it reaches the ROB head alone and waits there until ``mip & mie`` is
+non-zero (``csr_pmu_wake``), when the ROB commits it (an enabled interrupt is then taken at
+the next op). While it waits the ROB raises ``rob_pmu_wfi_idle``. The sequencer enters light
+idle when, in the same cycle:
+
+* ``rob_pmu_wfi_idle`` (the WFI is the only op in the ROB, dispatch holds everything after
+  it) and no wake;
+* the issue queues and execution units are idle (``isu_pmu_idle``, ``exu_pmu_idle``), the LSU
+  holds no op and no committed store (``lsu_pmu_busy`` low), the D-cache has no MSHR,
+  write-back or clean in progress (``dc_pmu_busy`` low), the fetch unit has no I-cache miss
+  outstanding (``ifu_pmu_idle``), the bus interface has no transaction outstanding on either
+  side of the crossing (``biu_pmu_idle``), and the FPU, prefetcher and walkers are not busy.
+
+The front end keeps fetching past the WFI until the FTQ and the instruction buffer are full
+(the ops after a WFI are on the correct path); it is idle once its misses return. In light
+idle ``main_en`` is low: every gated clock stops and every enable is low.
+
+Wake: ``csr_pmu_wake`` is computed from the interrupt synchronizer flops (free clock) and
+the static ``mie``/software-pending flops, so it changes in light idle. It opens ``main_en``
+combinationally and clears the idle state at the next edge. Wake latency from the port, in
+core cycles: 2 for the synchronizer, then the gated clocks run from the next edge; the CSR
+file registers the wake (1), the ROB commits the WFI and the interrupt is taken at the head
+(2), the flush redirects the prediction unit (1), P1 predicts the trap vector's block into
+the FTQ (1) and the fetch unit sends its I-cache request (1 to 2). The top-level WFI program
+measures the cycles from the interrupt edge at the port to the first I-cache request after it
+and judges them against the requirement of 12 (``make test-top_edge_irq_wfi_wake``).
+
+``mcycle`` and the other counters run on ``clk_be``: they do not count the cycles of light
+idle or of the stopped state.
 
 Q-Channel
 ---------
 
-States follow the AMBA LPI specification: Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT, Q_DENIED.
-``QREQn`` falls (synchronized): the controller asks the fetch unit to stop at an instruction
-boundary, waits for the ROB to empty, asks the LSU to drain the SQ, starts the D-cache clean
-engine, waits for it and for ``biu_pmu_idle_o`` (every outstanding AXI transaction, including
-a write-back already on AXI, completes and is accounted), gates the clocks and drives
-``QACCEPTn`` low (Q_STOPPED). An enabled interrupt pending at any point before acceptance
-denies: ``QDENY`` rises (Q_DENIED), the core resumes fetch, and ``QDENY`` falls after ``QREQn``
-rises. From Q_STOPPED, ``QREQn`` rising ungates the clocks, raises ``QACCEPTn`` and resumes
-fetch (Q_EXIT to Q_RUN). ``QACTIVE`` is high while the core has work or an interrupt line is
-high; it is computed from the ungated clock domain and the raw interrupt lines so that it
-stays valid while the core clock is gated. The race of a request with a wake interrupt and a
-write-back still on AXI resolves as deny: the write-back completes, the interrupt is taken.
+The core is an AMBA LPI Q-Channel device. ``QREQn`` passes a two-stage synchronizer. States
+(``{QREQn, QACCEPTn, QDENY}``): Q_RUN 110, Q_REQUEST 010, Q_STOPPED 000, Q_EXIT 100,
+Q_DENIED 011, Q_CONTINUE 111. ``QACCEPTn`` and ``QDENY`` are driven from flops.
+
+Sequencer states:
+
+============ ===================================================================================
+state        action, and the next state
+============ ===================================================================================
+RUN          normal operation; ``QREQn`` low: DENY if a wake is pending, else STOP
+IDLE         light idle (gated); a wake returns to RUN, ``QREQn`` low goes to STOP (ungated)
+STOP         dispatch holds (``pmu_dis_stop``); wait until the ROB is empty or holds only a
+             waiting WFI, the issue queues, execution units and LSU are idle; then CLEAN.
+             A wake denies (DENY).
+CLEAN        ``pmu_lsu_dclean_req`` high: the LSU drains the SQ and the D-cache clean engine
+             writes back every dirty line; on ``lsu_pmu_dclean_done`` go to QUIET. A wake
+             goes to DENY_WAIT (the clean is not aborted).
+QUIET        wait until the fetch unit, D-cache, bus interface, FPU, prefetcher and walkers
+             are idle (every write-back, including one already on AXI, has its response);
+             then gate every clock and drive ``QACCEPTn`` low: STOPPED. A wake denies.
+STOPPED      every gated clock off, ``QACCEPTn`` low. ``QREQn`` high: EXIT.
+EXIT         clocks on; ``QACCEPTn`` high at the next edge; dispatch resumes: RUN.
+DENY_WAIT    ``QDENY`` high; the clean in progress completes, then DENY.
+DENY         ``QDENY`` high; dispatch resumes. ``QREQn`` high: ``QDENY`` low, RUN.
+============ ===================================================================================
+
+A denial leaves no trace: dispatch resumes where it stopped, and lines cleaned before the
+denial are simply clean. The corner case of the requirements, a request in the same cycle as
+a wake interrupt while a write-back is still on AXI, is a denial from RUN: the write-back is
+not touched by the sequencer and completes on its own, the interrupt is taken.
+
+Exit restores the run state without a reset: every register kept its value while its clock
+was stopped. A reset in any state returns to RUN with ``QACCEPTn`` high and ``QDENY`` low (the
+Q-Channel controller sees Q_RUN after a device reset, as the LPI specification allows while
+the controller also resets, or Q_REQUEST, which it then resolves).
+
+``QACTIVE`` is ``active_q | (irq lines & mie)``: ``active_q`` is a flop, low in light idle and
+in STOPPED, high otherwise; the second term is a combinational AND of the raw (unsynchronized)
+interrupt lines with their ``mie`` bits (MEIE, SEIE, MTIE, MSIE), so ``QACTIVE`` rises for a
+pending interrupt even while the core clock is stopped by the SoC. The glitch on an
+asynchronous line is acceptable: ``QACTIVE`` is a hint that the controller synchronizes.
+
+Interfaces
+----------
+
+============================= ===== =========================================================
+signal                        dir   meaning
+============================= ===== =========================================================
+``clk_i``, ``rst_ni``         in    free-running core clock and its reset
+``test_en_i``                 in    scan mode: every gate on
+``qreq_ni``                   in    Q-Channel request, asynchronous
+``qaccept_no``, ``qdeny_o``   out   Q-Channel answers (flops)
+``qactive_o``                 out   see above
+``irq_lines_i``               in    raw interrupt lines {MEI, SEI, MTI, MSI}
+``csr_pmu_irq_en_i``          in    their ``mie`` bits, same order
+``csr_pmu_wake_i``            in    ``mip & mie`` non-zero (from flops)
+``rob_pmu_wfi_idle_i``        in    a WFI waits at the ROB head with no wake
+``rob_pmu_empty_i``           in    the ROB is empty
+``isu_pmu_idle_i``,
+``exu_pmu_idle_i``,
+``ifu_pmu_idle_i``,
+``biu_pmu_idle_i``            in    unit idle
+``lsu_pmu_busy_i``,
+``dc_pmu_busy_i``             in    unit busy
+``fpu_pmu_busy_i``,
+``pf_pmu_busy_i``,
+``mmu_pmu_busy_i``,
+``lsu_pmu_lsq_busy_i``        in    fine-grained enables (see Clock gates)
+``pmu_lsu_dclean_req_o``      out   clean request, held until done
+``lsu_pmu_dclean_done_i``     in    the clean finished
+``pmu_dis_stop_o``            out   dispatch holds (quiesce)
+``clk_*_o``                   out   the gated clocks
+``pmu_*_en_o``                out   the gate enables (for the checker and the testbench)
+============================= ===== =========================================================

@@ -107,6 +107,10 @@ offset   name        acc  function
 0x30     SCRATCH     RW   8-byte scratch register, any access size
 0x38     QREQ        W    1 requests a quiesce (QREQn low), 0 releases it
 0x40     QSTATUS     R    {QACTIVE, QDENY, not QACCEPTn, not QREQn}
+0x48     QCOUNT      R    quiesce denials in [63:32], acceptances in [31:0]
+0x50     QREQ_IRQ    W    requests a quiesce and raises the lines of the mask in the same
+                          core cycle, IRQ_DELAY cycles after the write
+0x58     BHOLD       W    holds every AXI write response for the given number of AXI cycles
 ======== =========== ==== =================================================================
 
 Line bits: 0 ``irq_m_ext_i``, 1 ``irq_s_ext_i``, 2 ``irq_m_timer_i``, 3 ``irq_m_soft_i``.
@@ -120,12 +124,23 @@ Interrupt and Q-Channel agents
 ``wk_irq_agent`` applies the device's line commands after their delay in core cycles and
 drives ``time_i`` (one count per ``+time_div`` core cycles, default 1); the lines fall with the
 core reset. ``wk_qchannel_agent`` is the LPI Q-Channel controller: a quiesce is requested by a
-program (QREQ register) or at ``+qch_req_at`` (released ``+qch_hold`` cycles after
-acceptance); it walks Q_RUN, Q_REQUEST, Q_STOPPED/Q_EXIT or Q_DENIED/Q_CONTINUE and fails on
+program (QREQ, or QREQ_IRQ together with an interrupt line in the same core cycle), at
+``+qch_req_at``, or every ``+qch_period`` cycles after the previous quiesce ended; an accepted
+request is released ``+qch_hold`` cycles after acceptance (default 200) or when the program
+releases it; it counts acceptances and denials (QCOUNT) and walks Q_RUN, Q_REQUEST, Q_STOPPED/Q_EXIT or Q_DENIED/Q_CONTINUE and fails on
 no answer within ``+qch_timeout`` cycles. ``wk_qchannel_sva`` (bound) checks the handshake:
 QREQn falls only in Q_RUN and rises only after QACCEPTn or QDENY answered; QACCEPTn falls only
 in Q_REQUEST and rises only in Q_EXIT; QDENY rises only in Q_REQUEST and falls only in
 Q_CONTINUE; never QACCEPTn low with QDENY high.
+
+At every acceptance the testbench compares the memory agent's image of the program's writable
+range (ELF symbols ``qch_check_start`` to ``qch_check_end``: data, bss and stack, from the link
+script) byte by byte with Spike's memory after the instructions retired so far: every dirty
+line must have been written back by the quiesce's D-cache clean. The wake monitor
+(``dv/monitor/wk_wake_monitor.sv``, bound into ``wk_core``) measures, for every interrupt line
+that rises at the core's port while the power controller is in light idle, the core cycles to
+the first I-cache read that follows, and prints the worst as
+``PERF wfi_wake_latency <cycles> cycles target 12``.
 
 Retire monitor and scoreboard
 -----------------------------

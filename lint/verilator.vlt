@@ -10,12 +10,17 @@ lint_off -rule DECLFILENAME -file "rtl/pkg/wk_cfg_pkg_*.sv"
 // given configuration or an unfinished design does not use all of them.
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/*.sv"
 
-// The top level connects every unit by its final ports. The power-management unit (Q-Channel,
-// quiesce, clock gating), the MMU's walker, the FPU and the trace port have no RTL yet
-// (doc/known_issues.rst): the idle, busy, clean-done, walker and FPU-request outputs of the
-// landed units have no reader, and the outputs those units will read stay open until they land.
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'qreq_ni'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*_pmu_*"
+// The top level connects every unit by its final ports. The MMU's walker and the FPU have no
+// RTL yet (doc/known_issues.rst): the walker and FPU-request outputs of the landed units have no
+// reader, the outputs those units will read stay open, and their gated clocks drive nothing
+// until they land.
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'clk_fpu'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'clk_pf'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'clk_walk'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'isu_fpu_req'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*'biu_mmu_walk_*"
 lint_off -rule PINCONNECTEMPTY -file "rtl/top/wk_core.sv"
+
+// The retire trace of the commit unit has no port: only the testbench's retire monitor, bound
+// into wk_rob, reads it (synthesis removes it).
+lint_off -rule UNUSEDSIGNAL -file "rtl/rob/wk_rob.sv" -match "*'rob_trace'*"

@@ -128,6 +128,10 @@ rtl/rob/wk_rob_event.sv
 rtl/rob/wk_rob_commit.sv
 rtl/rob/wk_rob.sv
 
+// Power controller
+rtl/pmu/wk_pmu_seq.sv
+rtl/pmu/wk_pmu.sv
+
 // Bus interface and AXI clock-domain crossing
 rtl/biu/wk_biu_rd.sv
 rtl/biu/wk_biu_wr.sv

@@ -108,6 +108,7 @@ module wk_axi_mem_agent
   // Device registers.
   longint unsigned dev_irq_delay = 0;
   logic [63:0] dev_scratch = '0;
+  longint unsigned bhold_until = 0;  // write responses wait until this AXI cycle (BHOLD)
   string console_line = "";
 
   // Transaction counts.
@@ -246,12 +247,14 @@ module wk_axi_mem_agent
       RegIrqLevel: return 64'(irq_level);
       RegScratch: return dev_scratch;
       RegQstatus: return 64'(q_status);
+      RegQcount: return {q_denies[31:0], q_accepts[31:0]};
       default: return '0;
     endcase
   endfunction
 
   function automatic void dev_write(longint unsigned off, logic [63:0] data, logic [7:0] strb);
-    wk_irq_cmd_t cmd;
+    wk_irq_cmd_t  cmd;
+    wk_qreq_cmd_t qcmd;
     case (int'(off))
       RegConsole: begin
         for (int i = 0; i < 8; i++) begin
@@ -276,7 +279,23 @@ module wk_axi_mem_agent
       RegScratch: begin
         for (int i = 0; i < 8; i++) if (strb[i]) dev_scratch[8*i+:8] = data[8*i+:8];
       end
-      RegQreq: qreq_cmd_q.push_back(data[0]);
+      RegQreq: begin
+        qcmd.want  = data[0];
+        qcmd.delay = 0;
+        qreq_cmd_q.push_back(qcmd);
+      end
+      RegQreqIrq: begin
+        // Both commands leave the device in this cycle with the same delay, so the two core-clock
+        // agents apply them at the same core edge.
+        qcmd.want  = 1'b1;
+        qcmd.delay = dev_irq_delay;
+        qreq_cmd_q.push_back(qcmd);
+        cmd.delay = dev_irq_delay;
+        cmd.mask  = data[IrqLines-1:0];
+        cmd.set   = 1'b1;
+        irq_cmd_q.push_back(cmd);
+      end
+      RegBhold: bhold_until = cycle + data;
       default: ;
     endcase
   endfunction
@@ -319,7 +338,7 @@ module wk_axi_mem_agent
   // Oldest-per-ID eligibility: an entry may respond when it is due and no older entry of the
   // same ID is still waiting.
   function automatic bit eligible_b(int i);
-    if (b_q[i].due > cycle) return 0;
+    if (b_q[i].due > cycle || cycle < bhold_until) return 0;
     for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) return 0;
     return 1;
   endfunction

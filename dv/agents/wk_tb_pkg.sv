@@ -16,6 +16,11 @@ package wk_tb_pkg;
   localparam int unsigned RegScratch = 'h30;  // RW: 8-byte scratch register
   localparam int unsigned RegQreq = 'h38;  // W: 1 requests quiesce (QREQn low), 0 releases
   localparam int unsigned RegQstatus = 'h40;  // R: {qactive, qdeny, !qaccept_n, !qreq_n}
+  localparam int unsigned RegQcount = 'h48;  // R: {denials[31:0], acceptances[31:0]}
+  localparam int unsigned RegQreqIrq = 'h50;  // W: request a quiesce and raise the lines of
+                                              // data[3:0] in the same core cycle, IRQ_DELAY
+                                              // cycles after the write
+  localparam int unsigned RegBhold = 'h58;  // W: hold every write response for data AXI cycles
 
   // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
   localparam int unsigned IrqLines = 4;
@@ -43,7 +48,8 @@ package wk_tb_pkg;
 
   // Shared testbench state. Written by one agent each: core_cycle by the clock generator,
   // irq_cmd_q and qreq_cmd_q by the memory agent's device, irq_level by the interrupt agent,
-  // q_status by the Q-Channel agent, test_status and retired by the retire monitor.
+  // q_status, q_accepts and q_denies by the Q-Channel agent, test_status and retired by the
+  // retire monitor.
   longint unsigned core_cycle = 0;
   longint unsigned retired = 0;
   longint unsigned last_retire_cycle = 0;
@@ -52,7 +58,15 @@ package wk_tb_pkg;
   logic [IrqLines-1:0] irq_level = '0;
   logic [3:0] q_status = '0;
   wk_irq_cmd_t irq_cmd_q[$];
-  bit qreq_cmd_q[$];
+  // A quiesce request (want 1) or release (want 0), applied by the Q-Channel agent after
+  // delay core cycles.
+  typedef struct {
+    bit want;
+    longint unsigned delay;
+  } wk_qreq_cmd_t;
+  wk_qreq_cmd_t qreq_cmd_q[$];
+  longint unsigned q_accepts = 0;
+  longint unsigned q_denies = 0;
 
   `include "wk_rng.svh"
 

@@ -11,3 +11,4 @@
 -f dv/assertions/dcache/wk_dcache_sva.f
 -f dv/assertions/biu/wk_biu_sva.f
 -f dv/assertions/rob/wk_rob_sva.f
+-f dv/assertions/pmu/wk_pmu_sva.f

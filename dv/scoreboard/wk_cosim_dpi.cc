@@ -138,6 +138,11 @@ int wk_sb_status() { return g_sb.status(); }
 uint64_t wk_sb_exit_code() { return g_sb.exit_code(); }
 uint64_t wk_sb_count() { return g_sb.count(); }
 void wk_sb_close() { g_sb.close(); }
+// Byte of Spike's main memory at paddr, or -1 where there is none.
+int wk_sb_mem_byte(uint64_t paddr) {
+  uint8_t value = 0;
+  return g_sb.mem_byte(paddr, value) ? static_cast<int>(value) : -1;
+}
 
 int wk_ref_init(const char *elf, const char *isa, const char *priv, int pmp_regions,
                 uint64_t boot_pc, const char *fault, uint64_t fault_at, uint64_t seed) {

@@ -68,6 +68,8 @@ package wk_cosim_pkg;
   import "DPI-C" function longint unsigned wk_sb_exit_code();
   import "DPI-C" function longint unsigned wk_sb_count();
   import "DPI-C" function void wk_sb_close();
+  // A byte of Spike's main memory (after the records compared so far), -1 if none.
+  import "DPI-C" function int wk_sb_mem_byte(input longint unsigned paddr);
 
   import "DPI-C" function int wk_ref_init(
     input string elf,

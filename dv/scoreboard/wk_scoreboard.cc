@@ -174,3 +174,9 @@ void wk_scoreboard::close() {
   log_ = nullptr;
   hart_.reset();
 }
+
+bool wk_scoreboard::mem_byte(uint64_t paddr, uint8_t &value) {
+  if (!hart_ || wk_tb_addr_map().kind(paddr) != WK_ADDR_MEM) return false;
+  value = *hart_->mem_ptr(paddr);
+  return true;
+}

@@ -34,6 +34,9 @@ class wk_scoreboard {
   wk_sb_status status() const { return status_; }
   uint64_t exit_code() const { return exit_code_; }
   uint64_t count() const { return count_; }
+  // A byte of the hart's main memory after the records compared so far; false if the hart
+  // does not exist or the address is not main memory.
+  bool mem_byte(uint64_t paddr, uint8_t &value);
   void close();
 
  private:

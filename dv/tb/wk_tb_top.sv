@@ -7,7 +7,11 @@
 // cycles in all, or +max_idle core cycles without a retirement. Then the AXI agent stops
 // accepting requests, must become idle with every request answered once, and the result is
 // printed as "[tb] TEST PASSED" or "[tb] TEST FAILED: <reason>" (exit status non-zero). A
-// raised bus-error interrupt fails the test unless +allow_bus_error is given.
+// raised bus-error interrupt fails the test unless +allow_bus_error is given. At every
+// quiesce acceptance the memory agent's image of the program's range [qch_check_start,
+// qch_check_end) (ELF symbols, when present) must equal Spike's memory: the D-cache clean
+// wrote every dirty line back. The wake monitor, bound into the core, measures WFI wake
+// latency.
 module wk_tb_top;
   import wk_tb_pkg::*;
   timeunit 1ps; timeprecision 1ps;
@@ -78,6 +82,7 @@ module wk_tb_top;
   logic drain;
   logic axi_idle;
   logic axi_balanced;
+  string check_fail = "";  // set by a check outside the retire path; ends the test
 
   wk_tb_clk_rst u_clk_rst (
       .clk_core_o (clk_core),
@@ -205,6 +210,60 @@ module wk_tb_top;
   );
 
   // ---------------------------------------------------------------------------------------
+  // Quiesce acceptance: memory image against Spike
+  // ---------------------------------------------------------------------------------------
+  longint unsigned qch_lo;
+  longint unsigned qch_hi;
+  int unsigned qch_checks = 0;
+  logic qaccept_n_q = 1'b1;
+  logic qdeny_q = 1'b0;
+
+  // A denial reports the write responses still outstanding on AXI at that moment (the race
+  // of a request with a wake interrupt while a write-back is on AXI).
+  always @(posedge clk_core) begin
+    qdeny_q <= qdeny;
+    if (qdeny && !qdeny_q) begin
+      $display("[tb] quiesce denied with %0d write responses outstanding on AXI",
+               u_axi_mem.b_q.size());
+    end
+  end
+
+  initial begin
+    qch_lo = '1;
+    qch_hi = '1;
+    @(posedge rst_core_n);
+    qch_lo = wk_cosim_pkg::wk_elf_symbol("qch_check_start");
+    qch_hi = wk_cosim_pkg::wk_elf_symbol("qch_check_end");
+  end
+
+  always @(posedge clk_core) begin
+    logic [DataW-1:0] line;
+    int ref_byte;
+    int bad;
+    qaccept_n_q <= qaccept_n;
+    if (qaccept_n_q && !qaccept_n && qch_lo != '1 && qch_hi != '1 && qch_hi > qch_lo) begin
+      bad = 0;
+      for (longint unsigned a = qch_lo; a < qch_hi; a++) begin
+        line = u_axi_mem.read_line(a);
+        ref_byte = wk_cosim_pkg::wk_sb_mem_byte(a);
+        if (ref_byte < 0 || line[8*(a%16)+:8] != 8'(ref_byte)) begin
+          if (bad < 4) begin
+            $display("[tb] quiesce: memory %h is %h, Spike has %0d", a, line[8*(a%16)+:8],
+                     ref_byte);
+          end
+          bad++;
+        end
+      end
+      qch_checks++;
+      $display("[tb] quiesce %0d accepted: %0d bytes of [%h, %h) checked, %0d differ", qch_checks,
+               qch_hi - qch_lo, qch_lo, qch_hi, bad);
+      if (bad != 0 && check_fail == "") begin
+        check_fail = $sformatf("quiesce accepted with %0d bytes of memory not written back", bad);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Test control and watchdog
   // ---------------------------------------------------------------------------------------
   function automatic void finish_test(bit pass, string reason);
@@ -232,7 +291,9 @@ module wk_tb_top;
     reason = "";
     while (test_status == TestRunning && reason == "") begin
       @(posedge clk_core);
-      if (core_cycle >= max_cycles) begin
+      if (check_fail != "") begin
+        reason = check_fail;
+      end else if (core_cycle >= max_cycles) begin
         reason = $sformatf("watchdog: %0d core cycles without end of test", max_cycles);
       end else if (core_cycle - last_retire_cycle > max_idle) begin
         reason = $sformatf("watchdog: no retirement for %0d core cycles (%0d retired)", max_idle,

@@ -39,7 +39,7 @@ WK_PROGS_PY := $(WK_PYTHON) dv/tests/wk_progs.py
 WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns csr_access \
                trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi \
                trap_fetch trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules \
-               fence_order irq_prio irq_wfi_tw irq_storm
+               fence_order irq_prio irq_wfi_tw irq_storm pm_wfi_wake pm_qch_accept pm_qch_deny
 WK_PERF := perf_fletcher perf_branch perf_ptrchase perf_l2btb perf_stream
 WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
              rand_mix_1 rand_mix_2
@@ -119,10 +119,12 @@ WK_TB_SV := dv/scoreboard/wk_cosim_pkg.sv dv/agents/wk_tb_pkg.sv dv/agents/wk_ax
             dv/agents/wk_qchannel_sva.sv dv/agents/wk_qchannel_agent.sv \
             dv/agents/wk_qchannel_bind.sv dv/tb/wk_tb_clk_rst.sv dv/tb/wk_tb_top.sv
 WK_MON_SV := dv/coverage/wk_retire_cov.sv dv/monitor/wk_retire_monitor.sv \
-             dv/coverage/wk_pipe_cov.sv dv/coverage/wk_pipe_cov_bind.sv
+             dv/coverage/wk_pipe_cov.sv dv/coverage/wk_pipe_cov_bind.sv \
+             dv/monitor/wk_wake_monitor.sv
 # The retire monitor binds into the commit unit; until the commit unit exists the
 # testbench builds without it and every program fails on the watchdog.
-WK_TB_BIND := $(if $(wildcard rtl/rob/wk_rob.sv),$(WK_MON_SV) dv/monitor/wk_retire_monitor_bind.sv)
+WK_TB_BIND := $(if $(wildcard rtl/rob/wk_rob.sv),$(WK_MON_SV) dv/monitor/wk_retire_monitor_bind.sv \
+              dv/monitor/wk_wake_monitor_bind.sv)
 WK_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv)
 # Every unit's checkers and bind files, compiled into the top-level testbench.
 WK_SVA_DEPS := $(wildcard dv/assertions/*.f dv/assertions/*/*.f dv/assertions/*/*.sv)
@@ -167,6 +169,9 @@ $(eval $(call wk_top_test,$(1),axi_stress_mem,rand_mem_1,+axi_profile=stress))
 $(eval $(call wk_top_test,$(1),perf_stream_fast,perf_stream,+axi_profile=fast +axi_period_ps=5000))
 $(eval $(call wk_top_test,$(1),axi_slow_err,axi_err,+axi_profile=slow))
 $(eval $(call wk_top_test,$(1),reset_traffic,rand_mem_2,+reset_at=3000))
+$(eval $(call wk_top_test,$(1),qch_traffic,rand_mem_1,+qch_period=2500 +qch_hold=150))
+$(eval $(call wk_top_test,$(1),qch_reset_a,rand_mem_2,+qch_period=700 +qch_hold=100 +reset_at=2300))
+$(eval $(call wk_top_test,$(1),qch_reset_b,rand_mix_1,+qch_period=500 +qch_hold=80 +reset_at=3100))
 TOP_TESTS += top_$(1)_spike_xcheck
 test-top_$(1)_spike_xcheck: $(foreach p,$(WK_XCHECK_PROGS),test-top_$(1)_$(p)) $(WK_SPIKE_STAMP)
 	@$$(call run_check,top_$(1)_spike_xcheck,$(foreach p,$(WK_XCHECK_PROGS),$(WK_PROGS_PY) \

@@ -53,7 +53,9 @@ module wk_dispatch
     output wk_uop_t       [ DECODE_W-1:0] dis_lsu_uop_o,
     // Branch resolution, flush
     input  wk_br_update_t                 exu_br_update_i,
-    input  wk_flush_t                     rob_flush_i
+    input  wk_flush_t                     rob_flush_i,
+    // Power controller: hold dispatch at an instruction boundary (quiesce)
+    input  logic                          pmu_dis_stop_i
 );
 
   // ---- Parameter checks (the pointer fields are sized by wk_cfg_pkg)
@@ -196,7 +198,7 @@ module wk_dispatch
           (CmpW'(n_sq_s1[k+1]) <= CmpW'(lsu_dis_sq_free_i));
       if (k == 0) begin
         fit_s1[k] = fit_s1[k] && (!sh_uop_s1[0].serialize || rob_dis_empty_i);
-        go_s1[k]  = fit_s1[k] && wait_ok_s1 && !kill;
+        go_s1[k]  = fit_s1[k] && wait_ok_s1 && !kill && !pmu_dis_stop_i;
       end else begin
         fit_s1[k] = fit_s1[k] && !sh_uop_s1[k].serialize && !sh_uop_s1[0].serialize;
         go_s1[k]  = go_s1[k-1] && fit_s1[k];

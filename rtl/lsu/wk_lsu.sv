@@ -16,7 +16,9 @@ module wk_lsu
     parameter int unsigned RETIRE_W = wk_cfg_pkg::COMMIT_W,
     parameter int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS
 ) (
+    // Clocks: the LQ and SQ clock runs while either holds an entry or dispatch writes one
     input  logic                             clk_i,
+    input  logic                             clk_lsq_i,
     input  logic                             rst_ni,
     // Dispatch
     input  logic          [  DISPATCH_W-1:0] dis_lsu_valid_i,
@@ -50,6 +52,7 @@ module wk_lsu
     input  logic                             pmu_lsu_dclean_req_i,
     output logic                             lsu_pmu_dclean_done_o,
     output logic                             lsu_pmu_busy_o,
+    output logic                             lsu_pmu_lsq_busy_o,       // LQ or SQ holds an entry
     // D-cache
     output logic                             lsu_dc_req_valid_o,
     output wk_dc_req_t                       lsu_dc_req_o,
@@ -244,7 +247,7 @@ module wk_lsu
       .SQ_N      (SQ_N),
       .DISPATCH_W(DISPATCH_W)
   ) u_lq (
-      .clk_i           (clk_i),
+      .clk_i           (clk_lsq_i),
       .rst_ni          (rst_ni),
       .dis_valid_i     (dis_lsu_valid_i),
       .dis_uop_i       (dis_lsu_uop_i),
@@ -321,7 +324,7 @@ module wk_lsu
       .DISPATCH_W(DISPATCH_W),
       .MSHRS     (MSHRS)
   ) u_sq (
-      .clk_i           (clk_i),
+      .clk_i           (clk_lsq_i),
       .rst_ni          (rst_ni),
       .dis_valid_i     (dis_lsu_valid_i),
       .dis_uop_i       (dis_lsu_uop_i),
@@ -678,6 +681,7 @@ module wk_lsu
   assign lsu_rob_replay_valid_o = 1'b0;
   assign lsu_rob_replay_ptr_o = '0;
   assign lsu_pmu_busy_o = lq_busy || sq_busy || pipe_busy || late_busy || dev_busy || at_busy;
+  assign lsu_pmu_lsq_busy_o = lq_busy || sq_busy;
 
   logic unused_lq;
   assign unused_lq = ^{lq_head, lq_rd_state, lq_rd_sq_ptr, sq_dev_idx};

@@ -48,7 +48,8 @@ module wk_csr
     output wk_csr_state_t csr_state_o,
     output wk_pmp_cfg_t [PMP_ENTRIES-1:0] csr_mmu_pmp_cfg_o,
     output wk_pmp_addr_t [PMP_ENTRIES-1:0] csr_mmu_pmp_addr_o,
-    output logic csr_pmu_wake_o
+    output logic csr_pmu_wake_o,
+    output logic [3:0] csr_pmu_irq_en_o  // mie {MEIE, SEIE, MTIE, MSIE}, for QACTIVE
 );
 
   // ---------------------------------------------------------------------------------------
@@ -696,5 +697,14 @@ module wk_csr
   // address, bit 1 of xtvec (always zero).
   logic unused_inputs;
   assign unused_inputs = ^{exu_csr_req_i.read, biu_csr_buserr_addr_i[LINE_OFF_W-1:0], trap_tvec[1]};
+
+  // The mie bits of the four interrupt lines, in the power controller's order: QACTIVE rises
+  // for a line enabled here even while the core clock is stopped.
+  assign csr_pmu_irq_en_o = {
+    mie_q[int'(IRQ_M_EXT)],
+    mie_q[int'(IRQ_S_EXT)],
+    mie_q[int'(IRQ_M_TIMER)],
+    mie_q[int'(IRQ_M_SOFT)]
+  };
 
 endmodule

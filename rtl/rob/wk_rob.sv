@@ -4,8 +4,9 @@
 // six ports; up to RETIRE_W commits per cycle in order, registered (visible the cycle after);
 // one flush at a time from the head (a trap flushes two cycles after it reaches the head, a
 // refetching head op two cycles after its commit). CSR access: ALU0's request is answered in
-// the same cycle, its write applied at commit. trace_o is the retire trace (one record per
-// retired op or taken trap), read only by the testbench's retire monitor.
+// the same cycle, its write applied at commit. rob_trace is the retire trace (one record per
+// retired op or taken trap): no port, read only by the testbench's bound retire monitor, so
+// synthesis removes it. csr_pmu_irq_en_o: mie of {MEI, SEI, MTI, MSI} for QACTIVE.
 // Clocks: clk_i may be gated in light idle; clk_irq_i is free-running and clocks only the
 // interrupt synchronizers.
 module wk_rob
@@ -79,8 +80,7 @@ module wk_rob
     // Power controller
     output logic                             rob_pmu_wfi_idle_o,
     output logic                             csr_pmu_wake_o,
-    // Retire trace
-    output wk_retire_t     [   RETIRE_W-1:0] trace_o
+    output logic           [            3:0] csr_pmu_irq_en_o
 );
 
   if (ENTRIES < 4 || $clog2(ENTRIES) != ROB_IDX_W) begin : g_bad_entries
@@ -110,6 +110,7 @@ module wk_rob
   wk_vaddr_t                          csr_rob_trap_pc;
   wk_rob_trap_t                       rob_csr_trap;
   wk_rob_csr_cmt_t                    rob_csr_cmt;
+  wk_retire_t      [    RETIRE_W-1:0] rob_trace;
 
   // Completion port order of wk_rob_pkg.
   assign cpl = {fpu_rob_complete_i, lsu_rob_complete_i, exu_rob_complete_i};
@@ -192,7 +193,7 @@ module wk_rob
       .rob_lsu_head_valid_o   (rob_lsu_head_valid_o),
       .rob_flush_o            (rob_flush_o),
       .rob_pmu_wfi_idle_o     (rob_pmu_wfi_idle_o),
-      .trace_o                (trace_o)
+      .trace_o                (rob_trace)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -228,7 +229,8 @@ module wk_rob
       .csr_state_o           (csr_state_o),
       .csr_mmu_pmp_cfg_o     (csr_mmu_pmp_cfg_o),
       .csr_mmu_pmp_addr_o    (csr_mmu_pmp_addr_o),
-      .csr_pmu_wake_o        (csr_pmu_wake_o)
+      .csr_pmu_wake_o        (csr_pmu_wake_o),
+      .csr_pmu_irq_en_o      (csr_pmu_irq_en_o)
   );
 
 endmodule

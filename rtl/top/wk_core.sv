@@ -110,6 +110,29 @@ module wk_core
   );
 
   // ==========================================================================================
+  // Clocks: the power controller gates every unit but itself, the interrupt synchronizers, the
+  // bus interface and the core side of the AXI crossing (doc/pmu.rst)
+  // ==========================================================================================
+  logic clk_fe;  // prediction unit, FTQ, fetch unit, decode
+  logic clk_be;  // rename, dispatch, issue, execution, ROB and CSR file
+  logic clk_mem;  // LSU pipeline, D-cache
+  logic clk_fpu;  // FPU (not built yet: drives nothing)
+  logic clk_pf;  // L1-BTB prefetcher (not built yet: drives nothing)
+  logic clk_walk;  // page-table walkers (not built yet: drives nothing)
+  logic clk_lsq;  // load and store queues
+
+  // Power controller
+  logic pmu_dis_stop;
+  logic pmu_lsu_dclean_req;
+  logic rob_pmu_wfi_idle;
+  logic csr_pmu_wake;
+  logic [3:0] csr_pmu_irq_en;
+  logic fpu_pmu_busy;
+  logic pf_pmu_busy;
+  logic mmu_pmu_busy;
+  logic lsu_pmu_lsq_busy;
+
+  // ==========================================================================================
   // Signals between units
   // ==========================================================================================
   // Recovery and state broadcasts
@@ -229,6 +252,7 @@ module wk_core
   wk_rob_ptr_t lsu_rob_replay_ptr;
   logic lsu_pmu_dclean_done;
   logic lsu_pmu_busy;
+  logic lsu_pmu_lq_sq_busy;
 
   // LSU and D-cache
   logic lsu_dc_req_valid;
@@ -310,7 +334,7 @@ module wk_core
   // Front end: prediction unit, FTQ, fetch unit
   // ==========================================================================================
   wk_bpu u_bpu (
-      .clk_i                (clk_core_i),
+      .clk_i                (clk_fe),
       .rst_ni               (rst_n),
       .boot_pc_i            ({8'b0, boot_addr_i}),
       .bpu_ftq_enq_valid_o  (bpu_ftq_enq_valid),
@@ -332,7 +356,7 @@ module wk_core
   end
 
   wk_ftq u_ftq (
-      .clk_i                   (clk_core_i),
+      .clk_i                   (clk_fe),
       .rst_ni                  (rst_n),
       .bpu_ftq_enq_valid_i     (bpu_ftq_enq_valid),
       .bpu_ftq_enq_i           (bpu_ftq_enq),
@@ -367,7 +391,7 @@ module wk_core
   );
 
   wk_ifu u_ifu (
-      .clk_i                 (clk_core_i),
+      .clk_i                 (clk_fe),
       .rst_ni                (rst_n),
       .csr_state_i           (csr_state),
       .ftq_ifu_req_valid_i   (ftq_ifu_fetch_valid),
@@ -401,7 +425,7 @@ module wk_core
   // Decode, rename, dispatch
   // ==========================================================================================
   wk_decode u_decode (
-      .clk_i                 (clk_core_i),
+      .clk_i                 (clk_fe),
       .rst_ni                (rst_n),
       .ifu_dec_valid_i       (ifu_dec_valid),
       .ifu_dec_insn_i        (ifu_dec_insn),
@@ -418,7 +442,7 @@ module wk_core
   );
 
   wk_rename u_rename (
-      .clk_i           (clk_core_i),
+      .clk_i           (clk_be),
       .rst_ni          (rst_n),
       .dec_ren_valid_i (dec_ren_valid),
       .dec_ren_uop_i   (dec_ren_uop),
@@ -432,7 +456,7 @@ module wk_core
   );
 
   wk_dispatch u_dispatch (
-      .clk_i             (clk_core_i),
+      .clk_i             (clk_be),
       .rst_ni            (rst_n),
       .ren_dis_valid_i   (ren_dis_valid),
       .ren_dis_uop_i     (ren_dis_uop),
@@ -454,7 +478,8 @@ module wk_core
       .dis_lsu_valid_o   (dis_lsu_valid),
       .dis_lsu_uop_o     (dis_lsu_uop),
       .exu_br_update_i   (exu_br_update),
-      .rob_flush_i       (rob_flush)
+      .rob_flush_i       (rob_flush),
+      .pmu_dis_stop_i    (pmu_dis_stop)
   );
 
   // ==========================================================================================
@@ -467,7 +492,7 @@ module wk_core
   assign fpu_rob_complete = '0;
 
   wk_isu u_isu (
-      .clk_i                   (clk_core_i),
+      .clk_i                   (clk_be),
       .rst_ni                  (rst_n),
       .dis_isu_valid_i         (dis_isu_valid),
       .dis_isu_uop_i           (dis_isu_uop),
@@ -498,7 +523,7 @@ module wk_core
   );
 
   wk_exu u_exu (
-      .clk_i                   (clk_core_i),
+      .clk_i                   (clk_be),
       .rst_ni                  (rst_n),
       .isu_exu_req_i           (isu_exu_req),
       .isu_exu_bru_rr_valid_i  (isu_exu_bru_rr_valid),
@@ -525,7 +550,8 @@ module wk_core
   // Memory: load-store unit, D-cache
   // ==========================================================================================
   wk_lsu u_lsu (
-      .clk_i                  (clk_core_i),
+      .clk_i                  (clk_mem),
+      .clk_lsq_i              (clk_lsq),
       .rst_ni                 (rst_n),
       .dis_lsu_valid_i        (dis_lsu_valid),
       .dis_lsu_uop_i          (dis_lsu_uop),
@@ -551,9 +577,10 @@ module wk_core
       .exu_br_update_i        (exu_br_update),
       .rob_flush_i            (rob_flush),
       .csr_lsu_state_i        (csr_state),
-      .pmu_lsu_dclean_req_i   (1'b0),
+      .pmu_lsu_dclean_req_i   (pmu_lsu_dclean_req),
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
+      .lsu_pmu_lsq_busy_o     (lsu_pmu_lq_sq_busy),
       .lsu_dc_req_valid_o     (lsu_dc_req_valid),
       .lsu_dc_req_o           (lsu_dc_req),
       .lsu_dc_req_gnt_i       (lsu_dc_req_gnt),
@@ -577,7 +604,7 @@ module wk_core
   );
 
   wk_dcache u_dcache (
-      .clk_i              (clk_core_i),
+      .clk_i              (clk_mem),
       .rst_ni             (rst_n),
       .lsu_dc_req_valid_i (lsu_dc_req_valid),
       .lsu_dc_req_i       (lsu_dc_req),
@@ -612,7 +639,7 @@ module wk_core
   // ROB, commit, CSR file
   // ==========================================================================================
   wk_rob u_rob (
-      .clk_i                  (clk_core_i),
+      .clk_i                  (clk_be),
       .clk_irq_i              (clk_core_i),
       .rst_ni                 (rst_n),
       .hart_id_i              (hart_id_i),
@@ -655,9 +682,9 @@ module wk_core
       .biu_csr_buserr_id_i    (biu_csr_buserr_id),
       .biu_csr_buserr_addr_i  (biu_csr_buserr_addr),
       .bus_error_irq_o        (bus_error_irq_o),
-      .rob_pmu_wfi_idle_o     (),
-      .csr_pmu_wake_o         (),
-      .trace_o                ()
+      .rob_pmu_wfi_idle_o     (rob_pmu_wfi_idle),
+      .csr_pmu_wake_o         (csr_pmu_wake),
+      .csr_pmu_irq_en_o       (csr_pmu_irq_en)
   );
 
   // ==========================================================================================
@@ -780,11 +807,48 @@ module wk_core
   );
 
   // ==========================================================================================
-  // Power controller and Q-Channel: not built yet (doc/known_issues.rst). Every unit runs on
-  // the ungated core clock; the core never accepts a quiesce request.
+  // Power controller: clock gates, WFI light idle, Q-Channel
   // ==========================================================================================
-  assign qaccept_no = 1'b1;
-  assign qdeny_o = 1'b0;
-  assign qactive_o = 1'b1;
+  // Fine-grained units not built yet never have work: their gates stay closed.
+  assign fpu_pmu_busy = 1'b0;
+  assign pf_pmu_busy = 1'b0;
+  assign mmu_pmu_busy = 1'b0;
+  // The LQ and SQ run while either holds an entry or dispatch writes one this cycle.
+  assign lsu_pmu_lsq_busy = lsu_pmu_lq_sq_busy || (dis_lsu_valid != '0);
+
+  wk_pmu u_pmu (
+      .clk_i                (clk_core_i),
+      .rst_ni               (rst_n),
+      .test_en_i            (test_en_i),
+      .qreq_ni              (qreq_ni),
+      .qaccept_no           (qaccept_no),
+      .qdeny_o              (qdeny_o),
+      .qactive_o            (qactive_o),
+      .irq_lines_i          ({irq_m_ext_i, irq_s_ext_i, irq_m_timer_i, irq_m_soft_i}),
+      .csr_pmu_irq_en_i     (csr_pmu_irq_en),
+      .csr_pmu_wake_i       (csr_pmu_wake),
+      .rob_pmu_wfi_idle_i   (rob_pmu_wfi_idle),
+      .rob_pmu_empty_i      (rob_dis_empty),
+      .isu_pmu_idle_i       (isu_pmu_idle),
+      .exu_pmu_idle_i       (exu_pmu_idle),
+      .ifu_pmu_idle_i       (ifu_pmu_idle),
+      .lsu_pmu_busy_i       (lsu_pmu_busy),
+      .dc_pmu_busy_i        (dc_pmu_busy),
+      .biu_pmu_idle_i       (biu_pmu_idle),
+      .fpu_pmu_busy_i       (fpu_pmu_busy),
+      .pf_pmu_busy_i        (pf_pmu_busy),
+      .mmu_pmu_busy_i       (mmu_pmu_busy),
+      .lsu_pmu_lsq_busy_i   (lsu_pmu_lsq_busy),
+      .pmu_lsu_dclean_req_o (pmu_lsu_dclean_req),
+      .lsu_pmu_dclean_done_i(lsu_pmu_dclean_done),
+      .pmu_dis_stop_o       (pmu_dis_stop),
+      .clk_fe_o             (clk_fe),
+      .clk_be_o             (clk_be),
+      .clk_mem_o            (clk_mem),
+      .clk_fpu_o            (clk_fpu),
+      .clk_pf_o             (clk_pf),
+      .clk_walk_o           (clk_walk),
+      .clk_lsq_o            (clk_lsq)
+  );
 
 endmodule

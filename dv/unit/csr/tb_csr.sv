@@ -60,6 +60,7 @@ module tb_csr;
   logic                                         wfi_idle;
   logic                                         wake;
   wk_retire_t     [                     CW-1:0] trace;
+  logic           [                        3:0] irq_en;
   logic                                         be_valid;
   logic           [                        1:0] be_resp;
   logic           [                        3:0] be_id;
@@ -116,8 +117,11 @@ module tb_csr;
       .bus_error_irq_o        (bus_error_irq),
       .rob_pmu_wfi_idle_o     (wfi_idle),
       .csr_pmu_wake_o         (wake),
-      .trace_o                (trace)
+      .csr_pmu_irq_en_o       (irq_en)
   );
+
+  // The retire trace is a signal of the commit unit, not a port.
+  assign trace = u_dut.rob_trace;
 
   // ---------------------------------------------------------------------------------------
   // Model FTQ: the start PC of each block, read combinationally

@@ -95,6 +95,7 @@ module tb_lsu_smoke;
 
   wk_lsu u_lsu (
       .clk_i                  (clk),
+      .clk_lsq_i              (clk),
       .rst_ni                 (rst_n),
       .dis_lsu_valid_i        (dis_lsu_valid),
       .dis_lsu_uop_i          (dis_lsu_uop),
@@ -123,6 +124,7 @@ module tb_lsu_smoke;
       .pmu_lsu_dclean_req_i   (pmu_lsu_dclean_req),
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
+      .lsu_pmu_lsq_busy_o     (),
       .lsu_dc_req_valid_o     (lsu_dc_req_valid),
       .lsu_dc_req_o           (lsu_dc_req),
       .lsu_dc_req_gnt_i       (lsu_dc_req_gnt),

@@ -86,7 +86,8 @@ module tb_rename;
       .dis_lsu_valid_o   (dis_lsu_valid),
       .dis_lsu_uop_o     (dis_lsu_uop),
       .exu_br_update_i   (br_update),
-      .rob_flush_i       (flush)
+      .rob_flush_i       (flush),
+      .pmu_dis_stop_i    (1'b0)
   );
 
   // ---- Models and test state

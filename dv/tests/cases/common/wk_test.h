@@ -10,6 +10,10 @@
  *   0x30 SCRATCH   RW  8-byte scratch register, any access size
  *   0x38 QREQ      W   1 requests a quiesce (QREQn low), 0 releases it
  *   0x40 QSTATUS   R   {QACTIVE, QDENY, not QACCEPTn, not QREQn} in bits 3..0
+ *   0x48 QCOUNT    R   quiesce denials in [63:32], acceptances in [31:0]
+ *   0x50 QREQ_IRQ  W   request a quiesce and raise the lines of the mask in the same core
+ *                      cycle, IRQ_DELAY cycles after the write
+ *   0x58 BHOLD     W   hold every AXI write response for the given number of AXI cycles
  * Interrupt line bits: 0 machine external, 1 supervisor external, 2 machine timer,
  * 3 machine software.
  *
@@ -29,6 +33,9 @@
 #define WK_TBDEV_SCRATCH 0x30
 #define WK_TBDEV_QREQ 0x38
 #define WK_TBDEV_QSTATUS 0x40
+#define WK_TBDEV_QCOUNT 0x48
+#define WK_TBDEV_QREQ_IRQ 0x50
+#define WK_TBDEV_BHOLD 0x58
 
 #define WK_IRQ_M_EXT 0x1
 #define WK_IRQ_S_EXT 0x2
