@@ -96,8 +96,9 @@ A ``FU_CSR`` op in EX1 sends ``exu_csr_req_o`` with ``op``, ``addr`` = ``imm[11:
 ``operand`` = ``rs1`` or, with ``csr_imm``, the zero-extended ``imm[16:12]``, ``read`` = the
 uop's ``rd_we``, ``write`` = the uop's ``csr_write``. The response of the same cycle is
 registered: ``rdata`` onto bus 0 (when ``rd_we``) and completion 0, with ``EXC_ILLEGAL`` when
-``illegal`` (``tval`` 0: the ROB holds the encoding). CSR ops are serializing, so the op is at
-the ROB head in EX1.
+``illegal`` (``tval`` 0: the ROB holds the encoding). The integer queue issues a CSR op only
+as the oldest op in the ROB, so the op is at the ROB head in EX1 (every CSR op but a
+counter read is also serializing).
 
 Branch unit (wk_bru)
 --------------------

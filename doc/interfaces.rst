@@ -195,8 +195,8 @@ release). ``rob`` to ``ftq``: ``wk_ftq_commit_t``. ``rob`` to everyone: ``wk_flu
 CSR access
 ----------
 
-CSR ops are serializing: they dispatch into an empty ROB and nothing younger dispatches until
-they commit. The ALU0 port sends ``wk_csr_req_t`` in EX1; the CSR file answers
+CSR ops issue only at the ROB head; all but the counter reads that cannot trap are also
+serializing: they dispatch into an empty ROB and nothing younger dispatches until they commit. The ALU0 port sends ``wk_csr_req_t`` in EX1; the CSR file answers
 ``wk_csr_rsp_t`` in the same cycle, ALU0 puts the read value on its result bus, and the write
 is applied when the op commits. ``wk_csr_state_t`` is broadcast to the units.
 

@@ -232,6 +232,15 @@ class and port         blocked in cycle *c* when
                        ``FU_FDIV`` op
 ====================== =====================================================================
 
+Head rule. A class in the queue's ``HEAD_FU`` set (``FU_CSR`` in the integer queue) also needs
+the entry's ``at_head`` bit: a register set at the end of a cycle in which the entry is valid and
+its ``rob_ptr`` equals ``rob_isu_head_i`` (the ROB's registered head pointer). A CSR op thus
+issues at the earliest the cycle after it became the oldest op in the ROB; the compare is off
+the select path. A serializing CSR op is alone in the ROB, so it only waits that cycle; a
+counter read that is not serializing (``doc/decode.rst``) waits until every older op has
+retired. Entries are allocated only from free entries, so a stale ``at_head`` never reaches a
+new op.
+
 "Holds a valid op" reads the stage register as it stands in *c*, before any kill or cancel of
 *c*. Each port grants its oldest requesting half (age matrix); the ports of a queue never compete
 for a half, since each entry is bound to one port. The store-data port's grant is withdrawn in a

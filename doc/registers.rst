@@ -207,10 +207,20 @@ L is cleared only by reset. The checks on fetches, loads, stores and walks come 
 Counters
 ~~~~~~~~
 
-``mcycle`` counts every core clock cycle in which the commit unit is clocked (not in light idle),
-``minstret`` every retired instruction (a trap, including ``ecall`` and ``ebreak``, retires
-nothing). An explicit write takes precedence over the increment of the same instruction. Each
-counter stops while its ``mcountinhibit`` bit is set.
+``mcycle`` counts every core clock cycle in which the commit unit is clocked: the cycles of WFI
+light idle and of the Q-Channel stopped state are not counted (the back-end clock is stopped),
+and neither are the events. ``minstret`` counts every retired instruction (a trap, including
+``ecall`` and ``ebreak``, retires nothing). An explicit write takes precedence over the
+increment of the same instruction. Each counter stops while its ``mcountinhibit`` bit is set.
+
+Ordering of CSR reads. Every CSR instruction executes at the ROB head, after every older
+instruction has retired, so a counter read is exact for the instructions before it. A read of
+``cycle``, ``time``, ``instret`` or ``hpmcounterN`` that the current privilege may make
+(``mcounteren``/``scounteren``), or of ``mcycle``, ``minstret`` or ``mhpmcounterN`` in M mode,
+with ``rs1`` or ``zimm`` zero, does not serialize the pipeline: younger instructions dispatch
+and execute behind it. Every other CSR instruction (every write, every read of another CSR, and
+a counter read that traps) still serializes: it dispatches into an empty ROB and nothing
+younger dispatches until it commits.
 
 Performance events
 ~~~~~~~~~~~~~~~~~~

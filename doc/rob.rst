@@ -169,8 +169,9 @@ cause                              ``tval``
 illegal instruction (decode or     the encoding, a 16-bit one zero-extended (from the uop at
 allocation check)                  allocation)
 illegal instruction (CSR access,   the encoding of the CSR op, kept in a one-entry register
-completion port 0)                 at its allocation: CSR ops are serializing, so the ROB holds
-                                   at most one, and it is at the head
+completion port 0)                 at its allocation: a CSR op that can trap is serializing, so
+                                   the ROB holds at most one, and it is at the head (a
+                                   counter read may follow it but cannot trap)
 breakpoint                         the PC of the ``ebreak``
 instruction access or page fault   the PC (the parcel address plus two for a fault on the upper
                                    half of a straddling instruction, once the uop carries it)
@@ -349,8 +350,9 @@ into ``minstret``. The counters are 64-bit incrementers from registers.
 CSR access
 ----------
 
-CSR ops are serializing: dispatch puts one into an empty ROB and nothing behind it, so it is
-the head when it executes. ALU0 sends ``wk_csr_req_t`` in EX1; ``wk_csr`` answers with
+A CSR op issues only as the oldest op in the ROB (the integer queue's head rule), so it is the
+head when it executes; every CSR op except a counter read that cannot trap is also
+serializing (dispatch puts it into an empty ROB and nothing behind it). ALU0 sends ``wk_csr_req_t`` in EX1; ``wk_csr`` answers with
 ``wk_csr_rsp_t`` combinationally: ``rdata`` and ``illegal`` (privilege below the address's
 level, a write to a read-only address, an unimplemented address, a counter disabled by
 ``mcounteren``/``scounteren``, ``satp`` in S with ``TVM``, the FP CSRs without the FPU or with

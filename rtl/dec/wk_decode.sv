@@ -75,6 +75,33 @@ module wk_decode
     );
   end
 
+  // A read of a counter or of time that the current privilege may make does not serialize:
+  // csrrs/csrrc with rs1 (or zimm) zero of 0xC00-0xC1F enabled for this privilege, or of
+  // 0xB00-0xB1F (not 0xB01) in M mode. Such a read cannot trap; younger ops dispatch behind it
+  // and the integer queue issues it only as the oldest op in the ROB (doc/isu.rst), so it
+  // reads the counters after every older op retired. Privilege and the counter enables change
+  // only through traps, xret and CSR writes, which all refetch the ops after them, so the
+  // state seen here is the state the read executes in.
+  localparam logic [6:0] UCNT_PAGE = 7'h60;
+  localparam logic [6:0] MCNT_PAGE = 7'h58;
+
+  wk_uop_t [DECODE_W-1:0] uop_ser_d1;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DECODE_W; k++) begin
+      logic [11:0] addr;
+      logic        read_only;
+      logic        readable;
+      addr = uop_d1[k].imm[11:0];
+      read_only = ((uop_d1[k].op == OP_CSRRS) || (uop_d1[k].op == OP_CSRRC)) &&
+          (uop_d1[k].lrs1 == 5'd0);
+      readable = ((addr[11:5] == UCNT_PAGE) && csr_state_i.ucnt_read_ok[addr[4:0]]) ||
+          ((addr[11:5] == MCNT_PAGE) && (addr[4:0] != 5'd1) && (csr_state_i.priv == PRIV_M));
+      uop_ser_d1[k] = uop_d1[k];
+      if ((uop_d1[k].fu == FU_CSR) && read_only && readable) uop_ser_d1[k].serialize = 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // D1 register
   // ---------------------------------------------------------------------------------------
@@ -110,7 +137,7 @@ module wk_decode
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_d1) uop_q <= uop_d1;
+    if (load_d1) uop_q <= uop_ser_d1;
   end
 
   logic unused_inputs;

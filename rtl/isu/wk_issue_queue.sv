@@ -13,14 +13,15 @@ module wk_issue_queue
   import wk_pkg::*;
   import wk_isu_pkg::*;
 #(
-    parameter  int unsigned             ENTRIES  = 8,
-    parameter  int unsigned             PORTS    = 1,
-    parameter  int unsigned             OPERANDS = 2,
-    parameter  int unsigned             DIS_W    = DECODE_W,
-    parameter  bit                      HAS_STD  = 1'b0,
-    parameter  wk_fu_mask_t [PORTS-1:0] PORT_FU  = '0,
-    localparam int unsigned             FREE_W   = $clog2(ENTRIES + 1),
-    localparam int unsigned             PORT_W   = (PORTS > 1) ? $clog2(PORTS) : 1
+    parameter int unsigned ENTRIES = 8,
+    parameter int unsigned PORTS = 1,
+    parameter int unsigned OPERANDS = 2,
+    parameter int unsigned DIS_W = DECODE_W,
+    parameter bit HAS_STD = 1'b0,
+    parameter wk_fu_mask_t [PORTS-1:0] PORT_FU = '0,
+    parameter wk_fu_mask_t HEAD_FU = '0,  // classes issued only at the ROB head
+    localparam int unsigned FREE_W = $clog2(ENTRIES + 1),
+    localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
     input  logic                                     clk_i,         // clock
     input  logic                                     rst_ni,        // reset, active low
@@ -40,6 +41,7 @@ module wk_issue_queue
     input  logic                                     flush_i,       // kill everything
     // Issue (I1 to RR)
     input  wk_fu_mask_t    [ PORTS-1:0]              port_block_i,  // classes blocked per port
+    input  wk_rob_ptr_t                              rob_head_i,    // oldest op (HEAD_FU)
     output logic           [ PORTS-1:0]              iss_valid_o,   // op issues to RR
     output wk_exec_uop_t   [ PORTS-1:0]              iss_uop_o,     // its payload
     output wk_isu_tag_t    [ PORTS-1:0][OPS_MAX-1:0] iss_tag_o,     // its source tags
@@ -253,6 +255,21 @@ module wk_issue_queue
   // ---------------------------------------------------------------------------------------
   logic [REQS-1:0][ENTRIES-1:0] req;
   logic [REQS-1:0][ENTRIES-1:0] gnt;
+
+  // An op of a HEAD_FU class (CSR access) issues only once it is the oldest op in the ROB:
+  // at_head_q is registered from the registered head pointer, so the compare is off the
+  // select path and the op issues the cycle after it became the head.
+  logic [ENTRIES-1:0] at_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_head_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        at_head_q[e] <= valid_q[e] && (uop_q[e].rob_ptr == rob_head_i);
+      end
+    end
+  end
   logic [ENTRIES-1:0] kill;
 
   always_comb begin
@@ -261,7 +278,8 @@ module wk_issue_queue
       kill[e] = op_kill(mask_q[e], br_update_i, flush_i);
       for (int unsigned p = 0; p < PORTS; p++) begin
         req[p][e] = valid_q[e] && main_pend_q[e] && !main_spec_q[e] && main_avail[e] &&
-            (32'(port_q[e]) == p) && !port_block_i[p][uop_q[e].fu];
+            (32'(port_q[e]) == p) && !port_block_i[p][uop_q[e].fu] &&
+            (!HEAD_FU[uop_q[e].fu] || at_head_q[e]);
       end
       if (HAS_STD) begin
         req[REQS-1][e] = valid_q[e] && split_q[e] && std_pend_q[e] && !std_spec_q[e] &&

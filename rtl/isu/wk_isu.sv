@@ -33,6 +33,7 @@ module wk_isu
     // Recovery
     input  wk_br_update_t                  exu_br_update_i,           // mask clear, kill
     input  wk_flush_t                      rob_flush_i,               // kill everything
+    input  wk_rob_ptr_t                    rob_isu_head_i,            // oldest op in the ROB
     // Integer issue ports (EX1)
     output wk_exec_req_t  [           2:0] isu_exu_req_o,             // ports 0 to 2
     output logic                           isu_exu_bru_rr_valid_o,    // port 2 op in RR
@@ -186,7 +187,8 @@ module wk_isu
       .OPERANDS(2),
       .DIS_W   (DIS_W),
       .HAS_STD (1'b0),
-      .PORT_FU (INT_PORT_FU)
+      .PORT_FU (INT_PORT_FU),
+      .HEAD_FU (fu_bit(FU_CSR))
   ) u_int_iq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -202,6 +204,7 @@ module wk_isu
       .br_update_i (exu_br_update_i),
       .flush_i     (flush),
       .port_block_i(int_block),
+      .rob_head_i  (rob_isu_head_i),
       .iss_valid_o (int_iss_valid),
       .iss_uop_o   (int_iss_uop),
       .iss_tag_o   (int_iss_tag),
@@ -234,6 +237,7 @@ module wk_isu
       .br_update_i (exu_br_update_i),
       .flush_i     (flush),
       .port_block_i('0),
+      .rob_head_i  ('0),
       .iss_valid_o (mem_iss_valid),
       .iss_uop_o   (mem_iss_uop),
       .iss_tag_o   (mem_iss_tag),
@@ -266,6 +270,7 @@ module wk_isu
       .br_update_i (exu_br_update_i),
       .flush_i     (flush),
       .port_block_i(fp_block),
+      .rob_head_i  ('0),
       .iss_valid_o (fp_iss_valid),
       .iss_uop_o   (fp_iss_uop),
       .iss_tag_o   (fp_iss_tag),

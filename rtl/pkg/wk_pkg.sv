@@ -673,16 +673,17 @@ package wk_pkg;
 
   // Architectural state the CSR file broadcasts to the units.
   typedef struct packed {
-    wk_priv_e            priv;        // current privilege
-    wk_priv_e            ld_st_priv;  // effective privilege of loads and stores (MPRV/MPP)
+    wk_priv_e            priv;          // current privilege
+    wk_priv_e            ld_st_priv;    // effective privilege of loads and stores (MPRV/MPP)
     logic                sum;
     logic                mxr;
-    logic [3:0]          satp_mode;   // 0 Bare, 8 Sv39
+    logic [3:0]          satp_mode;     // 0 Bare, 8 Sv39
     logic [15:0]         satp_asid;
     logic [43:0]         satp_ppn;
-    logic [1:0]          fs;          // mstatus.FS
+    logic [1:0]          fs;            // mstatus.FS
     logic [2:0]          frm;
     logic [WKCTRL_W-1:0] wkctrl;
+    logic [31:0]         ucnt_read_ok;  // counter n of 0xC00-0xC1F readable at this privilege
   } wk_csr_state_t;
 
   // ==========================================================================================

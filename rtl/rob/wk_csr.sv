@@ -691,6 +691,12 @@ module wk_csr
     csr_state_o.fs         = mst_q.fs;
     csr_state_o.frm        = frm_q;
     csr_state_o.wkctrl     = wkctrl_q;
+    // The counter-enable rule of counter_off, for the decoder's serialize rule.
+    case (priv_q)
+      PRIV_M:  csr_state_o.ucnt_read_ok = '1;
+      PRIV_S:  csr_state_o.ucnt_read_ok = mcounteren_q;
+      default: csr_state_o.ucnt_read_ok = mcounteren_q & scounteren_q;
+    endcase
   end
 
   // Unused: the read side-effect flag (no CSR has read side effects), the offset of the line

@@ -501,6 +501,7 @@ module wk_core
       .isu_dis_free_fp_o       (isu_dis_free_fp),
       .exu_br_update_i         (exu_br_update),
       .rob_flush_i             (rob_flush),
+      .rob_isu_head_i          (rob_lsu_head),
       .isu_exu_req_o           (isu_exu_req),
       .isu_exu_bru_rr_valid_o  (isu_exu_bru_rr_valid),
       .isu_exu_bru_rr_ftq_idx_o(isu_exu_bru_rr_ftq_idx),
