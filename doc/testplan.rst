@@ -161,7 +161,7 @@ short DRAM path), the slave always ready, and the AXI clock at half the core clo
 8 bytes per core cycle the 128-bit port carries at that ratio; the misses in flight are the
 mean of the D-cache's occupancy event ``EVT_DC_MSHR_OCC`` (busy read MSHRs summed each cycle
 by an hpm counter) over the timed cycles. ``top_edge_perf_stream`` judges both against the
-requirement (``+perf_judge``: at least 800 and 3500 x1000); ``top_sensor_perf_stream`` prints
+requirement (the test flow's PERF judge: at least 800 and 3500 x1000); ``top_sensor_perf_stream`` prints
 them only; ``top_<cfg>_perf_stream_fast`` runs the same kernel with the always-ready ``fast``
 profile as a second figure, printed only. Not run with the stream prefetcher's change: the
 top-level testbench build did not finish within the check's 30-minute limit on the shared

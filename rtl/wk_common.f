@@ -160,6 +160,9 @@ rtl/mmu/wk_mmu_wcache.sv
 rtl/mmu/wk_mmu_l2tlb.sv
 rtl/mmu/wk_mmu_ptw.sv
 rtl/mmu/wk_mmu.sv
+// Power controller
+rtl/pmu/wk_pmu_seq.sv
+rtl/pmu/wk_pmu.sv
 
 // Bus interface and AXI clock-domain crossing
 rtl/biu/wk_biu_rd.sv

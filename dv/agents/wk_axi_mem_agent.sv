@@ -9,8 +9,6 @@
 // +axi_gap_pct, +axi_lat_min, +axi_lat_max, +axi_interleave (read beats of different IDs
 // interleaved). lat8: always ready, no gaps, the first R beat of every read handshaken exactly
 // 8 AXI cycles after its AR handshake (fixed latency), the burst's beats back to back.
-// +perf_judge: a console line "PERF <name> <value> <unit> target <t>" with value below a
-// non-zero t counts in perf_below (the testbench fails the test on it).
 // +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
 // The device's RDERR registers arm one SLVERR read burst of a chosen line after a number of
 // normal ones (a transient read error, for the store-drain error program).
@@ -103,8 +101,6 @@ module wk_axi_mem_agent
   bit interleave;
   string fault;
   bit fault_done = 0;
-  bit perf_judge = 0;
-  int unsigned perf_below = 0;
   longint unsigned cycle = 0;
 
   burst_t aw_q[$];
@@ -119,6 +115,7 @@ module wk_axi_mem_agent
   bit rderr_armed = 0;
   longint unsigned rderr_line = 0;
   longint unsigned rderr_skip = 0;
+  longint unsigned bhold_until = 0;  // write responses wait until this AXI cycle (BHOLD)
   string console_line = "";
 
   // Transaction counts.
@@ -194,7 +191,6 @@ module wk_axi_mem_agent
     if ($value$plusargs("axi_lat_max=%d", v)) lat_max = v;
     if ($value$plusargs("axi_interleave=%d", v)) interleave = v != 0;
     if (lat_max < lat_min) lat_max = lat_min;
-    perf_judge = $test$plusargs("perf_judge");
     if (ready_pct == 0) ready_pct = 1;
     if (!$value$plusargs("axi_slverr=%s", slverr)) slverr = "F0000000-F000FFFF";
     if (!$value$plusargs("axi_decerr=%s", decerr)) begin
@@ -268,35 +264,20 @@ module wk_axi_mem_agent
       RegScratch: return dev_scratch;
       RegQstatus: return 64'(q_status);
       RegBusErrIrq: return 64'(bus_error_irq);
+      RegQcount: return {q_denies[31:0], q_accepts[31:0]};
       default: return '0;
     endcase
   endfunction
 
-  // A PERF line below its target (the program prints the requirement's figure as target).
-  function automatic void judge_line(string line);
-    string name;
-    string unit;
-    longint unsigned value;
-    longint unsigned target;
-    if (!perf_judge || line.len() < 5 || line.substr(0, 4) != "PERF ") return;
-    if ($sscanf(line, "PERF %s %d %s target %d", name, value, unit, target) != 4) begin
-      $display("[axi mem] PERF line not understood: %s", line);
-      perf_below++;
-    end else if (target != 0 && value < target) begin
-      $display("[axi mem] %s %0d %s is below its target %0d", name, value, unit, target);
-      perf_below++;
-    end
-  endfunction
-
   function automatic void dev_write(longint unsigned off, logic [63:0] data, logic [7:0] strb);
-    wk_irq_cmd_t cmd;
+    wk_irq_cmd_t  cmd;
+    wk_qreq_cmd_t qcmd;
     case (int'(off))
       RegConsole: begin
         for (int i = 0; i < 8; i++) begin
           if (strb[i]) begin
             if (data[8*i+:8] == 8'h0a) begin
               $display("[console] %s", console_line);
-              judge_line(console_line);
               console_line = "";
             end else begin
               console_line = {console_line, $sformatf("%c", data[8*i+:8])};
@@ -321,6 +302,23 @@ module wk_axi_mem_agent
         rderr_line  = data >> 6;
         rderr_armed = 1'b1;
       end
+      RegQreq: begin
+        qcmd.want  = data[0];
+        qcmd.delay = 0;
+        qreq_cmd_q.push_back(qcmd);
+      end
+      RegQreqIrq: begin
+        // Both commands leave the device in this cycle with the same delay, so the two core-clock
+        // agents apply them at the same core edge.
+        qcmd.want  = 1'b1;
+        qcmd.delay = dev_irq_delay;
+        qreq_cmd_q.push_back(qcmd);
+        cmd.delay = dev_irq_delay;
+        cmd.mask  = data[IrqLines-1:0];
+        cmd.set   = 1'b1;
+        irq_cmd_q.push_back(cmd);
+      end
+      RegBhold: bhold_until = cycle + data;
       default: ;
     endcase
   endfunction
@@ -363,7 +361,7 @@ module wk_axi_mem_agent
   // Oldest-per-ID eligibility: an entry may respond when it is due and no older entry of the
   // same ID is still waiting.
   function automatic bit eligible_b(int i);
-    if (b_q[i].due > cycle) return 0;
+    if (b_q[i].due > cycle || cycle < bhold_until) return 0;
     for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) return 0;
     return 1;
   endfunction

@@ -19,6 +19,11 @@ package wk_tb_pkg;
   localparam int unsigned RegBusErrIrq = 'h48;  // R: level of the core's bus-error interrupt
   localparam int unsigned RegRdErrSkip = 'h50;  // W: read bursts of the armed line served first
   localparam int unsigned RegRdErrLine = 'h58;  // W: arms one SLVERR read burst of this line
+  localparam int unsigned RegQcount = 'h60;  // R: {denials[31:0], acceptances[31:0]}
+  localparam int unsigned RegQreqIrq = 'h68;  // W: request a quiesce and raise the lines of
+                                              // data[3:0] in the same core cycle, IRQ_DELAY
+                                              // cycles after the write
+  localparam int unsigned RegBhold = 'h70;  // W: hold every write response for data AXI cycles
 
   // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
   localparam int unsigned IrqLines = 4;
@@ -46,8 +51,8 @@ package wk_tb_pkg;
 
   // Shared testbench state. Written by one agent each: core_cycle by the clock generator,
   // irq_cmd_q and qreq_cmd_q by the memory agent's device, irq_level by the interrupt agent,
-  // q_status by the Q-Channel agent, test_status and retired by the retire monitor,
-  // bus_error_irq by the testbench top.
+  // q_status, q_accepts and q_denies by the Q-Channel agent, test_status and retired by the
+  // retire monitor, bus_error_irq by the testbench top.
   longint unsigned core_cycle = 0;
   longint unsigned retired = 0;
   longint unsigned last_retire_cycle = 0;
@@ -57,7 +62,15 @@ package wk_tb_pkg;
   logic [3:0] q_status = '0;
   logic bus_error_irq = 1'b0;
   wk_irq_cmd_t irq_cmd_q[$];
-  bit qreq_cmd_q[$];
+  // A quiesce request (want 1) or release (want 0), applied by the Q-Channel agent after
+  // delay core cycles.
+  typedef struct {
+    bit want;
+    longint unsigned delay;
+  } wk_qreq_cmd_t;
+  wk_qreq_cmd_t qreq_cmd_q[$];
+  longint unsigned q_accepts = 0;
+  longint unsigned q_denies = 0;
 
   `include "wk_rng.svh"
 

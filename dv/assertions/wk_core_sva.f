@@ -14,3 +14,4 @@
 -f dv/assertions/biu/wk_biu_sva.f
 -f dv/assertions/rob/wk_rob_sva.f
 -f dv/assertions/mmu/wk_mmu_sva.f
+-f dv/assertions/pmu/wk_pmu_sva.f

@@ -21,7 +21,9 @@ module wk_btbpf
     parameter int unsigned L1BTB_ENTRIES = wk_cfg_pkg::L1BTB_ENTRIES,
     parameter int unsigned L1BTB_WAYS = wk_cfg_pkg::L1BTB_WAYS
 ) (
-    input  logic             clk_i,              // core clock
+    input  logic             clk_i,              // front-end clock: buffer, shadow tags
+    input  logic             clk_pf_i,           // gated by pf_pmu_busy_o: triggers, queue,
+                                                 // engine
     input  logic             rst_ni,             // asynchronous reset, active low
     input  logic             csr_pf_enable_i,    // WKCTRL.BTB_PREFETCH
     input  wk_flush_t        rob_flush_i,        // FLUSH_FENCE_I empties the prefetcher
@@ -70,7 +72,7 @@ module wk_btbpf
       .CHAIN_SLOTS(CHAIN_SLOTS),
       .CHAIN_DEPTH(CHAIN_DEPTH)
   ) u_trig (
-      .clk_i       (clk_i),
+      .clk_i       (clk_pf_i),
       .rst_ni      (rst_ni),
       .enable_i    (csr_pf_enable_i),
       .flush_i     (fence),
@@ -150,7 +152,7 @@ module wk_btbpf
       .CHAIN_W    (ChainW),
       .NCAND      (NCand)
   ) u_pfq (
-      .clk_i       (clk_i),
+      .clk_i       (clk_pf_i),
       .rst_ni      (rst_ni),
       .flush_i     (fence),
       .cand_valid_i(cand_valid),
@@ -174,7 +176,7 @@ module wk_btbpf
   wk_btbpf_engine #(
       .CHAIN_W(ChainW)
   ) u_engine (
-      .clk_i        (clk_i),
+      .clk_i        (clk_pf_i),
       .rst_ni       (rst_ni),
       .flush_i      (fence),
       .head_valid_i (head_valid),

@@ -18,7 +18,9 @@ module wk_lsu
     parameter int unsigned RETIRE_W = wk_cfg_pkg::COMMIT_W,
     parameter int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS
 ) (
+    // Clocks: the LQ and SQ clock runs while either holds an entry or dispatch writes one
     input  logic                             clk_i,
+    input  logic                             clk_lsq_i,
     input  logic                             rst_ni,
     // Dispatch
     input  logic          [  DISPATCH_W-1:0] dis_lsu_valid_i,
@@ -61,6 +63,7 @@ module wk_lsu
     input  wk_tlb_rsp_t                      mmu_lsu_dtlb_rsp_i,
     output logic                             lsu_mmu_sfence_valid_o,
     output wk_sfence_t                       lsu_mmu_sfence_o,
+    output logic                             lsu_pmu_lsq_busy_o,       // LQ or SQ holds an entry
     // D-cache
     output logic                             lsu_dc_req_valid_o,
     output wk_dc_req_t                       lsu_dc_req_o,
@@ -284,7 +287,7 @@ module wk_lsu
       .SQ_N      (SQ_N),
       .DISPATCH_W(DISPATCH_W)
   ) u_lq (
-      .clk_i           (clk_i),
+      .clk_i           (clk_lsq_i),
       .rst_ni          (rst_ni),
       .dis_valid_i     (dis_lsu_valid_i),
       .dis_uop_i       (dis_lsu_uop_i),
@@ -375,7 +378,7 @@ module wk_lsu
       .DISPATCH_W(DISPATCH_W),
       .MSHRS     (MSHRS)
   ) u_sq (
-      .clk_i           (clk_i),
+      .clk_i           (clk_lsq_i),
       .rst_ni          (rst_ni),
       .dis_valid_i     (dis_lsu_valid_i),
       .dis_uop_i       (dis_lsu_uop_i),
@@ -801,6 +804,7 @@ module wk_lsu
   assign lsu_evt_order_replay_o = replay_take_viol;
 
   assign lsu_pmu_busy_o = lq_busy || sq_busy || pipe_busy || late_busy || dev_busy || at_busy;
+  assign lsu_pmu_lsq_busy_o = lq_busy || sq_busy;
 
   logic unused_lq;
   // The search's victim and store are for the bound checker only.

@@ -19,7 +19,10 @@ module wk_mmu
     parameter int unsigned L2TLB_WAYS = 4,
     parameter int unsigned PMP_REGIONS = wk_cfg_pkg::PMP_REGIONS
 ) (
+    // Clocks: the walkers run on clk_walk_i, which the power controller gates with
+    // mmu_pmu_busy_o (high from the L2 TLB lookup that may start a walk until the walk ends)
     input  logic                                            clk_i,
+    input  logic                                            clk_walk_i,
     input  logic                                            rst_ni,
     // Architectural state and recovery
     input  wk_csr_state_t                                   csr_state_i,
@@ -405,7 +408,7 @@ module wk_mmu
     wk_mmu_ptw #(
         .PMP_REGIONS(PMP_REGIONS)
     ) u_ptw (
-        .clk_i        (clk_i),
+        .clk_i        (clk_walk_i),
         .rst_ni       (rst_ni),
         .req_valid_i  (alloc[w]),
         .req_i        (s1_req_q),
@@ -464,6 +467,7 @@ module wk_mmu
 
   // Only the translation fields of the CSR state and the kind of a flush are used here.
   logic unused_state;
-  assign unused_state = ^{csr_state_i.fs, csr_state_i.frm, csr_state_i.wkctrl, rob_flush_i.pc};
+  assign unused_state = ^{csr_state_i.fs, csr_state_i.frm, csr_state_i.wkctrl,
+                          csr_state_i.ucnt_read_ok, rob_flush_i.pc};
 
 endmodule

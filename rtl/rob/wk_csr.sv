@@ -52,7 +52,8 @@ module wk_csr
     output wk_csr_state_t csr_state_o,
     output wk_pmp_cfg_t [PMP_ENTRIES-1:0] csr_mmu_pmp_cfg_o,
     output wk_pmp_addr_t [PMP_ENTRIES-1:0] csr_mmu_pmp_addr_o,
-    output logic csr_pmu_wake_o
+    output logic csr_pmu_wake_o,
+    output logic [3:0] csr_pmu_irq_en_o  // mie {MEIE, SEIE, MTIE, MSIE}, for QACTIVE
 );
 
   // ---------------------------------------------------------------------------------------
@@ -714,6 +715,12 @@ module wk_csr
     csr_state_o.fs         = mst_q.fs;
     csr_state_o.frm        = frm_q;
     csr_state_o.wkctrl     = wkctrl_q;
+    // The counter-enable rule of counter_off, for the decoder's serialize rule.
+    case (priv_q)
+      PRIV_M:  csr_state_o.ucnt_read_ok = '1;
+      PRIV_S:  csr_state_o.ucnt_read_ok = mcounteren_q;
+      default: csr_state_o.ucnt_read_ok = mcounteren_q & scounteren_q;
+    endcase
   end
 
   // Unused: the read side-effect flag (no CSR has read side effects), the offset of the line
@@ -721,5 +728,14 @@ module wk_csr
   logic unused_inputs;
   assign unused_inputs = ^{exu_csr_req_i.read, biu_csr_buserr_addr_i[LINE_OFF_W-1:0],
                            lsu_csr_buserr_addr_i[LINE_OFF_W-1:0], trap_tvec[1]};
+
+  // The mie bits of the four interrupt lines, in the power controller's order: QACTIVE rises
+  // for a line enabled here even while the core clock is stopped.
+  assign csr_pmu_irq_en_o = {
+    mie_q[int'(IRQ_M_EXT)],
+    mie_q[int'(IRQ_S_EXT)],
+    mie_q[int'(IRQ_M_TIMER)],
+    mie_q[int'(IRQ_M_SOFT)]
+  };
 
 endmodule

@@ -111,6 +111,29 @@ module wk_core
   );
 
   // ==========================================================================================
+  // Clocks: the power controller gates every unit but itself, the interrupt synchronizers, the
+  // bus interface and the core side of the AXI crossing (doc/pmu.rst)
+  // ==========================================================================================
+  logic clk_fe;  // prediction unit, FTQ, fetch unit, decode
+  logic clk_be;  // rename, dispatch, issue, execution, ROB and CSR file
+  logic clk_mem;  // LSU pipeline, D-cache
+  logic clk_fpu;  // FPU
+  logic clk_pf;  // L1-BTB prefetcher: trigger generator, chain table, queue, engine
+  logic clk_walk;  // page-table walkers
+  logic clk_lsq;  // load and store queues
+
+  // Power controller
+  logic pmu_dis_stop;
+  logic pmu_lsu_dclean_req;
+  logic rob_pmu_wfi_idle;
+  logic csr_pmu_wake;
+  logic [3:0] csr_pmu_irq_en;
+  logic fpu_pmu_busy;
+  logic pf_pmu_busy;
+  logic mmu_pmu_busy;
+  logic lsu_pmu_lsq_busy;
+
+  // ==========================================================================================
   // Signals between units
   // ==========================================================================================
   // Recovery and state broadcasts
@@ -141,10 +164,6 @@ module wk_core
   logic bpu_pf_l2_gnt;
   wk_bpu_pkg::wk_bpu_pf_l2rsp_t bpu_pf_l2_rsp;
   wk_events_t btbpf_evt;
-  // Clock enable of the L1-BTB prefetcher's trigger generator, queue and engine. The power
-  // controller consumes it to gate that clock; until it is built the prefetcher runs on the
-  // core clock and this wire has no load.
-  logic btbpf_pmu_busy;
 
   // FTQ and fetch unit
   logic ftq_ifu_fetch_valid;
@@ -230,10 +249,6 @@ module wk_core
   wk_wb_t fpu_isu_wb;
   wk_wakeup_t fpu_isu_wakeup;
   wk_complete_t fpu_rob_complete;
-  // FPU clock enable: an FP op is in RR or in the FPU and mstatus.FS is not Off. The power
-  // controller, which will drive the FPU's clock gate from it, is not built yet: the enable
-  // waits on this wire.
-  logic fpu_pmu_clk_en;
 
   // Load-store unit
   wk_exec_req_t isu_lsu_req;
@@ -255,6 +270,7 @@ module wk_core
   wk_paddr_t lsu_csr_buserr_addr;
   logic lsu_pmu_dclean_done;
   logic lsu_pmu_busy;
+  logic lsu_pmu_lq_sq_busy;
 
   // LSU and D-cache
   logic lsu_dc_req_valid;
@@ -308,9 +324,6 @@ module wk_core
   logic [wk_cfg_pkg::PMP_REGIONS-1:0][7:0] csr_mmu_pmp_cfg;
   logic [wk_cfg_pkg::PMP_REGIONS-1:0][PMP_WORD_W-1:0] csr_mmu_pmp_addr;
   wk_events_t mmu_evt;
-  // Clock enable of the walkers for the power controller, which does not exist yet: the enable
-  // stays on this wire until the controller's walker clock gate reads it.
-  logic mmu_pmu_busy;
   logic [N_WALK-1:0] mmu_biu_walk_valid;
   logic [N_WALK-1:0] biu_mmu_walk_ready;
   wk_paddr_t [N_WALK-1:0] mmu_biu_walk_paddr;
@@ -353,7 +366,7 @@ module wk_core
   // Front end: prediction unit, FTQ, fetch unit
   // ==========================================================================================
   wk_bpu u_bpu (
-      .clk_i                (clk_core_i),
+      .clk_i                (clk_fe),
       .rst_ni               (rst_n),
       .boot_pc_i            ({8'b0, boot_addr_i}),
       .tage_en_i            (csr_state.wkctrl[WKCTRL_TAGE_BIT]),
@@ -381,7 +394,8 @@ module wk_core
   );
 
   wk_btbpf u_btbpf (
-      .clk_i            (clk_core_i),
+      .clk_i            (clk_fe),
+      .clk_pf_i         (clk_pf),
       .rst_ni           (rst_n),
       .csr_pf_enable_i  (csr_state.wkctrl[WKCTRL_BTB_PREFETCH_BIT]),
       .rob_flush_i      (rob_flush),
@@ -394,7 +408,7 @@ module wk_core
       .pf_bpu_l2_req_o  (pf_bpu_l2_req),
       .bpu_pf_l2_gnt_i  (bpu_pf_l2_gnt),
       .bpu_pf_l2_rsp_i  (bpu_pf_l2_rsp),
-      .pf_pmu_busy_o    (btbpf_pmu_busy),
+      .pf_pmu_busy_o    (pf_pmu_busy),
       .pf_evt_o         (btbpf_evt)
   );
 
@@ -404,7 +418,7 @@ module wk_core
   end
 
   wk_ftq u_ftq (
-      .clk_i                   (clk_core_i),
+      .clk_i                   (clk_fe),
       .rst_ni                  (rst_n),
       .bpu_ftq_enq_valid_i     (bpu_ftq_enq_valid),
       .bpu_ftq_enq_i           (bpu_ftq_enq),
@@ -439,7 +453,7 @@ module wk_core
   );
 
   wk_ifu u_ifu (
-      .clk_i                 (clk_core_i),
+      .clk_i                 (clk_fe),
       .rst_ni                (rst_n),
       .csr_state_i           (csr_state),
       .ftq_ifu_req_valid_i   (ftq_ifu_fetch_valid),
@@ -477,7 +491,7 @@ module wk_core
   wk_decode #(
       .FPU_PRESENT(1'b1)
   ) u_decode (
-      .clk_i                 (clk_core_i),
+      .clk_i                 (clk_fe),
       .rst_ni                (rst_n),
       .ifu_dec_valid_i       (ifu_dec_valid),
       .ifu_dec_insn_i        (ifu_dec_insn),
@@ -494,7 +508,7 @@ module wk_core
   );
 
   wk_rename u_rename (
-      .clk_i           (clk_core_i),
+      .clk_i           (clk_be),
       .rst_ni          (rst_n),
       .dec_ren_valid_i (dec_ren_valid),
       .dec_ren_uop_i   (dec_ren_uop),
@@ -508,7 +522,7 @@ module wk_core
   );
 
   wk_dispatch u_dispatch (
-      .clk_i             (clk_core_i),
+      .clk_i             (clk_be),
       .rst_ni            (rst_n),
       .ren_dis_valid_i   (ren_dis_valid),
       .ren_dis_uop_i     (ren_dis_uop),
@@ -530,14 +544,15 @@ module wk_core
       .dis_lsu_valid_o   (dis_lsu_valid),
       .dis_lsu_uop_o     (dis_lsu_uop),
       .exu_br_update_i   (exu_br_update),
-      .rob_flush_i       (rob_flush)
+      .rob_flush_i       (rob_flush),
+      .pmu_dis_stop_i    (pmu_dis_stop)
   );
 
   // ==========================================================================================
   // Issue and execution
   // ==========================================================================================
   wk_isu u_isu (
-      .clk_i                   (clk_core_i),
+      .clk_i                   (clk_be),
       .rst_ni                  (rst_n),
       .dis_isu_valid_i         (dis_isu_valid),
       .dis_isu_uop_i           (dis_isu_uop),
@@ -546,6 +561,7 @@ module wk_core
       .isu_dis_free_fp_o       (isu_dis_free_fp),
       .exu_br_update_i         (exu_br_update),
       .rob_flush_i             (rob_flush),
+      .rob_isu_head_i          (rob_lsu_head),
       .isu_exu_req_o           (isu_exu_req),
       .isu_exu_bru_rr_valid_o  (isu_exu_bru_rr_valid),
       .isu_exu_bru_rr_ftq_idx_o(isu_exu_bru_rr_ftq_idx),
@@ -571,7 +587,7 @@ module wk_core
   );
 
   wk_exu u_exu (
-      .clk_i                   (clk_core_i),
+      .clk_i                   (clk_be),
       .rst_ni                  (rst_n),
       .isu_exu_req_i           (isu_exu_req),
       .isu_exu_bru_rr_valid_i  (isu_exu_bru_rr_valid),
@@ -595,7 +611,7 @@ module wk_core
   );
 
   wk_fpu u_fpu (
-      .clk_i                (clk_core_i),
+      .clk_i                (clk_fpu),
       .rst_ni               (rst_n),
       .isu_fpu_req_i        (isu_fpu_req),
       .isu_fpu_rr_valid_i   (isu_fpu_rr_valid),
@@ -609,14 +625,15 @@ module wk_core
       .fpu_isu_wakeup_o     (fpu_isu_wakeup),
       .fpu_isu_wb_o         (fpu_isu_wb),
       .fpu_rob_complete_o   (fpu_rob_complete),
-      .fpu_pmu_busy_o       (fpu_pmu_clk_en)
+      .fpu_pmu_busy_o       (fpu_pmu_busy)
   );
 
   // ==========================================================================================
   // Memory: load-store unit, D-cache
   // ==========================================================================================
   wk_lsu u_lsu (
-      .clk_i                  (clk_core_i),
+      .clk_i                  (clk_mem),
+      .clk_lsq_i              (clk_lsq),
       .rst_ni                 (rst_n),
       .dis_lsu_valid_i        (dis_lsu_valid),
       .dis_lsu_uop_i          (dis_lsu_uop),
@@ -645,13 +662,14 @@ module wk_core
       .exu_br_update_i        (exu_br_update),
       .rob_flush_i            (rob_flush),
       .csr_lsu_state_i        (csr_state),
-      .pmu_lsu_dclean_req_i   (1'b0),
+      .pmu_lsu_dclean_req_i   (pmu_lsu_dclean_req),
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
       .lsu_mmu_dtlb_req_o     (lsu_mmu_dtlb_req),
       .mmu_lsu_dtlb_rsp_i     (mmu_lsu_dtlb_rsp),
       .lsu_mmu_sfence_valid_o (lsu_mmu_sfence_valid),
       .lsu_mmu_sfence_o       (lsu_mmu_sfence),
+      .lsu_pmu_lsq_busy_o     (lsu_pmu_lq_sq_busy),
       .lsu_dc_req_valid_o     (lsu_dc_req_valid),
       .lsu_dc_req_o           (lsu_dc_req),
       .lsu_dc_req_gnt_i       (lsu_dc_req_gnt),
@@ -675,7 +693,7 @@ module wk_core
   );
 
   wk_dcache u_dcache (
-      .clk_i              (clk_core_i),
+      .clk_i              (clk_mem),
       .rst_ni             (rst_n),
       .lsu_dc_req_valid_i (lsu_dc_req_valid),
       .lsu_dc_req_i       (lsu_dc_req),
@@ -714,7 +732,7 @@ module wk_core
   wk_rob #(
       .FPU_PRESENT(1'b1)
   ) u_rob (
-      .clk_i                  (clk_core_i),
+      .clk_i                  (clk_be),
       .clk_irq_i              (clk_core_i),
       .rst_ni                 (rst_n),
       .hart_id_i              (hart_id_i),
@@ -761,16 +779,17 @@ module wk_core
       .lsu_csr_buserr_valid_i (lsu_csr_buserr_valid),
       .lsu_csr_buserr_addr_i  (lsu_csr_buserr_addr),
       .bus_error_irq_o        (bus_error_irq_o),
-      .rob_pmu_wfi_idle_o     (),
-      .csr_pmu_wake_o         (),
-      .trace_o                ()
+      .rob_pmu_wfi_idle_o     (rob_pmu_wfi_idle),
+      .csr_pmu_wake_o         (csr_pmu_wake),
+      .csr_pmu_irq_en_o       (csr_pmu_irq_en)
   );
 
   // ==========================================================================================
   // MMU: ITLB, DTLB, walkers, walk cache, PMP
   // ==========================================================================================
   wk_mmu u_mmu (
-      .clk_i                 (clk_core_i),
+      .clk_i                 (clk_mem),
+      .clk_walk_i            (clk_walk),
       .rst_ni                (rst_n),
       .csr_state_i           (csr_state),
       .csr_mmu_pmp_cfg_i     (csr_mmu_pmp_cfg),
@@ -909,11 +928,46 @@ module wk_core
   );
 
   // ==========================================================================================
-  // Power controller and Q-Channel: not built yet (doc/known_issues.rst). Every unit runs on
-  // the ungated core clock; the core never accepts a quiesce request.
+  // Power controller: clock gates, WFI light idle, Q-Channel
   // ==========================================================================================
-  assign qaccept_no = 1'b1;
-  assign qdeny_o = 1'b0;
-  assign qactive_o = 1'b1;
+  // Fine-grained gates: each unit raises its clock enable (fpu_pmu_busy, pf_pmu_busy,
+  // mmu_pmu_busy) a cycle before work reaches it. The LQ and SQ run while either holds an
+  // entry or dispatch writes one this cycle.
+  assign lsu_pmu_lsq_busy = lsu_pmu_lq_sq_busy || (dis_lsu_valid != '0);
+
+  wk_pmu u_pmu (
+      .clk_i                (clk_core_i),
+      .rst_ni               (rst_n),
+      .test_en_i            (test_en_i),
+      .qreq_ni              (qreq_ni),
+      .qaccept_no           (qaccept_no),
+      .qdeny_o              (qdeny_o),
+      .qactive_o            (qactive_o),
+      .irq_lines_i          ({irq_m_ext_i, irq_s_ext_i, irq_m_timer_i, irq_m_soft_i}),
+      .csr_pmu_irq_en_i     (csr_pmu_irq_en),
+      .csr_pmu_wake_i       (csr_pmu_wake),
+      .rob_pmu_wfi_idle_i   (rob_pmu_wfi_idle),
+      .rob_pmu_empty_i      (rob_dis_empty),
+      .isu_pmu_idle_i       (isu_pmu_idle),
+      .exu_pmu_idle_i       (exu_pmu_idle),
+      .ifu_pmu_idle_i       (ifu_pmu_idle),
+      .lsu_pmu_busy_i       (lsu_pmu_busy),
+      .dc_pmu_busy_i        (dc_pmu_busy),
+      .biu_pmu_idle_i       (biu_pmu_idle),
+      .fpu_pmu_busy_i       (fpu_pmu_busy),
+      .pf_pmu_busy_i        (pf_pmu_busy),
+      .mmu_pmu_busy_i       (mmu_pmu_busy),
+      .lsu_pmu_lsq_busy_i   (lsu_pmu_lsq_busy),
+      .pmu_lsu_dclean_req_o (pmu_lsu_dclean_req),
+      .lsu_pmu_dclean_done_i(lsu_pmu_dclean_done),
+      .pmu_dis_stop_o       (pmu_dis_stop),
+      .clk_fe_o             (clk_fe),
+      .clk_be_o             (clk_be),
+      .clk_mem_o            (clk_mem),
+      .clk_fpu_o            (clk_fpu),
+      .clk_pf_o             (clk_pf),
+      .clk_walk_o           (clk_walk),
+      .clk_lsq_o            (clk_lsq)
+  );
 
 endmodule

@@ -93,8 +93,8 @@ bind wk_lsu wk_lsu_viol_sva #(
     .lq_br_mask     (lq_srch_br_mask),
     .lq_rob_ptr     (lq_srch_rob_ptr),
     .sq_commit      (u_sq.commit_q),
-    .replay_valid   (lsu_rob_replay_valid_o),
-    .replay_ptr     (lsu_rob_replay_ptr_o),
+    .replay_valid   (viol_replay_valid),
+    .replay_ptr     (viol_replay_ptr),
     .victim_idx     (viol_victim_idx),
     .store_ptr      (viol_store_ptr)
 );

@@ -18,7 +18,7 @@
  *                             target 3500 (four misses in flight: 3.5 of the four MSHRs)
  *   stream_cycles_per_line    x1000; stream_line_reads_per_line (misses and prefetches per
  *                             timed line, x1000); stream_prefetch_hits_per_line (x1000)
- * The testbench judges the targets only on the run that asks for it (+perf_judge). */
+ * The test flow (dv/tests/wk_progs.py) judges the targets on edge-application. */
 #include "wk_test.h"
 
 #define LINE_BYTES 64

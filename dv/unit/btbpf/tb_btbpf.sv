@@ -31,6 +31,7 @@ module tb_btbpf;
 
   wk_btbpf u_btbpf (
       .clk_i            (clk),
+      .clk_pf_i         (clk),
       .rst_ni           (rst_n),
       .csr_pf_enable_i  (csr_pf_enable),
       .rob_flush_i      (rob_flush),

@@ -107,6 +107,7 @@ module tb_lsu_smoke;
 
   wk_lsu u_lsu (
       .clk_i                  (clk),
+      .clk_lsq_i              (clk),
       .rst_ni                 (rst_n),
       .dis_lsu_valid_i        (dis_lsu_valid),
       .dis_lsu_uop_i          (dis_lsu_uop),
@@ -141,6 +142,7 @@ module tb_lsu_smoke;
       .mmu_lsu_dtlb_rsp_i     (dtlb_rsp),
       .lsu_mmu_sfence_valid_o (),
       .lsu_mmu_sfence_o       (),
+      .lsu_pmu_lsq_busy_o     (),
       .lsu_dc_req_valid_o     (lsu_dc_req_valid),
       .lsu_dc_req_o           (lsu_dc_req),
       .lsu_dc_req_gnt_i       (lsu_dc_req_gnt),

@@ -13,6 +13,10 @@
  *   0x48 BUSERR_IRQ R  level of the core's bus-error interrupt output (bit 0)
  *   0x50 RDERR_SKIP W  read bursts of the armed line answered normally first
  *   0x58 RDERR_LINE W  arms one SLVERR read burst (every beat) of this line address
+ *   0x60 QCOUNT    R   quiesce denials in [63:32], acceptances in [31:0]
+ *   0x68 QREQ_IRQ  W   request a quiesce and raise the lines of the mask in the same core
+ *                      cycle, IRQ_DELAY cycles after the write
+ *   0x70 BHOLD     W   hold every AXI write response for the given number of AXI cycles
  * Interrupt line bits: 0 machine external, 1 supervisor external, 2 machine timer,
  * 3 machine software.
  *
@@ -35,6 +39,9 @@
 #define WK_TBDEV_BUSERR_IRQ 0x48
 #define WK_TBDEV_RDERR_SKIP 0x50
 #define WK_TBDEV_RDERR_LINE 0x58
+#define WK_TBDEV_QCOUNT 0x60
+#define WK_TBDEV_QREQ_IRQ 0x68
+#define WK_TBDEV_BHOLD 0x70
 
 #define WK_IRQ_M_EXT 0x1
 #define WK_IRQ_S_EXT 0x2
