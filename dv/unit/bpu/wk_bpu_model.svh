@@ -283,6 +283,7 @@ class wk_bpu_model;
     // ---- L2-BTB port, then the victim into the write queue
     p2_req = p2.valid && !p2.l1_hit;
     made   = l2.port(p2_req, tb_index(p2.start, L2SetW), rd);
+    l2.touch(p4_hit, tb_index(p4.start, L2SetW), p4_way);
     if (l1.vict_valid) begin
       l2.push_victim(l1.vict_start, l1.vict_data, l1.vict_hint_valid, l1.vict_hint_way);
     end

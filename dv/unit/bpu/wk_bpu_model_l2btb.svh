@@ -1,11 +1,16 @@
 // wk_bpu_model_l2btb: reference model of the L2-BTB: the four way RAMs (valid, partial tag,
-// data), the global round-robin way pointer, the four-entry write queue and the initialization
-// sweep, with the port priority of the prediction-unit section (sweep, write queue full, P2
-// demand lookup, oldest queued write). The sweep leaves every word invalid; the model starts
-// from that result and counts the sweep cycles for the port priority.
+// data), the per-set tree pseudo-LRU (a hit compared in P4, then the write of the cycle, make
+// their way the most recent; a victim without a hint takes its set's pseudo-LRU way when the
+// write uses the port), the four-entry write queue and the initialization sweep, with the port
+// priority of the prediction-unit section (sweep, write queue full, P2 demand lookup, oldest
+// queued write). The sweep leaves every word invalid; the model starts from that result and
+// counts the sweep cycles for the port priority.
 class wk_bpu_model_l2btb;
   tb_l2_word_t  mem                                                              [L2Sets] [L2Ways];
-  int unsigned  rr;
+  bit           plru                                                          [L2Sets] [L2Ways];
+  bit           wr_done;  // a write used the port in this cycle (for its pseudo-LRU touch)
+  int unsigned  wr_set;
+  int unsigned  wr_way;
   tb_l2_write_t wq                                                               [     $];
   int unsigned  sweep_left;
   bit           sweeping;  // the sweep used the port in the current cycle
@@ -25,14 +30,44 @@ class wk_bpu_model_l2btb;
   function void reset();
     sweep_left = L2Sets;
     sweeping = 0;
-    rr = 0;
+    wr_done = 0;
+    for (int s = 0; s < L2Sets; s++) begin
+      for (int n = 0; n < L2Ways; n++) plru[s][n] = 0;
+    end
     wq.delete();
     for (int s = 0; s < L2Sets; s++) begin
       for (int w = 0; w < L2Ways; w++) mem[s][w] = '0;
     end
   endfunction
 
+  // Tree pseudo-LRU of the specification: node n (root 0, children 2n+1 and 2n+2) is 0 when its
+  // least recently used half is the lower-numbered one; the victim follows those halves, a
+  // touch points every node on the way's path at the other half.
+  function int unsigned plru_victim(int unsigned set);
+    int unsigned node = 0;
+    int unsigned way = 0;
+    for (int unsigned span = L2Ways; span > 1; span = span / 2) begin
+      way  = way * 2 + int'(plru[set][node]);
+      node = 2 * node + 1 + int'(plru[set][node]);
+    end
+    return way;
+  endfunction
+
+  function void plru_touch(int unsigned set, int unsigned way);
+    int unsigned node = 0;
+    for (int unsigned bitpos = $clog2(L2Ways); bitpos > 0; bitpos--) begin
+      bit b;
+      b = way[bitpos-1];
+      plru[set][node] = !b;
+      node = 2 * node + 1 + int'(b);
+    end
+  endfunction
+
   function void write(tb_l2_write_t wr);
+    if (wr.way == 8'hFF) wr.way = 8'(plru_victim(wr.set));
+    wr_done = 1;
+    wr_set = wr.set;
+    wr_way = wr.way;
     mem[wr.set][wr.way] = wr.word;
     if (tb_trace)
       $display(
@@ -53,6 +88,7 @@ class wk_bpu_model_l2btb;
   // One cycle of the RAM port. Returns 1 when the P2 lookup is made, with the set in rd.
   function bit port(bit p2_req, int unsigned p2_set, output tb_l2_set_t rd);
     rd = '0;
+    wr_done = 0;
     sweeping = (sweep_left > 0);
     if (sweeping) begin
       sweep_left--;
@@ -86,8 +122,7 @@ class wk_bpu_model_l2btb;
     if (hint_valid) begin
       wr.way = 8'(hint_way);
     end else begin
-      wr.way = 8'(rr);
-      rr = (rr + 1) % L2Ways;
+      wr.way = 8'hFF;  // chosen from the set's pseudo-LRU when the write uses the port
     end
     wr.word.valid = 1'b1;
     wr.word.ptag  = tb_ptag(v);
@@ -103,5 +138,11 @@ class wk_bpu_model_l2btb;
           hint_valid
       );
     n_queued++;
+  endfunction
+  // The pseudo-LRU touches of a cycle, after its port operation: the hit compared in P4, then
+  // the write.
+  function void touch(bit p4_hit, int unsigned p4_set, int unsigned p4_way);
+    if (p4_hit) plru_touch(p4_set, p4_way);
+    if (wr_done) plru_touch(wr_set, wr_way);
   endfunction
 endclass
