@@ -675,13 +675,17 @@ independent reference-model testbench of the unit and the FTQ, written from this
 another engineer; it measures one prediction per cycle on L1-BTB taken hits and three bubbles
 per L2-BTB hit. Its reference model does not yet hold the TAGE and indirect predictors: its
 testbench leaves ``tage_en_i`` and ``ittage_en_i`` unconnected (tied low), so it runs the unit
-with both predictors disabled, which is the behaviour its model describes.
+with both predictors disabled, which is the behaviour its model describes. Its model does not
+yet remove the L2-BTB copy on a ``NONE`` request (`Training and BTB updates`_): in the
+``l2-write-pressure`` and ``random`` phases it expects L2-BTB hits on blocks that a decode-time
+invalidation has removed, so ``make test-bpu`` reports ``bpu_ftq_ovr_o`` and enqueue
+differences there until the model follows this section.
 
 The top-level programs run the unit in the core with both predictors enabled (the control
-register's reset value), every retired instruction compared with Spike. Measured on the
-sensor-gateway core with a scratch program outside the project (1,400 iterations after a
-warm-up of as many): a conditional branch following a period-7 pattern, alone in its block,
-mispredicted 4 times with the TAGE enabled and 900 times with it disabled (801 TAGE
-overrides); one ``jalr`` dispatching to 8 handlers in a repeating order mispredicted 4 times
-with the indirect predictor enabled and 1,402 times with it disabled (1,224 indirect
-overrides). Not run yet: synthesis and timing (the stage paths above are estimates).
+register's reset value), every retired instruction compared with Spike. Measured on both
+cores with a scratch program outside the project (1,400 iterations after a warm-up of as
+many), edge-application / sensor-gateway: a conditional branch following a period-7 pattern,
+alone in its block, mispredicted 4 / 4 times with the TAGE enabled and 900 / 900 times with it
+disabled (799 / 801 TAGE overrides); one ``jalr`` dispatching to 8 handlers in a repeating
+order mispredicted 4 / 4 times with the indirect predictor enabled and 1,402 / 1,402 times with
+it disabled (1,225 / 1,224 indirect overrides). Not run yet: synthesis and timing (the stage paths above are estimates).
