@@ -464,12 +464,9 @@ decode side takes groups with random backpressure and compares them in order. Th
 ``insn`` of 16-bit instructions is checked by the decoder test, not here. ITLB misses are
 injected on 4 % of the cycles of the random phases (the miss is forced on both translation
 ports, with a wrong physical address and a fault beside it, which the unit must ignore); the
-test requires at least 100 cycles of F2 waiting for a translation. Its reference does not yet
-hold the two rules of the candidate table added with the indirect target predictor (a ``jalr``
-at ``br_off`` predicted with another indirect type is a candidate; a conditional predicted not
-taken is checked at ``br_off``): on a planted alias that predicts a ``jalr`` with another
-indirect type it expects no resteer, so ``make test-ifu_fetch`` reports an unexpected resteer
-until the reference follows this section.
+test requires at least 100 cycles of F2 waiting for a translation. The reference follows the
+candidate table above, including a ``jalr`` at ``br_off`` predicted with another type and a
+conditional predicted not taken checked at ``br_off``.
 
 The last phases run with no backpressure on code that hits in the cache:
 

@@ -117,6 +117,7 @@ class ifu_ref;
     int e;
     int p;
     bit pt;
+    bit nt;  // a conditional branch predicted not taken at br_off: checked there too
     exp_insn_t x;
     insns.delete();
     rs_valid = 1'b0;
@@ -125,9 +126,10 @@ class ifu_ref;
     region = {b.start_pc[63:5], 5'b0};
     s = int'(b.start_pc[4:1]);
     pt = b.br_valid && b.pred_taken && (int'(b.br_off) >= s);
+    nt = b.br_valid && !b.pred_taken && (int'(b.br_off) >= s);
     e = pt ? int'(b.br_off) : 15;
     p = skip ? s + 1 : s;
-    if (skip && pt && int'(b.br_off) == s) begin
+    if (skip && (pt || nt) && int'(b.br_off) == s) begin
       resteer(b, b.start_pc + 2, 1'b0, 1'b1, b.br_off, BR_NONE, '0, 1'b0, 1'b1);
       return;
     end
@@ -166,7 +168,7 @@ class ifu_ref;
       target = pc + 64'(off);
       fall   = pc + (rvc ? 64'd2 : 64'd4);
       at_br  = pt && p == int'(b.br_off);
-      cov_br = pt && !rvc && p + 1 == int'(b.br_off);
+      cov_br = (pt || nt) && !rvc && p + 1 == int'(b.br_off);
       last   = 1'b0;
       if (k == K_JAL && !at_br) begin
         resteer(b, target, 1'b1, 1'b0, wk_fetch_off_t'(p), t, target, 1'b1, rvc);
@@ -196,13 +198,21 @@ class ifu_ref;
           end
           K_JALR: begin
             x.pred_taken = 1'b1;
-            if (!(b.br_type inside {BR_RET, BR_IJUMP, BR_ICALL, BR_CALL})) begin
+            // Any other predicted type, a direct one or another indirect class, is corrected.
+            if (b.br_type != t) begin
               resteer(b, b.pred_target, 1'b1, 1'b0, wk_fetch_off_t'(p), t, b.pred_target, 1'b1,
                       rvc);
             end
           end
           default: resteer(b, fall, 1'b0, 1'b1, wk_fetch_off_t'(p), BR_NONE, '0, 1'b0, rvc);
         endcase
+      end else if (nt && p == int'(b.br_off)) begin
+        // Predicted not taken: a conditional branch goes on, a jalr is left to the branch
+        // unit (a jal was taken above as unpredicted); anything else is an alias: invalidate.
+        if (!(k inside {K_BRANCH, K_JALR})) begin
+          resteer(b, fall, 1'b0, 1'b1, wk_fetch_off_t'(p), BR_NONE, '0, 1'b0, rvc);
+          last = 1'b1;
+        end
       end
       if (last || rs_valid) begin
         x.ftq_last = 1'b1;
