@@ -6,22 +6,22 @@
 // queued write). The sweep leaves every word invalid; the model starts from that result and
 // counts the sweep cycles for the port priority.
 class wk_bpu_model_l2btb;
-  tb_l2_word_t  mem                                                              [L2Sets] [L2Ways];
-  bit           plru                                                          [L2Sets] [L2Ways];
-  bit           wr_done;  // a write used the port in this cycle (for its pseudo-LRU touch)
-  int unsigned  wr_set;
-  int unsigned  wr_way;
-  tb_l2_write_t wq                                                               [     $];
-  int unsigned  sweep_left;
-  bit           sweeping;  // the sweep used the port in the current cycle
+  tb_l2_word_t mem[L2Sets][L2Ways];
+  bit plru[L2Sets][L2Ways];
+  bit wr_done;  // a write used the port in this cycle (for its pseudo-LRU touch)
+  int unsigned wr_set;
+  int unsigned wr_way;
+  tb_l2_write_t wq[$];
+  int unsigned sweep_left;
+  bit sweeping;  // the sweep used the port in the current cycle
 
   // Event counts
-  int unsigned  n_lookups;
-  int unsigned  n_lookups_lost;  // P2 lookup not made because the queue was full
-  int unsigned  n_writes;
-  int unsigned  n_queued;
-  int unsigned  n_dropped;
-  int unsigned  n_queue_full;
+  int unsigned n_lookups;
+  int unsigned n_lookups_lost;  // P2 lookup not made because the queue was full
+  int unsigned n_writes;
+  int unsigned n_queued;
+  int unsigned n_dropped;
+  int unsigned n_queue_full;
 
   function new();
     reset();
