@@ -370,10 +370,10 @@ What was run: Verilator and slang lint, Verible format and the Yosys elaboration
 configurations; the top-level programs ``br_patterns``, ``fencei_smc``, ``isa_rvc``,
 ``perf_branch``, ``perf_fletcher``, ``rand_br_1`` and ``perf_l2btb`` (every retired
 instruction compared with Spike, every checker above bound). The prediction-unit reference
-model of ``dv/unit/bpu`` does not model the prefetcher, the per-set pseudo-LRU of the L2-BTB or
-the withdrawn lookup of a killed P2 block yet; ``make test-bpu`` fails on its L2-BTB checks
-until it does (with the former round-robin way choice put back in a copy of the RTL, before
-the withdrawn lookup, it passes). Measured with ``make test-top_sensor_perf_l2btb``: 3.000
+model of ``dv/unit/bpu`` does not model the prefetcher or the per-set pseudo-LRU of the
+L2-BTB yet; ``make test-bpu`` fails on its L2-BTB checks (phase ``l2-alias-twin``) until it
+does: with the former round-robin way choice put back in a copy of the RTL, everything else
+unchanged, it passes. Measured with ``make test-top_sensor_perf_l2btb``: 3.000
 bubbles per L2-BTB hit (per-set replacement and the withdrawn lookup; 3.002 before). Not run yet: a reference model of the prefetcher, the region-transition kernel with
 the prefetcher on and off (the 25 % demand-miss target is not measured), synthesis and timing
 (the figures above are estimates).
