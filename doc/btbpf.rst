@@ -373,7 +373,8 @@ instruction compared with Spike, every checker above bound). The prediction-unit
 model of ``dv/unit/bpu`` does not model the prefetcher or the per-set pseudo-LRU of the
 L2-BTB yet; ``make test-bpu`` fails on its L2-BTB checks (phase ``l2-alias-twin``) until it
 does: with the former round-robin way choice put back in a copy of the RTL, everything else
-unchanged, it passes. Measured with ``make test-top_sensor_perf_l2btb``: 3.000
-bubbles per L2-BTB hit (per-set replacement and the withdrawn lookup; 3.002 before). Not run yet: a reference model of the prefetcher, the region-transition kernel with
+unchanged, it passes. Measured bubbles per L2-BTB hit with the prefetcher on:
+3.000 (``make test-top_sensor_perf_l2btb``, 3.002 before the per-set replacement and the
+withdrawn lookup) and 2.995 (``make test-top_edge_perf_l2btb``, unchanged). Not run yet: a reference model of the prefetcher, the region-transition kernel with
 the prefetcher on and off (the 25 % demand-miss target is not measured), synthesis and timing
 (the figures above are estimates).
