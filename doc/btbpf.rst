@@ -365,3 +365,16 @@ valid; the P1 probe's hit vector one-hot or zero; the reservation victim one-hot
 PB entries with equal tags; the clock enable high whenever any stage or the queue holds work;
 after ``fence.i`` everything empty. The L2 port checker (``wk_bpu_l2btb_sva``) adds the
 arbitration rules, one port use per cycle and both wait bounds.
+
+What was run: Verilator and slang lint, Verible format and the Yosys elaboration check of both
+configurations; the top-level programs ``br_patterns``, ``fencei_smc``, ``isa_rvc``,
+``perf_branch``, ``perf_fletcher``, ``rand_br_1`` and ``perf_l2btb`` (every retired
+instruction compared with Spike, every checker above bound). The prediction-unit reference
+model of ``dv/unit/bpu`` does not model the prefetcher or the per-set pseudo-LRU of the
+L2-BTB yet; ``make test-bpu`` fails on its L2-BTB checks (phase ``l2-alias-twin``) until it
+does: with the former round-robin way choice put back in a copy of the RTL, everything else
+unchanged, it passes. Measured bubbles per L2-BTB hit with the prefetcher on:
+3.000 (``make test-top_sensor_perf_l2btb``, 3.002 before the per-set replacement and the
+withdrawn lookup) and 2.995 (``make test-top_edge_perf_l2btb``, unchanged). Not run yet: a reference model of the prefetcher, the region-transition kernel with
+the prefetcher on and off (the 25 % demand-miss target is not measured), synthesis and timing
+(the figures above are estimates).
