@@ -116,8 +116,10 @@ Chain table
   triggers find another lap bit). The trigger's address is queued with tag ``c``. Consecutive
   initial triggers thus take the slots round-robin.
 * **Chain trigger** with tag ``c`` in T1: the chain is **alive** when slot ``c mod M`` is valid,
-  its lap bit is ``c / M`` and its counter is non-zero. An alive chain's counter is decremented
-  and the trigger's addresses are queued with tag ``c``; otherwise nothing is queued.
+  its lap bit is ``c / M`` and its counter is non-zero. The trigger's addresses are queued with
+  tag ``c``, and the counter is decremented when there is at least one (a return's fill yields
+  none and leaves the chain's depth to its other branches); a trigger of a chain that is not
+  alive queues nothing.
 * Both read the table as it was at the start of the cycle. An allocation and a decrement of the
   same slot in one cycle: the allocation wins.
 * ``fence.i`` clears every ``valid`` bit and sets ``last_tag`` to ``2M - 1``.

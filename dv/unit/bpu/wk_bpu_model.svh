@@ -17,6 +17,7 @@ class wk_bpu_model;
   tb_stage_t                  p2;
   tb_stage_t                  p3;
   tb_stage_t                  p4;
+  tb_stage_t                  p4_ghost;  // a looked-up block killed in P3: still compared in P4
   tb_ureq_t                   ureq;
   wk_events_t                 evt_q;  // registered events
   wk_events_t                 evt_loose_q;  // event bits that may take either value (killed P4 hit)
@@ -93,6 +94,7 @@ class wk_bpu_model;
     p2 = '0;
     p3 = '0;
     p4 = '0;
+    p4_ghost = '0;
     ureq = '0;
     evt_q = '0;
     evt_loose_q = '0;
@@ -281,9 +283,20 @@ class wk_bpu_model;
     end
 
     // ---- L2-BTB port, then the victim into the write queue
-    p2_req = p2.valid && !p2.l1_hit;
+    // A block that a P4 override kills in this cycle makes no lookup (its cycle is free for a
+    // queued write).
+    p2_req = p2.valid && !p2.l1_hit && !(p4_hit && ovr.squash);
     made   = l2.port(p2_req, tb_index(p2.start, L2SetW), rd);
-    l2.touch(p4_hit, tb_index(p4.start, L2SetW), p4_way);
+    // The pseudo-LRU touch of the P4 compare: the live block's hit, or the hit of a block whose
+    // lookup data was captured before it was killed in P3 (the compare still runs).
+    if (p4.valid && p4.made) begin
+      l2.touch(p4_hit, tb_index(p4.start, L2SetW), p4_way);
+    end else begin
+      int unsigned gw;
+      bit gh;
+      gh = l2_hit_way(p4_ghost, gw);
+      l2.touch(gh, tb_index(p4_ghost.start, L2SetW), gw);
+    end
     if (l1.vict_valid) begin
       l2.push_victim(l1.vict_start, l1.vict_data, l1.vict_hint_valid, l1.vict_hint_way);
     end
@@ -423,7 +436,9 @@ class wk_bpu_model;
     p3_n.made = made;
     p3_n.rd = rd;
     p4_n = p3;
+    p4_ghost = '0;
     if (r.valid || squash) begin
+      if (p3.valid && p3.made) p4_ghost = p3;
       p3_n = '0;
       p4_n = '0;
     end
@@ -436,5 +451,18 @@ class wk_bpu_model;
     p2 = p2_n;
     p3 = p3_n;
     p4 = p4_n;
+  endfunction
+  // The P4 compare of a stage's lookup data: the lowest way that holds the block's branch.
+  function automatic bit l2_hit_way(tb_stage_t st, output int unsigned way);
+    way = 0;
+    if (!(st.valid && st.made)) return 0;
+    for (int i = 0; i < L2Ways; i++) begin
+      if (st.rd[i].valid && st.rd[i].data.br_type != BR_NONE && st.rd[i].ptag == tb_ptag(st.start)
+          && int'(st.rd[i].data.br_off) >= tb_off(st.start)) begin
+        way = i;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 endclass

@@ -9,6 +9,7 @@ class wk_bpu_model_l2btb;
   tb_l2_word_t mem[L2Sets][L2Ways];
   bit plru[L2Sets][L2Ways];
   bit wr_done;  // a write used the port in this cycle (for its pseudo-LRU touch)
+  int unsigned wr_wait;  // cycles the queue head has waited (saturates at PortWait)
   int unsigned wr_set;
   int unsigned wr_way;
   tb_l2_write_t wq[$];
@@ -31,6 +32,7 @@ class wk_bpu_model_l2btb;
     sweep_left = L2Sets;
     sweeping = 0;
     wr_done = 0;
+    wr_wait = 0;
     for (int s = 0; s < L2Sets; s++) begin
       for (int n = 0; n < L2Ways; n++) plru[s][n] = 0;
     end
@@ -86,28 +88,37 @@ class wk_bpu_model_l2btb;
   endfunction
 
   // One cycle of the RAM port. Returns 1 when the P2 lookup is made, with the set in rd.
+  // Port priority of the specification: sweep, a full write queue, a queue head that has
+  // waited PortWait cycles, the P2 lookup, then the oldest write (no prefetcher here). The
+  // head's wait restarts with every write and while the queue is empty.
   function bit port(bit p2_req, int unsigned p2_set, output tb_l2_set_t rd);
+    bit head_valid;
+    bit made;
     rd = '0;
     wr_done = 0;
+    made = 0;
+    head_valid = (wq.size() > 0);
     sweeping = (sweep_left > 0);
     if (sweeping) begin
       sweep_left--;
-      return 0;
-    end
-    if (wq.size() == L2QueueDepth) begin
+    end else if (wq.size() == L2QueueDepth) begin
       write(wq.pop_front());
       n_queue_full++;
       if (p2_req) n_lookups_lost++;
-      return 0;
-    end
-    if (p2_req) begin
+    end else if (head_valid && wr_wait == PortWait) begin
+      write(wq.pop_front());
+      if (p2_req) n_lookups_lost++;
+    end else if (p2_req) begin
       for (int w = 0; w < L2Ways; w++) rd[w] = mem[p2_set][w];
       if (tb_trace) $display("TRACE %0d L2 lookup set %0d", tb_cycle, p2_set);
       n_lookups++;
-      return 1;
+      made = 1;
+    end else if (head_valid) begin
+      write(wq.pop_front());
     end
-    if (wq.size() > 0) write(wq.pop_front());
-    return 0;
+    if (wr_done || !head_valid) wr_wait = 0;
+    else if (wr_wait < PortWait) wr_wait++;
+    return made;
   endfunction
 
   // A victim from the U stage, queued at the end of the cycle (after the port's operation).

@@ -23,6 +23,7 @@ package wk_bpu_tb_pkg;
   localparam int unsigned FtqEntries = wk_cfg_pkg::FTQ_ENTRIES;
   localparam int unsigned CommitW = wk_cfg_pkg::COMMIT_W;
   localparam int unsigned L2QueueDepth = 4;  // L2-BTB write queue
+  localparam int unsigned PortWait = 4;  // L2-BTB port: cycles a queued write waits at most
   localparam int unsigned PtrMod = 2 * FtqEntries;  // FTQ ring pointers: index and wrap bit
 
   // Redirect sources as the FTQ ranks them (0: none)

@@ -297,9 +297,12 @@ class wk_btbpf_model;
       n_chain_trig++;
       if (slot_valid[s] && slot_lap[s] == (c / ChainSlots) && slot_ctr[s] != 0) begin
         n_chain_alive++;
-        slot_ctr_n[s] = slot_ctr[s] - 1;
-        if (slot_ctr[s] == 1) n_depth_reached++;
         chain_addrs(t1_chain, a);
+        // Only a trigger that yields an address takes a generation of the chain's depth.
+        if (a.size() != 0) begin
+          slot_ctr_n[s] = slot_ctr[s] - 1;
+          if (slot_ctr[s] == 1) n_depth_reached++;
+        end
         if (tb_trace)
           $display(
               "TRACE %0d T1 chain %h %s tag %0d counter %0d: %0d addresses",
