@@ -147,6 +147,64 @@ buffer, MSHRs in use, store-to-load forwarding and partial-overlap stalls, memor
 replays, chain-table slots, walker concurrency, clock-gate enables during idle, Q-Channel
 states.
 
+FPU unit test
+-------------
+
+``make test-fpu`` (edge-application) and ``make test-fpu_sensor`` (sensor-gateway) run
+``dv/unit/fpu``: ``wk_fpu`` alone, driven as the FP issue port drives it (``fpu.rst``, ports and
+handshakes), with its bound checker ``wk_fpu_sva`` compiled in. Expected results and flags come
+from Berkeley SoftFloat as built into the Spike package (``libriscv.so`` and the SoftFloat
+headers of the build folder's venv), called through DPI-C from ``wk_fpu_ref.cc``, which adds
+the RISC-V rules written from the F and D chapters of the unprivileged ISA manual: NaN-boxing
+(an improperly boxed binary32 input is the canonical NaN), the FMA sign forms, FMIN/FMAX of
+version 2.2, quiet FEQ and signaling FLT/FLE, FCLASS, FMV and the sign extension of 32-bit
+integer results. Nothing is taken from the RTL.
+
+================================ ===========================================================
+check                            how
+================================ ===========================================================
+every op class, both formats     add/sub, mul, the four FMA forms, div, sqrt, int32/uint32/
+                                 int64/uint64 to and from both formats, fcvt.s.d/fcvt.d.s,
+                                 feq/flt/fle, fmin/fmax, sign injection, fclass, the four
+                                 moves; at least 10,000 checked ops per class (div 6,000,
+                                 sqrt 4,000); result bits and all five flags
+rounding modes                   RNE, RTZ, RDN, RUP, RMM as static fields and the dynamic
+                                 field with ``frm`` drawn every cycle
+hard operands                    zeros, infinities, quiet and signaling NaNs, subnormals,
+                                 the smallest normal, the largest finite value, improperly
+                                 boxed binary32 inputs; addends a few exponents apart
+                                 (cancellation, halfway and sticky cases); short
+                                 significands (exact and halfway products); FMA addends of
+                                 minus the rounded product (massive cancellation); products
+                                 and quotients within an ULP of the underflow and overflow
+                                 boundaries; integers at 0, +-1, the 32- and 64-bit limits
+                                 and 2^24+1, 2^53+1; FP values at 2^31, 2^32, 2^63, 2^64 of
+                                 both signs +- a few ULPs, half-integers, NaN and infinity
+                                 to integer; junk in unused operands and in the upper half
+                                 of 32-bit integer sources
+corner reach                     the test fails unless every arithmetic class raised each
+                                 flag it can raise and produced a subnormal result
+latency and throughput           2,000 FMA-pipeline ops back to back: every result 6 cycles
+                                 after F1, throughput 1 op/cycle (the test fails below
+                                 1.0); short ops exactly 2 cycles; div/sqrt exactly 19 (.s)
+                                 and 34 (.d) cycles alone, at most 8 more in mixed traffic
+issue handshakes                selections only under ``fpu_isu_fmisc_block_o``,
+                                 ``fpu_isu_fdiv_wait_o``, ``fpu_isu_fdiv_busy_o`` and no
+                                 divide in RR or F1; busy high exactly from the cycle after
+                                 F1 to the cycle before the bus unless killed
+result bus                       completion with ``rob_ptr``, data and flags; bus write with
+                                 ``pdst`` and ``fp`` for every op with a destination, none
+                                 without; a wakeup of the same register two cycles before
+kills                            random branch masks, mispredicts and flushes; a killed op
+                                 is watched for 80 cycles and must never complete; a reset
+                                 under traffic
+================================ ===========================================================
+
+It prints ``FIGURE fpu_fma_latency``, ``FIGURE fpu_fma_throughput`` and the divide and
+square-root cycle counts, then a line per op class with its checked ops, mismatches, the
+flags raised and the subnormal results. Every mismatch is printed with op, format, rounding
+field and effective mode, operands, expected and got.
+
 Testbench self-tests
 --------------------
 

@@ -35,9 +35,9 @@ module tb_fpu;
   localparam real FMA_TPUT_TARGET = 1.0;  // requirement: fully pipelined, one op per cycle
   localparam int unsigned B2B_OPS = 2000;  // back-to-back FMA-pipeline run
   localparam int unsigned DIV_ONLY_OPS = 400;  // divide-only run
-  localparam int unsigned CLASS_TARGET = 4000;  // checked ops per class in the mixed run
-  localparam int unsigned DIV_TARGET = 3000;
-  localparam int unsigned SQRT_TARGET = 2000;
+  localparam int unsigned CLASS_TARGET = 10000;  // checked ops per class in the mixed run
+  localparam int unsigned DIV_TARGET = 6000;
+  localparam int unsigned SQRT_TARGET = 4000;
   localparam int unsigned RESET_AT = 60000;  // mixed-run cycle of the reset under traffic
   localparam int unsigned KILL_HOLD = 80;  // cycles a killed op is watched for
   localparam int unsigned TAG_W = $bits(wk_rob_ptr_t);
@@ -150,6 +150,8 @@ module tb_fpu;
   int unsigned checked[NCLS];
   int unsigned bad[NCLS];
   int unsigned issued_cls[NCLS];
+  int unsigned flag_seen[NCLS][5];  // checked ops that raised NX, UF, OF, DZ, NV
+  int unsigned subn_res[NCLS];  // checked ops with a subnormal FP result
   int unsigned killed_ops;
   int unsigned rm_seen[8];
   bit wake_v[4];
@@ -348,6 +350,48 @@ module tb_fpu;
     return pack(dbl, $urandom_range(1), eb, rnd64() & fmask);
   endfunction
 
+  // A value at the underflow or overflow boundary, a few ULPs either side: the smallest
+  // normal, the largest subnormal, half the smallest subnormal, the largest finite value.
+  function automatic longint unsigned boundary(bit dbl);
+    longint unsigned x;
+    int unsigned     emax;
+    emax = dbl ? 2047 : 255;
+    case ($urandom_range(
+        4
+    ))
+      0, 1: x = pack(dbl, 1'b0, 1, 0);
+      2: x = pack(dbl, 1'b0, 0, 1);
+      3: x = pack(dbl, 1'b0, $urandom_range(1), rnd64());
+      default: x = pack(dbl, 1'b0, emax - 1, 64'hFFFF_FFFF_FFFF_FFFF);
+    endcase
+    x = x + 64'($urandom_range(4)) - 64'd2;
+    if (dbl) x[63] = $urandom_range(1);
+    else x[31] = $urandom_range(1);
+    return x;
+  endfunction
+
+  // Operand a for a product a * b (quotient a / b) within about one ULP of a boundary value:
+  // a = x / b (x * b) from the reference in a random mode, so the exact product falls on either
+  // side of the rounding and tininess boundaries.
+  function automatic longint unsigned toward_boundary(bit dbl, longint unsigned b, bit for_div);
+    int unsigned fl;
+    return wk_fpu_ref(
+        32'(for_div ? OP_FMUL : OP_FDIV),
+        dbl,
+        1'b0,
+        1'b0,
+        $urandom_range(
+            4
+        ),
+        boundary(
+            dbl
+        ),
+        b,
+        0,
+        fl
+    );
+  endfunction
+
   function automatic longint unsigned gen_int();
     longint unsigned list[20];
     list = '{
@@ -440,6 +484,7 @@ module tb_fpu;
         o.op = OP_FMUL;
         o.fu = FU_FPU;
         if ($urandom_range(4) == 0) o.b = rebox(dbl, edge_partner(dbl, o.a, 1'b0));
+        else if ($urandom_range(3) == 0) o.a = toward_boundary(dbl, o.b, 1'b0);
       end
       C_FMA: begin
         int unsigned     f;
@@ -459,6 +504,11 @@ module tb_fpu;
             o.c = p;
           end
           2: o.b = edge_partner(dbl, o.a, 1'b0);
+          4: begin  // product at the underflow or overflow boundary, small or zero addend
+            o.a = toward_boundary(dbl, o.b, 1'b0);
+            if ($urandom_range(1) != 0)
+              o.c = pack(dbl, $urandom_range(1), 0, rnd64() >> $urandom_range(63));
+          end
           3: o.c = near(dbl, o.a);
           default: ;
         endcase
@@ -468,6 +518,7 @@ module tb_fpu;
         o.op = OP_FDIV;
         o.fu = FU_FDIV;
         if ($urandom_range(4) == 0) o.b = rebox(dbl, edge_partner(dbl, o.a, 1'b1));
+        else if ($urandom_range(3) == 0) o.a = toward_boundary(dbl, o.b, 1'b1);
         else if ($urandom_range(9) == 0) o.b = special(dbl);
       end
       C_SQRT: begin
@@ -496,7 +547,17 @@ module tb_fpu;
         o.op = OP_FCVT_F2F;
         o.fu = FU_FPU;
         o.a  = gen_fp(!dbl);
-        if (!dbl && $urandom_range(2) == 0) begin  // near the binary32 limits
+        if (!dbl && $urandom_range(2) == 0) begin  // around a binary32 boundary value
+          int unsigned fl;
+          o.a = wk_fpu_ref(32'(OP_FCVT_F2F), 1'b1, 1'b0, 1'b0, 0, boundary(1'b0), 0, 0, fl);
+          case ($urandom_range(
+              2
+          ))
+            0: o.a[28:0] = 29'(rnd64());
+            1: o.a[28:0] = 29'h1000_0000;  // halfway
+            default: o.a = o.a + 64'($urandom_range(2)) - 64'd1;
+          endcase
+        end else if (!dbl && $urandom_range(2) == 0) begin  // near the binary32 limits
           o.a = pack(
               1'b1,
               $urandom_range(
@@ -631,6 +692,11 @@ module tb_fpu;
         sb.delete(t);
         lat = int'(cycle - o.f1_cycle);
         checked[o.cls]++;
+        for (int unsigned f = 0; f < 5; f++) if (o.exp_flags[f]) flag_seen[o.cls][f]++;
+        if (o.rd_fp && (o.dbl ? (o.exp[62:52] == 0 && o.exp[51:0] != 0) :
+            (o.exp[30:23] == 0 && o.exp[22:0] != 0))) begin
+          subn_res[o.cls]++;
+        end
         if (complete.data !== o.exp || complete.fflags !== 5'(o.exp_flags)) begin
           bad[o.cls]++;
           fail($sformatf(
@@ -842,6 +908,34 @@ module tb_fpu;
     sb.delete();
   endtask
 
+  // Flags (bit 0 NX to bit 4 NV) and subnormal results each class must have produced: the
+  // corner-biased stimulus reached the rounding, overflow, underflow and invalid cases.
+  function automatic bit [5:0] needed(int unsigned k);
+    case (k)
+      C_ADD: return 6'b110101;  // an inexact sum is never tiny
+      C_MUL, C_FMA: return 6'b110111;
+      C_DIV: return 6'b111111;
+      C_SQRT: return 6'b010001;
+      C_I2F: return 6'b000001;
+      C_F2I: return 6'b010001;
+      C_F2F: return 6'b110111;
+      C_CMP, C_MINMAX: return 6'b010000;
+      default: return 6'b000000;
+    endcase
+  endfunction
+
+  function automatic bit corners_hit();
+    bit ok;
+    ok = 1'b1;
+    for (int unsigned k = 0; k < NCLS; k++) begin
+      bit [5:0] n;
+      n = needed(k);
+      for (int unsigned f = 0; f < 5; f++) if (n[f] && flag_seen[k][f] == 0) ok = 1'b0;
+      if (n[5] && subn_res[k] == 0) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   function automatic bit all_done();
     for (int unsigned k = 0; k < NCLS; k++) begin
       int unsigned target;
@@ -868,6 +962,8 @@ module tb_fpu;
     checked = '{default: 0};
     bad = '{default: 0};
     issued_cls = '{default: 0};
+    flag_seen = '{default: '{default: 0}};
+    subn_res = '{default: 0};
     rm_seen = '{default: 0};
     wake_v = '{default: 0};
     wake_pdst = '{default: 0};
@@ -943,10 +1039,14 @@ module tb_fpu;
     for (int unsigned k = 0; k < NCLS; k++) begin
       $display("  %-12s checked %6d  mismatches %0d  %s", cls_name[k], checked[k], bad[k],
                (bad[k] == 0) ? "PASS" : "FAIL");
+      $display("  %-12s flags NV %0d DZ %0d OF %0d UF %0d NX %0d, subnormal results %0d", "",
+               flag_seen[k][4], flag_seen[k][3], flag_seen[k][2], flag_seen[k][1], flag_seen[k][0],
+               subn_res[k]);
     end
     $display("  rounding-mode fields: RNE %0d RTZ %0d RDN %0d RUP %0d RMM %0d DYN %0d", rm_seen[0],
              rm_seen[1], rm_seen[2], rm_seen[3], rm_seen[4], rm_seen[7]);
-    test_ok = (errors == 0) && all_done() && (killed_ops > 0);
+    test_ok = (errors == 0) && all_done() && (killed_ops > 0) && corners_hit();
+    if (!corners_hit()) $display("FAIL: a flag or subnormal result was never produced");
     if (!all_done()) $display("FAIL: an op class was checked fewer times than its target");
     if (killed_ops == 0) $display("FAIL: no op was killed");
     if (test_ok) begin
