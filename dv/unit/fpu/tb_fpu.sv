@@ -659,6 +659,7 @@ module tb_fpu;
   task automatic check_outputs();
     bit              div_live;
     longint unsigned lost     [$];
+    bit              any_live;
     // Wakeup history: a bus write follows a wakeup of the same register two cycles earlier.
     if (wb.valid && cycle >= 2) begin
       if (!wake_v[(cycle-2)%4] || wake_pdst[(cycle-2)%4] != wb.pdst ||
@@ -757,10 +758,12 @@ module tb_fpu;
 
     // Missing results and the divider busy signal
     div_live = 1'b0;
+    any_live = 1'b0;
     lost.delete();
     foreach (sb[t]) begin
       if (!sb[t].killed) begin
         int unsigned limit;
+        any_live = 1'b1;
         limit = (sb[t].fu == FU_FPU) ?
             FMA_LAT : (sb[t].fu == FU_FMISC) ? MISC_LAT : div_nominal(sb[t]) + DIV_SLACK;
         if (cycle - sb[t].f1_cycle >= longint'(limit)) begin
@@ -775,6 +778,11 @@ module tb_fpu;
     if (fdiv_busy !== div_live) begin
       fail($sformatf("divider busy %b, expected %b", fdiv_busy, div_live));
     end
+    // Clock enable: high in an op's RR cycle and while it is inside; low under FS Off
+    if (fs_on && (rr_valid || req.valid || any_live) && pmu_busy !== 1'b1) begin
+      fail("clock enable low with an FP op in RR or inside the FPU");
+    end
+    if (!fs_on && pmu_busy !== 1'b0) fail("clock enable high while mstatus.FS is Off");
   endtask
 
   // Kill and mask clear of the ops past F1, at the end of the cycle.
@@ -936,6 +944,17 @@ module tb_fpu;
     return ok;
   endfunction
 
+  // The FPU empty: the clock enable falls, and stays low under FS Off.
+  task automatic check_idle_enable();
+    repeat (2) one_cycle(1'b0, C_ADD, 1'b0);
+    for (int unsigned i = 0; i < 6; i++) begin
+      fs_on = (i < 3);
+      one_cycle(1'b0, C_ADD, 1'b0);
+      if (pmu_busy !== 1'b0) fail($sformatf("clock enable high, FPU empty (FS on %b)", fs_on));
+    end
+    fs_on = 1'b1;
+  endtask
+
   function automatic bit all_done();
     for (int unsigned k = 0; k < NCLS; k++) begin
       int unsigned target;
@@ -990,6 +1009,7 @@ module tb_fpu;
       if (!sel_op.valid) fail("back-to-back run: the FPU blocked an FMA-pipeline selection");
     end
     drain();
+    check_idle_enable();
     tput = (b2b_done > 1) ? real'(b2b_done) / real'(b2b_last_bus - b2b_first_bus + 1) : 0.0;
     $display("FIGURE fpu_fma_latency %0d cycles", fma_lat_max);
     $display("FIGURE fpu_fma_throughput %0.3f ops/cycle", tput);
@@ -1011,6 +1031,7 @@ module tb_fpu;
       if (issued_cls[C_DIV] + issued_cls[C_SQRT] >= DIV_ONLY_OPS) break;
     end
     drain();
+    check_idle_enable();
     $display("FIGURE fpu_fdiv_s_latency %0d cycles", div_lat_s);
     $display("FIGURE fpu_fdiv_d_latency %0d cycles", div_lat_d);
     $display("FIGURE fpu_fsqrt_s_latency %0d cycles", sqrt_lat_s);
