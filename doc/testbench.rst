@@ -251,3 +251,8 @@ the single AXI knobs, ``+axi_slverr``, ``+axi_decerr``, ``+reset_at``, ``+max_cy
 ``+max_idle``, ``+time_div``, ``+qch_req_at``, ``+qch_hold``, ``+qch_timeout``,
 ``+retire_log``, ``+spike_log``, ``+allow_bus_error``. Coverage: build with
 ``--coverage-user`` (Verilator writes ``coverage.dat``).
+
+The FPU unit test (``dv/unit/fpu``, ``make test-fpu``, ``make test-fpu_sensor``) uses the same
+venv: its DPI-C reference is compiled against the SoftFloat headers of the Spike package and
+linked with the package's ``libriscv.so``, which contains SoftFloat (``doc/testplan.rst``, FPU
+unit test).

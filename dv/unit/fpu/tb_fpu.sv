@@ -193,16 +193,19 @@ module tb_fpu;
   endfunction
 
   function automatic string describe(op_t o);
+    string q;
+    q = "";
+    if (o.word) q = {q, " word"};
+    if (o.uns) q = {q, " unsigned"};
     return $sformatf(
-        "%s.%s rm=%0d(eff %0d)%s%s a=%h b=%h c=%h",
+        "%s.%s rm=%0d (effective %0d)%s a=%h b=%h c=%h",
         opname(
             o.op
         ),
         o.dbl ? "d" : "s",
         o.rm,
         o.rm_eff,
-        o.word ? " word" : "",
-        o.uns ? " unsigned" : "",
+        q,
         o.a,
         o.b,
         o.c
