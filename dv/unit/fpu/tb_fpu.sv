@@ -501,6 +501,10 @@ module tb_fpu;
             7
         ))
           0, 1: begin  // massive cancellation: c is minus the rounded product, +- a few ULPs
+            if ($urandom_range(2) == 0) begin  // an exact product: c cancels it to zero
+              o.a = o.a & ~(dbl ? 64'hFFFF_FFFF : 64'h3FFF);
+              o.b = o.b & ~(dbl ? 64'hFFFF_FFFF : 64'h3FFF);
+            end
             p = wk_fpu_ref(32'(OP_FMUL), dbl, 1'b0, 1'b0, $urandom_range(4), o.a, o.b, 0, fl);
             if (o.op == OP_FMADD || o.op == OP_FNMADD) p[dbl?63 : 31] ^= 1'b1;
             if ($urandom_range(1) != 0) p = p + 64'($urandom_range(2)) - 64'd1;
@@ -513,6 +517,11 @@ module tb_fpu;
               o.c = pack(dbl, $urandom_range(1), 0, rnd64() >> $urandom_range(63));
           end
           3: o.c = near(dbl, o.a);
+          5: begin  // product far below a small or subnormal addend: sticky only
+            o.a = pack(dbl, $urandom_range(1), $urandom_range(2), rnd64());
+            o.b = pack(dbl, $urandom_range(1), $urandom_range(dbl ? 1023 : 127), rnd64());
+            o.c = pack(dbl, $urandom_range(1), $urandom_range(3), rnd64() >> $urandom_range(63));
+          end
           default: ;
         endcase
         o.c = rebox(dbl, o.c);
