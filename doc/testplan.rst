@@ -175,7 +175,9 @@ hard operands                    zeros, infinities, quiet and signaling NaNs, su
                                  boxed binary32 inputs; addends a few exponents apart
                                  (cancellation, halfway and sticky cases); short
                                  significands (exact and halfway products); FMA addends of
-                                 minus the rounded product (massive cancellation); products
+                                 minus the rounded product (massive cancellation, exact
+                                 cancellation to a signed zero), products far below a small
+                                 or subnormal addend (sticky only); products
                                  and quotients within an ULP of the underflow and overflow
                                  boundaries; integers at 0, +-1, the 32- and 64-bit limits
                                  and 2^24+1, 2^53+1; FP values at 2^31, 2^32, 2^63, 2^64 of
@@ -188,7 +190,7 @@ latency and throughput           2,000 FMA-pipeline ops back to back: every resu
                                  after F1, throughput 1 op/cycle (the test fails below
                                  1.0); short ops exactly 2 cycles; div/sqrt exactly 19 (.s)
                                  and 34 (.d) cycles alone, at most 8 more in mixed traffic
-issue handshakes                selections only under ``fpu_isu_fmisc_block_o``,
+issue handshakes                 selections only under ``fpu_isu_fmisc_block_o``,
                                  ``fpu_isu_fdiv_wait_o``, ``fpu_isu_fdiv_busy_o`` and no
                                  divide in RR or F1; busy high exactly from the cycle after
                                  F1 to the cycle before the bus unless killed
@@ -198,12 +200,26 @@ result bus                       completion with ``rob_ptr``, data and flags; bu
 kills                            random branch masks, mispredicts and flushes; a killed op
                                  is watched for 80 cycles and must never complete; a reset
                                  under traffic
+clock enable                     ``fpu_pmu_busy_o`` high from an op's RR cycle while it is
+                                 inside, low two cycles after the FPU empties and while
+                                 ``mstatus.FS`` is Off
 ================================ ===========================================================
 
 It prints ``FIGURE fpu_fma_latency``, ``FIGURE fpu_fma_throughput`` and the divide and
 square-root cycle counts, then a line per op class with its checked ops, mismatches, the
 flags raised and the subnormal results. Every mismatch is printed with op, format, rounding
 field and effective mode, operands, expected and got.
+
+Planted faults, each on a copy of the RTL with this testbench (edge-application, seed 51), all
+reported: rounding to nearest with ties away from zero treated as ties to even (mismatches in
+add/sub, mul, FMA, div and every conversion), tininess detected before rounding (mul, FMA,
+fcvt.s.d), no NaN-box check on binary32 inputs (every class reading a binary32 operand), the
+FMA effective-subtraction carry-in without the sticky correction (add/sub, FMA), the last FMA
+stage ignoring a mispredict kill (killed ops completing), the divider ignoring a mispredict
+kill (busy and completion errors), the divider's sticky bit taken from the uncorrected
+remainder (div, sqrt). Two further planted changes (the lowest shifted-out bit of
+a subnormal quotient and of a conversion to integer) proved equivalent: that bit is always
+zero by construction.
 
 Testbench self-tests
 --------------------
