@@ -185,7 +185,10 @@ hard operands                    zeros, infinities, quiet and signaling NaNs, su
                                  to integer; junk in unused operands and in the upper half
                                  of 32-bit integer sources
 corner reach                     the test fails unless every arithmetic class raised each
-                                 flag it can raise and produced a subnormal result
+                                 flag it can raise and produced a subnormal result, and
+                                 unless add/sub, mul, FMA and the conversions met exact
+                                 ties (counted where the RNE and RMM references differ;
+                                 products a x 1.5 with an odd a, exact half-integers)
 latency and throughput           2,000 FMA-pipeline ops back to back: every result 6 cycles
                                  after F1, throughput 1 op/cycle (the test fails below
                                  1.0); short ops exactly 2 cycles; div/sqrt exactly 19 (.s)

@@ -152,6 +152,7 @@ module tb_fpu;
   int unsigned issued_cls[NCLS];
   int unsigned flag_seen[NCLS][5];  // checked ops that raised NX, UF, OF, DZ, NV
   int unsigned subn_res[NCLS];  // checked ops with a subnormal FP result
+  int unsigned ties[NCLS];  // issued ops whose exact result is halfway (RNE and RMM differ)
   int unsigned killed_ops;
   int unsigned rm_seen[8];
   bit wake_v[4];
@@ -437,7 +438,7 @@ module tb_fpu;
     int unsigned     e;
     bias = dbl ? 1023 : 127;
     case ($urandom_range(
-        5
+        6
     ))
       0: begin  // around 2^31, 2^32, 2^63, 2^64 of either sign, +- a few ULPs
         int unsigned p;
@@ -455,6 +456,16 @@ module tb_fpu;
       end
       2: v = pack(dbl, $urandom_range(1), bias + $urandom_range(64), rnd64());
       3: v = pack(dbl, $urandom_range(1), bias - $urandom_range(3), rnd64());
+      4: begin  // an exact half-integer of up to 52 (23) integer bits: a tie in every mode
+        int unsigned k;
+        int unsigned fw;
+        longint unsigned f;
+        fw = dbl ? 52 : 23;
+        k  = $urandom_range(fw - 1);  // integer bits below the leading one
+        f  = rnd64() & ~((64'h1 << (fw - k)) - 1);
+        f  = f | (64'h1 << (fw - k - 1));
+        v  = pack(dbl, $urandom_range(1), bias + k, f);
+      end
       default: v = gen_fp(dbl);
     endcase
     if (!dbl) v[63:32] = 32'hFFFF_FFFF;
@@ -488,6 +499,28 @@ module tb_fpu;
         o.fu = FU_FPU;
         if ($urandom_range(4) == 0) o.b = rebox(dbl, edge_partner(dbl, o.a, 1'b0));
         else if ($urandom_range(3) == 0) o.a = toward_boundary(dbl, o.b, 1'b0);
+        else if ($urandom_range(2) == 0) begin  // a x 1.5 with a odd and below 4/3: a tie
+          o.a = pack(
+              dbl,
+              $urandom_range(
+                  1
+              ),
+              (dbl ? 1023 : 127) - 20 + $urandom_range(
+                  40
+              ),
+              (rnd64() >> 3) | 64'h1
+          );
+          o.b = pack(
+              dbl,
+              $urandom_range(
+                  1
+              ),
+              (dbl ? 1023 : 127) - 20 + $urandom_range(
+                  40
+              ),
+              dbl ? 64'h8_0000_0000_0000 : 64'h40_0000
+          );
+        end
       end
       C_FMA: begin
         int unsigned     f;
@@ -517,6 +550,29 @@ module tb_fpu;
               o.c = pack(dbl, $urandom_range(1), 0, rnd64() >> $urandom_range(63));
           end
           3: o.c = near(dbl, o.a);
+          6: begin  // a tie of the product (a x 1.5, a odd, below 4/3) plus a zero
+            o.a = pack(
+                dbl,
+                $urandom_range(
+                    1
+                ),
+                (dbl ? 1023 : 127) - 20 + $urandom_range(
+                    40
+                ),
+                (rnd64() >> 3) | 64'h1
+            );
+            o.b = pack(
+                dbl,
+                $urandom_range(
+                    1
+                ),
+                (dbl ? 1023 : 127) - 20 + $urandom_range(
+                    40
+                ),
+                dbl ? 64'h8_0000_0000_0000 : 64'h40_0000
+            );
+            o.c = pack(dbl, $urandom_range(1), 0, 0);
+          end
           5: begin  // product far below a small or subnormal addend: sticky only
             o.a = pack(dbl, $urandom_range(1), $urandom_range(2), rnd64());
             o.b = pack(dbl, $urandom_range(1), $urandom_range(dbl ? 1023 : 127), rnd64());
@@ -856,6 +912,14 @@ module tb_fpu;
       o.f1_cycle = cycle;
       o.exp = wk_fpu_ref(32'(o.op), o.dbl, o.word, o.uns, o.rm_eff, o.a, o.b, o.c, fl);
       o.exp_flags = fl;
+      if (o.cls inside {C_ADD, C_MUL, C_FMA, C_DIV, C_I2F, C_F2I, C_F2F}) begin
+        longint unsigned r_rne;
+        longint unsigned r_rmm;
+        int unsigned     fl2;
+        r_rne = wk_fpu_ref(32'(o.op), o.dbl, o.word, o.uns, 0, o.a, o.b, o.c, fl2);
+        r_rmm = wk_fpu_ref(32'(o.op), o.dbl, o.word, o.uns, 4, o.a, o.b, o.c, fl2);
+        if (r_rne != r_rmm) ties[o.cls]++;
+      end
       rm_seen[o.rm]++;
       req = to_req(o);
       sb[o.tag] = o;
@@ -952,6 +1016,7 @@ module tb_fpu;
       n = needed(k);
       for (int unsigned f = 0; f < 5; f++) if (n[f] && flag_seen[k][f] == 0) ok = 1'b0;
       if (n[5] && subn_res[k] == 0) ok = 1'b0;
+      if ((k inside {C_ADD, C_MUL, C_FMA, C_I2F, C_F2I, C_F2F}) && ties[k] == 0) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -995,6 +1060,7 @@ module tb_fpu;
     issued_cls = '{default: 0};
     flag_seen = '{default: '{default: 0}};
     subn_res = '{default: 0};
+    ties = '{default: 0};
     rm_seen = '{default: 0};
     wake_v = '{default: 0};
     wake_pdst = '{default: 0};
@@ -1072,14 +1138,14 @@ module tb_fpu;
     for (int unsigned k = 0; k < NCLS; k++) begin
       $display("  %-12s checked %6d  mismatches %0d  %s", cls_name[k], checked[k], bad[k],
                (bad[k] == 0) ? "PASS" : "FAIL");
-      $display("  %-12s flags NV %0d DZ %0d OF %0d UF %0d NX %0d, subnormal results %0d", "",
+      $display("  %-12s flags NV %0d DZ %0d OF %0d UF %0d NX %0d, subnormal %0d, ties %0d", "",
                flag_seen[k][4], flag_seen[k][3], flag_seen[k][2], flag_seen[k][1], flag_seen[k][0],
-               subn_res[k]);
+               subn_res[k], ties[k]);
     end
     $display("  rounding-mode fields: RNE %0d RTZ %0d RDN %0d RUP %0d RMM %0d DYN %0d", rm_seen[0],
              rm_seen[1], rm_seen[2], rm_seen[3], rm_seen[4], rm_seen[7]);
     test_ok = (errors == 0) && all_done() && (killed_ops > 0) && corners_hit();
-    if (!corners_hit()) $display("FAIL: a flag or subnormal result was never produced");
+    if (!corners_hit()) $display("FAIL: a flag, subnormal result or tie was never produced");
     if (!all_done()) $display("FAIL: an op class was checked fewer times than its target");
     if (killed_ops == 0) $display("FAIL: no op was killed");
     if (test_ok) begin
