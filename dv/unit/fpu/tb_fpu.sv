@@ -8,8 +8,10 @@
 // throughput figures, the throughput must be 1 op/cycle), a divide-only run (exact cycle
 // counts, busy handshake), then mixed traffic with corner-biased operands in every rounding
 // mode (static and dynamic through frm), random branch masks, mispredict kills, flushes and
-// a reset under traffic; a killed op must never complete. The test fails on any mismatch, on
-// a missing result, and when an op class was checked fewer times than its target.
+// a reset under traffic; a killed op must never complete. Bus writes, wakeups two cycles
+// ahead and the clock enable are checked every cycle. The test fails on any mismatch, on a
+// missing result, when an op class was checked fewer times than its target, and when a flag,
+// a subnormal result or an exact tie that the class can produce was never produced.
 module tb_fpu;
 
   import wk_cfg_pkg::*;
