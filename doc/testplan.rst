@@ -215,7 +215,7 @@ field and effective mode, operands, expected and got.
 
 Planted faults, each on a copy of the RTL with this testbench (edge-application, seed 51), all
 reported: rounding to nearest with ties away from zero treated as ties to even (mismatches in
-add/sub, mul, FMA, div and every conversion), tininess detected before rounding (mul, FMA,
+add/sub, mul, FMA and every rounding conversion), tininess detected before rounding (mul, FMA,
 fcvt.s.d), no NaN-box check on binary32 inputs (every class reading a binary32 operand), the
 FMA effective-subtraction carry-in without the sticky correction (add/sub, FMA), the last FMA
 stage ignoring a mispredict kill (killed ops completing), the divider ignoring a mispredict
