@@ -291,11 +291,13 @@ Integration
 Verification
 ------------
 
-The FPU unit testbench (``dv/unit``, written from this document by the verification engineer)
-compares every operation against Berkeley SoftFloat (the library inside the Spike package)
-through DPI-C on random and corner operands (zeros, infinities, NaNs of both kinds,
-subnormals, rounding boundaries) in every rounding mode, checking results and flags, and
-measures the FMA latency and throughput; it is not part of this landing.
+The FPU unit testbench (``dv/unit/fpu``, ``make test-fpu`` and ``make test-fpu_sensor``,
+written from this document) compares every operation against Berkeley SoftFloat (the library
+inside the Spike package) through DPI-C on random and corner operands (zeros, infinities, NaNs
+of both kinds, subnormals, rounding boundaries) in every rounding mode, checking results and
+flags, with kills, flushes and a reset under traffic, and measures the FMA latency (6 cycles)
+and throughput (1.000 per cycle) and the divide and square-root cycle counts (19 single, 34
+double); the test plan lists its checks.
 
 Top-level programs, compared with Spike in lockstep (every FP destination value, and
 ``fflags`` after every non-CSR instruction): ``isa_fp_arith`` (FMA family, add, subtract,
