@@ -296,7 +296,6 @@ module wk_axi_mem_agent
       RegScratch: begin
         for (int i = 0; i < 8; i++) if (strb[i]) dev_scratch[8*i+:8] = data[8*i+:8];
       end
-      RegQreq: qreq_cmd_q.push_back(data[0]);
       RegRdErrSkip: rderr_skip = data;
       RegRdErrLine: begin
         rderr_line  = data >> 6;
