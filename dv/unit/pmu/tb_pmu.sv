@@ -1,0 +1,859 @@
+// tb_pmu: unit testbench of the power controller wk_pmu (doc/pmu.rst, doc/testplan.rst).
+// The project's Q-Channel controller agent drives QREQn (its protocol checker bound to it); a
+// model of the core's units drives the idle and busy flags, each unit advancing only on an edge
+// of its own gated clock; the clean engine answers done once while the clean is requested.
+// A reference model of the sequencer written from doc/pmu.rst predicts every output in every
+// cycle and which gated clocks may tick; any difference prints the cycle, the state and the
+// signals and fails. Independent checks: edge counts of the gated clocks in light idle and in
+// the stopped state (zero), QACCEPTn falls only after the core was seen drained, cleaned and
+// quiet, a request with a wake pending is denied, and asynchronous resets in every state
+// return to RUN with QACCEPTn high and QDENY low. Fails if a specified transition, or a reset
+// in some state, was never seen. Plusargs: +seed=N, +cycles=N.
+module tb_pmu
+  import wk_tb_pkg::*;
+;
+
+  localparam int unsigned Period = 10;  // ns; inputs change 1 ns after an edge
+  localparam int unsigned NumClk = 7;  // fe, be, mem, fpu, pf, walk, lsq
+
+  typedef enum int {
+    SRun,
+    SIdle,
+    SStop,
+    SClean,
+    SQuiet,
+    SStopped,
+    SExit,
+    SDenyWait,
+    SDeny,
+    SNum
+  } st_e;
+
+  // DUT ports
+  logic clk;
+  logic rst_n;
+  logic qreq_n;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;
+  logic [3:0] irq_lines;
+  logic [3:0] irq_en;
+  logic wake;
+  logic wfi_idle;
+  logic rob_empty;
+  logic isu_idle;
+  logic exu_idle;
+  logic ifu_idle;
+  logic lsu_busy;
+  logic dc_busy;
+  logic biu_idle;
+  logic fpu_busy;
+  logic pf_busy;
+  logic mmu_busy;
+  logic lsq_busy;
+  logic dclean_req;
+  logic dclean_done;
+  logic dis_stop;
+  logic [NumClk-1:0] gclk;
+
+  wk_pmu u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .test_en_i            (1'b0),
+      .qreq_ni              (qreq_n),
+      .qaccept_no           (qaccept_n),
+      .qdeny_o              (qdeny),
+      .qactive_o            (qactive),
+      .irq_lines_i          (irq_lines),
+      .csr_pmu_irq_en_i     (irq_en),
+      .csr_pmu_wake_i       (wake),
+      .rob_pmu_wfi_idle_i   (wfi_idle),
+      .rob_pmu_empty_i      (rob_empty),
+      .isu_pmu_idle_i       (isu_idle),
+      .exu_pmu_idle_i       (exu_idle),
+      .ifu_pmu_idle_i       (ifu_idle),
+      .lsu_pmu_busy_i       (lsu_busy),
+      .dc_pmu_busy_i        (dc_busy),
+      .biu_pmu_idle_i       (biu_idle),
+      .fpu_pmu_busy_i       (fpu_busy),
+      .pf_pmu_busy_i        (pf_busy),
+      .mmu_pmu_busy_i       (mmu_busy),
+      .lsu_pmu_lsq_busy_i   (lsq_busy),
+      .pmu_lsu_dclean_req_o (dclean_req),
+      .lsu_pmu_dclean_done_i(dclean_done),
+      .pmu_dis_stop_o       (dis_stop),
+      .clk_fe_o             (gclk[0]),
+      .clk_be_o             (gclk[1]),
+      .clk_mem_o            (gclk[2]),
+      .clk_fpu_o            (gclk[3]),
+      .clk_pf_o             (gclk[4]),
+      .clk_walk_o           (gclk[5]),
+      .clk_lsq_o            (gclk[6])
+  );
+
+  wk_qchannel_agent u_qch (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .qreq_no   (qreq_n),
+      .qaccept_ni(qaccept_n),
+      .qdeny_i   (qdeny),
+      .qactive_i (qactive)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Clock and gated-clock edge counters
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #(Period / 2) clk = ~clk;
+  end
+
+  int unsigned edges[NumClk];
+  for (genvar g = 0; g < NumClk; g++) begin : g_cnt
+    initial edges[g] = 0;
+    always @(posedge gclk[g]) edges[g]++;
+  end
+
+  string clk_name[NumClk] = '{"fe", "be", "mem", "fpu", "pf", "walk", "lsq"};
+  string st_name[SNum] = '{
+      "RUN",
+      "IDLE",
+      "STOP",
+      "CLEAN",
+      "QUIET",
+      "STOPPED",
+      "EXIT",
+      "DENY_WAIT",
+      "DENY"
+  };
+
+  // ---------------------------------------------------------------------------------------
+  // Random helpers
+  // ---------------------------------------------------------------------------------------
+  function automatic int unsigned rnd(int unsigned n);  // 0 .. n-1
+    return (n == 0) ? 0 : ($urandom % n);
+  endfunction
+  function automatic bit chance(int unsigned n);  // probability 1/n
+    return rnd(n) == 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Reference model of the sequencer (doc/pmu.rst, Q-Channel and Clock gates)
+  // ---------------------------------------------------------------------------------------
+  st_e  st;  // state in the current cycle
+  st_e  nst;  // state after the next edge
+  st_e  prev_st;  // state of the previous cycle (for the +alt reading only)
+  // +alt=1 (diagnosis only, never in a registered run): the model takes the readings that
+  // differ from the specification's text, listed in doc/testplan.rst, so that other
+  // differences are not hidden behind them.
+  bit   alt;
+  logic sy1;  // QREQn synchronizer, two stages
+  logic sy2;
+
+  function automatic bit m_qaccept_n(st_e s);
+    return !(s == SStopped || s == SExit);
+  endfunction
+  function automatic bit m_qdeny(st_e s);
+    return s == SDenyWait || s == SDeny;
+  endfunction
+  function automatic bit m_dis_stop(st_e s);
+    return s == SStop || s == SClean || s == SQuiet || s == SStopped || s == SDenyWait;
+  endfunction
+  function automatic bit m_clean_req(st_e s);
+    return s == SClean || s == SDenyWait;
+  endfunction
+  function automatic bit m_active(st_e s);
+    return !(s == SIdle || s == SStopped);
+  endfunction
+  function automatic bit m_main_en(st_e s, bit w);
+    return !((s == SIdle && !w) || s == SStopped);
+  endfunction
+
+  // Conditions of doc/pmu.rst computed from the sampled inputs.
+  bit c_idle;
+  bit c_drained;
+  bit c_quiet;
+  bit amb_clean;
+  int unsigned amb_clean_seen;
+  bit [NumClk-1:0] exp_en;
+  bit exp_valid;
+
+  // ---------------------------------------------------------------------------------------
+  // Model of the core's units (each advances on an edge of its gated clock only)
+  // ---------------------------------------------------------------------------------------
+  typedef enum int {
+    PWork,
+    PWfiPend,
+    PWfiHead
+  } prog_e;
+  prog_e prog;
+  // ops in decode, dispatched at the next be edge unless stopped
+  int dec_i;
+  int dec_f;
+  int dec_m;
+  // ops in the ROB, of which completed
+  int rob_cnt;
+  int comp_cnt;
+  // ops in the issue queues by type
+  int isu_i;
+  int isu_f;
+  int isu_m;
+  int exu_cnt;  // integer ops executing
+  int fpu_cnt;  // FP ops in the FPU (FPU registers)
+  int lsq_cnt;  // memory ops in the load/store queues
+  int lsu_pipe;  // memory ops in the LSU pipeline
+  int mshr_cnt;  // ops waiting on a D-cache miss
+  longint unsigned mshr_until;
+  int st_wait;  // completed stores in the LSQ waiting for commit
+  int sb_cnt;  // committed stores not yet written to the D-cache
+  int dirty;  // dirty lines in the D-cache
+  bit walk_req;  // TLB miss waiting for the walker
+  int walk_cnt;
+  bit pf_trig;  // prefetch trigger waiting for the prefetcher
+  int pf_cnt;
+  int imiss;  // I-cache misses outstanding
+  longint unsigned imiss_until;
+  longint unsigned bus_until;  // last AXI transaction outstanding until this cycle
+  bit cl_active;
+  bit cl_given;
+  int cl_cnt;
+  int unsigned swp_cnt;  // cycles left of a directly driven wake source
+  int unsigned irq_hold[4];
+  // the CSR file's interrupt synchronizers (free clock)
+  logic [3:0] irq_s1;
+  logic [3:0] irq_s2;
+
+  // Samples of the DUT outputs at the end of the previous cycle.
+  bit smp_req;
+  bit smp_stop;
+  bit smp_wake;
+  logic smp_qreq;
+  bit smp_sync_req;
+
+  // ---------------------------------------------------------------------------------------
+  // Statistics and checks
+  // ---------------------------------------------------------------------------------------
+  longint unsigned cyc;
+  longint unsigned ncycles;
+  longint unsigned trace_from;
+  longint unsigned trace_to;
+  int unsigned seed;
+  int unsigned errors;
+  int unsigned max_err;  // mismatches printed in full
+  int unsigned trans[SNum][SNum];
+  int unsigned resets_in[SNum];
+  int unsigned visits[SNum];
+  longint unsigned idle_cycles;
+  longint unsigned idle_edges;
+  longint unsigned stopped_cycles;
+  longint unsigned stopped_edges;
+  int unsigned races;
+  int unsigned near_races;
+  int unsigned accepts;
+  int unsigned denies;
+  int unsigned wake_req_denied;
+  int unsigned long_cleans;
+  // Independent Q-Channel check state: what was seen since the synchronized request fell.
+  bit seen_req;
+  bit seen_drained;
+  bit seen_done;
+  bit expect_deny;
+
+  // Reset scheduling
+  bit in_reset;
+  int unsigned rst_left;
+  int unsigned rst_gap;
+  st_e rst_target;
+  int unsigned rst_wait;
+
+  // Request scheduling
+  bit req_pending;
+  bit rel_pending;
+
+  int unsigned kinds[string];  // mismatches by kind
+  task automatic fail(string what);
+    errors++;
+    if (kinds.exists({st_name[st], ": ", what})) kinds[{st_name[st], ": ", what}]++;
+    else kinds[{st_name[st], ": ", what}] = 1;
+    if (errors <= max_err) begin
+      $display("[tb_pmu] MISMATCH cycle %0d state %s: %s", cyc, st_name[st], what);
+      $display("[tb_pmu]   qreq_n=%b sync=%b qaccept_n=%b qdeny=%b qactive=%b dis_stop=%b", qreq_n,
+               sy2, qaccept_n, qdeny, qactive, dis_stop);
+      $display("[tb_pmu]   clean_req=%b done=%b wake=%b irq=%b mie=%b wfi=%b rob_empty=%b",
+               dclean_req, dclean_done, wake, irq_lines, irq_en, wfi_idle, rob_empty);
+      $display("[tb_pmu]   isu=%b exu=%b ifu=%b lsu_b=%b dc_b=%b biu=%b fpu=%b pf=%b mmu=%b lsq=%b",
+               isu_idle, exu_idle, ifu_idle, lsu_busy, dc_busy, biu_idle, fpu_busy, pf_busy,
+               mmu_busy, lsq_busy);
+    end
+  endtask
+
+  task automatic env_reset();
+    prog = PWork;
+    dec_i = 0;
+    dec_f = 0;
+    dec_m = 0;
+    rob_cnt = 0;
+    comp_cnt = 0;
+    isu_i = 0;
+    isu_f = 0;
+    isu_m = 0;
+    exu_cnt = 0;
+    fpu_cnt = 0;
+    lsq_cnt = 0;
+    lsu_pipe = 0;
+    mshr_cnt = 0;
+    mshr_until = 0;
+    sb_cnt = 0;
+    st_wait = 0;
+    dirty = 0;
+    walk_req = 0;
+    walk_cnt = 0;
+    pf_trig = 0;
+    pf_cnt = 0;
+    imiss = 0;
+    imiss_until = 0;
+    bus_until = 0;
+    cl_active = 0;
+    cl_given = 0;
+    cl_cnt = 0;
+    swp_cnt = 0;
+    irq_s1 = '0;
+    irq_s2 = '0;
+    irq_en = 4'(rnd(16));
+    req_pending = 0;
+    rel_pending = 0;
+    seen_req = 0;
+    seen_drained = 0;
+    seen_done = 0;
+    expect_deny = 0;
+  endtask
+
+  // Unit flags from the unit model (driven 1 ns after an edge, stable through the cycle).
+  task automatic drive_flags();
+    bit disp;
+    disp = !dis_stop && prog != PWfiHead;
+    wake = ((irq_s2 & irq_en) != '0) || (swp_cnt != 0);
+    wfi_idle = prog == PWfiHead;
+    rob_empty = rob_cnt == 0 && prog != PWfiHead;
+    isu_idle = (isu_i + isu_f + isu_m) == 0;
+    exu_idle = exu_cnt == 0;
+    ifu_idle = imiss == 0;
+    lsu_busy = lsu_pipe != 0 || sb_cnt != 0 || lsq_cnt != 0;
+    dc_busy = mshr_cnt != 0 || cl_active;
+    biu_idle = imiss == 0 && mshr_cnt == 0 && cyc >= bus_until;
+    // Busy at least a cycle before the work reaches the unit's first register.
+    fpu_busy = fpu_cnt != 0 || isu_f != 0 || (disp && dec_f != 0);
+    pf_busy = pf_trig || pf_cnt != 0;
+    mmu_busy = walk_req || walk_cnt != 0;
+    lsq_busy = lsq_cnt != 0 || sb_cnt != 0 || (disp && dec_m != 0);
+  endtask
+
+  // One edge of the unit model; e[] tells which gated clocks ticked at this edge.
+  task automatic env_step(bit [NumClk-1:0] e);
+    int n;
+    int k;
+    // Free-running side: the CSR synchronizers, bus responses, interrupt lines.
+    irq_s2 = irq_s1;
+    irq_s1 = irq_lines;
+    if (swp_cnt != 0) swp_cnt--;
+    for (int i = 0; i < 4; i++) begin
+      if (irq_hold[i] != 0) begin
+        irq_hold[i]--;
+        if (irq_hold[i] == 0) irq_lines[i] = 1'b0;
+      end else if (chance(3000)) begin
+        irq_lines[i] = 1'b1;
+        irq_hold[i]  = 3 + rnd(60);
+      end
+    end
+    // Back end (clk_be): dispatch, issue, execute, commit, WFI.
+    if (e[1]) begin
+      if (chance(500)) irq_en = 4'(rnd(16));
+      if (!smp_stop && prog != PWfiHead) begin
+        if ((dec_f != 0 && !e[3]) || (dec_m != 0 && !e[6]))
+          fail("work dispatched to a unit on an edge its gate blocked");
+        rob_cnt += dec_i + dec_f + dec_m;
+        isu_i += dec_i;
+        isu_f += dec_f;
+        isu_m += dec_m;
+        lsq_cnt += dec_m;
+        dec_i = 0;
+        dec_f = 0;
+        dec_m = 0;
+      end
+      n = rnd(isu_i + 1);
+      isu_i -= n;
+      exu_cnt += n;
+      n = rnd(isu_f + 1);
+      if (n != 0 && !e[3]) fail("FP op issued on an edge the FPU's gate blocked");
+      isu_f -= n;
+      fpu_cnt += n;
+      n = rnd(isu_m + 1);
+      isu_m -= n;
+      lsu_pipe += n;
+      n = rnd(exu_cnt + 1);
+      exu_cnt -= n;
+      comp_cnt += n;
+      n = rnd(4);
+      if (n > comp_cnt) n = comp_cnt;
+      // Completed stores among the committed ops become committed stores (same LSQ entry);
+      // when every completed op is a store, every committed op is one.
+      k = (st_wait >= comp_cnt) ? n : rnd(n + 1);
+      if (k > st_wait) k = st_wait;
+      if (k > n) k = n;
+      if (k != 0 && !e[6]) fail("store committed on an edge the LSQ's gate blocked");
+      st_wait -= k;
+      sb_cnt += k;
+      rob_cnt -= n;
+      comp_cnt -= n;
+      case (prog)
+        PWork: begin
+          if (chance(300)) prog = PWfiPend;
+          else if (dec_i + dec_f + dec_m == 0 && !chance(4)) begin
+            dec_i = rnd(3);
+            dec_f = chance(4) ? 1 : 0;
+            dec_m = chance(3) ? 1 : 0;
+          end
+        end
+        // Ops before the WFI still dispatch; nothing new is decoded.
+        PWfiPend: if (rob_cnt == 0 && dec_i + dec_f + dec_m == 0) prog = PWfiHead;
+        PWfiHead: if (smp_wake) prog = PWork;
+        default:  prog = PWork;
+      endcase
+    end
+    // Front end (clk_fe): I-cache misses and prefetch triggers while fetching.
+    if (e[0]) begin
+      if (imiss != 0 && cyc >= imiss_until) imiss = 0;
+      else if (imiss == 0 && prog == PWork && !smp_stop && chance(40)) begin
+        imiss = 1;
+        imiss_until = cyc + 4 + rnd(30);
+      end
+      if (prog == PWork && !smp_stop && !pf_trig && chance(60)) pf_trig = 1;
+    end
+    // Prefetcher (clk_pf).
+    if (e[4]) begin
+      if (pf_trig) begin
+        pf_trig = 0;
+        pf_cnt  = 1 + rnd(8);
+      end else if (pf_cnt != 0) pf_cnt--;
+    end
+    // FPU (clk_fpu).
+    if (e[3] && fpu_cnt != 0 && chance(3)) begin
+      fpu_cnt--;
+      comp_cnt++;
+    end
+    // LSU pipeline and D-cache (clk_mem), queues (clk_lsq).
+    if (e[2]) begin
+      if (lsu_pipe != 0 && chance(2)) begin
+        if (!e[6]) fail("memory op left the LSQ on an edge its gate blocked");
+        lsu_pipe--;
+        // A load leaves the LSQ when it completes, a store when it is written to the cache.
+        if (chance(3)) begin
+          st_wait++;
+          comp_cnt++;
+        end else begin
+          lsq_cnt--;
+          if (chance(4)) begin
+            mshr_cnt++;
+            mshr_until = cyc + 5 + rnd(40);
+          end else comp_cnt++;
+        end
+        if (chance(8)) walk_req = 1;
+      end
+      if (mshr_cnt != 0 && cyc >= mshr_until) begin
+        comp_cnt += mshr_cnt;
+        mshr_cnt = 0;
+      end
+      if (sb_cnt != 0 && chance(2)) begin
+        if (!e[6]) fail("store drained on an edge the LSQ's gate blocked");
+        sb_cnt--;
+        lsq_cnt--;
+        if (chance(2)) dirty++;
+      end
+      // Clean engine: one answer per request.
+      dclean_done = 1'b0;
+      if (cl_active) begin
+        if (cl_cnt == 0 && sb_cnt == 0) begin
+          cl_active   = 0;
+          cl_given    = 1;
+          dclean_done = 1'b1;
+          dirty       = 0;
+        end else begin
+          if (cl_cnt != 0) cl_cnt--;
+          if (chance(4)) bus_until = cyc + 1 + rnd(30);
+        end
+      end else if (cl_given) begin
+        if (!smp_req) cl_given = 0;
+      end else if (smp_req) begin
+        cl_active = 1;
+        cl_cnt = chance(6) ? 100 + rnd(500) : dirty * (1 + rnd(3)) + rnd(4);
+        if (cl_cnt >= 100) long_cleans++;
+      end
+    end
+    // Walkers (clk_walk).
+    if (e[5]) begin
+      if (walk_req) begin
+        walk_req = 0;
+        walk_cnt = 2 + rnd(20);
+      end else if (walk_cnt != 0) walk_cnt--;
+    end
+    drive_flags();
+  endtask
+
+  // Next state of the sequencer from the inputs of this cycle (doc/pmu.rst, sequencer table).
+  function automatic st_e next_state(st_e s, bit req, bit w, bit idle, bit drn, bit qt, bit done);
+    case (s)
+      SRun: return req ? (w ? SDeny : SStop) : (idle ? SIdle : SRun);
+      SIdle: return w ? SRun : (req ? SStop : SIdle);
+      SStop: return w ? SDeny : (drn ? SClean : SStop);
+      SClean: return done ? SQuiet : (w ? SDenyWait : SClean);
+      SQuiet: return w ? SDeny : (qt ? SStopped : SQuiet);
+      SStopped: return req ? SStopped : SExit;
+      SExit: return SRun;
+      SDenyWait: return done ? SDeny : SDenyWait;
+      SDeny: return req ? SDeny : SRun;
+      default: return SRun;
+    endcase
+  endfunction
+
+  // End of a cycle (1 ns before the edge): compare every output with the model, compute the
+  // expected gate enables and the next state.
+  task automatic pre_edge();
+    bit req;
+    if (!rst_n) begin
+      if (qaccept_n !== 1'b1 || qdeny !== 1'b0) fail("reset: QACCEPTn not high or QDENY not low");
+      exp_valid = 0;
+      return;
+    end
+    visits[st]++;
+    if (cyc >= trace_from && cyc <= trace_to) begin
+      $display("[tb_pmu] trace cycle %0d model %s", cyc, st_name[st]);
+      $display("[tb_pmu]   qreq_n=%b sync=%b qaccept_n=%b qdeny=%b qactive=%b dis_stop=%b", qreq_n,
+               sy2, qaccept_n, qdeny, qactive, dis_stop);
+      $display("[tb_pmu]   clean_req=%b done=%b wake=%b irq=%b mie=%b wfi=%b rob_empty=%b",
+               dclean_req, dclean_done, wake, irq_lines, irq_en, wfi_idle, rob_empty);
+      $display("[tb_pmu]   isu=%b exu=%b ifu=%b lsu_b=%b dc_b=%b biu=%b fpu=%b pf=%b mmu=%b lsq=%b",
+               isu_idle, exu_idle, ifu_idle, lsu_busy, dc_busy, biu_idle, fpu_busy, pf_busy,
+               mmu_busy, lsq_busy);
+    end
+    if (qaccept_n !== m_qaccept_n(st)) fail($sformatf("QACCEPTn expected %b", m_qaccept_n(st)));
+    if (qdeny !== m_qdeny(st)) fail($sformatf("QDENY expected %b", m_qdeny(st)));
+    // EXIT: "dispatch resumes: RUN" does not say whether dispatch is already released in EXIT.
+    if (st != SExit && dis_stop !== m_dis_stop(st))
+      fail($sformatf("dispatch stop expected %b", m_dis_stop(st)));
+    if (dclean_req !== m_clean_req(st))
+      fail($sformatf("clean request expected %b", m_clean_req(st)));
+    if (qactive !== (m_active(alt ? prev_st : st) || ((irq_lines & irq_en) != '0)))
+      fail("QACTIVE differs from active | (irq lines & mie)");
+    c_idle = wfi_idle && !wake && isu_idle && exu_idle && !lsu_busy && !dc_busy && ifu_idle &&
+        biu_idle && !fpu_busy && !pf_busy && !mmu_busy;
+    c_drained = (rob_empty || wfi_idle) && isu_idle && exu_idle && (alt || !lsu_busy);
+    c_quiet = ifu_idle && !dc_busy && biu_idle && !fpu_busy && !pf_busy && !mmu_busy &&
+        (!alt || !lsu_busy);
+    exp_en[0] = m_main_en(st, wake || (alt && !sy2));
+    exp_en[1] = exp_en[0];
+    exp_en[2] = exp_en[0];
+    exp_en[3] = exp_en[0] && fpu_busy;
+    exp_en[4] = exp_en[0] && pf_busy;
+    exp_en[5] = exp_en[0] && mmu_busy;
+    exp_en[6] = exp_en[0] && lsq_busy;
+    exp_valid = 1;
+    req = !sy2;
+    nst = next_state(st, req, wake, c_idle, c_drained, c_quiet, dclean_done);
+    // CLEAN with done and a wake in the same cycle: the table gives QUIET for done and
+    // DENY_WAIT for a wake, whose clean has then completed; QUIET (which denies on the wake at
+    // the next edge) and DENY are both accepted, told apart by QDENY after the edge.
+    amb_clean = st == SClean && dclean_done && wake;
+    if (amb_clean) amb_clean_seen++;
+    // Independent Q-Channel checks, from the inputs only.
+    if (req && !seen_req) begin
+      seen_req = 1;
+      seen_drained = 0;
+      seen_done = 0;
+      expect_deny = wake && (st == SRun);
+      if (st == SRun && wake && !smp_wake) races++;
+    end
+    if (!req) begin
+      seen_req = 0;
+      expect_deny = 0;
+    end
+    if (seen_req && c_drained) seen_drained = 1;
+    if (seen_req && seen_drained && dclean_req && dclean_done) seen_done = 1;
+    smp_sync_req = req;
+    if (st == SIdle && !wake && !(alt && req)) idle_cycles++;
+    if (st == SStopped) stopped_cycles++;
+    smp_req  = dclean_req;
+    smp_qreq = qreq_n;
+    smp_stop = dis_stop;
+    smp_wake = wake;
+  endtask
+
+  // Just after an edge: check which gated clocks ticked, advance the model and the units.
+  int unsigned last_edges[NumClk];
+  task automatic post_edge();
+    bit [NumClk-1:0] e;
+    for (int g = 0; g < NumClk; g++) begin
+      e[g] = edges[g] != last_edges[g];
+      if (edges[g] - last_edges[g] > 1) fail($sformatf("clk_%s: two edges", clk_name[g]));
+      last_edges[g] = edges[g];
+    end
+    if (exp_valid && rst_n) begin
+      for (int g = 0; g < NumClk; g++)
+      if (e[g] != exp_en[g])
+        fail($sformatf("clk_%s edge %0b, enable rule gives %0b", clk_name[g], e[g], exp_en[g]));
+      if (st == SIdle && !smp_wake && !(alt && smp_sync_req) && e != '0) idle_edges++;
+      if (st == SStopped && e != '0) stopped_edges++;
+      if (amb_clean && qdeny === 1'b1) nst = SDeny;
+      if (nst != st) trans[st][nst]++;
+      // QACCEPTn falls only after the core was seen drained, cleaned and quiet.
+      if (m_qaccept_n(st) && !m_qaccept_n(nst)) begin
+        if (!(seen_drained && seen_done && c_quiet && !smp_wake))
+          fail("model accepts without drained, cleaned and quiet");
+      end
+      if (qaccept_n === 1'b0 && m_qaccept_n(st)) begin
+        accepts++;
+        if (!(seen_drained && seen_done && c_quiet))
+          fail("QACCEPTn fell before the core was quiet");
+        if (expect_deny) fail("request with a pending wake was accepted");
+      end
+      if (qdeny === 1'b1 && !m_qdeny(st)) begin
+        denies++;
+        if (expect_deny) wake_req_denied++;
+      end
+      prev_st = st;
+      st = nst;
+    end
+    if (!rst_n) begin
+      st = SRun;
+      prev_st = SRun;
+    end
+    // The QREQn synchronizer of the model (reset to high).
+    if (!rst_n) begin
+      sy1 = 1'b1;
+      sy2 = 1'b1;
+    end else begin
+      sy2 = sy1;
+      sy1 = smp_qreq;
+    end
+    if (in_reset) begin
+      irq_s2 = irq_s1;
+      irq_s1 = irq_lines;
+      drive_flags();
+    end else env_step(e);
+  endtask
+
+  // Q-Channel requests and releases at random times through the agent's command queue;
+  // sometimes a wake is aimed at the cycle the synchronized request reaches the sequencer.
+  time t_edge;  // time of the last edge
+  int unsigned race_at;
+  logic qreq_prev;
+  task automatic sched_requests();
+    wk_qreq_cmd_t c;
+    if (!rst_n) return;
+    if (qreq_prev && !qreq_n) begin
+      req_pending = 0;
+      case (rnd(
+          8
+      ))
+        0, 1, 2: race_at = 3;  // wake rises in the cycle the request reaches the sequencer
+        3: race_at = 2 + rnd(3);  // one cycle before or after
+        default: race_at = 0;
+      endcase
+    end
+    qreq_prev = qreq_n;
+    if (race_at != 0) begin
+      race_at--;
+      if (race_at == 0) begin
+        swp_cnt = 2 + rnd(20);
+        near_races++;
+      end
+    end
+    if (qreq_n && qaccept_n && !qdeny && !req_pending && !rel_pending) begin
+      c.want  = 1;
+      c.delay = chance(3) ? rnd(8) : rnd(400);
+      qreq_cmd_q.push_back(c);
+      req_pending = 1;
+    end
+    if (!qaccept_n && !qreq_n && !rel_pending) begin
+      c.want  = 0;
+      c.delay = chance(4) ? 0 : rnd(300);
+      qreq_cmd_q.push_back(c);
+      rel_pending = 1;
+    end
+    if (qreq_n && qaccept_n) rel_pending = 0;
+    // Wakes aimed at the waiting states.
+    if (swp_cnt == 0 && (st == SStop || st == SClean || st == SQuiet) && chance(60))
+      swp_cnt = 1 + rnd(30);
+  endtask
+
+  // Resets at random times, aimed at each state in turn (the least-reset state first).
+  task automatic sched_reset();
+    if (in_reset) begin
+      if (rst_left != 0) rst_left--;
+      else begin
+        #3 rst_n = 1'b1;
+        in_reset = 0;
+        env_reset();
+        irq_s1 = irq_lines;
+        irq_s2 = irq_lines;
+        drive_flags();
+        qreq_prev = 1'b1;
+        rst_gap   = 3000 + rnd(6000);
+      end
+      return;
+    end
+    if (rst_gap != 0) begin
+      rst_gap--;
+      if (rst_gap == 0) begin
+        rst_target = SRun;
+        for (int s = 0; s < SNum; s++)
+        if (resets_in[s] < resets_in[rst_target]) rst_target = st_e'(s);
+        rst_wait = 0;
+      end
+      return;
+    end
+    rst_wait++;
+    if (st == rst_target || rst_wait > 40000) begin
+      resets_in[st]++;
+      in_reset = 1;
+      rst_left = 1 + rnd(3);
+      #(1 + rnd(6)) rst_n = 1'b0;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", ncycles)) ncycles = 400000;
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
+    if (!$value$plusargs("max_err=%d", max_err)) max_err = 10;
+    if (!$value$plusargs("alt=%d", alt)) alt = 0;
+    void'($urandom(seed));
+    $display("[tb_pmu] seed %0d, %0d cycles", seed, ncycles);
+    errors = 0;
+    cyc = 0;
+    foreach (trans[i, j]) trans[i][j] = 0;
+    foreach (resets_in[i]) resets_in[i] = 0;
+    foreach (visits[i]) visits[i] = 0;
+    foreach (last_edges[i]) last_edges[i] = 0;
+    foreach (irq_hold[i]) irq_hold[i] = 0;
+    idle_cycles = 0;
+    idle_edges = 0;
+    stopped_cycles = 0;
+    stopped_edges = 0;
+    races = 0;
+    near_races = 0;
+    accepts = 0;
+    denies = 0;
+    wake_req_denied = 0;
+    long_cleans = 0;
+    amb_clean_seen = 0;
+    amb_clean = 0;
+    race_at = 0;
+    qreq_prev = 1'b1;
+    irq_lines = '0;
+    dclean_done = 1'b0;
+    st = SRun;
+    nst = SRun;
+    prev_st = SRun;
+    sy1 = 1'b1;
+    sy2 = 1'b1;
+    exp_valid = 0;
+    smp_req = 0;
+    smp_stop = 0;
+    smp_wake = 0;
+    smp_qreq = 1'b1;
+    env_reset();
+    drive_flags();
+    in_reset = 1;
+    rst_left = 2;
+    rst_gap = 0;
+    rst_n = 1'b0;
+    #1;
+    forever begin
+      @(posedge clk);
+      t_edge = $time;
+      #1;
+      cyc++;
+      core_cycle = cyc;
+      post_edge();
+      sched_requests();
+      drive_flags();
+      sched_reset();
+      // 1 ns before the next edge (a reset may have taken up to 7 ns of the cycle).
+      #(t_edge + Period - 1 - $time);
+      pre_edge();
+      if (cyc >= ncycles) break;
+    end
+    report();
+    $finish;
+  end
+
+  task automatic report();
+    bit missing;
+    int unsigned nreq;
+    $display("[tb_pmu] transition counts (from -> to):");
+    for (int i = 0; i < SNum; i++)
+      for (int j = 0; j < SNum; j++)
+        if (trans[i][j] != 0)
+          $display("[tb_pmu]   %-9s -> %-9s %8d", st_name[i], st_name[j], trans[i][j]);
+    missing = 0;
+    nreq = 0;
+    for (int i = 0; i < SNum; i++)
+      for (int j = 0; j < SNum; j++)
+        if (next_state_allowed(st_e'(i), st_e'(j))) begin
+          nreq++;
+          if (trans[i][j] == 0) begin
+            $display("[tb_pmu] FAIL: transition %s -> %s never seen", st_name[i], st_name[j]);
+            missing = 1;
+          end
+        end
+    $display("[tb_pmu] cycles per state:");
+    for (int i = 0; i < SNum; i++) $display("[tb_pmu]   %-9s %9d", st_name[i], visits[i]);
+    $display("[tb_pmu] resets applied in each state:");
+    for (int i = 0; i < SNum; i++) begin
+      $display("[tb_pmu]   %-9s %6d", st_name[i], resets_in[i]);
+      if (resets_in[i] == 0) begin
+        $display("[tb_pmu] FAIL: no reset in state %s", st_name[i]);
+        missing = 1;
+      end
+    end
+    $display("[tb_pmu] light-idle cycles without wake %0d, gated-clock edges in them %0d",
+             idle_cycles, idle_edges);
+    $display("[tb_pmu] stopped cycles %0d, gated-clock edges in them %0d", stopped_cycles,
+             stopped_edges);
+    $display("[tb_pmu] accepts %0d, denials %0d (of which request with a wake pending %0d)",
+             accepts, denies, wake_req_denied);
+    $display("[tb_pmu] request and wake in the same cycle %0d, aimed wakes %0d, long cleans %0d",
+             races, near_races, long_cleans);
+    $display("[tb_pmu] clean done and wake in the same cycle %0d", amb_clean_seen);
+    $display("[tb_pmu] agent: %0d accepts, %0d denials", q_accepts, q_denies);
+    if (idle_edges != 0 || stopped_edges != 0) begin
+      $display("[tb_pmu] FAIL: gated clock ticked in light idle or the stopped state");
+      errors++;
+    end
+    if (races == 0 || accepts == 0 || denies == 0 || idle_cycles == 0) begin
+      $display("[tb_pmu] FAIL: a scenario was never produced");
+      missing = 1;
+    end
+    foreach (kinds[k]) $display("[tb_pmu] mismatches in %s: %0d", k, kinds[k]);
+    if (errors != 0 || missing) $fatal(1, "[tb_pmu] FAIL: %0d mismatches", errors);
+    $display("[tb_pmu] PASS: %0d specified transitions seen, no mismatch", nreq);
+  endtask
+
+  // The transitions of the sequencer table of doc/pmu.rst.
+  function automatic bit next_state_allowed(st_e a, st_e b);
+    case (a)
+      SRun: return b == SStop || b == SDeny || b == SIdle;
+      SIdle: return b == SRun || b == SStop;
+      SStop: return b == SClean || b == SDeny;
+      SClean: return b == SQuiet || b == SDenyWait;
+      SQuiet: return b == SStopped || b == SDeny;
+      SStopped: return b == SExit;
+      SExit: return b == SRun;
+      SDenyWait: return b == SDeny;
+      SDeny: return b == SRun;
+      default: return 0;
+    endcase
+  endfunction
+
+endmodule
