@@ -272,14 +272,78 @@ satp write or sfence.vma during a walk           not yet written (MMU programs c
 forwarded store that later faults                ``axi_err`` (store to an error window with a
                                                  younger load of the same address),
                                                  ``lsu_fwd_fault`` (four forms, eight lines)
-Q-Channel request in the cycle of a wake         not yet written (Q-Channel agent and checker
-interrupt with a write-back on AXI               are in place; needs the power controller)
+Q-Channel request in the cycle of a wake         unit level: ``test-pmu``/``test-pmu_sensor``
+interrupt with a write-back on AXI               aim a wake at the cycle the synchronized
+                                                 request reaches the sequencer, with the bus
+                                                 interface busy; top-level program not yet
+                                                 written
 fence.i racing stale prefetched BTB entries      ``bpu_fencei_pf`` (top level, 13 race
                                                  distances), ``fencei_smc``, and the
                                                  "fence racing" phase of ``test-btbpf``
                                                  (fence.i with the request queued, in E2, in
                                                  R1 and R2)
 ================================================ =============================================
+
+Power-controller unit test
+--------------------------
+
+``test-pmu`` (edge-application package, seed 11) and ``test-pmu_sensor`` (sensor-gateway
+package, seed 29; ``wk_pmu`` has no configuration-dependent parameter), 2,000,000 cycles each
+(``dv/unit/pmu``). ``wk_pmu`` alone, with its bound checker (``dv/assertions/pmu``, the
+``wk_pmu`` part), driven by the project's Q-Channel controller agent with its protocol checker
+bound to it; the testbench queues requests and releases at random delays (0 to 400 cycles,
+holds 0 to 300 cycles) through the agent's command queue.
+
+* Units: a model of the core's units drives every input, each part advancing only on an edge
+  of its own gated clock (``clk_be``: dispatch, issue queues, execution, ROB commit, WFI;
+  ``clk_fe``: I-cache misses, prefetch triggers; ``clk_mem``: LSU pipeline, D-cache misses,
+  store drain, the clean engine; ``clk_fpu``, ``clk_pf``, ``clk_walk``, ``clk_lsq``: their
+  units). Work drains for random cycles after dispatch stops; a busy flag rises a cycle
+  before its work (an FP or memory op being dispatched, a prefetch trigger, a TLB miss) and
+  handing work to a unit on an edge its gate blocked fails. The clean takes 0 to 600 cycles
+  (one in six longer than 100), answers done once while requested, and leaves write-backs
+  on AXI (bus interface busy) for up to 30 cycles after done. Interrupt lines rise at random
+  and pass a two-flop synchronizer into the wake; further wakes are aimed at STOP, CLEAN and
+  QUIET and at the request: in three of eight requests the wake rises in the cycle the
+  synchronized request reaches the sequencer, in one of eight a cycle before or after.
+* Reference model (``doc/pmu.rst``): the two-flop QREQn synchronizer, the nine states and the
+  transitions of the sequencer table (a request takes precedence over entering light idle in
+  RUN; a wake takes precedence over a request in IDLE and over the drain and quiet conditions
+  in STOP and QUIET). Every cycle it checks QACCEPTn (low in STOPPED and EXIT), QDENY (high
+  in DENY_WAIT and DENY), dispatch stop (STOP, CLEAN, QUIET, STOPPED, DENY_WAIT; EXIT is not
+  checked: "dispatch resumes: RUN" does not say whether in EXIT), the clean request (CLEAN
+  and DENY_WAIT), QACTIVE (flop low in IDLE and STOPPED, ORed with the raw lines and their
+  mie bits), and at every edge whether each of the seven gated clocks ticked against its
+  enable rule (main: not IDLE without a wake and not STOPPED; fine-grained: main and busy).
+  CLEAN with done and a wake in the same cycle may go to QUIET or DENY (the table gives
+  both); the model follows QDENY.
+* Independent checks: edges of the gated clocks in light idle without a wake and in STOPPED
+  are counted (must be zero); QACCEPTn falls only after the inputs showed the core drained,
+  the clean done and the quiet condition since the synchronized request; a request that
+  reaches RUN with a wake pending must be denied; a reset at a random time within the cycle,
+  aimed at each state in turn, must give QACCEPTn high and QDENY low during reset and RUN
+  after it (the agent resets with the device).
+* The test prints the transition counts, the cycles and resets per state, the edge counts in
+  light idle and STOPPED, the accepts, denials and races, and the mismatches by kind; it fails
+  on any mismatch, on a transition of the table never seen, on a state never reset, or if no
+  race, accept, denial or light idle occurred.
+
+Result on this branch: both FAIL. The RTL differs from ``doc/pmu.rst`` in three ways (seed 11,
+first cycles): QACTIVE's flop follows the state one cycle late (high in the first cycle of
+IDLE and of STOPPED, low in the first cycle after them: cycles 234 and 243); in IDLE the
+synchronized request opens the main gates in that same cycle (the table gives IDLE -> STOP
+"ungated", the gating table keeps ``main_en`` low in light idle except for a wake: cycle 668);
+STOP goes to CLEAN with ``lsu_pmu_busy`` high (committed stores in the LSU), where the table
+waits for the LSU to be idle (cycle 2180), and QUIET waits for ``lsu_pmu_busy`` low, which its
+row does not list. After the STOP difference the model and the RTL part until the next reset,
+so most later mismatches follow from it. With ``+alt=1`` (diagnosis only, not a registered
+run) the model takes these three readings instead; seeds 1 to 5, 11 and 29 then pass with
+every transition of the table seen (seed 11, 2,000,000 cycles: RUN -> DENY 5411, IDLE -> STOP
+1892, CLEAN -> DENY_WAIT 1375, QUIET -> DENY 330, STOPPED -> EXIT 1884, 34 resets in each
+state but DENY 33, 2145 same-cycle races, no gated edge in 531180 light-idle and 193386
+stopped cycles). Two faults planted in a copy of ``wk_pmu`` (the bus-interface term dropped
+from the quiet condition; the FPU gate without its busy term) are caught in the first
+thousands of cycles.
 
 Cover points
 ------------

@@ -8,7 +8,9 @@
 // the stopped state (zero), QACCEPTn falls only after the core was seen drained, cleaned and
 // quiet, a request with a wake pending is denied, and asynchronous resets in every state
 // return to RUN with QACCEPTn high and QDENY low. Fails if a specified transition, or a reset
-// in some state, was never seen. Plusargs: +seed=N, +cycles=N.
+// in some state, was never seen. Plusargs: +seed=N, +cycles=N, +max_err=N (mismatches printed
+// in full), +trace_from=N +trace_to=N (every cycle's state and signals), +alt=1 (diagnosis
+// only: the readings of doc/testplan.rst that differ from the specification's text).
 module tb_pmu
   import wk_tb_pkg::*;
 ;

@@ -13,8 +13,8 @@ pmu_tb_sources = rtl/pkg/wk_cfg_pkg_$(1).sv rtl/pkg/wk_pkg.sv rtl/common/wk_cloc
                  dv/unit/pmu/tb_pmu.sv
 
 test-pmu:
-	@$(call verilator_test,pmu,tb_pmu,$(call pmu_tb_sources,edge),+seed=11 +cycles=600000)
+	@$(call verilator_test,pmu,tb_pmu,$(call pmu_tb_sources,edge),+seed=11 +cycles=2000000)
 
 test-pmu_sensor:
 	@$(call verilator_test,pmu_sensor,tb_pmu,$(call pmu_tb_sources,sensor),+seed=29 \
-	  +cycles=600000)
+	  +cycles=2000000)
