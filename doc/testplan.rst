@@ -326,24 +326,29 @@ holds 0 to 300 cycles) through the agent's command queue.
 * The test prints the transition counts, the cycles and resets per state, the edge counts in
   light idle and STOPPED, the accepts, denials and races, and the mismatches by kind; it fails
   on any mismatch, on a transition of the table never seen, on a state never reset, or if no
-  race, accept, denial or light idle occurred.
+  race with the bus interface busy, accept, denial or light idle occurred.
 
 Result on this branch: both FAIL. The RTL differs from ``doc/pmu.rst`` in three ways (seed 11,
-first cycles): QACTIVE's flop follows the state one cycle late (high in the first cycle of
-IDLE and of STOPPED, low in the first cycle after them: cycles 234 and 243); in IDLE the
-synchronized request opens the main gates in that same cycle (the table gives IDLE -> STOP
-"ungated", the gating table keeps ``main_en`` low in light idle except for a wake: cycle 668);
-STOP goes to CLEAN with ``lsu_pmu_busy`` high (committed stores in the LSU), where the table
-waits for the LSU to be idle (cycle 2180), and QUIET waits for ``lsu_pmu_busy`` low, which its
-row does not list. After the STOP difference the model and the RTL part until the next reset,
-so most later mismatches follow from it. With ``+alt=1`` (diagnosis only, not a registered
-run) the model takes these three readings instead; seeds 1 to 5, 11 and 29 then pass with
-every transition of the table seen (seed 11, 2,000,000 cycles: RUN -> DENY 5411, IDLE -> STOP
-1892, CLEAN -> DENY_WAIT 1375, QUIET -> DENY 330, STOPPED -> EXIT 1884, 34 resets in each
-state but DENY 33, 2145 same-cycle races, no gated edge in 531180 light-idle and 193386
-stopped cycles). Two faults planted in a copy of ``wk_pmu`` (the bus-interface term dropped
-from the quiet condition; the FPU gate without its busy term) are caught in the first
-thousands of cycles.
+first cycles):
+
+* QACTIVE's flop follows the state one cycle late: high in the first cycle of IDLE and of
+  STOPPED, low in the first cycle after them (cycles 234, 243, 754, 958).
+* In IDLE the synchronized request opens the main gates in that same cycle; the sequencer
+  table gives IDLE -> STOP "ungated" and the gating table keeps ``main_en`` low in light idle
+  except for a wake (cycle 2288).
+* STOP goes to CLEAN with ``lsu_pmu_busy`` high (committed stores in the LSU) where the table
+  waits for the LSU to be idle (cycle 4589), and QUIET waits for ``lsu_pmu_busy`` low, which
+  its row does not list. After this difference the model and the RTL part until the next
+  reset, so most later mismatches follow from it.
+
+With ``+alt=1`` (diagnosis only, not a registered run) the model takes these three readings
+instead; seeds 1 to 5, 11 and 29 then pass with every transition of the table seen (seed 11,
+2,000,000 cycles: RUN -> DENY 5378, IDLE -> STOP 1931, CLEAN -> DENY_WAIT 1444, QUIET -> DENY
+325, STOPPED -> EXIT 1886, 34 resets in each state but DENY 33, 2257 same-cycle races of which
+2105 with the bus interface busy, no gated edge in 520588 light-idle and 193144 stopped
+cycles). Two faults planted in a copy of ``wk_pmu`` (the bus-interface term dropped from the
+quiet condition; the FPU gate without its busy term) fail the ``+alt=1`` run within the first
+3000 cycles (seed 11).
 
 Cover points
 ------------

@@ -255,6 +255,7 @@ module tb_pmu
   int unsigned denies;
   int unsigned wake_req_denied;
   int unsigned long_cleans;
+  int unsigned races_bus;  // races with a transaction outstanding on AXI
   // Independent Q-Channel check state: what was seen since the synchronized request fell.
   bit seen_req;
   bit seen_drained;
@@ -572,7 +573,10 @@ module tb_pmu
       seen_drained = 0;
       seen_done = 0;
       expect_deny = wake && (st == SRun);
-      if (st == SRun && wake && !smp_wake) races++;
+      if (st == SRun && wake && !smp_wake) begin
+        races++;
+        if (!biu_idle) races_bus++;
+      end
     end
     if (!req) begin
       seen_req = 0;
@@ -666,6 +670,8 @@ module tb_pmu
       race_at--;
       if (race_at == 0) begin
         swp_cnt = 2 + rnd(20);
+        // Usually with a write-back still on AXI (bus interface busy).
+        if (!chance(4) && bus_until < cyc + 40) bus_until = cyc + 5 + rnd(35);
         near_races++;
       end
     end
@@ -748,6 +754,7 @@ module tb_pmu
     denies = 0;
     wake_req_denied = 0;
     long_cleans = 0;
+    races_bus = 0;
     amb_clean_seen = 0;
     amb_clean = 0;
     race_at = 0;
@@ -827,13 +834,14 @@ module tb_pmu
              accepts, denies, wake_req_denied);
     $display("[tb_pmu] request and wake in the same cycle %0d, aimed wakes %0d, long cleans %0d",
              races, near_races, long_cleans);
+    $display("[tb_pmu] races with the bus interface busy %0d", races_bus);
     $display("[tb_pmu] clean done and wake in the same cycle %0d", amb_clean_seen);
     $display("[tb_pmu] agent: %0d accepts, %0d denials", q_accepts, q_denies);
     if (idle_edges != 0 || stopped_edges != 0) begin
       $display("[tb_pmu] FAIL: gated clock ticked in light idle or the stopped state");
       errors++;
     end
-    if (races == 0 || accepts == 0 || denies == 0 || idle_cycles == 0) begin
+    if (races_bus == 0 || accepts == 0 || denies == 0 || idle_cycles == 0) begin
       $display("[tb_pmu] FAIL: a scenario was never produced");
       missing = 1;
     end
