@@ -10,7 +10,7 @@ pmu_tb_sources = rtl/pkg/wk_cfg_pkg_$(1).sv rtl/pkg/wk_pkg.sv rtl/common/wk_cloc
                  dv/assertions/pmu/wk_pmu_sva.sv dv/unit/pmu/tb_pmu_bind.sv \
                  dv/agents/wk_tb_pkg.sv -Idv/agents dv/agents/wk_qchannel_agent.sv \
                  dv/agents/wk_qchannel_sva.sv dv/agents/wk_qchannel_bind.sv \
-                 dv/unit/pmu/tb_pmu.sv
+                 -Idv/unit/pmu dv/unit/pmu/tb_pmu.sv
 
 test-pmu:
 	@$(call verilator_test,pmu,tb_pmu,$(call pmu_tb_sources,edge),+seed=11 +cycles=2000000)
