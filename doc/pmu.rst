@@ -78,7 +78,10 @@ idle ``main_en`` is low: every gated clock stops and every enable is low.
 
 Wake: ``csr_pmu_wake`` is computed from the interrupt synchronizer flops (free clock) and
 the static ``mie``/software-pending flops, so it changes in light idle. It opens ``main_en``
-combinationally and clears the idle state at the next edge. Wake latency from the port, in
+combinationally and clears the idle state at the next edge. A quiesce request (the
+synchronized ``QREQn`` low) in light idle also opens ``main_en`` in its cycle: the edge that
+moves the sequencer to STOP already runs the units, which the clean needs. Light idle ends
+with that cycle; every enable is low in every earlier cycle of it. Wake latency from the port, in
 core cycles: 2 for the synchronizer, then the gated clocks run from the next edge; the CSR
 file registers the wake (1), the ROB commits the WFI and the interrupt is taken at the head
 (2), the flush redirects the prediction unit (1), P1 predicts the trap vector's block into
@@ -104,13 +107,15 @@ state        action, and the next state
 RUN          normal operation; ``QREQn`` low: DENY if a wake is pending, else STOP
 IDLE         light idle (gated); a wake returns to RUN, ``QREQn`` low goes to STOP (ungated)
 STOP         dispatch holds (``pmu_dis_stop``); wait until the ROB is empty or holds only a
-             waiting WFI, the issue queues, execution units and LSU are idle; then CLEAN.
-             A wake denies (DENY).
+             waiting WFI and the issue queues and execution units are idle (the LSU then holds
+             no uncommitted op; its committed stores drain in CLEAN); then CLEAN. A wake
+             denies (DENY).
 CLEAN        ``pmu_lsu_dclean_req`` high: the LSU drains the SQ and the D-cache clean engine
              writes back every dirty line; on ``lsu_pmu_dclean_done`` go to QUIET. A wake
              goes to DENY_WAIT (the clean is not aborted).
-QUIET        wait until the fetch unit, D-cache, bus interface, FPU, prefetcher and walkers
-             are idle (every write-back, including one already on AXI, has its response);
+QUIET        wait until the LSU, fetch unit, D-cache, bus interface, FPU, prefetcher and
+             walkers are idle (every write-back, including one already on AXI, has its
+             response);
              then gate every clock and drive ``QACCEPTn`` low: STOPPED. A wake denies.
 STOPPED      every gated clock off, ``QACCEPTn`` low. ``QREQn`` high: EXIT.
 EXIT         clocks on; ``QACCEPTn`` high at the next edge; dispatch resumes: RUN.
@@ -128,8 +133,9 @@ was stopped. A reset in any state returns to RUN with ``QACCEPTn`` high and ``QD
 Q-Channel controller sees Q_RUN after a device reset, as the LPI specification allows while
 the controller also resets, or Q_REQUEST, which it then resolves).
 
-``QACTIVE`` is ``active_q | (irq lines & mie)``: ``active_q`` is a flop, low in light idle and
-in STOPPED, high otherwise; the second term is a combinational AND of the raw (unsynchronized)
+``QACTIVE`` is ``active_q | (irq lines & mie)``: ``active_q`` is a flop registered from the
+sequencer's next state, so it is low exactly in the cycles of light idle and of STOPPED and
+high otherwise; the second term is a combinational AND of the raw (unsynchronized)
 interrupt lines with their ``mie`` bits (MEIE, SEIE, MTIE, MSIE), so ``QACTIVE`` rises for a
 pending interrupt even while the core clock is stopped by the SoC. The glitch on an
 asynchronous line is acceptable: ``QACTIVE`` is a hint that the controller synchronizes.
@@ -163,6 +169,6 @@ signal                        dir   meaning
 ``pmu_lsu_dclean_req_o``      out   clean request, held until done
 ``lsu_pmu_dclean_done_i``     in    the clean finished
 ``pmu_dis_stop_o``            out   dispatch holds (quiesce)
-``clk_*_o``                   out   the gated clocks
-``pmu_*_en_o``                out   the gate enables (for the checker and the testbench)
+``clk_*_o``                   out   the gated clocks (the gate enables are internal signals
+                                    that the bound checker reads)
 ============================= ===== =========================================================

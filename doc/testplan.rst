@@ -328,27 +328,18 @@ holds 0 to 300 cycles) through the agent's command queue.
   on any mismatch, on a transition of the table never seen, on a state never reset, or if no
   race with the bus interface busy, accept, denial or light idle occurred.
 
-Result on this branch: both FAIL. The RTL differs from ``doc/pmu.rst`` in three ways (seed 11,
-first cycles):
-
-* QACTIVE's flop follows the state one cycle late: high in the first cycle of IDLE and of
-  STOPPED, low in the first cycle after them (cycles 234, 243, 754, 958).
-* In IDLE the synchronized request opens the main gates in that same cycle; the sequencer
-  table gives IDLE -> STOP "ungated" and the gating table keeps ``main_en`` low in light idle
-  except for a wake (cycle 2288).
-* STOP goes to CLEAN with ``lsu_pmu_busy`` high (committed stores in the LSU) where the table
-  waits for the LSU to be idle (cycle 4589), and QUIET waits for ``lsu_pmu_busy`` low, which
-  its row does not list. After this difference the model and the RTL part until the next
-  reset, so most later mismatches follow from it.
-
-With ``+alt=1`` (diagnosis only, not a registered run) the model takes these three readings
-instead; seeds 1 to 5, 11 and 29 then pass with every transition of the table seen (seed 11,
-2,000,000 cycles: RUN -> DENY 5378, IDLE -> STOP 1931, CLEAN -> DENY_WAIT 1444, QUIET -> DENY
-325, STOPPED -> EXIT 1886, 34 resets in each state but DENY 33, 2257 same-cycle races of which
-2105 with the bus interface busy, no gated edge in 520588 light-idle and 193144 stopped
-cycles). Two faults planted in a copy of ``wk_pmu`` (the bus-interface term dropped from the
-quiet condition; the FPU gate without its busy term) fail the ``+alt=1`` run within the first
-3000 cycles (seed 11).
+Three differences between the first RTL and its specification were found by this test: the
+QACTIVE flop followed the state a cycle late (the RTL now registers it from the next state),
+a quiesce request in light idle opened the main gates in its cycle, and STOP did not wait for
+the LSU but QUIET did; the specification now states the last two as intended (the units run
+on the edge that enters STOP, which the clean needs; committed stores drain in CLEAN). Before
+the fix the model, switched to those readings, passed seeds 1 to 5, 11 and 29 with every
+transition of the table seen (seed 11, 2,000,000 cycles: RUN -> DENY 5378, IDLE -> STOP 1931,
+CLEAN -> DENY_WAIT 1444, QUIET -> DENY 325, STOPPED -> EXIT 1886, 34 resets in each state but
+DENY 33, 2257 same-cycle races of which 2105 with the bus interface busy, no gated edge in
+520588 light-idle and 193144 stopped cycles), and two faults planted in a copy of ``wk_pmu``
+(the bus-interface term dropped from the quiet condition; the FPU gate without its busy term)
+failed within the first 3000 cycles.
 
 Cover points
 ------------

@@ -98,15 +98,8 @@ module wk_pmu
       .qdeny_o      (qdeny_o)
   );
 
-  // ---- QACTIVE: valid with the core clock stopped (flop OR raw lines)
-  logic active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) active_q <= 1'b1;
-    else active_q <= active;
-  end
-
-  assign qactive_o = active_q || ((irq_lines_i & csr_pmu_irq_en_i) != '0);
+  // ---- QACTIVE: valid with the core clock stopped (the sequencer's flop OR the raw lines)
+  assign qactive_o = active || ((irq_lines_i & csr_pmu_irq_en_i) != '0);
 
   // ---- Enables (the bound checker reads them here)
   logic fpu_en;

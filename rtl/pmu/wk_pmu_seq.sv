@@ -24,7 +24,7 @@ module wk_pmu_seq (
     // Control
     output logic dis_stop_o,     // dispatch holds
     output logic main_en_o,      // the front-end, back-end and memory clocks run
-    output logic active_o,       // QACTIVE from the core (neither idle nor stopped)
+    output logic active_o,       // QACTIVE from the core (neither idle nor stopped), a flop
     output logic qaccept_no,     // Q-Channel accept, active low
     output logic qdeny_o         // Q-Channel deny
 );
@@ -47,6 +47,7 @@ module wk_pmu_seq (
   logic   qaccept_nd;
   logic   qdeny_q;
   logic   qdeny_d;
+  logic   active_q;  // registered from the next state: high exactly when not IDLE or STOPPED
 
   logic   drained;  // nothing left to commit before the clean
   logic   idle_ok;  // light idle may start
@@ -101,10 +102,12 @@ module wk_pmu_seq (
       state_q    <= S_RUN;
       qaccept_nq <= 1'b1;
       qdeny_q    <= 1'b0;
+      active_q   <= 1'b1;
     end else begin
       state_q    <= state_d;
       qaccept_nq <= qaccept_nd;
       qdeny_q    <= qdeny_d;
+      active_q   <= (state_d != S_IDLE) && (state_d != S_STOPPED);
     end
   end
 
@@ -113,7 +116,7 @@ module wk_pmu_seq (
   // edge that ends it already runs the gated units (the wake-latency budget).
   assign main_en_o    = ((state_q != S_IDLE) && (state_q != S_STOPPED)) ||
       ((state_q == S_IDLE) && (wake_i || !qreq_n_i));
-  assign active_o = (state_q != S_IDLE) && (state_q != S_STOPPED);
+  assign active_o = active_q;
   assign dis_stop_o   = (state_q == S_STOP) || (state_q == S_CLEAN) || (state_q == S_QUIET) ||
       (state_q == S_STOPPED) || (state_q == S_EXIT) || (state_q == S_DENY_WAIT);
   assign dclean_req_o = (state_q == S_CLEAN) || (state_q == S_DENY_WAIT);

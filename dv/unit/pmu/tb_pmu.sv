@@ -9,8 +9,7 @@
 // quiet, a request with a wake pending is denied, and asynchronous resets in every state
 // return to RUN with QACCEPTn high and QDENY low. Fails if a specified transition, or a reset
 // in some state, was never seen. Plusargs: +seed=N, +cycles=N, +max_err=N (mismatches printed
-// in full), +trace_from=N +trace_to=N (every cycle's state and signals), +alt=1 (diagnosis
-// only: the readings of doc/testplan.rst that differ from the specification's text).
+// in full), +trace_from=N +trace_to=N (every cycle's state and signals).
 module tb_pmu
   import wk_tb_pkg::*;
 ;
@@ -144,11 +143,6 @@ module tb_pmu
   // ---------------------------------------------------------------------------------------
   st_e  st;  // state in the current cycle
   st_e  nst;  // state after the next edge
-  st_e  prev_st;  // state of the previous cycle (for the +alt reading only)
-  // +alt=1 (diagnosis only, never in a registered run): the model takes the readings that
-  // differ from the specification's text, listed in doc/testplan.rst, so that other
-  // differences are not hidden behind them.
-  bit   alt;
   logic sy1;  // QREQn synchronizer, two stages
   logic sy2;
 
@@ -335,14 +329,13 @@ module tb_pmu
       fail($sformatf("dispatch stop expected %b", m_dis_stop(st)));
     if (dclean_req !== m_clean_req(st))
       fail($sformatf("clean request expected %b", m_clean_req(st)));
-    if (qactive !== (m_active(alt ? prev_st : st) || ((irq_lines & irq_en) != '0)))
+    if (qactive !== (m_active(st) || ((irq_lines & irq_en) != '0)))
       fail("QACTIVE differs from active | (irq lines & mie)");
     c_idle = wfi_idle && !wake && isu_idle && exu_idle && !lsu_busy && !dc_busy && ifu_idle &&
         biu_idle && !fpu_busy && !pf_busy && !mmu_busy;
-    c_drained = (rob_empty || wfi_idle) && isu_idle && exu_idle && (alt || !lsu_busy);
-    c_quiet = ifu_idle && !dc_busy && biu_idle && !fpu_busy && !pf_busy && !mmu_busy &&
-        (!alt || !lsu_busy);
-    exp_en[0] = m_main_en(st, wake || (alt && !sy2));
+    c_drained = (rob_empty || wfi_idle) && isu_idle && exu_idle;
+    c_quiet = ifu_idle && !dc_busy && biu_idle && !fpu_busy && !pf_busy && !mmu_busy && !lsu_busy;
+    exp_en[0] = m_main_en(st, wake || !sy2);
     exp_en[1] = exp_en[0];
     exp_en[2] = exp_en[0];
     exp_en[3] = exp_en[0] && fpu_busy;
@@ -375,7 +368,7 @@ module tb_pmu
     if (seen_req && c_drained) seen_drained = 1;
     if (seen_req && seen_drained && dclean_req && dclean_done) seen_done = 1;
     smp_sync_req = req;
-    if (st == SIdle && !wake && !(alt && req)) idle_cycles++;
+    if (st == SIdle && !wake && !req) idle_cycles++;
     if (st == SStopped) stopped_cycles++;
     smp_req  = dclean_req;
     smp_qreq = qreq_n;
@@ -396,7 +389,7 @@ module tb_pmu
       for (int g = 0; g < NumClk; g++)
       if (e[g] != exp_en[g])
         fail($sformatf("clk_%s edge %0b, enable rule gives %0b", clk_name[g], e[g], exp_en[g]));
-      if (st == SIdle && !smp_wake && !(alt && smp_sync_req) && e != '0) idle_edges++;
+      if (st == SIdle && !smp_wake && !smp_sync_req && e != '0) idle_edges++;
       if (st == SStopped && e != '0) stopped_edges++;
       if (amb_clean && qdeny === 1'b1) nst = SDeny;
       if (nst != st) trans[st][nst]++;
@@ -415,12 +408,10 @@ module tb_pmu
         denies++;
         if (expect_deny) wake_req_denied++;
       end
-      prev_st = st;
       st = nst;
     end
     if (!rst_n) begin
       st = SRun;
-      prev_st = SRun;
     end
     // The QREQn synchronizer of the model (reset to high).
     if (!rst_n) begin
@@ -524,7 +515,6 @@ module tb_pmu
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 1;
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
     if (!$value$plusargs("max_err=%d", max_err)) max_err = 10;
-    if (!$value$plusargs("alt=%d", alt)) alt = 0;
     void'($urandom(seed));
     $display("[tb_pmu] seed %0d, %0d cycles", seed, ncycles);
     errors = 0;
@@ -553,7 +543,6 @@ module tb_pmu
     dclean_done = 1'b0;
     st = SRun;
     nst = SRun;
-    prev_st = SRun;
     sy1 = 1'b1;
     sy2 = 1'b1;
     exp_valid = 0;
