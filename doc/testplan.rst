@@ -281,6 +281,38 @@ fence.i racing stale prefetched BTB entries      ``bpu_fencei_pf`` (top level, 1
                                                  R1 and R2)
 ================================================ =============================================
 
+MMU unit tests
+--------------
+
+Unit testbenches of the MMU's protection logic (``dv/unit/mmu``), each against its own model
+written from the privileged specification and ``mmu.rst`` / ``registers.rst``; the expected
+results never come from the RTL.
+
+================= ===========================================================================
+target            checks
+================= ===========================================================================
+``test-mmu_pmp``  ``wk_pmp`` (decode, registered) and one ``wk_pmp_check`` against a byte-wise
+                  model: 8 entries, 4-byte granularity, OFF/TOR/NA4/NAPOT, lowest-numbered
+                  entry decides, a partial match fails, L binds M mode, no match passes M and
+                  fails S and U, R/W/X by access kind, sizes 1, 2, 4, 8 aligned. 1500 random
+                  legal configurations (W only with R) biased to TOR with pmpaddr[i-1] >=
+                  pmpaddr[i], entry 0 TOR from 0, NAPOT of every size up to the whole space,
+                  entries on each other's bounds, locked entries; 24 addresses per
+                  configuration near the entries' bounds (accesses straddling them), each in
+                  every size, kind and privilege: 1 296 000 checks on seed 31. Fails on a
+                  mismatch (printed with the configuration, access, expected and got) and when
+                  a decision case (partial match, no match in M and in S/U, unlocked M,
+                  permission bits, M by a locked entry, whole-space NAPOT, entry 0 TOR,
+                  inverted TOR) is never reached
+================= ===========================================================================
+
+The model's sensitivity was checked once by hand on copies of the model with a planted
+fault each (partial match ignored, NAPOT one size too small, L ignored in M mode): each
+copy reports thousands of mismatches. AMOs are checked as the ``ACC_STORE`` kind, which needs
+W; with legal configurations W implies R, so the R and W that an AMO needs are both checked.
+Not covered by these tests: the check points inside ``wk_tlb`` and the walkers (top-level
+``mmu_pmp`` program), the TLB permission check, walks and fills (see ``mmu.rst``, Not built).
+
 Cover points
 ------------
 
