@@ -297,13 +297,14 @@ Not built
   re-checks it): not built; see `A and D bits and the co-simulation`_.
 * Exact PMP on fetch: the check covers the first 4-byte word of a fetch access; an executable
   region boundary inside a fetch access (up to 16 bytes) is not seen.
-* The MMU unit testbench of translation (TLBs, L2 TLB, walkers, walk cache, fills, fences) and
-  its reference model; the PMP decode and check have their unit test (``test-mmu_pmp``,
-  ``testplan.rst``, MMU unit tests).
+* The MMU unit testbench of translation (L2 TLB, walkers, walk cache, fills, fences, the
+  corner case of a walk answered after a ``satp`` write or ``sfence.vma``) and its reference
+  model; the PMP decode and check and the permission result of a TLB hit have their unit tests
+  (``test-mmu_pmp``, ``test-mmu_tlb``: ``testplan.rst``, MMU unit tests).
 
 What was run: the ``mmu_*`` programs of the test plan and the existing trap, CSR, load/store,
 AMO, fence.i, interrupt, performance and random programs on both configurations through the
 Spike co-simulation, with the bound checkers on; the standalone Spike runs of the ``mmu_*``
 programs; lint and the Yosys elaboration of both configurations. Not run: synthesis and timing
-(the path estimates above are not measured), the MMU unit testbench of translation (not written). The PMP unit test ``test-mmu_pmp`` runs
-and passes.
+(the path estimates above are not measured), the MMU unit testbench of translation (not written). The unit tests ``test-mmu_pmp`` and
+``test-mmu_tlb`` run and pass on both configurations.

@@ -304,14 +304,34 @@ target            checks
                   a decision case (partial match, no match in M and in S/U, unlocked M,
                   permission bits, M by a locked entry, whole-space NAPOT, entry 0 TOR,
                   inverted TOR) is never reached
+``test-mmu_tlb``  the lookup result of ``wk_tlb`` (8 entries, one combinational port: the DTLB
+                  form) against a model of the Sv39 rules: 3000 trials, each a flush
+                  (``sfence.vma`` x0, x0 and a generation advance), a miss whose walk request
+                  is checked (VPN) and answered with a random legal leaf (4 KiB, 2 MiB, 1 GiB;
+                  R/W/X with W only with R; U, G, A, D; ASID) and a random PMP configuration,
+                  then 24 lookups in and around the page: kind, size, S or U, SUM, MXR, ASID
+                  random; other pages, non-canonical addresses and Bare mode (also M) among
+                  them. Checked: miss, page fault (X, R or X with MXR, W; U page from S
+                  without SUM, S page from U, U page never executable from S; A clear; D clear
+                  on a store), access fault (PMP of the physical address with the access's
+                  privilege, fetch outside cacheable memory 0x8000_0000 to 0xFFFF_FFFF, Bare
+                  VA[63:56] non-zero) and the physical address: 72 000 checks on seed 37.
+                  Fails on a mismatch (printed with entry, context, access, expected and got)
+                  or when one of its 15 decision cases is never reached
 ================= ===========================================================================
 
-The model's sensitivity was checked once by hand on copies of the model with a planted
-fault each (partial match ignored, NAPOT one size too small, L ignored in M mode): each
-copy reports thousands of mismatches. AMOs are checked as the ``ACC_STORE`` kind, which needs
-W; with legal configurations W implies R, so the R and W that an AMO needs are both checked.
-Not covered by these tests: the check points inside ``wk_tlb`` and the walkers (top-level
-``mmu_pmp`` program), the TLB permission check, walks and fills (see ``mmu.rst``, Not built).
+The models' sensitivity was checked once by hand on copies of the models with a planted
+fault each (PMP: partial match ignored, NAPOT one size too small, L ignored in M mode; TLB:
+SUM ignored, MXR ignored, D ignored, canonical check ignored): each copy reports mismatches
+(hundreds to thousands). AMOs are checked as the ``ACC_STORE`` kind, which needs W; with
+legal configurations W implies R, so both bits an AMO needs are checked. The effective
+privilege of loads and stores under ``mstatus.MPRV`` (MPP) is formed by the CSR file
+(``ld_st_priv``) and enters ``wk_tlb`` as its context's privilege: ``test-mmu_tlb`` checks
+S and U there, not the MPRV selection itself (the top-level ``mmu_sum`` program covers MPRV).
+``test-mmu_tlb`` compiles the MMU's bound checkers (``dv/assertions/mmu``) with the design.
+Not covered by these tests: the ITLB form (two registered ports, the probe port), the fault
+register, replacement, ``sfence.vma`` by address or ASID, the L2 TLB, walks, the walk cache
+and the stale-walk corner case (``mmu.rst``, Not built).
 
 Cover points
 ------------

@@ -8,3 +8,12 @@ MMU_PKG_SOURCES := rtl/pkg/wk_cfg_pkg_$(CFG).sv rtl/pkg/wk_pkg.sv rtl/mmu/wk_mmu
 test-mmu_pmp:
 	@$(call verilator_test,mmu_pmp,tb_mmu_pmp,$(MMU_PKG_SOURCES) rtl/mmu/wk_pmp.sv \
 	  rtl/mmu/wk_pmp_check.sv -Idv/unit/mmu dv/unit/mmu/tb_mmu_pmp.sv,+verilator+seed+31)
+
+# mmu_tlb: the lookup result of wk_tlb (permissions, A/D, canonical check, Bare mode, PMP and
+# fetch PMA faults, physical address) against a model of the Sv39 rules, with the MMU checkers.
+UNIT_TESTS += mmu_tlb
+
+test-mmu_tlb:
+	@$(call verilator_test,mmu_tlb,tb_mmu_tlb,$(MMU_PKG_SOURCES) -y rtl/mmu -y rtl/common \
+	  -y rtl/common/asap7 rtl/common/wk_ram_macro_pkg.sv -f dv/assertions/mmu/wk_mmu_sva.f \
+	  -Idv/unit/mmu dv/unit/mmu/tb_mmu_tlb.sv,+verilator+seed+37)
