@@ -308,16 +308,19 @@ target            checks
                   form) against a model of the Sv39 rules: 3000 trials, each a flush
                   (``sfence.vma`` x0, x0 and a generation advance), a miss whose walk request
                   is checked (VPN) and answered with a random legal leaf (4 KiB, 2 MiB, 1 GiB;
-                  R/W/X with W only with R; U, G, A, D; ASID) and a random PMP configuration,
+                  R/W/X with W only with R; U, G, A, D; ASID) or, one trial in four, a page or
+                  access fault (the fault register), and a random PMP configuration,
                   then 24 lookups in and around the page: kind, size, S or U, SUM, MXR, ASID
                   random; other pages, non-canonical addresses and Bare mode (also M) among
                   them. Checked: miss, page fault (X, R or X with MXR, W; U page from S
                   without SUM, S page from U, U page never executable from S; A clear; D clear
                   on a store), access fault (PMP of the physical address with the access's
                   privilege, fetch outside cacheable memory 0x8000_0000 to 0xFFFF_FFFF, Bare
-                  VA[63:56] non-zero) and the physical address: 72 000 checks on seed 37.
-                  Fails on a mismatch (printed with entry, context, access, expected and got)
-                  or when one of its 15 decision cases is never reached
+                  VA[63:56] non-zero), the fault register (the faulting page reports its fault
+                  with no walk until a flush clears it, then misses) and the physical address:
+                  72 730 checks on seed 37. Fails on a mismatch (printed with entry, context,
+                  access, expected and got) or when one of its 18 decision cases is never
+                  reached
 ================= ===========================================================================
 
 The models' sensitivity was checked once by hand on copies of the models with a planted
@@ -329,8 +332,8 @@ privilege of loads and stores under ``mstatus.MPRV`` (MPP) is formed by the CSR 
 (``ld_st_priv``) and enters ``wk_tlb`` as its context's privilege: ``test-mmu_tlb`` checks
 S and U there, not the MPRV selection itself (the top-level ``mmu_sum`` program covers MPRV).
 ``test-mmu_tlb`` compiles the MMU's bound checkers (``dv/assertions/mmu``) with the design.
-Not covered by these tests: the ITLB form (two registered ports, the probe port), the fault
-register, replacement, ``sfence.vma`` by address or ASID, the L2 TLB, walks, the walk cache
+Not covered by these tests: the ITLB form (two registered ports, the probe port), a fault
+register cleared by a generation advance, replacement, ``sfence.vma`` by address or ASID, the L2 TLB, walks, the walk cache
 and the stale-walk corner case (``mmu.rst``, Not built).
 
 Cover points

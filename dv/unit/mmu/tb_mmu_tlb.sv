@@ -2,15 +2,16 @@
 // against a model of the Sv39 rules of the privileged specification and doc/mmu.rst. Each
 // trial flushes the TLB (sfence.vma x0, x0 and a generation advance), misses on a random page,
 // answers the walk request with a random legal leaf (4 KiB, 2 MiB or 1 GiB; R/W/X with W only
-// with R, U, G, A, D, ASID) and a random PMP configuration, then runs +lookups=N lookups in
-// and around the page with a random access kind, size, privilege (S or U), SUM, MXR and ASID,
-// some with a non-canonical address, and a few in Bare mode. Expected: miss, page fault
-// (X/R/W by kind, MXR, U pages with SUM, S pages from U, clear A, clear D on a store,
-// canonical check), access fault (PMP from tb_mmu_pmp_model.svh, fetch outside cacheable
-// memory 0x8000_0000 to 0xFFFF_FFFF, Bare upper bits) and the physical address. The
-// effective privilege of MPRV/MPP is formed outside wk_tlb (ctx_i.priv). A mismatch prints
-// the entry, the context, the access, expected and got; the test fails on any mismatch or when
-// a decision case was never reached. Plusargs: +trials=N (default 3000), +lookups=N (24).
+// with R, U, G, A, D, ASID) or, one trial in four, a page or access fault, and a random PMP
+// configuration, then runs +lookups=N lookups in and around the page with a random access
+// kind, size, privilege (S or U), SUM, MXR and ASID, some non-canonical, a few in Bare mode.
+// Expected: miss, page fault (X/R/W by kind, MXR, U pages with SUM, S pages from U, clear A,
+// clear D on a store, canonical check), access fault (PMP from tb_mmu_pmp_model.svh, fetch
+// outside cacheable memory 0x8000_0000 to 0xFFFF_FFFF, Bare upper bits), the fault register
+// (the faulting page reports its fault until a flush, fault_clr_i, clears it) and the physical
+// address. MPRV/MPP is formed outside wk_tlb (ctx_i.priv). A mismatch prints the entry, the
+// context, the access, expected and got; the test fails on any mismatch or when a decision
+// case was never reached. Plusargs: +trials=N (default 3000), +lookups=N (24).
 module tb_mmu_tlb;
 
   import wk_pkg::*;
@@ -94,6 +95,9 @@ module tb_mmu_tlb;
     C_4K,
     C_2M,
     C_1G,
+    C_FLT_PF,
+    C_FLT_AF,
+    C_FLT_CLR,
     C_N
   } case_e;
 
@@ -112,14 +116,22 @@ module tb_mmu_tlb;
       "Bare upper bits",
       "4 KiB hit",
       "2 MiB hit",
-      "1 GiB hit"
+      "1 GiB hit",
+      "page fault of the fault register",
+      "access fault of the fault register",
+      "miss after the fault register is cleared"
   };
 
-  longint unsigned case_count [C_N];
+  longint unsigned case_count[C_N];
   longint unsigned checks = 0;
   longint unsigned errors = 0;
-  pmp_model_cfg_t  mc;
-  wk_tlb_entry_t   ent;
+  pmp_model_cfg_t mc;
+  wk_tlb_entry_t ent;
+  // Fault register of the model: the walk of the trial answered a fault for this page
+  bit flt_valid;
+  bit flt_access;
+  bit flt_cleared;  // the fault register was cleared by a flush in this trial
+  bit exp_pa_valid;  // the expected physical address is defined
 
   function automatic longint unsigned rand64();
     return {$urandom(), $urandom()};
@@ -149,6 +161,7 @@ module tb_mmu_tlb;
     bit perm;
     bit user_ok;
     pmp_why_e pw;
+    exp_pa_valid = 1'b1;
     if (!c.sv39) begin
       r.paddr = q.vaddr[PADDR_W-1:0];
       pa = va & ((64'd1 << PADDR_W) - 1);
@@ -164,11 +177,18 @@ module tb_mmu_tlb;
       why = C_NONCANON;
       return r;
     end
+    if (flt_valid && va[38:12] == ent.vpn && c.asid == ent.asid) begin
+      r.page_fault = !flt_access;
+      r.access_fault = flt_access;
+      exp_pa_valid = 1'b0;
+      why = flt_access ? C_FLT_AF : C_FLT_PF;
+      return r;
+    end
     match = present && (ent.g || ent.asid == c.asid) &&
         ((va[38:0] >> sh) == ({ent.vpn, 12'd0} >> sh));
     if (!match) begin
       r.miss = 1'b1;
-      why = C_MISS;
+      why = (flt_cleared && va[38:12] == ent.vpn && c.asid == ent.asid) ? C_FLT_CLR : C_MISS;
       return r;
     end
     case (q.kind)
@@ -272,14 +292,15 @@ module tb_mmu_tlb;
     case_count[why]++;
     if (rsp[0].miss !== exp.miss || rsp[0].page_fault !== exp.page_fault ||
         rsp[0].access_fault !== exp.access_fault ||
-        (!exp.miss && !exp.page_fault && rsp[0].paddr !== exp.paddr)) begin
+        (!exp.miss && !exp.page_fault && exp_pa_valid && rsp[0].paddr !== exp.paddr)) begin
       errors++;
       if (errors <= 10)
         $display(
             {
               "MISMATCH (%s) va %016h kind %0d size %0d | ctx sv39 %0d priv %0d sum %0d ",
               "mxr %0d asid %0h | entry vpn %07h asid %0h g %0d size %0d ppn %011h ",
-              "r%0d w%0d x%0d u%0d a%0d d%0d | pmp0 %02h %014h pmp1 %02h | expected miss %0d ",
+              "r%0d w%0d x%0d u%0d a%0d d%0d | fault register %0d access %0d | ",
+              "pmp0 %02h %014h pmp1 %02h | expected miss %0d ",
               "pf %0d af %0d pa %014h, got miss %b pf %b af %b pa %014h"
             },
             CaseName[why],
@@ -302,6 +323,8 @@ module tb_mmu_tlb;
             ent.u,
             ent.a,
             ent.d,
+            flt_valid,
+            flt_access,
             mc.cfg[0],
             mc.addr[0],
             mc.cfg[1],
@@ -356,6 +379,11 @@ module tb_mmu_tlb;
       // Miss on a random page and answer its walk
       va = canon(rand64());
       ent = random_entry(va);
+      // One trial in four answers the walk with a fault instead of a leaf
+      flt_valid = ($urandom_range(3) == 0);
+      flt_access = 1'($urandom_range(1));
+      flt_cleared = 1'b0;
+      if (flt_valid) ent.g = 1'b0;
       random_pmp({8'd0, ent.ppn, 12'd0});
       ctx.sv39 = 1'b1;
       ctx.priv = PRIV_S;
@@ -386,6 +414,8 @@ module tb_mmu_tlb;
       ans = '0;
       ans.dest = N_REQ'(1 << REQ_DTLB);
       ans.entry = ent;
+      ans.fault = flt_valid;
+      ans.access = flt_valid && flt_access;
       @(negedge clk);
       ans_valid = 1'b0;
       sh = page_shift(ent.size);
@@ -412,8 +442,25 @@ module tb_mmu_tlb;
         req[0].vaddr = lva;
         req[0].kind = wk_acc_kind_e'($urandom_range(2));
         req[0].size = s[1:0];
-        check_one(1'b1);
+        check_one(!flt_valid && !flt_cleared);
         @(negedge clk);
+        // A flush other than a replay clears the fault register: the page misses again
+        if (flt_valid && l == n_lookups / 2) begin
+          req = '0;
+          fault_clr = 1'b1;
+          @(negedge clk);
+          fault_clr = 1'b0;
+          flt_valid = 1'b0;
+          flt_cleared = 1'b1;
+          ctx.sv39 = 1'b1;
+          ctx.asid = ent.asid;
+          req[0].valid = 1'b1;
+          req[0].vaddr = va;
+          req[0].kind = ACC_LOAD;
+          req[0].size = 2'd0;
+          check_one(1'b0);
+          @(negedge clk);
+        end
       end
       req = '0;
     end
