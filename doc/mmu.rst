@@ -305,6 +305,6 @@ Not built
 What was run: the ``mmu_*`` programs of the test plan and the existing trap, CSR, load/store,
 AMO, fence.i, interrupt, performance and random programs on both configurations through the
 Spike co-simulation, with the bound checkers on; the standalone Spike runs of the ``mmu_*``
-programs; lint and the Yosys elaboration of both configurations. Not run: synthesis and timing
-(the path estimates above are not measured), the MMU unit testbench of translation (not written). The unit tests ``test-mmu_pmp`` and
-``test-mmu_tlb`` run and pass on both configurations.
+programs; lint and the Yosys elaboration of both configurations; the unit tests ``test-mmu_pmp``
+and ``test-mmu_tlb`` (both configurations, they pass). Not run: synthesis and timing (the path
+estimates above are not measured), the MMU unit testbench of translation (not written).

@@ -9,9 +9,11 @@
 // clear D on a store, canonical check), access fault (PMP from tb_mmu_pmp_model.svh, fetch
 // outside cacheable memory 0x8000_0000 to 0xFFFF_FFFF, Bare upper bits), the fault register
 // (the faulting page reports its fault until a flush, fault_clr_i, clears it) and the physical
-// address. MPRV/MPP is formed outside wk_tlb (ctx_i.priv). A mismatch prints the entry, the
-// context, the access, expected and got; the test fails on any mismatch or when a decision
-// case was never reached. Plusargs: +trials=N (default 3000), +lookups=N (24).
+// address; last, an sfence.vma with random operands must invalidate the entry exactly when the
+// privileged specification's selection rule (VA, ASID, G) picks it. MPRV/MPP is formed outside
+// wk_tlb (ctx_i.priv). A mismatch prints the entry, the context, the access, expected and got;
+// the test fails on any mismatch or when a decision case was never reached. Plusargs:
+// +trials=N (default 3000), +lookups=N (24).
 module tb_mmu_tlb;
 
   import wk_pkg::*;
@@ -98,6 +100,8 @@ module tb_mmu_tlb;
     C_FLT_PF,
     C_FLT_AF,
     C_FLT_CLR,
+    C_SF_INV,
+    C_SF_KEPT,
     C_N
   } case_e;
 
@@ -119,7 +123,9 @@ module tb_mmu_tlb;
       "1 GiB hit",
       "page fault of the fault register",
       "access fault of the fault register",
-      "miss after the fault register is cleared"
+      "miss after the fault register is cleared",
+      "miss after sfence.vma selected the entry",
+      "hit after sfence.vma not selecting the entry"
   };
 
   longint unsigned case_count[C_N];
@@ -281,6 +287,21 @@ module tb_mmu_tlb;
       pmp_cfg[i]  = mc.cfg[i];
       pmp_addr[i] = mc.addr[i][PMP_WORD_W-1:0];
     end
+  endfunction
+
+  // Does sfence.vma with these operands invalidate the entry (privileged specification,
+  // SFENCE.VMA)?
+  function automatic bit sfence_selects(wk_sfence_t f);
+    bit maps = tlb_model_maps(f.vpn);
+    if (f.all_va && f.all_asid) return 1'b1;
+    if (f.all_va) return !ent.g && ent.asid == f.asid;
+    if (f.all_asid) return maps;
+    return maps && !ent.g && ent.asid == f.asid;
+  endfunction
+
+  function automatic bit tlb_model_maps(wk_vpn_t vpn);
+    int unsigned sh = page_shift(ent.size) - 12;
+    return ({37'd0, vpn} >> sh) == ({37'd0, ent.vpn} >> sh);
   endfunction
 
   task automatic check_one(bit present);
@@ -463,6 +484,62 @@ module tb_mmu_tlb;
         end
       end
       req = '0;
+      // sfence.vma with random operands, then a lookup of the page: a miss exactly when the
+      // fence selected the entry
+      if (!flt_valid && !flt_cleared) begin
+        automatic wk_sfence_t f = '0;
+        automatic bit sel;
+        automatic case_e sf_why;
+        f.all_va = 1'($urandom_range(1));
+        f.all_asid = 1'($urandom_range(1));
+        f.vpn = ($urandom_range(1) == 0) ? ent.vpn ^ 27'($urandom_range((1 << sh) - 1) >> 12) :
+            27'(rand64());
+        f.asid = ($urandom_range(1) == 0) ? ent.asid : 16'($urandom_range(3));
+        sel = sfence_selects(f);
+        @(negedge clk);
+        sfence_valid = 1'b1;
+        sfence = f;
+        gen_adv = 1'b1;
+        @(negedge clk);
+        sfence_valid = 1'b0;
+        gen_adv = 1'b0;
+        ctx.sv39 = 1'b1;
+        ctx.priv = PRIV_S;
+        ctx.sum = 1'b1;
+        ctx.mxr = 1'b1;
+        ctx.asid = ent.asid;
+        req[0].valid = 1'b1;
+        req[0].vaddr = va;
+        req[0].kind = ACC_LOAD;
+        req[0].size = 2'd0;
+        #1;
+        sf_why = sel ? C_SF_INV : C_SF_KEPT;
+        case_count[sf_why]++;
+        if (rsp[0].miss !== sel) begin
+          errors++;
+          if (errors <= 10)
+            $display(
+                {
+                  "MISMATCH sfence.vma all_va %0d all_asid %0d vpn %07h asid %0h | entry vpn ",
+                  "%07h asid %0h g %0d size %0d | lookup va %016h: expected miss %0d, got %b"
+                },
+                f.all_va,
+                f.all_asid,
+                f.vpn,
+                f.asid,
+                ent.vpn,
+                ent.asid,
+                ent.g,
+                ent.size,
+                va,
+                sel,
+                rsp[0].miss
+            );
+        end
+        check_one(!sel);
+        @(negedge clk);
+        req = '0;
+      end
     end
     $display("tb_mmu_tlb: %0d trials, %0d checks, %0d mismatches", n_trials, checks, errors);
     for (int unsigned c = 0; c < C_N; c++) $display("  %-40s %0d", CaseName[c], case_count[c]);
