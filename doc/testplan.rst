@@ -317,11 +317,11 @@ target            checks
                   on a store), access fault (PMP of the physical address with the access's
                   privilege, fetch outside cacheable memory 0x8000_0000 to 0xFFFF_FFFF, Bare
                   VA[63:56] non-zero), the fault register (the faulting page reports its fault
-                  with no walk until a flush clears it, then misses), the physical address, and
-                  last an ``sfence.vma`` with random operands (x0 or not for each, the page's
-                  VA or another, its ASID or another) after which the page misses exactly when
-                  the specification's rule selects the entry (global entries kept by ASID
-                  fences): 75 000 checks on seed 37. Fails on a mismatch (printed with entry,
+                  with no walk until a flush or a generation advance clears it, then misses),
+                  the physical address, and last an ``sfence.vma`` with random operands (x0 or
+                  not for each, the page's VA or another, its ASID or another) after which the
+                  page misses exactly when the specification's rule selects the entry (global
+                  entries kept by ASID fences): 75 000 checks on seed 37. Fails on a mismatch (printed with entry,
                   context, access, expected and got) or when one of its 20 decision cases is
                   never reached
 ================= ===========================================================================
@@ -335,8 +335,8 @@ The effective privilege of loads and stores under ``mstatus.MPRV`` (MPP) is form
 file (``ld_st_priv``) and enters ``wk_tlb`` as its context's privilege: ``test-mmu_tlb``
 checks S and U there, not the MPRV selection itself (the top-level ``mmu_sum`` program covers
 MPRV). ``test-mmu_tlb`` compiles the MMU's bound checkers (``dv/assertions/mmu``) with the
-design. Not covered by these tests: the ITLB form (two registered ports, the probe port), a
-fault register cleared by a generation advance, replacement with several entries, the L2 TLB,
+design. Not covered by these tests: the ITLB form (two registered ports, the probe port),
+replacement with several entries, the L2 TLB,
 walks, the walk cache and the stale-walk corner case (``mmu.rst``, Not built).
 
 Cover points

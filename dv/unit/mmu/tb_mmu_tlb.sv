@@ -8,10 +8,10 @@
 // Expected: miss, page fault (X/R/W by kind, MXR, U pages with SUM, S pages from U, clear A,
 // clear D on a store, canonical check), access fault (PMP from tb_mmu_pmp_model.svh, fetch
 // outside cacheable memory 0x8000_0000 to 0xFFFF_FFFF, Bare upper bits), the fault register
-// (the faulting page reports its fault until a flush, fault_clr_i, clears it) and the physical
-// address; last, an sfence.vma with random operands must invalidate the entry exactly when the
-// privileged specification's selection rule (VA, ASID, G) picks it. MPRV/MPP is formed outside
-// wk_tlb (ctx_i.priv). A mismatch prints the entry, the context, the access, expected and got;
+// (the faulting page reports its fault until a flush or a generation advance clears it) and the
+// physical address; last, an sfence.vma with random operands must invalidate the entry exactly
+// when the privileged specification's selection rule (VA, ASID, G) picks it. MPRV/MPP is
+// formed outside wk_tlb (ctx_i.priv). A mismatch prints the entry, the context, the access, expected and got;
 // the test fails on any mismatch or when a decision case was never reached. Plusargs:
 // +trials=N (default 3000), +lookups=N (24).
 module tb_mmu_tlb;
@@ -468,9 +468,12 @@ module tb_mmu_tlb;
         // A flush other than a replay clears the fault register: the page misses again
         if (flt_valid && l == n_lookups / 2) begin
           req = '0;
-          fault_clr = 1'b1;
+          // a flush other than a replay, or a generation advance (satp write, sfence.vma)
+          if ($urandom_range(1) == 0) fault_clr = 1'b1;
+          else gen_adv = 1'b1;
           @(negedge clk);
           fault_clr = 1'b0;
+          gen_adv = 1'b0;
           flt_valid = 1'b0;
           flt_cleared = 1'b1;
           ctx.sv39 = 1'b1;
