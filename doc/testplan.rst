@@ -321,9 +321,9 @@ target            checks
                   the physical address, and last an ``sfence.vma`` with random operands (x0 or
                   not for each, the page's VA or another, its ASID or another) after which the
                   page misses exactly when the specification's rule selects the entry (global
-                  entries kept by ASID fences): 75 000 checks on seed 37. Fails on a mismatch (printed with entry,
-                  context, access, expected and got) or when one of its 20 decision cases is
-                  never reached
+                  entries kept by ASID fences): 75 000 checks on seed 37. Fails on a mismatch
+                  (printed with entry, context, access, expected and got) or when one of its
+                  20 decision cases is never reached
 ================= ===========================================================================
 
 The models' sensitivity was checked once by hand on copies of the models with a planted

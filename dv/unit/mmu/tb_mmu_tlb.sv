@@ -11,9 +11,9 @@
 // (the faulting page reports its fault until a flush or a generation advance clears it) and the
 // physical address; last, an sfence.vma with random operands must invalidate the entry exactly
 // when the privileged specification's selection rule (VA, ASID, G) picks it. MPRV/MPP is
-// formed outside wk_tlb (ctx_i.priv). A mismatch prints the entry, the context, the access, expected and got;
-// the test fails on any mismatch or when a decision case was never reached. Plusargs:
-// +trials=N (default 3000), +lookups=N (24).
+// formed outside wk_tlb (ctx_i.priv). A mismatch prints the entry, the context, the access,
+// expected and got; the test fails on any mismatch or when a decision case was never reached.
+// Plusargs: +trials=N (default 3000), +lookups=N (24).
 module tb_mmu_tlb;
 
   import wk_pkg::*;
