@@ -304,8 +304,10 @@ target            checks
                   a decision case (partial match, no match in M and in S/U, unlocked M,
                   permission bits, M by a locked entry, whole-space NAPOT, entry 0 TOR,
                   inverted TOR) is never reached
-``test-mmu_tlb``  the lookup result of ``wk_tlb`` (8 entries, one combinational port: the DTLB
-                  form) against a model of the Sv39 rules: 3000 trials, each a flush
+``test-mmu_tlb``  the lookup result of ``wk_tlb`` (8 entries) in the DTLB form (one
+                  combinational port) and the ITLB form (two ports registered to the next
+                  cycle; port 1 looks the same address up as a fetch), both answered by the
+                  same walk, against a model of the Sv39 rules: 3000 trials, each a flush
                   (``sfence.vma`` x0, x0 and a generation advance), a miss whose walk request
                   is checked (VPN) and answered with a random legal leaf (4 KiB, 2 MiB, 1 GiB;
                   R/W/X with W only with R; U, G, A, D; ASID) or, one trial in four, a page or
@@ -321,7 +323,7 @@ target            checks
                   the physical address, and last an ``sfence.vma`` with random operands (x0 or
                   not for each, the page's VA or another, its ASID or another) after which the
                   page misses exactly when the specification's rule selects the entry (global
-                  entries kept by ASID fences): 75 000 checks on seed 37. Fails on a mismatch
+                  entries kept by ASID fences): 225 000 checks on seed 37. Fails on a mismatch
                   (printed with entry, context, access, expected and got) or when one of its
                   20 decision cases is never reached
 ================= ===========================================================================
@@ -335,8 +337,8 @@ The effective privilege of loads and stores under ``mstatus.MPRV`` (MPP) is form
 file (``ld_st_priv``) and enters ``wk_tlb`` as its context's privilege: ``test-mmu_tlb``
 checks S and U there, not the MPRV selection itself (the top-level ``mmu_sum`` program covers
 MPRV). ``test-mmu_tlb`` compiles the MMU's bound checkers (``dv/assertions/mmu``) with the
-design. Not covered by these tests: the ITLB form (two registered ports, the probe port),
-replacement with several entries, the L2 TLB,
+design. Not covered by these tests: a registered ITLB result held over cycles without a
+lookup, replacement with several entries, the L2 TLB,
 walks, the walk cache and the stale-walk corner case (``mmu.rst``, Not built).
 
 Cover points

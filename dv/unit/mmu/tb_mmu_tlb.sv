@@ -1,5 +1,6 @@
-// tb_mmu_tlb: unit test of the lookup result of wk_tlb (one combinational port, the DTLB form)
-// against a model of the Sv39 rules of the privileged specification and doc/mmu.rst. Each
+// tb_mmu_tlb: unit test of the lookup result of wk_tlb in its DTLB form (one combinational
+// port) and its ITLB form (two registered ports; port 1 looks the address up as a fetch) against
+// a model of the Sv39 rules of the privileged specification and doc/mmu.rst. Each
 // trial flushes the TLB (sfence.vma x0, x0 and a generation advance), misses on a random page,
 // answers the walk request with a random legal leaf (4 KiB, 2 MiB or 1 GiB; R/W/X with W only
 // with R, U, G, A, D, ASID) or, one trial in four, a page or access fault, and a random PMP
@@ -79,6 +80,47 @@ module tb_mmu_tlb;
       .fault_clr_i   (fault_clr),
       .miss_evt_o    (miss_evt),
       .busy_o        (busy)
+  );
+
+  // ITLB form: two lookup ports, registered results (F1 to F2). Port 0 sees the same lookups as
+  // the DTLB above, port 1 (the prefetch-probe port) the same address as a fetch.
+  wk_tlb_req_t  [1:0] ireq;
+  wk_tlb_rsp_t  [1:0] irsp;
+  logic               iwalk_valid;
+  wk_walk_req_t       iwalk_req;
+  logic               imiss_evt;
+  logic               ibusy;
+
+  always_comb begin
+    ireq[0] = req[0];
+    ireq[1] = req[0];
+    ireq[1].kind = ACC_FETCH;
+  end
+
+  wk_tlb #(
+      .ENTRIES    (8),
+      .PORTS      (2),
+      .REG_OUT    (1'b1),
+      .PMP_REGIONS(Regions),
+      .REQ_BIT    (REQ_ITLB)
+  ) u_itlb (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ctx_i         (ctx),
+      .pmp_i         (pmp_region),
+      .req_i         (ireq),
+      .rsp_o         (irsp),
+      .walk_valid_o  (iwalk_valid),
+      .walk_req_o    (iwalk_req),
+      .walk_ready_i  (walk_ready),
+      .ans_valid_i   (ans_valid),
+      .ans_i         (ans),
+      .sfence_valid_i(sfence_valid),
+      .sfence_i      (sfence),
+      .gen_adv_i     (gen_adv),
+      .fault_clr_i   (fault_clr),
+      .miss_evt_o    (imiss_evt),
+      .busy_o        (ibusy)
   );
 
   typedef enum int unsigned {
@@ -304,11 +346,44 @@ module tb_mmu_tlb;
     return ({37'd0, vpn} >> sh) == ({37'd0, ent.vpn} >> sh);
   endfunction
 
+  // Compare a response with its expected value
+  task automatic compare_rsp(string name, wk_tlb_rsp_t got, wk_tlb_rsp_t exp, bit pa_valid,
+                             wk_tlb_req_t q, wk_tlb_ctx_t c);
+    checks++;
+    if (got.miss !== exp.miss || got.page_fault !== exp.page_fault ||
+        got.access_fault !== exp.access_fault ||
+        (!exp.miss && !exp.page_fault && pa_valid && got.paddr !== exp.paddr)) begin
+      errors++;
+      if (errors <= 10) begin
+        $display("MISMATCH %s va %016h kind %0d size %0d | ctx sv39 %0d priv %0d sum %0d mxr %0d",
+                 name, q.vaddr, q.kind, q.size, c.sv39, c.priv, c.sum, c.mxr);
+        $display("  asid %0h | expected miss %0d pf %0d af %0d pa %014h", c.asid, exp.miss,
+                 exp.page_fault, exp.access_fault, exp.paddr);
+        $display("  got miss %b pf %b af %b pa %014h (entry as in the DTLB line)", got.miss,
+                 got.page_fault, got.access_fault, got.paddr);
+      end
+    end
+  endtask
+
   task automatic check_one(bit present);
     case_e why;
+    case_e why1;
     wk_tlb_rsp_t exp;
-    exp = model_lookup(ctx, req[0], present, why);
+    wk_tlb_rsp_t exp1;
+    wk_tlb_req_t q0;
+    wk_tlb_req_t q1;
+    wk_tlb_ctx_t c0;
+    bit pa_valid0;
+    bit pa_valid1;
     #1;
+    // ireq follows req through combinational logic: sample it after the inputs settle
+    q0 = ireq[0];
+    q1 = ireq[1];
+    c0 = ctx;
+    exp1 = model_lookup(ctx, ireq[1], present, why1);
+    pa_valid1 = exp_pa_valid;
+    exp = model_lookup(ctx, req[0], present, why);
+    pa_valid0 = exp_pa_valid;
     checks++;
     case_count[why]++;
     if (rsp[0].miss !== exp.miss || rsp[0].page_fault !== exp.page_fault ||
@@ -359,6 +434,11 @@ module tb_mmu_tlb;
             rsp[0].paddr
         );
     end
+    // The ITLB registers the same lookup at the next clock edge
+    @(posedge clk);
+    #1;
+    compare_rsp("ITLB port 0", irsp[0], exp, pa_valid0, q0, c0);
+    compare_rsp("ITLB port 1", irsp[1], exp1, pa_valid1, q1, c0);
   endtask
 
   int unsigned n_trials;
@@ -428,12 +508,17 @@ module tb_mmu_tlb;
         req = '0;
         continue;
       end
+      if (!iwalk_valid || iwalk_req.vpn !== va[38:12]) begin
+        errors++;
+        $display("MISMATCH ITLB walk request: va %016h, got valid %b vpn %07h", va, iwalk_valid,
+                 iwalk_req.vpn);
+      end
       @(negedge clk);
       walk_ready = 1'b0;
       req = '0;
       ans_valid = 1'b1;
       ans = '0;
-      ans.dest = N_REQ'(1 << REQ_DTLB);
+      ans.dest = N_REQ'((1 << REQ_DTLB) | (1 << REQ_ITLB));
       ans.entry = ent;
       ans.fault = flt_valid;
       ans.access = flt_valid && flt_access;

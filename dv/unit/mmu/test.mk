@@ -9,7 +9,7 @@ test-mmu_pmp:
 	@$(call verilator_test,mmu_pmp,tb_mmu_pmp,$(MMU_PKG_SOURCES) rtl/mmu/wk_pmp.sv \
 	  rtl/mmu/wk_pmp_check.sv -Idv/unit/mmu dv/unit/mmu/tb_mmu_pmp.sv,+verilator+seed+31)
 
-# mmu_tlb: the lookup result of wk_tlb (permissions, A/D, canonical check, Bare mode, PMP and
+# mmu_tlb: the lookup result of wk_tlb, DTLB and ITLB forms (permissions, A/D, canonical check, Bare mode, PMP and
 # fetch PMA faults, physical address) against a model of the Sv39 rules, with the MMU checkers.
 UNIT_TESTS += mmu_tlb
 
