@@ -9,8 +9,9 @@ test-mmu_pmp:
 	@$(call verilator_test,mmu_pmp,tb_mmu_pmp,$(MMU_PKG_SOURCES) rtl/mmu/wk_pmp.sv \
 	  rtl/mmu/wk_pmp_check.sv -Idv/unit/mmu dv/unit/mmu/tb_mmu_pmp.sv,+verilator+seed+31)
 
-# mmu_tlb: the lookup result of wk_tlb, DTLB and ITLB forms (permissions, A/D, canonical check, Bare mode, PMP and
-# fetch PMA faults, physical address) against a model of the Sv39 rules, with the MMU checkers.
+# mmu_tlb: the lookup result of wk_tlb in its DTLB and ITLB forms (permissions, A/D, canonical
+# check, Bare mode, PMP and fetch PMA faults, physical address, fault register, sfence.vma
+# selection) against a model of the Sv39 rules, with the MMU checkers bound.
 UNIT_TESTS += mmu_tlb
 
 test-mmu_tlb:
