@@ -328,7 +328,8 @@ target            checks
                   20 decision cases is never reached
 ================= ===========================================================================
 
-The models' sensitivity was checked once by hand on copies of the models with a planted
+Also run by hand on seeds 1 to 6 with ``+configs=3000`` and ``+trials=6000`` (2 592 000 and
+450 000 checks each): no mismatch. The models' sensitivity was checked once by hand on copies of the models with a planted
 fault each (PMP: partial match ignored, NAPOT one size too small, L ignored in M mode; TLB:
 SUM ignored, MXR ignored, D ignored, canonical check ignored, G ignored by an ASID fence):
 each copy reports mismatches (tens to thousands). AMOs are checked as the ``ACC_STORE`` kind,
