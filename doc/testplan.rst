@@ -328,16 +328,16 @@ target            checks
                   20 decision cases is never reached
 ================= ===========================================================================
 
-Also run by hand on seeds 1 to 6 with ``+configs=3000`` and ``+trials=6000`` (2 592 000 and 450
-000 checks each): no mismatch. The models' sensitivity was checked once by hand on copies of
-the models with a planted fault each (PMP: partial match ignored, NAPOT one size too small, L
-ignored in M mode; TLB: SUM ignored, MXR ignored, D ignored, canonical check ignored, G ignored
-by an ASID fence): each copy reports mismatches (tens to thousands). AMOs are checked as the
-``ACC_STORE`` kind, which needs W; with legal configurations W implies R, so both bits an AMO
-needs are checked. The effective privilege of loads and stores under ``mstatus.MPRV`` (MPP) is
-formed by the CSR file (``ld_st_priv``) and enters ``wk_tlb`` as its context's privilege:
-``test-mmu_tlb`` checks S and U there, not the MPRV selection itself (the top-level ``mmu_sum``
-program covers MPRV). ``test-mmu_tlb`` compiles the MMU's bound checkers
+Also run by hand on seeds 1 to 6 with ``+configs=3000`` and ``+trials=6000`` (2 592 000 and
+450 000 checks each): no mismatch. The models' sensitivity was checked once by hand on copies
+of the models with a planted fault each (PMP: partial match ignored, NAPOT one size too small,
+L ignored in M mode; TLB: SUM ignored, MXR ignored, D ignored, canonical check ignored, G
+ignored by an ASID fence): each copy reports mismatches (tens to thousands). AMOs are checked
+as the ``ACC_STORE`` kind, which needs W; with legal configurations W implies R, so both bits
+an AMO needs are checked. The effective privilege of loads and stores under ``mstatus.MPRV``
+(MPP) is formed by the CSR file (``ld_st_priv``) and enters ``wk_tlb`` as its context's
+privilege: ``test-mmu_tlb`` checks S and U there, not the MPRV selection itself (the top-level
+``mmu_sum`` program covers MPRV). ``test-mmu_tlb`` compiles the MMU's bound checkers
 (``dv/assertions/mmu``) with the design. Not covered by these tests: a registered ITLB result
 held over cycles without a lookup, replacement with several entries, the L2 TLB, walks, the
 walk cache and the stale-walk corner case (``mmu.rst``, Not built).
