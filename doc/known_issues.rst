@@ -9,8 +9,16 @@ but does not fail the run on it; any other failure fails the run.
 Failing checks
 --------------
 
-The first word of each line is the check's make name (``make test-<name>``). No check fails in
-the last full run (``make lint test elab``).
+The first word of each line is the check's make name (``make test-<name>``). These checks
+fail in the last full run of ``make lint test elab``; each is a figure below its requirement
+target (judged by the test flow, ``dv/tests/wk_progs.py``) or a test that finds a real
+difference, kept in the suite.
+
+================================= =============================================================
+check                             reason
+================================= =============================================================
+FAILING_CHECKS_TABLE
+================================= =============================================================
 
 Features not built yet
 ----------------------
@@ -18,40 +26,32 @@ Features not built yet
 =================================== ===========================================================
 feature                             what the core does instead
 =================================== ===========================================================
-TAGE-class predictor (P3 override)  The P3 override input of the prediction unit is tied to "no
-                                    override"; directions come from the bimodal table only.
-indirect target predictor           Indirect jumps and calls predict the last target held in
-                                    the BTB entry; returns use the return stack.
-L1-BTB prefetcher (``wk_btbpf``)    Not instantiated: no alternate-path prefetch and no prefetch
-                                    buffer, so the 25 % demand-miss reduction on the
-                                    region-transition kernel cannot be measured.
-MMU (``wk_mmu``)                    Fetch and the LSU translate in Bare mode (physical address =
-                                    virtual bits 55:0) in every privilege. ``satp`` accepts
-                                    MODE Sv39 with its WARL rules, but translation stays Bare:
-                                    software that enables Sv39 paging runs with wrong addresses.
-                                    No TLBs, walkers, A/D update, PMP checks (pmpcfg and pmpaddr
-                                    are stored only) or sfence.vma effect; no page faults.
-FPU                                 Not instantiated: F and D encodings raise illegal
-                                    instruction and misa has F and D clear.
-power controller (``wk_pmu``)       Not instantiated: every unit runs on the ungated core
-                                    clock, WFI waits at commit without light idle, and the
-                                    Q-Channel never accepts (QACCEPTn high, QDENY low, QACTIVE
-                                    high). The WFI wake latency and idle clock-enable figures
-                                    cannot be measured.
-trace port                          ``trace_o`` of the ROB is unconnected at the top level; the
-                                    testbench reads the retire trace through its bound monitor.
-memory-ordering violation replay    A load waits in the LQ until every older store address is
-                                    known instead of issuing speculatively and replaying.
-D-cache stream prefetcher           Not in the architecture's first release: a load stream that
-                                    reads every word gets 30 % of the AXI read bandwidth
-                                    (``make test-dcache``, ``dc_stream_dw_rd_bw_pct``).
-counter events                      mhpmevent selects only the events of landed units; the
-                                    prefetch-buffer hit counter of the requirements counts
-                                    nothing until the prefetcher lands.
-closure targets                     ``make coverage``, ``formal``, ``mutants``, ``pnr`` and
-                                    ``synth`` of the requirements are not in the Makefile yet;
-                                    none of them has been run. ``make coverage-top`` lists the
-                                    covergroup bins of the top-level tests only.
+hardware A/D update (Svadu)         The walker does not set A or D: a leaf PTE with A clear,
+                                    or D clear for a store, raises the page fault (Svade
+                                    behaviour); ``menvcfg.ADUE`` reads zero. The co-simulation
+                                    runs Spike without ``_svadu``, so it faults the same way
+                                    and every access is still compared.
+PTE reads through the D-cache       Walkers read PTEs over AXI only, never from the D-cache; to
+                                    see the stored tables, ``sfence.vma`` and ``satp`` writes
+                                    first clean the whole D-cache (the fence.i handshake), so
+                                    each costs a full clean.
+PMP on a whole fetch access         Fetch PMP is checked on the first 4-byte word of a fetch
+                                    access: a region boundary inside an access (up to 16
+                                    bytes) is not seen.
+MMU unit testbench                  Only the PMP and TLB permission checks have a unit test
+                                    (``test-mmu_pmp`` and ``test-mmu_tlb`` where present); the
+                                    walkers, walk cache, merging and the satp/sfence.vma race
+                                    forced at every cycle of a walk have no unit testbench
+                                    (the top-level programs ``mmu_*`` and the bound checkers
+                                    cover them). The random generator has no MMU mode.
+LSU unit testbench                  ``test-lsu_smoke_<cfg>`` (a bring-up test with replays and
+                                    flushes) stands where a testbench with its own reference
+                                    model of the LQ/SQ rules is specified.
+closure targets                     ``make coverage``, ``formal``, ``mutants`` and ``pnr`` are
+                                    not in the Makefile; ``make synth`` exists but has not
+                                    completed on edge-application (see timing below).
+                                    ``make coverage-top`` lists the covergroup bins of the
+                                    top-level tests only.
 =================================== ===========================================================
 
 Requirement figures not met or not measured
@@ -60,43 +60,24 @@ Requirement figures not met or not measured
 =================================== ===========================================================
 figure                              status
 =================================== ===========================================================
-L2-BTB hit costs at most three      Met on edge-application (2.995). Sensor-gateway measures
-bubbles                             3.002 (``make test-top_sensor_perf_l2btb``): two of 95
-                                    iterations take 1 and 4 cycles more, when the L2-BTB's
-                                    replacement pointer, shared by all sets, evicts a block of
-                                    the chain.
-prefetcher removes 25 % of L1-BTB   Not measured: the prefetcher is not built.
-demand misses
-fetch within 12 cycles of a wake    Not measured: the power controller is not built.
-interrupt after WFI; clock enables
-low in idle
-streaming read: four misses in      Met on edge-application at the top level with an always-
-flight at 80 % of AXI read          ready slave at 200 MHz (``make test-top_edge_perf_stream_fast``).
-bandwidth                           The D-cache unit test shows the figure falls with slave
-                                    latency: 80 % holds up to about 4 AXI cycles of latency and
-                                    is 51 % at 16 (``make test-dcache``,
-                                    ``dc_stream_rd_bw_pct``); about 19 of the 31 core cycles an
-                                    MSHR is held are spent in the core (crossing, fill, install,
-                                    re-allocation). The requirement names no memory latency.
-                                    Sensor-gateway, with one MSHR, reaches about 28 %.
-timing at 2.5 ns                    Not signed off: ``make synth`` and ``make pnr`` do not exist
-                                    yet. An exploratory synthesis of the whole sensor-gateway
-                                    core (Yosys with the flow's abc speed script, OpenROAD
-                                    buffering before placement, OpenSTA, slow corner, no wires)
-                                    failed only the EX1 multiplier path, by 118 ps; the
-                                    multiplier now registers carry-save products (that stage
-                                    alone: -23 -> +740 ps; the whole core was not run again).
-                                    Timed as their own tops with 1 ns port budgets, the ROB's
-                                    event register, rename's ready and the instruction-buffer
-                                    write were fixed (+659, +284, +692 ps now); still failing
-                                    as own tops: the fetch unit's squash path into the
-                                    instruction buffer (-220 ps), the FTQ's flush redirect to
-                                    the prediction unit (-149 ps, input to output), the LSU's
-                                    M1 cache request after the branch kill (-128 ps, input to
-                                    output) and the CSR response of the ROB (-133 ps). Slack
-                                    left before placement is small on the divider operand and
-                                    result-bus paths from the registered branch kill (+357 to
-                                    +585 ps in the whole core).
+FIGURES_TABLE
+timing at 2.5 ns and 5 ns           Not measured. ``make synth`` runs the stock flow's
+                                    synthesis and OpenSTA on edge-application; both runs made
+                                    were stopped by the machine's out-of-memory killer during
+                                    ABC mapping (speed script after 60 minutes, area script
+                                    after 16 minutes at 7 GB, with other builds running), so
+                                    there is no cell count, slack or worst path for the core.
+                                    The clock-crossing exceptions of ``syn/wk_core.sdc`` were
+                                    checked on ``wk_axi_cdc`` alone (no failing endpoint, every
+                                    path between the clocks under an exception). Stage depths
+                                    of the FPU, the TAGE-class and indirect predictors, the
+                                    P1 prefetch-buffer probe (about 1.95 ns estimated) and the
+                                    DTLB M2 path are estimates from cell delays. Known from
+                                    an earlier exploratory run, units timed as their own tops
+                                    with 1 ns port budgets: the fetch unit's squash into the
+                                    instruction buffer (-220 ps), the FTQ's flush redirect
+                                    (-149 ps), the LSU's M1 cache request after the branch kill
+                                    (-128 ps), the ROB's CSR response (-133 ps); not fixed.
 =================================== ===========================================================
 
 Weaknesses found by review
@@ -105,37 +86,60 @@ Weaknesses found by review
 =================================== ===========================================================
 where                               weakness
 =================================== ===========================================================
-LSU store drain                     If a committed store's line was evicted and its refill
-                                    then returns an error, the drain retries the store for ever
-                                    (a hang); production behaviour would drop the store and
-                                    raise the imprecise bus-error interrupt.
+DTLB miss                           A DTLB miss replays the op from the ROB (a full flush from
+                                    that op) and replays again if the walk has not answered.
+L2 TLB                              Any ``sfence.vma`` flushes the whole L2 TLB (tags in RAM);
+                                    superpages are stored once per 4 KiB page walked.
+store dropped on a drain error      A committed store whose drain refill fails is dropped
+                                    (imprecise, ``wkbuserr.DRAIN``); loads that had forwarded
+                                    from it keep the forwarded value.
+stream prefetch and PMP             A stream prefetch reads lines of the page of a demand
+                                    access without a PMP check narrower than a page.
+clock-domain crossing               The two-flop synchronizers of ``wk_cdc_fifo`` cost about 8
+                                    core cycles per D-cache miss (AR and R), the largest
+                                    in-core share of a miss.
+prefetch-buffer promotion           A buffer-hit promotion is lost when a resteer correction or
+                                    a P4 copy takes the L1-BTB update stage in the same cycle;
+                                    the entry stays in the buffer. A reserved entry is not
+                                    invalidated by an L1-BTB write of the same block (its
+                                    answer is in flight; the L1-BTB wins).
+prefetch read wait bound            A prefetch read waits at most ``PORT_WAIT`` + 1 cycles not
+                                    counting cycles with a full victim write queue (a full
+                                    queue always wins so that no victim is dropped).
+decode-time alias removal           The L2-BTB copy of an alias is removed only while the L1
+                                    entry still has its L2 way hint.
+TAGE-class predictor                The bimodal table trains on every resolved conditional;
+                                    the alternate rule is a fixed "weak provider with useful
+                                    count 0" test, not an adaptive counter. A return predicted
+                                    as an indirect jump is corrected at decode to the BTB
+                                    target, so the branch unit still corrects the target once.
+FPU                                 The FMA pipeline has 6 stages (the architecture's starting
+                                    point is 4 to 5), argued per stage in ``doc/fpu.rst``;
+                                    divide and square root have a fixed latency (19 single, 34
+                                    double cycles), no early finish for special operands.
+LSU file sizes                      ``wk_lsu_pipe.sv`` (about 750 lines) and ``wk_lsu.sv``
+                                    (about 800, mostly wiring) are past the coding standard's
+                                    600 lines and are not split.
 LR/SC after a trap                  An SC at the reserved address after a trap succeeds, as in
                                     the co-simulation's Spike; standalone ``spike
                                     --log-commits`` fails it (both are allowed). No program
                                     does LR, trap, SC.
 SC without a reservation            An SC with no reservation to an error window fails without
                                     a bus access; Spike raises a store access fault.
-fences                              Every fence waits for the store queue to drain, whatever
-                                    its predecessor and successor bits (stronger than needed).
 CSR differences from Spike          The core treats ``tselect`` as illegal (no trigger module),
                                     stores mhpmevent selectors and reports ``marchid`` 0;
                                     Spike reads ``tselect`` as 0, keeps mhpmevent at 0 and
                                     reports ``marchid`` 5. The programs avoid these.
-decode-time resteer                 A ``jalr`` predicted with another indirect type (a return
-                                    predicted as an indirect jump) is not corrected at decode,
-                                    and a not-taken prediction at a non-branch leaves the bad
-                                    BTB entry in place until it is replaced.
-fetch unit                          No MMU port group on ``wk_ifu`` yet (it comes with the
-                                    MMU); no PMP check of fetches.
 branch recovery                     A mispredict costs seven cycles from resolution to the
                                     first dispatch of the correct path (FTQ, fetch, buffer,
                                     decode, rename), measured on the Fletcher kernel.
-serializing CSR reads               Every SYSTEM instruction, including counter reads, waits
-                                    for an empty ROB.
 scoreboard interrupts               At an interrupt the scoreboard tells Spike only about the
                                     line the core took, so interrupt priority is checked by the
                                     self-checking handlers (``irq_prio``), not by Spike.
 AXI checkers                        The top-level AXI agent has no per-beat error injection
                                     and writes no data before its address; the D-cache unit
                                     test has its own slave for those cases.
+testbench build time                A top-level testbench build takes over 30 minutes on a
+                                    heavily loaded machine (the checks' default time limit,
+                                    ``CHECK_TIMEOUT``); on an idle machine it takes about 10.
 =================================== ===========================================================

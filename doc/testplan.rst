@@ -341,6 +341,67 @@ DENY 33, 2257 same-cycle races of which 2105 with the bus interface busy, no gat
 (the bus-interface term dropped from the quiet condition; the FPU gate without its busy term)
 failed within the first 3000 cycles.
 
+MMU unit tests
+--------------
+
+Unit testbenches of the MMU's protection logic (``dv/unit/mmu``), each against its own model
+written from the privileged specification and ``mmu.rst`` / ``registers.rst``; the expected
+results never come from the RTL.
+
+================= ===========================================================================
+target            checks
+================= ===========================================================================
+``test-mmu_pmp``  ``wk_pmp`` (decode, registered) and one ``wk_pmp_check`` against a byte-wise
+                  model: 8 entries, 4-byte granularity, OFF/TOR/NA4/NAPOT, lowest-numbered
+                  entry decides, a partial match fails, L binds M mode, no match passes M and
+                  fails S and U, R/W/X by access kind, sizes 1, 2, 4, 8 aligned. 1500 random
+                  legal configurations (W only with R) biased to TOR with pmpaddr[i-1] >=
+                  pmpaddr[i], entry 0 TOR from 0, NAPOT of every size up to the whole space,
+                  entries on each other's bounds, locked entries; 24 addresses per
+                  configuration near the entries' bounds (accesses straddling them), each in
+                  every size, kind and privilege: 1 296 000 checks on seed 31. Fails on a
+                  mismatch (printed with the configuration, access, expected and got) and when
+                  a decision case (partial match, no match in M and in S/U, unlocked M,
+                  permission bits, M by a locked entry, whole-space NAPOT, entry 0 TOR,
+                  inverted TOR) is never reached
+``test-mmu_tlb``  the lookup result of ``wk_tlb`` (8 entries) in the DTLB form (one
+                  combinational port) and the ITLB form (two ports registered to the next
+                  cycle; port 1 looks the same address up as a fetch), both answered by the
+                  same walk, against a model of the Sv39 rules: 3000 trials, each a flush
+                  (``sfence.vma`` x0, x0 and a generation advance), a miss whose walk request
+                  is checked (VPN) and answered with a random legal leaf (4 KiB, 2 MiB, 1 GiB;
+                  R/W/X with W only with R; U, G, A, D; ASID) or, one trial in four, a page or
+                  access fault (the fault register), and a random PMP configuration,
+                  then 24 lookups in and around the page: kind, size, S or U, SUM, MXR, ASID
+                  random; other pages, non-canonical addresses and Bare mode (also M) among
+                  them. Checked: miss, page fault (X, R or X with MXR, W; U page from S
+                  without SUM, S page from U, U page never executable from S; A clear; D clear
+                  on a store), access fault (PMP of the physical address with the access's
+                  privilege, fetch outside cacheable memory 0x8000_0000 to 0xFFFF_FFFF, Bare
+                  VA[63:56] non-zero), the fault register (the faulting page reports its fault
+                  with no walk until a flush or a generation advance clears it, then misses),
+                  the physical address, and last an ``sfence.vma`` with random operands (x0 or
+                  not for each, the page's VA or another, its ASID or another) after which the
+                  page misses exactly when the specification's rule selects the entry (global
+                  entries kept by ASID fences): 225 000 checks on seed 37. Fails on a mismatch
+                  (printed with entry, context, access, expected and got) or when one of its
+                  20 decision cases is never reached
+================= ===========================================================================
+
+Also run by hand on seeds 1 to 6 with ``+configs=3000`` and ``+trials=6000`` (2 592 000 and
+450 000 checks each): no mismatch. The models' sensitivity was checked once by hand on copies
+of the models with a planted fault each (PMP: partial match ignored, NAPOT one size too small,
+L ignored in M mode; TLB: SUM ignored, MXR ignored, D ignored, canonical check ignored, G
+ignored by an ASID fence): each copy reports mismatches (tens to thousands). AMOs are checked
+as the ``ACC_STORE`` kind, which needs W; with legal configurations W implies R, so both bits
+an AMO needs are checked. The effective privilege of loads and stores under ``mstatus.MPRV``
+(MPP) is formed by the CSR file (``ld_st_priv``) and enters ``wk_tlb`` as its context's
+privilege: ``test-mmu_tlb`` checks S and U there, not the MPRV selection itself (the top-level
+``mmu_sum`` program covers MPRV). ``test-mmu_tlb`` compiles the MMU's bound checkers
+(``dv/assertions/mmu``) with the design. Not covered by these tests: a registered ITLB result
+held over cycles without a lookup, replacement with several entries, the L2 TLB, walks, the
+walk cache and the stale-walk corner case (``mmu.rst``, Not built).
+
 Cover points
 ------------
 
