@@ -152,11 +152,11 @@ L2-BTB        ``fold_S2W(S)``, S2W = log2    partial tag ``S[5+S2W +: PTAG_W]``
               (L2 sets), S2W >= 4
 Bimodal       ``fold_BW(S)``, BW = log2      none
               (BIMODAL_ENTRIES), BW >= 4
-TAGE table    ``fold_IW(S) ^ hfold(ghist,``  ``S[5+IW +: TW] ^ hfold(ghist, L_t, TW)
-*t*           ``L_t, IW)``, IW = log2        ^ (hfold(ghist, L_t, TW-1) << 1)``
+TAGE table    ``fold_IW(S) ^ hfold(ghist,``  ``S[5+IW +: TW] ^ hfold(ghist, L_t, TW)``
+*t*           ``L_t, IW)``, IW = log2        ``^ (hfold(ghist, L_t, TW-1) << 1)``
               (TAGE_ENTRIES)                 (TW = TAGE_TAG_W)
-Indirect      ``fold_JW(S) ^ hfold(phist,``  ``S[5+JW +: JT] ^ hfold(phist, PHIST_W,
-table         ``PHIST_W, JW)``, JW = log2    JT)`` (JT = ITTAGE_TAG_W)
+Indirect      ``fold_JW(S) ^ hfold(phist,``  ``S[5+JW +: JT] ^ hfold(phist, PHIST_W,``
+table         ``PHIST_W, JW)``, JW = log2    ``JT)`` (JT = ITTAGE_TAG_W)
               (ITTAGE_ENTRIES)
 ============= ============================== ========================================
 

@@ -99,7 +99,7 @@ Trigger pipeline
   issue register, of a valid PB shadow entry (reserved or arrived), or of an earlier candidate
   of the same cycle (**duplicate suppression**). The survivors are written into the queue in
   candidate order at the end of T2, as many as there are free entries at the start of the cycle
-(a read in the same cycle does not make room); the rest are dropped.
+  (a read in the same cycle does not make room); the rest are dropped.
 
 A trigger that reaches T1 in cycle *t* has its addresses in the queue from *t + 2*.
 
@@ -324,7 +324,7 @@ type                           fields
                                ``taken``
 ``wk_bpu_pf_probe_t``          ``hit``, ``pend``, ``idx``, ``data``, ``l2_way``
 ``wk_bpu_pf_chk_t``            ``valid``, ``idx``, ``pc``
-``wk_bpu_pf_late_t``        ``hit``, ``data``, ``l2_way``
+``wk_bpu_pf_late_t``           ``hit``, ``data``, ``l2_way``
 ``wk_bpu_pf_l1wr_t``           ``valid``, ``pc``, ``way`` (one-hot, ``L1BTB_WAYS`` bits)
 ``wk_bpu_pf_l2req_t``          ``valid``, ``pc``
 ``wk_bpu_pf_l2rsp_t``          ``valid``, ``hit``, ``way``, ``data``

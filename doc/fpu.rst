@@ -243,21 +243,21 @@ look-up table: each digit is selected from a 4-bit estimate of the carry-save re
 the digit select and a 3:2 carry-save add of the 58-bit remainder with the divisor (root: the
 partial-root term) or its complement: about 0.9 ns, two steps 1.8 ns.
 
-===== ====================================================================== ===============
+===== ====================================================================== ================
 state work                                                                   cycles
-===== ====================================================================== ===============
-F1    unpack, special cases (NaN, infinity, zero, divide by zero, square root 1 (the F1 cycle)
-      of a negative number), exponent difference or halved exponent
+===== ====================================================================== ================
+F1    unpack, special cases (NaN, infinity, zero, divide by zero, square     1 (the F1 cycle)
+      root of a negative number), exponent difference or halved exponent
 NRM   normalize subnormal operands (53-bit LZC and shift); square root: odd  1
       exponent doubles the radicand
-ITER  two digits per cycle: 28 for binary64 (56 bits: 53, the normalizing .d 28, .s 13
+ITER  two digits per cycle: 28 for binary64 (56 bits: 53, the normalizing    .d 28, .s 13
       bit, round), 13 for binary32 (26 bits)
 FIN   carry-propagate add of the remainder (its sign corrects the quotient   1
       by one unit, its non-zero value is the sticky bit), normalization by
       one bit, the shift right of a subnormal result
 RND   round, overflow, pack, flags (``wk_fpu_pkg`` round function)           1
 SLOT  wait for the bus slot (see above), then two cycles to the bus          2 or more
-===== ====================================================================== ===============
+===== ====================================================================== ================
 
 From F1 to the bus: binary32 1 + 1 + 13 + 1 + 1 + 2 = 19 cycles, binary64 1 + 1 + 28 + 1 + 1 +
 2 = 34 cycles, when the slot is free at once; special cases take the same path with the

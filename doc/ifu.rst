@@ -358,12 +358,14 @@ branch at ``br_off``        ``BR_COND``, taken     if target differs: write {CON
                                                    taken, next PC = target
 branch at ``br_off``        other type             always: write {COND, target}, not taken,
                                                    next PC = fall-through
-``jalr`` at ``br_off``      its own class (``RET``, none (the branch unit resolves the target)
-                            ``IJUMP``, ``ICALL``)
+``jalr`` at ``br_off``      its own class          none (the branch unit resolves the target)
+                            (``RET``, ``IJUMP``,
+                            ``ICALL``)
 ``jalr`` at ``br_off``      another type (a        always: write {its class, predicted target},
-                            direct type, or another taken, next PC = predicted target; the
-                            indirect class: a      repair applies its class (a return pops, an
-                            return predicted as an indirect call pushes)
+                            direct type, or        taken, next PC = predicted target; the
+                            another indirect       repair applies its class (a return pops, an
+                            class: a return        indirect call pushes)
+                            predicted as an
                             indirect jump or the
                             reverse)
 other, or ``br_off`` is an  --                     always: invalidate, next PC = fall-through

@@ -29,20 +29,23 @@ so every gated clock has the same insertion depth. Enables are computed in the c
 the edge they open: the gate's latch is transparent while the clock is low, so an enable that
 is high in cycle *t* lets the rising edge that ends cycle *t* through.
 
-=========== ======================================= =============================================
-gated clock units                                   enable
-=========== ======================================= =============================================
-``clk_fe``  prediction unit, FTQ, fetch unit,       ``main_en``: not in light idle and not
-            decode                                  stopped (a wake interrupt opens it at once)
-``clk_be``  rename, dispatch, issue, execution,     ``main_en``
-            ROB and CSR file (its interrupt
-            synchronizers stay on the free clock)
-``clk_mem`` LSU pipeline, D-cache, TLBs             ``main_en``
-``clk_fpu`` FPU                                     ``main_en`` and ``fpu_pmu_busy``
-``clk_pf``  L1-BTB prefetcher                       ``main_en`` and ``pf_pmu_busy``
-``clk_walk`` page-table walkers                     ``main_en`` and ``mmu_pmu_busy``
-``clk_lsq`` load and store queues                   ``main_en`` and ``lsu_pmu_lsq_busy``
-=========== ======================================= =============================================
+============ ======================================= =============================================
+gated clock  units                                   enable
+============ ======================================= =============================================
+``clk_fe``   prediction unit, FTQ, fetch unit,       ``main_en``: not in light idle and not
+             decode, the prefetcher's buffer and     stopped (a wake or a quiesce request opens it
+             shadow tags                             at once)
+``clk_be``   rename, dispatch, issue, execution,     ``main_en``
+             ROB and CSR file (its interrupt
+             synchronizers stay on the free clock)
+``clk_mem``  LSU pipeline, D-cache, MMU (TLBs, L2    ``main_en``
+             TLB, walk cache)
+``clk_fpu``  FPU                                     ``main_en`` and ``fpu_pmu_busy``
+``clk_pf``   L1-BTB prefetcher: triggers, chain      ``main_en`` and ``pf_pmu_busy``
+             table, queue, engine
+``clk_walk`` page-table walkers                      ``main_en`` and ``mmu_pmu_busy``
+``clk_lsq``  load and store queues                   ``main_en`` and ``lsu_pmu_lsq_busy``
+============ ======================================= =============================================
 
 Each fine-grained unit computes its own ``*_pmu_busy`` so that it is high at least a cycle
 before work reaches the unit's first register, from the request that brings the work (an
@@ -53,8 +56,7 @@ holds its state, so ``busy`` from its own registers stays what it was when the c
 (``dv/assertions/pmu``) asserts that no unit receives work on an edge its gate blocked, and
 that every enable is low in every cycle of light idle and of the stopped state.
 
-Until a fine-grained unit exists its busy input is tied low at the top level and its gated
-clock drives nothing; every existing unit's enable comes from its real idle condition.
+Every fine-grained enable comes from its unit's real idle condition; none is tied high.
 
 Light idle
 ----------

@@ -83,9 +83,9 @@ random streams (fixed seeds)     ``rand_int_1``, ``rand_int_2``,               a
                                  ``rand_br_1``, ``rand_br_2``,
                                  ``rand_mem_1``, ``rand_mem_2``,
                                  ``rand_csr_1``, ``rand_mix_1``,
-                                 ``rand_mix_2``, ``rand_alias_1``, ``rand_fp_1``,
-                                 ``rand_fp_2`` (FP mixed with integer, branch and
-                                 memory code)
+                                 ``rand_mix_2``, ``rand_alias_1``,
+                                 ``rand_fp_1``, ``rand_fp_2`` (FP mixed with
+                                 integer, branch and memory code)
 every trap cause, delegation,    ``trap_fetch``, ``trap_edge``,                trap cause x
 mret/sret with MPRV, CSR rules,  ``trap_illegal``, ``trap_tvm``, ``trap_mem``, priv,
 interrupt priority, WFI with TW, ``trap_xret``, ``csr_rules``, ``irq_prio``,   interrupt

@@ -12,17 +12,24 @@ feature not yet built, every failing test and every missed target, each with its
 ## Block diagram
 
 ```
-  wk_bpu (L1-BTB, bimodal, return stack, L2-BTB override) --> wk_ftq (16 blocks)
-      |                                                         |  fetch / prefetch probes
-      |<------------- decode-time resteer ------------------ wk_ifu (I-cache, align, RVC)
-                                                                |  3 instructions/cycle
+  wk_bpu (L1-BTB + prefetch buffer at P1, bimodal, TAGE-class and indirect at P3,
+          L2-BTB override at P4, return stack) <--> wk_btbpf (triggers, chain table, queue,
+      |                                          engine, shadow tags, prefetch buffer)
+      v
+  wk_ftq (16 blocks) --> wk_ifu (ITLB, I-cache, fetch-directed prefetch, align, RVC,
+      ^                          decode-time resteer)
+      |                           |  3 instructions/cycle
   wk_decode --> wk_rename (maps, free lists, checkpoints) --> wk_dispatch --> wk_rob, wk_csr
                                                                 |
-                              wk_isu: int IQ (3 ports), mem IQ, FP IQ, register files, bypass
-                                |                 |
-                  wk_exu: ALU0/CSR, ALU1/MUL/DIV, BRU      wk_lsu (LQ, SQ) -- wk_dcache
-                                                                |
-        I-cache fills, D-cache fills/write-backs, device --> wk_biu --> wk_axi_cdc --> AXI4
+                     wk_isu: int IQ (3 ports), mem IQ, FP IQ, register files, bypass
+                        |                      |                     |
+     wk_exu: ALU0/CSR, ALU1/MUL/DIV, BRU    wk_fpu (FMA, short     wk_lsu (LQ, SQ, ordering
+                                            ops, divide/sqrt)       replay, load-wait) + DTLB
+                                                                     |
+                           wk_mmu (ITLB, DTLB, L2 TLB, walkers, PMP) -- wk_dcache (MSHRs,
+                                                                        stream prefetch)
+     I-cache fills, D-cache fills/write-backs, walks, device --> wk_biu --> wk_axi_cdc --> AXI4
+  wk_pmu: clock gates of every unit, WFI light idle, Q-Channel (QREQn, QACCEPTn, QDENY, QACTIVE)
 ```
 
 ## Configurations
@@ -37,6 +44,8 @@ feature not yet built, every failing test and every missed target, each with its
 | int / mem / FP issue queue | 20 / 12 / 12 | 10 / 6 / 6 |
 | L1 I and D | 32 KiB 4-way, 2 I-MSHR, 4 D-MSHR | 4 KiB 2-way, 1 MSHR each |
 | L1-BTB / L2-BTB | 64 4-way / 2K 4-way | 16 / 256 |
+| prefetch queue / buffer / chain slots | 8 / 16 / 4 | 4 / 4 / 2 |
+| ITLB / DTLB / L2 TLB / walkers | 32 / 32 / 512 / 2 | 8 / 8 / 64 / 1 |
 | return stack | 16 | 8 |
 
 `rtl/wk_edge.f` and `rtl/wk_sensor.f` are the file lists of the two configurations.
@@ -54,22 +63,33 @@ command and prints `N passed, N failed`. One check: `make test-<name>`, `make li
 
 ## What works now
 
-- The whole integer core retires RV64IMAC code end to end in both configurations: prediction
-  (L1-BTB, bimodal, return stack, L2-BTB override at P4), the 16-block FTQ, fetch-directed
-  I-cache fetch with RVC expansion and decode-time resteer, rename with branch checkpoints,
-  dispatch, the integer and memory issue queues with speculative load wakeup, two ALUs, the
-  branch unit, multiplier and divider, the LSU with store-to-load forwarding, the
-  write-back D-cache with its MSHRs and write-back buffer, the ROB with precise traps, the CSR
-  file with M, S and U modes, delegation and interrupts, and the AXI4 bus interface with its
-  clock crossing.
-- Every top-level test compares each retired instruction with Spike in lockstep, under random
-  AXI latency, backpressure, out-of-order responses, injected errors and a random clock ratio.
+- The core retires RV64GC code (RV64IMAFDC with Zicsr, Zifencei, Zicntr, Zihpm) end to end in
+  both configurations, M, S and U mode, Bare or Sv39, every retired instruction compared with
+  Spike in lockstep under random AXI latency, backpressure, out-of-order responses, injected
+  errors and a random clock ratio.
+- Front end: L1-BTB and prefetch buffer probed together in P1 (no bubble on a taken hit of
+  either), bimodal base, TAGE-class direction predictor (four tagged tables, histories of 8 to
+  64 branches) and tagged indirect target predictor overriding at P3, the L2-BTB override at
+  P4 with per-set pseudo-LRU, the return stack with checkpoint repair, and the alternate-path
+  L1-BTB prefetcher (initial and chain triggers, four-slot chain table, prefetch queue, engine
+  with shadow-tag filtering, reservation before the L2-BTB read, generation drop on fence.i).
+  Decode-time resteer corrects aliases, mistyped jalr predictions and removes bad BTB entries.
+- Back end: rename with checkpoints, the three issue queues, two ALUs, branch unit,
+  multiplier and divider, and the FPU (six-stage fused multiply-add, short ops, radix-4
+  divide and square root; every rounding mode, flags and subnormals in hardware).
+- Memory: loads issue past older unknown store addresses, with ordering-violation replay and a
+  load-wait predictor; store-to-load forwarding; LR/SC and AMOs; fences by their predecessor
+  and successor sets; a committed store whose drain refill fails is dropped and reported;
+  the write-back D-cache with four MSHRs, a stream prefetcher and a write-back buffer.
+- MMU: Sv39 ITLB and DTLB, shared L2 TLB, two walkers with a walk cache and merging, PMP on
+  fetch, load, store, AMO and walk, selective sfence.vma, and a generation count that drops a
+  walk across satp writes and fences. A/D bits are not set by hardware (Svade behaviour).
+- Power: every unit on a gated clock from `wk_pmu`; the FPU, prefetcher, walker and LQ/SQ
+  gates open only while their unit has work; WFI light idle gates the whole core and wakes in
+  6 to 7 cycles; the AMBA LPI Q-Channel drains, cleans the D-cache, waits for AXI and accepts,
+  or denies on a pending interrupt. Counter and time reads that cannot trap do not serialize.
 
-Not built yet (each in `doc/known_issues.rst` with what the core does instead): the
-TAGE-class and indirect predictors, the L1-BTB prefetcher, the MMU (translation is Bare), the
-FPU (F and D raise illegal instruction), the power controller (no clock gating, the Q-Channel
-never accepts), the trace port, and memory-ordering violation replay (a load waits for older
-store addresses).
+Not built, simplified or failing: `doc/known_issues.rst`, a line and a reason each.
 
 ## Measured results
 
