@@ -133,12 +133,15 @@ module wk_rob_entries_sva
     assert property (alloc_valid_o[k] |-> dis_rob_uop_i[k].rob_ptr == tail_q[k]);
 
     if (k == 0) begin : g_first
+      // A serializing CSR op (every CSR op but a counter read that cannot trap) goes alone
+      // into an empty ROB.
       a_csr_op_alone :
-      assert property (alloc_valid_o[0] && (dis_rob_uop_i[0].fu == FU_CSR)
-                       |-> empty_q && (n_alloc == 1));
+      assert property (alloc_valid_o[0] && (dis_rob_uop_i[0].fu == FU_CSR) &&
+                       dis_rob_uop_i[0].serialize |-> empty_q && (n_alloc == 1));
     end else begin : g_later
       a_csr_op_first :
-      assert property (alloc_valid_o[k] |-> dis_rob_uop_i[k].fu != FU_CSR);
+      assert property (alloc_valid_o[k] && (dis_rob_uop_i[k].fu == FU_CSR)
+                       |-> !dis_rob_uop_i[k].serialize);
     end
   end
 
