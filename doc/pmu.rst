@@ -47,6 +47,10 @@ gated clock  units                                   enable
 ``clk_lsq``  load and store queues                   ``main_en`` and ``lsu_pmu_lsq_busy``
 ============ ======================================= =============================================
 
+While the core reset is asserted every gate is open, so that every gated register sees clock
+edges during its reset (a synchronous-reset cell needs them; an asynchronous reset needs none,
+but a simulator that starts with the reset already low applies it only on a clock edge).
+
 Each fine-grained unit computes its own ``*_pmu_busy`` so that it is high at least a cycle
 before work reaches the unit's first register, from the request that brings the work (an
 FP op in the FP issue queue or being dispatched into it, a prefetch trigger, a TLB miss, a

@@ -222,7 +222,7 @@ module wk_tb_top;
   // of a request with a wake interrupt while a write-back is on AXI).
   always @(posedge clk_core) begin
     qdeny_q <= qdeny;
-    if (qdeny && !qdeny_q) begin
+    if (rst_core_n && qdeny && !qdeny_q) begin
       $display("[tb] quiesce denied with %0d write responses outstanding on AXI",
                u_axi_mem.b_q.size());
     end
@@ -241,7 +241,8 @@ module wk_tb_top;
     int ref_byte;
     int bad;
     qaccept_n_q <= qaccept_n;
-    if (qaccept_n_q && !qaccept_n && qch_lo != '1 && qch_hi != '1 && qch_hi > qch_lo) begin
+    if (rst_core_n && qaccept_n_q && !qaccept_n && qch_lo != '1 && qch_hi != '1 &&
+        qch_hi > qch_lo) begin
       bad = 0;
       for (longint unsigned a = qch_lo; a < qch_hi; a++) begin
         line = u_axi_mem.read_line(a);

@@ -113,52 +113,58 @@ module wk_pmu
   assign lsq_en  = main_en && lsu_pmu_lsq_busy_i;
 
   // ---- Gates: the front-end, back-end and memory domains share the main enable but have a
-  // gate each, so each clock tree is balanced on its own.
+  // gate each, so each clock tree is balanced on its own. Every gate is also open while the
+  // core is in reset: each gated register then sees clock edges during its reset, which a
+  // synchronous-reset cell needs and which lets a simulator that starts with the reset low
+  // apply every reset (the asynchronous reset itself needs no clock).
+  logic rst_open;
+
+  assign rst_open = !rst_ni;
   wk_clock_gate u_cg_fe (
       .clk_i    (clk_i),
-      .en_i     (main_en),
+      .en_i     (main_en || rst_open),
       .test_en_i(test_en_i),
       .clk_o    (clk_fe_o)
   );
 
   wk_clock_gate u_cg_be (
       .clk_i    (clk_i),
-      .en_i     (main_en),
+      .en_i     (main_en || rst_open),
       .test_en_i(test_en_i),
       .clk_o    (clk_be_o)
   );
 
   wk_clock_gate u_cg_mem (
       .clk_i    (clk_i),
-      .en_i     (main_en),
+      .en_i     (main_en || rst_open),
       .test_en_i(test_en_i),
       .clk_o    (clk_mem_o)
   );
 
   wk_clock_gate u_cg_fpu (
       .clk_i    (clk_i),
-      .en_i     (fpu_en),
+      .en_i     (fpu_en || rst_open),
       .test_en_i(test_en_i),
       .clk_o    (clk_fpu_o)
   );
 
   wk_clock_gate u_cg_pf (
       .clk_i    (clk_i),
-      .en_i     (pf_en),
+      .en_i     (pf_en || rst_open),
       .test_en_i(test_en_i),
       .clk_o    (clk_pf_o)
   );
 
   wk_clock_gate u_cg_walk (
       .clk_i    (clk_i),
-      .en_i     (walk_en),
+      .en_i     (walk_en || rst_open),
       .test_en_i(test_en_i),
       .clk_o    (clk_walk_o)
   );
 
   wk_clock_gate u_cg_lsq (
       .clk_i    (clk_i),
-      .en_i     (lsq_en),
+      .en_i     (lsq_en || rst_open),
       .test_en_i(test_en_i),
       .clk_o    (clk_lsq_o)
   );
