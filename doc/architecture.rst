@@ -56,7 +56,7 @@ folder       unit                                                         sectio
 rtl/pkg      shared definitions (wk_pkg, wk_cfg_pkg per configuration)    ``interfaces.rst``
 rtl/common   RAM wrappers, clock gate, synchronizers, FIFOs, arbiters     ``common.rst``
 rtl/bpu      prediction unit                                              ``bpu.rst``
-rtl/btbpf    L1-BTB prefetcher                                            (not built yet)
+rtl/btbpf    L1-BTB prefetcher                                            ``btbpf.rst``
 rtl/ifu      FTQ, fetch unit, I-cache, alignment, decode-time resteer     ``ftq.rst``,
                                                                           ``ifu.rst``
 rtl/dec      decoder, rename, dispatch                                    ``decode.rst``,
@@ -70,7 +70,7 @@ rtl/mmu      ITLB, DTLB, L2 TLB, walkers, walk cache, PMP                 ``mmu.
 rtl/rob      ROB, commit, CSR file, traps, interrupts                     ``rob.rst``,
                                                                           ``registers.rst``
 rtl/biu      bus interface and AXI clock-domain crossing                  ``biu.rst``
-rtl/pmu      power controller                                             (not built yet)
+rtl/pmu      power controller: clock gates, WFI light idle, Q-Channel     ``pmu.rst``
 rtl/top      wk_core                                                      ``integration.rst``
 ============ ============================================================ ===================
 

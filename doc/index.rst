@@ -12,6 +12,7 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    synthesis
    common
    bpu
+   btbpf
    ftq
    ifu
    decode
@@ -24,6 +25,7 @@ Specification of the Wicklow-CPU RV64GC out-of-order core.
    mmu
    biu
    rob
+   pmu
    registers
    testbench
    testplan

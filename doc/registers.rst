@@ -242,7 +242,8 @@ hold an event number in [4:0]; a write of a number at or above 18 stores 0 (no e
 number event                    counted when
 ====== ======================== ==============================================================
 0      none                     never
-1      L1-BTB demand miss       an L1-BTB lookup missed while the L2-BTB hit
+1      L1-BTB demand miss       an L1-BTB lookup missed and was served by the L2-BTB (its own
+                                lookup, or a prefetch-buffer entry it waited for)
 2      prefetch-buffer hit      a demand lookup hit the L1-BTB prefetch buffer
 3      L2-BTB override          the L2-BTB overrode the P1 prediction
 4      TAGE override            the TAGE predictor overrode the bimodal prediction
@@ -262,8 +263,8 @@ number event                    counted when
 17     read-MSHR occupancy      adds the number of occupied D-cache read MSHRs each cycle
 ====== ======================== ==============================================================
 
-Each unit drives its own bit of the event vector; the events of units that are not built yet
-never occur.
+Each unit drives its own bit of the event vector; every event number from 1 to 17 is
+implemented.
 
 Custom registers
 ----------------

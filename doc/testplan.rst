@@ -41,6 +41,18 @@ interrupts of all four lines,    ``irq_tbdev``                                 i
 masking, priority, delegation                                                  causes
 WFI wake with and without trap   ``irq_wfi``                                   interrupt mti,
                                                                                mei
+WFI light idle and wake from     ``pm_wfi_wake`` (wake monitor judges the      interrupt
+each line; Q-Channel accept with worst latency against 12), ``pm_qch_accept``  causes
+dirty lines and from WFI, deny   (memory image compared with Spike at every
+on a pending interrupt, the race acceptance), ``pm_qch_deny``,
+of a request with a wake,        ``qch_traffic`` (``rand_mem_1`` with a
+quiesce under traffic, reset in  quiesce every 2500 cycles), ``qch_reset_a``,
+Q-Channel states                 ``qch_reset_b`` (resets while quiesces come
+                                 every 500-700 cycles); bound checkers:
+                                 ``wk_pmu_sva`` (gates closed in idle and
+                                 stopped, LPI rules), ``wk_core_pmu_sva`` (no
+                                 LQ/SQ write on a blocked edge, no work in a
+                                 gated unit while gated)
 store-to-load forwarding,        ``lsu_forward``, ``rand_mem_*``,              mem kind x size
 partial overlap                  ``axi_stress_mem``
 memory-ordering violations and   ``lsu_order_replay`` (ordering replays with   -
@@ -148,8 +160,10 @@ four misses in flight at 80 % of AXI     ``perf_stream``    read bandwidth    >=
 read bandwidth (streaming read)          (``lat8``)         use x1000; mean   >= 3500
                                                             busy read MSHRs
                                                             x1000
-fetch within 12 core cycles of a wake    ``irq_wfi``        functional only;  12 cycles
-interrupt after WFI                                         figure not yet
+fetch within 12 core cycles of a wake    ``pm_wfi_wake``    core cycles from  <= 12
+interrupt after WFI                      (wake monitor)     the line's edge
+                                                            to the I-cache
+                                                            read (worst)
 ======================================== ================== ================= =============
 
 Streaming read (``perf_stream``): the kernel loads every 8-byte word of a 128 KiB buffer
@@ -272,11 +286,14 @@ satp write or sfence.vma during a walk           not yet written (MMU programs c
 forwarded store that later faults                ``axi_err`` (store to an error window with a
                                                  younger load of the same address),
                                                  ``lsu_fwd_fault`` (four forms, eight lines)
-Q-Channel request in the cycle of a wake         unit level: ``test-pmu``/``test-pmu_sensor``
-interrupt with a write-back on AXI               aim a wake at the cycle the synchronized
-                                                 request reaches the sequencer, with the bus
-                                                 interface busy; top-level program not yet
-                                                 written
+Q-Channel request in the cycle of a wake         ``pm_qch_deny`` (top level: a dirty line
+interrupt with a write-back on AXI               evicted while the memory agent holds write
+                                                 responses, then QREQ_IRQ raises the request
+                                                 and the interrupt in one core cycle; denied,
+                                                 interrupt taken, the line reads back), and
+                                                 ``test-pmu``/``test-pmu_sensor`` (a wake
+                                                 aimed at the cycle the synchronized request
+                                                 reaches the sequencer, bus interface busy)
 fence.i racing stale prefetched BTB entries      ``bpu_fencei_pf`` (top level, 13 race
                                                  distances), ``fencei_smc``, and the
                                                  "fence racing" phase of ``test-btbpf``
