@@ -150,7 +150,8 @@ line must have been written back by the quiesce's D-cache clean. The wake monito
 (``dv/monitor/wk_wake_monitor.sv``, bound into ``wk_core``) measures, for every interrupt line
 that rises at the core's port while the power controller is in light idle, the core cycles to
 the first I-cache read that follows, and prints the worst as
-``PERF wfi_wake_latency <cycles> cycles target 12``.
+``[tb] PERF wfi_wake_latency <cycles> cycles target <= 12``, which the test flow judges on
+edge-application like the programs' PERF lines.
 
 Retire monitor and scoreboard
 -----------------------------

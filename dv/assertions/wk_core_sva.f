@@ -8,7 +8,7 @@
 -f dv/assertions/dec/wk_dec_sva.f
 -f dv/assertions/isu/wk_isu_sva.f
 -f dv/assertions/exu/wk_exu_sva.f
--f dv/assertions/fpu/wk_fpu_sva.f
+-f dv/assertions/fpu/wk_fpu_core_sva.f
 -f dv/assertions/lsu/wk_lsu_sva.f
 -f dv/assertions/dcache/wk_dcache_sva.f
 -f dv/assertions/biu/wk_biu_sva.f

@@ -2,8 +2,8 @@
 // and sampled on the free-running core clock. When an interrupt line rises at the core's port
 // while the power controller is in light idle, it counts the core cycles from that edge to
 // the first I-cache read of the fetch unit after it, prints each measurement and, at the end
-// of the simulation, "PERF wfi_wake_latency <worst> cycles target 12" (the requirement) and the
-// number of measurements. A wake that never leads to a fetch is reported as an error.
+// of the simulation, the number of measurements and "[tb] PERF wfi_wake_latency <worst> cycles
+// target <= 12" (the requirement), which the test flow judges. A wake that never leads to a fetch is reported as an error.
 module wk_wake_monitor (
     input logic       clk_i,   // free-running core clock
     input logic       rst_ni,
@@ -46,8 +46,8 @@ module wk_wake_monitor (
   final begin
     if (armed) $error("[wake] an interrupt woke light idle but no fetch request followed");
     if (n_wake != 0) begin
-      $display("PERF wfi_wake_latency %0d cycles target %0d (%0d wakes from light idle)", worst,
-               TargetCycles, n_wake);
+      $display("[wake] %0d wakes from light idle measured", n_wake);
+      $display("[tb] PERF wfi_wake_latency %0d cycles target <= %0d", worst, TargetCycles);
     end
   end
 

@@ -23,9 +23,11 @@ RETIRE_LINE = re.compile(r"^\s*(\d+)\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(
 BOOT_PC = 0x80000000
 
 # "PERF <name> <figure> <unit> target <relation> <target>" on the testbench console
-# (wk_report and wk_report_max of the programs' library); "target none" is printed only, and a
+# (wk_report and wk_report_max of the programs' library), or printed by a testbench monitor
+# ("[tb] PERF", the wake-latency monitor); "target none" is printed only, and a
 # bare "target <N>" reads as ">= N".
-PERF_LINE = re.compile(r"^\[console\] PERF (\S+) (\d+) (\S+) target (?:(none)|(>=|<=)? ?(\d+))$")
+PERF_LINE = re.compile(
+    r"^\[(?:console|tb)\] PERF (\S+) (\d+) (\S+) target (?:(none)|(>=|<=)? ?(\d+))$")
 # The requirements' acceptance figures are on edge-application; the specification sets no
 # sensor-gateway targets, so that configuration's figures are printed only.
 JUDGED_CFGS = ("edge",)
@@ -161,7 +163,7 @@ def judge_perf(lines, judged):
     never a pass)."""
     bad = 0
     for line in lines:
-        if not line.startswith("[console] PERF"):
+        if not (line.startswith("[console] PERF") or line.startswith("[tb] PERF")):
             continue
         m = PERF_LINE.match(line.rstrip("\n"))
         if not m:
