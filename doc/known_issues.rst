@@ -17,7 +17,29 @@ difference, kept in the suite.
 ================================= =============================================================
 check                             reason
 ================================= =============================================================
-FAILING_CHECKS_TABLE
+top_edge_perf_l2btb               Bubbles per L1-BTB miss that hits the L2-BTB: 3.001 against
+                                  at most 3 (it read 2.995 before this landing; the prediction
+                                  unit's own test measures exactly 3, ``bpu_l2_hit_bubbles``).
+                                  The figure is the difference of a run of N and one of 2N and
+                                  carries a few cycles of noise; the extra cycle was not traced.
+top_edge_perf_indirect            Interpreter loop through one ``jr`` to 8 handlers in a
+                                  16-step sequence: 306 of 1000 dispatches predicted right with
+                                  the indirect target predictor (target at least 900; 0
+                                  without it). The tagged target table indexed by PC and path
+                                  history does not yet learn this sequence.
+top_edge_bpu_jalr_kind            A jalr whose kind changes by self-modifying code: the first
+                                  call after the rewrite resteers as specified, but the
+                                  repeated calls after it still count a resteer or a mispredict
+                                  (fail code 0x65); not traced.
+top_edge_perf_stream              Streaming read with an 8-cycle first-beat AXI latency: 60.9 %
+                                  of the AXI read bandwidth and 2.60 read MSHRs busy on average
+                                  (targets at least 80 % and 3.5). The LSU's M2 slot (eight
+                                  loads, the fill install and the prefetch op per line) limits
+                                  it; the D-cache unit test reaches 74 % on the same shape.
+top_edge_perf_stream_fast         The same kernel with an always-ready slave: 61.7 % and 1.88
+                                  MSHRs busy (targets 80 % and 3.5). The kernel now loads every
+                                  word; the figure was 90.8 % with the earlier kernel, which
+                                  loaded one word per line, and was printed, not judged.
 ================================= =============================================================
 
 Features not built yet
