@@ -82,7 +82,19 @@ Requirement figures not met or not measured
 =================================== ===========================================================
 figure                              status
 =================================== ===========================================================
-FIGURES_TABLE
+L2-BTB hit costs at most three      Missed by 0.001 on edge-application: 3.001
+bubbles                             (``make test-top_edge_perf_l2btb``, failing check above);
+                                    sensor-gateway 3.001 (printed).
+prefetcher removes 25 % of L1-BTB   Met on edge-application: 44 % fewer
+demand misses                       (``make test-top_edge_perf_region``); sensor-gateway 24 %
+                                    (printed; two chain slots, a 16-entry L1-BTB).
+indirect jumps of an interpreter    Missed: 306 of 1000 (target 900,
+loop predicted (90 %)               ``make test-top_edge_perf_indirect``).
+streaming read: four misses in      Missed: 60.9 % of the AXI read bandwidth and 2.60 read MSHRs
+flight at 80 % of AXI read          busy at an 8-cycle first-beat latency
+bandwidth                           (``make test-top_edge_perf_stream``); 61.7 % and 1.88 with an
+                                    always-ready slave (``perf_stream_fast``). Sensor-gateway,
+                                    one MSHR: 22.1 % and 33.3 % (printed).
 timing at 2.5 ns and 5 ns           Not measured. ``make synth`` runs the stock flow's
                                     synthesis and OpenSTA on edge-application; both runs made
                                     were stopped by the machine's out-of-memory killer during
