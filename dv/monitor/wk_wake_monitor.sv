@@ -3,7 +3,8 @@
 // while the power controller is in light idle, it counts the core cycles from that edge to
 // the first I-cache read of the fetch unit after it, prints each measurement and, at the end
 // of the simulation, the number of measurements and "[tb] PERF wfi_wake_latency <worst> cycles
-// target <= 12" (the requirement), which the test flow judges. A wake that never leads to a fetch is reported as an error.
+// target <= 12" (the requirement), which the test flow judges. A wake that never leads to a
+// fetch is reported as an error.
 module wk_wake_monitor (
     input logic       clk_i,   // free-running core clock
     input logic       rst_ni,

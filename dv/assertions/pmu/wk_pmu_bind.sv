@@ -1,5 +1,5 @@
-// wk_pmu_bind: binds the power controller's checker into wk_pmu and the clock-gating checker
-// into wk_core; both reach internal state by hierarchical names.
+// wk_pmu_bind: binds the power controller's checker into wk_pmu (used by the core and by the
+// power-controller unit testbench); it reaches the sequencer's state by hierarchical names.
 
 bind wk_pmu wk_pmu_sva u_wk_pmu_sva (
     .clk_i      (clk_i),
@@ -23,16 +23,4 @@ bind wk_pmu wk_pmu_sva u_wk_pmu_sva (
     .biu_idle   (biu_pmu_idle_i),
     .dclean_req (pmu_lsu_dclean_req_o),
     .dclean_done(lsu_pmu_dclean_done_i)
-);
-
-bind wk_core wk_core_pmu_sva u_wk_core_pmu_sva (
-    .clk_i    (clk_core_i),
-    .rst_ni   (rst_n),
-    .gated_q  (!u_pmu.main_en),
-    .lsq_en   (u_pmu.lsq_en),
-    .lsq_write(dis_lsu_valid != '0),
-    .fpu_busy (fpu_pmu_busy),
-    .pf_busy  (pf_pmu_busy),
-    .mmu_busy (mmu_pmu_busy),
-    .lsq_busy (lsu_pmu_lq_sq_busy)
 );

@@ -2,3 +2,4 @@
 dv/assertions/pmu/wk_pmu_sva.sv
 dv/assertions/pmu/wk_core_pmu_sva.sv
 dv/assertions/pmu/wk_pmu_bind.sv
+dv/assertions/pmu/wk_core_pmu_bind.sv

@@ -7,7 +7,7 @@ UNIT_TESTS += pmu pmu_sensor
 # $(call pmu_tb_sources,cfg)
 pmu_tb_sources = rtl/pkg/wk_cfg_pkg_$(1).sv rtl/pkg/wk_pkg.sv rtl/common/wk_clock_gate.sv \
                  rtl/common/wk_sync.sv rtl/pmu/wk_pmu_seq.sv rtl/pmu/wk_pmu.sv \
-                 dv/assertions/pmu/wk_pmu_sva.sv dv/unit/pmu/tb_pmu_bind.sv \
+                 dv/assertions/pmu/wk_pmu_sva.sv dv/assertions/pmu/wk_pmu_bind.sv \
                  dv/agents/wk_tb_pkg.sv -Idv/agents dv/agents/wk_qchannel_agent.sv \
                  dv/agents/wk_qchannel_sva.sv dv/agents/wk_qchannel_bind.sv \
                  -Idv/unit/pmu dv/unit/pmu/tb_pmu.sv
