@@ -90,11 +90,11 @@ Field rules:
   destination format); ``rm`` = ``insn[14:12]`` for FP ops.
 * ``mem_aq``/``mem_rl`` for LR, SC and AMOs.
 * ``serialize``: CSR ops, ``fence``, ``fence.i``, ``sfence.vma``, ``mret``, ``sret``, ``wfi``,
-  ``ecall``, ``ebreak``, LR, SC, AMOs. The decode stage clears it for a read of a counter or of
-  time that cannot trap (``csrrs``/``csrrc`` with ``rs1`` or ``zimm`` zero of 0xC00-0xC1F
-  enabled for the current privilege by ``mcounteren``/``scounteren``
-  (``wk_csr_state_t.ucnt_read_ok``), or of 0xB00-0xB1F except 0xB01 in M mode): such a read
-  lets younger ops dispatch and issues at the ROB head (``doc/isu.rst``). Privilege and the
+  ``ecall``, ``ebreak``, LR, SC, AMOs. The decode stage clears it for a read of an unprivileged
+  counter view or of time that cannot trap (``csrrs``/``csrrc`` with ``rs1`` or ``zimm`` zero
+  of 0xC00-0xC1F enabled for the current privilege by ``mcounteren``/``scounteren``,
+  ``wk_csr_state_t.ucnt_read_ok``): such a read lets younger ops dispatch and issues at the
+  ROB head (``doc/isu.rst``). Reads of the machine counters stay serializing. Privilege and the
   enables change only through traps, ``xret`` and CSR writes, which refetch every op after
   them, so the state decode sees is the state the read executes in.
 * ``br_alloc``: conditional branches and ``jalr`` (not ``jal``).

@@ -225,11 +225,12 @@ increment of the same instruction. Each counter stops while its ``mcountinhibit`
 Ordering of CSR reads. Every CSR instruction executes at the ROB head, after every older
 instruction has retired, so a counter read is exact for the instructions before it. A read of
 ``cycle``, ``time``, ``instret`` or ``hpmcounterN`` that the current privilege may make
-(``mcounteren``/``scounteren``), or of ``mcycle``, ``minstret`` or ``mhpmcounterN`` in M mode,
-with ``rs1`` or ``zimm`` zero, does not serialize the pipeline: younger instructions dispatch
-and execute behind it. Every other CSR instruction (every write, every read of another CSR, and
-a counter read that traps) still serializes: it dispatches into an empty ROB and nothing
-younger dispatches until it commits.
+(``mcounteren``/``scounteren``), with ``rs1`` or ``zimm`` zero, does not serialize the
+pipeline: younger instructions dispatch and execute behind it. Every other CSR instruction
+still serializes: it dispatches into an empty ROB and nothing younger dispatches until it
+commits. That includes every write, every read of another CSR, a counter read that traps, and
+the reads of the machine counters ``mcycle``, ``minstret`` and ``mhpmcounterN``, which
+measurement code uses with nothing younger in flight.
 
 Performance events
 ~~~~~~~~~~~~~~~~~~

@@ -76,15 +76,15 @@ module wk_decode
     );
   end
 
-  // A read of a counter or of time that the current privilege may make does not serialize:
-  // csrrs/csrrc with rs1 (or zimm) zero of 0xC00-0xC1F enabled for this privilege, or of
-  // 0xB00-0xB1F (not 0xB01) in M mode. Such a read cannot trap; younger ops dispatch behind it
-  // and the integer queue issues it only as the oldest op in the ROB (doc/isu.rst), so it
-  // reads the counters after every older op retired. Privilege and the counter enables change
-  // only through traps, xret and CSR writes, which all refetch the ops after them, so the
-  // state seen here is the state the read executes in.
+  // A read of an unprivileged counter view or of time (cycle, time, instret, hpmcounterN:
+  // csrrs/csrrc with rs1 or zimm zero of 0xC00-0xC1F) that the current privilege may make does
+  // not serialize. Such a read cannot trap; younger ops dispatch behind it and the integer
+  // queue issues it only as the oldest op in the ROB (doc/isu.rst), so it reads the counters
+  // after every older op retired. Privilege and the counter enables change only through traps,
+  // xret and CSR writes, which all refetch the ops after them, so the state seen here is the
+  // state the read executes in. The machine counters (mcycle, minstret, mhpmcounterN) stay
+  // serializing: measurement code reads them with nothing younger in flight.
   localparam logic [6:0] UCNT_PAGE = 7'h60;
-  localparam logic [6:0] MCNT_PAGE = 7'h58;
 
   wk_uop_t [DECODE_W-1:0] uop_ser_d1;
 
@@ -96,8 +96,7 @@ module wk_decode
       addr = uop_d1[k].imm[11:0];
       read_only = ((uop_d1[k].op == OP_CSRRS) || (uop_d1[k].op == OP_CSRRC)) &&
           (uop_d1[k].lrs1 == 5'd0);
-      readable = ((addr[11:5] == UCNT_PAGE) && csr_state_i.ucnt_read_ok[addr[4:0]]) ||
-          ((addr[11:5] == MCNT_PAGE) && (addr[4:0] != 5'd1) && (csr_state_i.priv == PRIV_M));
+      readable = (addr[11:5] == UCNT_PAGE) && csr_state_i.ucnt_read_ok[addr[4:0]];
       uop_ser_d1[k] = uop_d1[k];
       if ((uop_d1[k].fu == FU_CSR) && read_only && readable) uop_ser_d1[k].serialize = 1'b0;
     end
