@@ -104,15 +104,15 @@ only). Unit figures are the unit test's `FIGURE` lines.
 
 | figure | target | edge-application | sensor-gateway | make target |
 |---|---|---|---|---|
-| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.797 | 1.726 | `test-top_<cfg>_perf_fletcher` |
-| cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 0.998 | 0.993 | `test-top_<cfg>_perf_branch` |
+| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.725 | `test-top_<cfg>_perf_fletcher` |
+| cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.996 | `test-top_<cfg>_perf_branch` |
 | predictions per cycle on L1-BTB taken hits (unit) | 1 | 1.00 | 1.00 | `test-bpu`, `test-bpu_sensor` |
-| bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.001 (missed) | 3.001 | `test-top_<cfg>_perf_l2btb` |
+| bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.001 (missed) | 2.998 | `test-top_<cfg>_perf_l2btb` |
 | bubbles per L2-BTB hit (unit) | <= 3 | 3 | 3 | `test-bpu`, `test-bpu_sensor` |
 | L1-BTB demand misses removed by the prefetcher | >= 25 % | 44 % | 24 % | `test-top_<cfg>_perf_region` |
 | mispredicts with the TAGE-class predictor / without | <= 0.5 | 0.245 | 0.249 | `test-top_<cfg>_perf_tage` |
 | interpreter-loop indirect jumps predicted right | >= 90 % | 30.6 % (missed) | 37.3 % | `test-top_<cfg>_perf_indirect` |
-| load-to-use on a D-cache hit (pointer chase) | 3 cycles | 2.993 | 2.990 | `test-top_<cfg>_perf_ptrchase` |
+| load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
 | streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 60.9 % (missed) | 22.1 % | `test-top_<cfg>_perf_stream` |
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 2.60 (missed) | 0.94 | `test-top_<cfg>_perf_stream` |
 | fetch after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 6 | 7 | `test-top_<cfg>_pm_wfi_wake` |
@@ -121,10 +121,10 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | issues per cycle along a dependent chain (unit) | 1 | 1.000 | 1.000 | `test-iq`, `test-iq_sensor` |
 
 The branch, pointer-chase, L2-BTB and stream programs report the difference of a run of N and
-one of 2N, so fixed costs cancel; that difference carries a few cycles of noise (hence 0.993,
-2.990 and 3.001). Every gated unit's clock enable low throughout light idle and the stopped
-state is asserted in every program by the bound checkers (`dv/assertions/pmu`); the
-power-controller unit test counts no gated-clock edge in light idle or stopped (`test-pmu`).
+one of 2N, so fixed costs cancel; that difference carries a few cycles of noise. Every gated
+unit's clock enable low throughout light idle and the stopped state is asserted in every
+program by the bound checkers (`dv/assertions/pmu`); the power-controller unit test counts no
+gated-clock edge in light idle or stopped (`test-pmu`).
 
 Not measured: timing at 2.5 ns and 5 ns (`make synth` has not completed on the whole core; see
 the known issues).
