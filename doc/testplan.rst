@@ -238,28 +238,13 @@ program               checks
                       its way hint, from the L2-BTB); demand misses of the rounds printed
 ===================== ===========================================================================
 
-Results (``make test-top_<cfg>_<prog>``). On main (commit 4cf4218), edge-application:
-``perf_region`` 1360 demand misses off, 1410 on, 0 % (fails: no prefetcher), ``perf_tage``
-350 mispredicts per 1000 branches off and on (fails: no TAGE-class predictor),
-``perf_indirect`` 0 of 1000 right (514 mispredicts; fails), ``bpu_hist_repair`` 1427 per
-1000 iterations
-(fails), ``bpu_jalr_kind`` fails (no resteer, code 0x61), ``bpu_nonbranch`` fails (taken
-case 4 resteers, not-taken case 0), ``bpu_fencei_pf`` and ``csr_custom`` pass.
-Sensor-gateway on main (printed): ``perf_region`` 1528 off, 1600 on, 0 %; ``perf_tage``
-425 and 430 per 1000; ``bpu_hist_repair`` 1356 per 1000 iterations; ``bpu_nonbranch`` fails
-(3 and 2 resteers); ``bpu_jalr_kind`` fails (code 0x61); ``perf_indirect`` 0 of 1000;
-``bpu_fencei_pf`` and ``csr_custom`` pass.
-
-On a scratch merge of main with the TAGE branch (4728647) and the prefetcher branch
-(3d17273), edge-application: ``perf_region`` passes, 1205 demand misses off, 719 on,
-**40 %** fewer (526 prefetch-buffer hits, 650 prefetches issued); ``bpu_nonbranch`` passes
-(one resteer in each case); ``bpu_jalr_kind`` passes; ``csr_custom`` passes;
-``perf_indirect`` fails with 433 of 1000 dispatches right (226 indirect overrides; target
-900); ``perf_tage`` and ``bpu_hist_repair``
-fail on the FTQ checker ``a_fetch_hold`` (``dv/assertions/ftq/wk_ftq_sva.sv``) before they
-print, and ``bpu_fencei_pf`` on ``a_probe_hold`` of the same checker: a fetch request or
-probe of the FTQ changed while not accepted, with the new predictors in. The unit tests'
-results on that RTL are in ``testplan_bpu.rst``.
+Results of the full run (``make test-top_<cfg>_<prog>``), edge-application: ``perf_region``
+passes, 44 % fewer demand misses with the prefetcher; ``perf_tage`` passes, mispredict ratio
+on/off 0.245; ``bpu_hist_repair`` passes (557 per 1000 iterations, at most 650);
+``bpu_nonbranch``, ``bpu_fencei_pf`` and ``csr_custom`` pass; ``perf_indirect`` fails with
+306 of 1000 dispatches right (target 900) and ``bpu_jalr_kind`` fails with code 0x65 (the
+repeated calls after the rewrite); both are in the known issues. Sensor-gateway (printed):
+``perf_region`` 24 %, ``perf_tage`` ratio 0.249, ``perf_indirect`` 373 of 1000.
 Corner cases of the requirements
 --------------------------------
 

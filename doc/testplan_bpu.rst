@@ -393,50 +393,25 @@ address the buffer or E2 holds; at most three entries are reserved at once).
 
 Questions to the specification and the assumptions made:
 
-* **Chain counter and a trigger without addresses.** The section says an alive chain's
-  counter is decremented by its chain trigger, and a return's fill is a chain trigger with no
-  address. The model decrements it (so a return on one path of a bidirectional chain uses up
-  a generation of the other path). The RTL of commit 3d17273 does not decrement for a trigger
-  without addresses: ``test-btbpf_sensor`` fails at cycle 130 of seed 44 (a chain trigger the
-  model finds past its depth is queued by the RTL). With the model changed to the RTL's rule
-  (scratch only) both seeds pass, so this is the only difference found. Either the section or
-  the RTL must change.
+* **Chain counter and a trigger without addresses.** Resolved: the section now states that a
+  chain trigger decrements the counter only when it yields at least one address (a return's
+  fill leaves the depth to the chain's other branches); the model follows it.
 * **LRU order of a probe hit and a reservation in one cycle.** Both make an entry the newest;
   the section does not order them. The model takes the probe hits first, the reservation
   newest (agrees with the RTL on both seeds).
 * **Invalidation at the fill edge.** The invalidation by an L1-BTB write applies to entries
   arrived at the start of the cycle (the section's priority list; a fill of the same edge wins).
 
-Results on the prediction-unit RTL of the feature branches
-----------------------------------------------------------
+Results
+-------
 
-Run on a scratch merge of main (4cf4218) with the TAGE branch (4728647), the prefetcher
-branch (3d17273; two conflicts in ``wk_bpu.sv``, a header comment and the event vector, resolved
-by keeping both sides) and this testbench:
-
-================================ =========================================================
-make target                      result
-================================ =========================================================
-``test-btbpf``                   passes: 36,000 cycles, every output equal to the model,
-                                 every cover point reached
-``test-btbpf_sensor``            fails at cycle 130: the chain-counter question above; with
-                                 the model changed to the RTL's rule (not committed) it
-                                 passes
-``test-bpu``                     fails at cycle 2815 (phase ``l2-alias-twin``): a P4 hit that
-                                 the model does not have, from the L2-BTB's per-set
-                                 pseudo-LRU, which the model does not have (below)
-================================ =========================================================
-
-On a scratch merge of main with the TAGE branch alone (4728647) and this testbench,
-``test-bpu`` (edge-application, seed 41) ran all 61,000 cycles with every output of both units
-equal to the model, the TAGE-class and indirect predictors included: 7,563 TAGE lookups
-(3,427 with a provider, 1,196 using the alternate), 1,544 TAGE trainings, 459 allocations,
-421 and 81 useful increments and decrements, 1,028 TAGE overrides, 3,114 indirect lookups,
-366 trainings, 112 allocations, 122 indirect overrides, 7,601 P3 writes, 86 P3 overrides
-dropped by a redirect, 52 P3 writes beside a P4 correction, 745 L2-BTB copies removed by an
-invalidation. It failed only on the cover point of graceful aging (0: no misprediction found
-every candidate table's useful counter non-zero); that point is now reported only (minimum 0,
-not rerun since) and listed below. ``test-bpu_sensor`` was not run on that RTL.
+In the full run of ``make lint test elab``: ``test-btbpf`` and ``test-btbpf_sensor`` pass
+(every output equal to the model, every cover point reached); ``test-bpu`` and
+``test-bpu_sensor`` pass with the TAGE-class and indirect predictors modelled, the per-set
+L2-BTB pseudo-LRU (a P4 compare touches its set even when its block was killed in P3, then the
+write of the cycle), the queued write's wait bound on the L2-BTB port and the lookup that a P4
+override withdraws. The cover point of graceful aging is reported only (minimum 0) and listed
+below.
 
 On main (no ``rtl/btbpf``, no ``rtl/bpu/wk_bpu_tage.sv``): ``test-bpu`` passes (the model
 without ``WK_BPU_TB_TAGE``), ``test-btbpf`` and ``test-btbpf_sensor`` fail (no RTL to build).
