@@ -371,12 +371,12 @@ arbitration rules, one port use per cycle and both wait bounds.
 What was run: Verilator and slang lint, Verible format and the Yosys elaboration check of both
 configurations; the top-level programs ``br_patterns``, ``fencei_smc``, ``isa_rvc``,
 ``perf_branch``, ``perf_fletcher``, ``rand_br_1`` and ``perf_l2btb`` (every retired
-instruction compared with Spike, every checker above bound). The prediction-unit reference
-model of ``dv/unit/bpu`` does not model the prefetcher or the per-set pseudo-LRU of the
-L2-BTB yet; ``make test-bpu`` fails on its L2-BTB checks (phase ``l2-alias-twin``) until it
-does: with the former round-robin way choice put back in a copy of the RTL, everything else
-unchanged, it passes. Measured bubbles per L2-BTB hit with the prefetcher on:
-3.000 (``make test-top_sensor_perf_l2btb``, 3.002 before the per-set replacement and the
-withdrawn lookup) and 2.995 (``make test-top_edge_perf_l2btb``, unchanged). Not run yet: a reference model of the prefetcher, the region-transition kernel with
-the prefetcher on and off (the 25 % demand-miss target is not measured), synthesis and timing
-(the figures above are estimates).
+instruction compared with Spike, every checker above bound). The prefetcher has its own
+cycle-model unit test (``make test-btbpf``, ``test-btbpf_sensor``) and the prediction-unit
+test models the per-set pseudo-LRU of the L2-BTB (``make test-bpu``); both pass. Measured in
+the full run with the TAGE-class and indirect predictors in: bubbles per L2-BTB hit 2.998
+(``make test-top_sensor_perf_l2btb``, 3.002 before the per-set replacement and the withdrawn
+lookup) and 3.001 on edge-application (``make test-top_edge_perf_l2btb``, a known issue);
+demand misses removed by the prefetcher on the region-transition kernel 44 % on
+edge-application and 24 % on sensor-gateway (``make test-top_<cfg>_perf_region``). Not run:
+synthesis and timing (the figures above are estimates).

@@ -175,12 +175,12 @@ short DRAM path), the slave always ready, and the AXI clock at half the core clo
 8 bytes per core cycle the 128-bit port carries at that ratio; the misses in flight are the
 mean of the D-cache's occupancy event ``EVT_DC_MSHR_OCC`` (busy read MSHRs summed each cycle
 by an hpm counter) over the timed cycles. ``top_edge_perf_stream`` judges both against the
-requirement (the test flow's PERF judge: at least 800 and 3500 x1000); ``top_sensor_perf_stream`` prints
-them only; ``top_<cfg>_perf_stream_fast`` runs the same kernel with the always-ready ``fast``
-profile as a second figure, printed only. Not run with the stream prefetcher's change: the
-top-level testbench build did not finish within the check's 30-minute limit on the shared
-machine; the D-cache unit test measures the same kernel shape at the same latency
-(``dc_stream_pf_lat8_rd_bw_pct``, see the D-cache test plan).
+requirement (the test flow's PERF judge: at least 800 and 3500 x1000);
+``top_sensor_perf_stream`` prints them only; ``top_<cfg>_perf_stream_fast`` runs the same
+kernel with the always-ready ``fast`` profile as a second figure, judged the same way. In the
+full run: 60.9 % and 2.60 busy MSHRs (``lat8``), 61.7 % and 1.88 (``fast``), both below the
+targets and in the known issues; the D-cache unit test measures the same kernel shape at the
+same latency (``dc_stream_pf_lat8_rd_bw_pct``, 74 %).
 
 Prediction-unit programs (``dv/tests/cases``), judged on edge-application:
 
