@@ -580,9 +580,203 @@ Bound checkers in ``dv/assertions/lsu`` (``wk_lsu_bind.sv``):
 Unit test
 ---------
 
-``dv/unit/lsu_smoke`` (bring-up test; ``lsu_smoke_edge`` and ``lsu_smoke_sensor``, fixed seeds,
-random initial state, every checker bound): ``wk_lsu`` and ``wk_dcache`` with a model of the
-core around them and a memory model.
+``dv/unit/lsu`` (``make test-lsu_edge`` on edge-application, seed 11, and ``make
+test-lsu_sensor`` on sensor-gateway, seed 12; random initial state; the bound checkers of
+``dv/assertions/lsu`` and ``dv/assertions/dcache`` on): ``wk_lsu`` with the real ``wk_dcache``,
+connected by name at their ports only, and a transaction-level reference model of the LQ/SQ
+rules of this section, written from the specification. The test reads no signal inside the
+design.
+
+========================== ======================================================================
+file                       contents
+========================== ======================================================================
+``tb_lsu.sv``              top: clock, reset, ``wk_lsu`` and ``wk_dcache``, the models below, the
+                           port trace (``+trace_from=`` / ``+trace_to=``), the time limit
+``lsu_tb_core.sv``         core model and stimulus: dispatch by the LSU's tails and free counts, the
+                           memory and store-data ports, branches, a ROB, fences, the directed
+                           sequences; value checks at commit; the mechanism counts
+``lsu_tb_core_step.svh``   the core model's clock step (outputs taken, inputs decided)
+``lsu_tb_ref.sv``          reference model of the LQ/SQ rules (class ``lsu_tb_ref``)
+``lsu_tb_pkg.sv``          address map, translated windows, program-order and drained memories
+``lsu_tb_dtlb.sv``         DTLB model: Bare translation and the translated windows
+``lsu_tb_mem.sv``          line, write-back and device memory behind the cache's bus side
+``lsu_tb_cov.sv``          covergroups
+``test.mk``                the two runs and the covergroup listing of each
+========================== ======================================================================
+
+What the reference model holds. Every memory op in program order (its virtual and physical
+address, bytes, whether an address exception is known at M2, the load-wait predictor index of
+its PC, its store data), and from the ports: the cycle of its first pass in M1, the DTLB answer
+at M2, its completion, its kill, its commit, and for a store the cycle its bytes were written
+into the cache (``dc_lsu_done_o``) or dropped (``lsu_csr_buserr_valid_o``). The memories are the
+program-order image (committed stores, SCs and AMOs) and the drained image (the cache writes in
+the order the cache reports them). From these it decides:
+
+* **Load values.** At commit, the bytes of the program-order memory, sign- or zero-extended,
+  NaN-boxed for an FP word; the same value on bus 3. Exceptions and ``tval`` from the address
+  map: misaligned, then page faults of the windows, then access faults (bits above 55, the PMP
+  window, atomics to device memory), then fill errors (every beat of the error lines, one beat
+  of the part-error line, the whole line for a store or AMO).
+* **Partial-overlap stall.** For a committed load, the youngest older store that overlaps it
+  (from the committed stores byte by byte): if it does not cover the load, the load's completion
+  must come after that store's cache write. Each committed load is classified for coverage:
+  cache, forwarded from an uncommitted store, forwarded from a committed store not yet written,
+  covered by a store written while it waited, stalled.
+* **Ordering violations.** A store whose first pass is in M1 in cycle *t* searches in *t+2* and
+  requests in *t+3* (`Memory-ordering violations`_). The model evaluates that cycle from the
+  loads' state up to *t+2*. A load *must* be named (the oldest such load, or an older one that
+  is allowed) when it is younger than the store, overlaps it, has completed with a value by
+  *t+2*, is alive, and no store between the two overlaps it: it has executed without seeing the
+  store and cannot have forwarded from a younger store. A load *may* be named when it is younger,
+  overlapping, alive in *t+2* (killed in *t+3* allowed), had its first pass before *t*, and no
+  store between the two that resolved before the load's first pass covers it (such a store made
+  every pass of the load forward from it or wait for it). The spec's executed flag lies between
+  the two sets (a load waiting for its fill is executed; one that waited for a store is not), so
+  every request that names an allowed load is legal. No request may come when the store was
+  killed or flushed by *t+2*, faulted at M2, or missed in the DTLB; a request is optional when a
+  flush or the store's kill falls in *t+3*. ``lsu_evt_order_replay_o`` must mark exactly the
+  ordering requests.
+* **DTLB-miss replays.** A first pass whose DTLB answer is a miss must be named in *t+3* on the
+  same port, never complete, and is flushed from the head (``FLUSH_REPLAY``).
+* **Load-wait predictor.** A request trains the victim's index (cycle of the request). A load
+  whose index was trained before its first pass, with ``wkctrl.LOAD_WAIT`` on since at least two
+  cycles before it and no periodic clear (every 16,384 cycles from reset, taken with a slack of
+  16 cycles) in between, must not complete before every older store's address has resolved
+  (first pass at least four cycles before the completion), and must never be a victim.
+* **Drain.** Every cache write of a store (``dc_lsu_done_o``, not atomic) must be the next
+  committed cacheable store in commit order, by SQ index, and its written double word must equal
+  the drained image after that store; every atomic write must come with an SC or AMO at the ROB
+  head, no committed store left, and its word must equal the drained image after the SC data or
+  the AMO result. A drop must be the next store to drain, expected by the directed sequence,
+  at its physical address. ``lsu_rob_sq_empty_o`` high with a store committed three cycles
+  before and not written is an error; so is a device request with a committed store not
+  written.
+* **Memory image.** The line memory equals the program-order memory at every quiesce done pulse
+  and after the final ``fence.i`` clean; the device memory at the end; the number of device
+  accesses equals the committed device ops plus the faulting device accesses.
+
+The core model also checks, as the bring-up test did: each completion once and only for a live
+op, every bus 3 write announced by a ``load_spec`` hit one cycle or a wakeup two cycles before,
+``load_spec`` only in the M3 cycle of a first pass, a first-pass hit on bus 3 exactly three
+cycles after M1 (the measured load-to-use is printed), the tails and LQ free count, the trace
+fields of the completions, SC results against the reservation (its physical address, set by
+LR, cleared by every SC, kept across traps) and AMO results.
+
+Stimulus (60,000 ops per run, about 150,000 cycles on edge-application and 500,000 on
+sensor-gateway, a few seconds of simulation each):
+
+* Loads of every size and sign, FP word loads, stores of every size, 1 % misaligned; addresses
+  from eight hot double words, a pool of 6 tags by 4 sets by 8 double words, a 64 KiB region,
+  the error lines, device registers with an error range, addresses with bits above 55, and the
+  translated windows; a quarter of the loads read the bytes of one of the last eight stores;
+  bursts, longer than the SQ, of byte stores into one double word each followed by a double-word
+  load (partial overlaps with a full SQ).
+* A quarter of the store addresses issue 20 to 80 cycles after dispatch (younger loads
+  speculate past them), a quarter of the store data 20 to 60 cycles late; issue order random
+  among ready ops.
+* Branches (1 in 16 mispredicted, resolved in any order, killing by mask), trap flushes at
+  faulting ops, interrupt flushes before non-LSU head ops, replay flushes.
+* LR/SC (the SC at the reserved address, in the reserved line or elsewhere) and AMOs at the ROB
+  head, ``sfence.vma``, fences with random predecessor and successor sets and ``fence.tso``:
+  the ROB model lets a fence with PW and SR (not ``fence.tso``) commit only with
+  ``lsu_rob_sq_empty_o``, every other fence at once.
+* Quiesce cleans at random times, the final ``fence.i`` clean (half the time with a quiesce
+  clean in the same cycle); ``wkctrl.LOAD_WAIT`` off for about a quarter of the run, in phases
+  of 4,096 cycles; each load one of 16 PCs.
+* DTLB (``lsu_tb_dtlb``): Bare translation; eight 4 KiB window pages at ``0x4000_0000``: three
+  map to pool pages (odd ones with the other synonym index, so the same line is reached under
+  two virtual indices), one to the error lines, one read-only (store page fault), one without
+  access (page faults), one PMP-denied (access faults), one that misses half of its lookups.
+* Memory (``lsu_tb_mem``): line reads with random ready and latency, WRAP beats critical first,
+  MSHRs answered out of order; write-backs with random ready and response delay; device
+  accesses with random latency; it checks the valid/ready rules and the ID use; a line can be
+  armed to fail its next read once.
+
+Directed sequences, at the start of each run (each after an empty ROB, with warmed lines):
+
+* Two older stores resolving in consecutive cycles against younger loads that have completed,
+  in four forms (different double words; the same double word with overlapping halves). Two
+  store addresses never resolve in the same cycle: the AGU pipeline takes one op per cycle
+  (`Memory-ordering violations`_), so consecutive cycles are the closest case.
+* A younger load completing in the store's search cycle (load M1 one cycle before the store's)
+  and in the cycle before (two cycles before), four forms.
+* Fences: four stores, then ``fence r,rw``, ``fence w,w``, ``fence rw,rw`` or ``fence w,o``,
+  then a load of a stored double word, a store, a device store and a device load. A fence
+  that orders no store before a later access commits with committed stores still in the SQ
+  (counted); the load must see the stores, the device accesses come after every older store.
+* A load forwarded from a store whose line then fails to fill (identity map and the error
+  window page): the store's trap must flush the load (counted when the load had completed with
+  the forwarded value).
+* The drain refill error: a store gets its line, eight younger loads of the same set evict it
+  while the ROB holds the store's commit, the line is armed to fail its next read, the store
+  commits: it must be dropped at its drain, reported with its address, memory keeps its old
+  bytes, and a later store to the line drains and a load reads both.
+* A load dispatched into a full SQ (its ``sq_ptr`` is SQ_ENTRIES past the oldest store) that
+  completes before the oldest store's late address resolves: the oldest store must name it.
+
+Coverage. Covergroups (``lsu_tb_cov``, ``--coverage-user``): load source by size and by map,
+load kind, replay kind (ordering with a completed victim, with an executed one, with one killed
+in the request cycle, DTLB miss), stores by size and map and dropped, fences by strength and SQ
+state. The run writes ``coverage.dat`` in its build folder and ``test.mk`` lists the bins with
+``dv/coverage/wk_cov_report.py``. The test itself fails unless every mechanism count is
+non-zero: ordering requests, DTLB replays, certain victims, requests in consecutive cycles,
+victims completed in the search cycle, loads held by the trained predictor, forwards (also from
+committed stores), partial-overlap stalls, drops, forwarded loads flushed by their store's trap,
+early and waiting fences, AMOs, SC successes and failures, window accesses, page faults, error
+beats, fill-buffer hits, quiesce cleans, first-pass hits, replay flushes of both kinds.
+
+Results (``make test-lsu_edge test-lsu_sensor``): both **fail**, on one difference from the
+specification, the same in every case seen: the store-address search does not find a younger
+load whose ``sq_ptr`` is SQ_ENTRIES entries past the store's pointer (the load was dispatched
+while the SQ was full, and the store is the oldest SQ entry). No replay request comes; the load
+keeps the value it read before the store and commits it. The directed full-SQ sequence shows it
+in both configurations:
+
+* edge-application, seed 11: cycle 1279, an 8-byte store to 0x8000_3E00 (M1 in 1276), 8-byte load
+  of 0x8000_3E00 (M1 in 1250, completed in 1253): no request, the model requires one naming the
+  load; at its commit (cycle 1284) the load returned 0x79038e159b1ca52a, program order gives
+  0x2a2113f1241bbf25. Cycle 1395: 8-byte store to 0x8000_3F00 (M1 1392), 4-byte load of
+  0x8000_3F04 (M1 1366, completed 1369): no request; returned 0x3fb841cf, expected
+  0xffffffffb8ed73ae. Otherwise the run completes: 60,000 ops, 17,919 commits, 150,977 cycles,
+  257 ordering requests (205 searches with a certain victim, 9 requests in consecutive cycles,
+  14 victims completed in the search cycle), 90 DTLB replays, 430 forwards (111 from committed
+  stores), 1,384 partial-overlap stalls, 10,837 loads held by the trained predictor, 5,755
+  stores drained and 2 dropped, 3,272 drain writes refused by the cache, 33 forwarded loads
+  flushed by their store's trap, 8 fences committed early and
+  10 after waiting, 13
+  quiesce cleans, load-to-use of a hit 3 cycles (5,172 hits).
+* sensor-gateway, seed 12: the directed sequence at cycles 2161 and 2309 (the same loads and
+  stores; returned 0x79038e159b1ca52a for 0xe993f75df411d6f0 and 0x3fb841cf for 0x53af1d7f),
+  and the random stream at cycles 43331 (4-byte store to 0x8000_80F0, 1-byte load of it,
+  returned 0xffffffffffffffeb for 0x21), 74033 (4-byte store and 4-byte load at 0x8000_4094;
+  no value difference followed at commit) and 321367 (4-byte store to 0x8000_A0C4, 1-byte
+  load returned 0x6a for 0xffffffffffffffc7). 60,000 ops, 26,731 commits, 524,650 cycles, 206
+  ordering requests, 80 DTLB replays, 566 forwards, 922 stalls, 2 drops, 6,389 drain refusals.
+
+Edge-application seeds 3, 4 and 5 show the same difference (the directed sequence and one to
+three random cases each) and nothing else. With a debugging option that keeps loads from being
+dispatched while the SQ is full (``+lsu_tb_no_full_sq``, a run-time argument of the built test,
+not used by ``make``), edge-application seeds 11, 3, 4, 5 and sensor-gateway seeds 12, 6, 7, 8
+pass with every mechanism exercised; every covergroup bin is hit on edge-application seed 11
+(60 bins), and on sensor-gateway seed 12 all but the replay of a victim killed in the request
+cycle. Each run takes a few seconds of simulation (about 5 s on edge-application and 9 s on
+sensor-gateway on this machine), after a build of about 95 s.
+
+Two planted one-line faults, each on a copy of the RTL, run on edge-application seed 11:
+MUTANTS
+
+Not modelled: the replay flush re-fetches nothing (the flushed ops are gone and new random
+ops follow); interrupts are only flushes before non-LSU head ops; ``sfence.vma`` is only
+completed, not checked at the MMU port; reset under traffic is not applied; priv is M only.
+
+Bring-up test
+~~~~~~~~~~~~~
+
+``dv/unit/lsu_smoke`` (``lsu_smoke_edge`` and ``lsu_smoke_sensor``, fixed seeds, random initial
+state, every checker bound) is the bring-up test the unit test above replaces; it stays in the
+suite while the unit test fails (results above). It reads internal signals of the design for
+its mechanism counts. ``wk_lsu`` and ``wk_dcache`` with a model of the core around them and a
+memory model.
 
 * Core model: dispatch by the LSU's tails and free counts (bubbles, up to DECODE_W per cycle),
   loads of every size and sign (FP included), stores, LR/SC pairs (half the time the SC right

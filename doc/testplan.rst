@@ -270,7 +270,11 @@ flush                                            or two cycles before (reserved)
 satp write or sfence.vma during a walk           not yet written (MMU programs come with Sv39)
 forwarded store that later faults                ``axi_err`` (store to an error window with a
                                                  younger load of the same address),
-                                                 ``lsu_fwd_fault`` (four forms, eight lines)
+                                                 ``lsu_fwd_fault`` (four forms, eight lines);
+                                                 ``test-lsu_edge``/``test-lsu_sensor``: a load
+                                                 forwarded from a store whose line fails to
+                                                 fill (identity map and a translated window),
+                                                 flushed by the store's trap (LSU unit test)
 Q-Channel request in the cycle of a wake         ``pm_qch_deny`` (top level: a dirty line
 interrupt with a write-back on AXI               evicted while the memory agent holds write
                                                  responses, then QREQ_IRQ raises the request
@@ -404,6 +408,61 @@ privilege: ``test-mmu_tlb`` checks S and U there, not the MPRV selection itself 
 held over cycles without a lookup, replacement with several entries, the L2 TLB, walks, the
 walk cache and the stale-walk corner case (``mmu.rst``, Not built).
 
+LSU unit test
+-------------
+
+``test-lsu_edge`` (edge-application, seed 11) and ``test-lsu_sensor`` (sensor-gateway, seed 12),
+``dv/unit/lsu``: ``wk_lsu`` with the real ``wk_dcache``, a memory model with random latency,
+backpressure and out-of-order fills, a DTLB model with translated windows and injected faults,
+and a reference model of the LQ/SQ rules written from ``lsu.rst`` (unit test section there).
+60,000 ops per run, random initial state, the LSU and D-cache bound checkers on.
+
+=================================== ================================================== ==========
+feature                             check                                              cover point
+=================================== ================================================== ==========
+load values, every size, sign, FP   every committed load and its bus 3 value against   load src x
+word, forwarding (from uncommitted  the program-order memory; source classified at     size, src x
+and committed stores)               commit                                             map
+partial-overlap stall               a load whose youngest older overlapping store does stall size
+                                    not cover it completes after that store's cache
+                                    write
+ordering violations                 each store's search: a request required for the    replay kind
+                                    oldest load that certainly executed without seeing
+                                    it, allowed only for loads the executed flag can
+                                    name, never spurious; the event output
+two stores against executed loads   directed: store addresses resolving in consecutive -
+                                    cycles (one AGU: never in the same cycle)
+load completing in the search cycle directed: load M1 one and two cycles before the    -
+                                    store's
+load in a full SQ                   directed: a load whose ``sq_ptr`` is SQ_ENTRIES    -
+                                    past the oldest store, completed before that
+                                    store's late address
+load-wait predictor                 a load trained before its first pass (predictor    -
+                                    on, no clear) waits for every older store address
+                                    and is never a victim
+DTLB misses and page faults         a miss replayed through the ROB and never          replay dtlb
+                                    completed; page and access faults of the windows
+drain order                         every cache write is the next committed store, its store size x
+                                    word equals the drained image; atomics at the head map
+store drop at the drain             directed: line evicted after the probe, refill     store
+                                    error armed, store dropped, address reported,      dropped
+                                    memory unchanged, later stores drain
+forwarded store that faults         directed: the store's trap flushes the forwarded   -
+                                    load (counted)
+fences                              PW/SR fences wait for the SQ, the others commit at fence kind
+                                    once; later loads and device accesses ordered
+memory image                        line memory at every quiesce and the final clean,  -
+                                    device memory, device access count
+=================================== ================================================== ==========
+
+Results: both fail. The store-address search misses a younger load dispatched into a full SQ
+(its ``sq_ptr`` SQ_ENTRIES past the oldest store, whose address resolves after the load has
+executed); the load commits a stale value. The directed full-SQ sequence shows it on both
+configurations, the random stream three times more on sensor-gateway; seeds, cycles and values
+are in ``lsu.rst`` (unit test). Every other check holds on those runs, and with that case kept
+out of the stimulus by a debugging option both configurations pass on four seeds each. The
+bring-up test ``test-lsu_smoke_<cfg>`` stays in the suite until the unit test passes.
+
 Cover points
 ------------
 
@@ -421,10 +480,10 @@ memory issue queues, LQ and SQ in six levels from empty to full. Every top-level
 every bin with its count and the bins never hit.
 
 The prefetcher's queue, chain table, engine and buffer events are cover points of the unit
-test ``test-btbpf`` (``testplan_bpu.rst``). Not yet covered (they come with their units or with
-more probes): FTQ, MSHRs in use, store-to-load forwarding and partial-overlap stalls, memory-ordering
-replays, walker concurrency, clock-gate enables during idle, Q-Channel
-states.
+test ``test-btbpf`` (``testplan_bpu.rst``). Store-to-load forwarding, partial-overlap stalls,
+ordering and DTLB replays and fences are cover points of the LSU unit test (below). Not yet
+covered (they come with their units or with more probes): FTQ, MSHRs in use, walker
+concurrency, clock-gate enables during idle, Q-Channel states.
 
 FPU unit test
 -------------

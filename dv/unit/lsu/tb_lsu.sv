@@ -333,10 +333,30 @@ module tb_lsu;
     end
   end
 
+  // Drain backpressure: store writes of the drain granted in M1 and refused at M3
+  logic [1:0] dr_granted;
+  int unsigned n_drain_refused;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dr_granted <= '0;
+      n_drain_refused <= 0;
+    end else begin
+      dr_granted <= {
+        dr_granted[0],
+        lsu_dc_req_valid && lsu_dc_req_gnt && lsu_dc_req.kind == DC_STWRITE && !lsu_dc_req.atomic
+      };
+      if (dr_granted[1] && dc_lsu_rsp_m3.valid && dc_lsu_rsp_m3.outcome != DC_HIT) begin
+        n_drain_refused <= n_drain_refused + 1;
+      end
+    end
+  end
+
   initial begin
     @(posedge rst_n);
     wait (done === 1'b1);
     @(posedge clk);
+    $display("lsu_tb: %0d store writes of the drain refused by the cache", n_drain_refused);
+    if (n_drain_refused == 0) $fatal(1, "lsu_tb FAILED: no drain backpressure");
     $display("lsu_tb: %0d line reads, %0d write-backs, %0d device accesses, %0d miss and %s",
              n_reads, n_writebacks, n_dev, n_miss_evt, "prefetch events");
     if (n_miss_evt < n_reads) begin
