@@ -763,7 +763,12 @@ cycle. Each run takes a few seconds of simulation (about 5 s on edge-application
 sensor-gateway on this machine), after a build of about 95 s.
 
 Two planted one-line faults, each on a copy of the RTL, run on edge-application seed 11:
-MUTANTS
+the load-wait predictor's read forced to zero (``rd_wait_o`` of ``wk_lsu_lwp``) is caught at
+cycle 1600 by the predictor rule (a load whose PC was trained at cycle 1499 completed before an
+older store's address); the partial-overlap stall removed (a partial match in
+``wk_lsu_sq_search`` taken as a cover) is caught at cycle 2308 by the stall rule and by the
+load value (0xb800000000000000 for 0xb81693e860fb7ef5). Both runs also show the full-SQ
+difference above.
 
 Not modelled: the replay flush re-fetches nothing (the flushed ops are gone and new random
 ops follow); interrupts are only flushes before non-LSU head ops; ``sfence.vma`` is only
