@@ -706,7 +706,9 @@ Directed sequences, at the start of each run (each after an empty ROB, with warm
   (counted); the load must see the stores, the device accesses come after every older store.
 * A load forwarded from a store whose line then fails to fill (identity map and the error
   window page): the store's trap must flush the load (counted when the load had completed with
-  the forwarded value).
+  the forwarded value). This is the requirements' "forwarded store that later faults": a store
+  whose address faults (misaligned, page fault, access fault) is *no match* from its M2, so no
+  load forwards from it; the random stream has such stores and younger loads of their bytes.
 * The drain refill error: a store gets its line, eight younger loads of the same set evict it
   while the ROB holds the store's commit, the line is armed to fail its next read, the store
   commits: it must be dropped at its drain, reported with its address, memory keeps its old
