@@ -110,13 +110,15 @@ package wk_lsu_pkg;
     return SQ_ENTRIES - int'(a.idx) + int'(b.idx);
   endfunction
 
-  // a is older than b (both within one ring's live window)
+  // a is older than b: b lies 1 to ENTRIES entries after a. A full ring is a real distance: a
+  // load dispatched into a full SQ records an sq_ptr one ring past the oldest store's, and a
+  // store pointer compared with the SQ head can be a full ring behind it.
   function automatic logic sq_older(wk_sq_ptr_t a, wk_sq_ptr_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   function automatic logic lq_older(wk_lq_ptr_t a, wk_lq_ptr_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   // Index i lies in [lo, hi) of a ring (only indices, the pointers give the wrap)
