@@ -185,7 +185,10 @@ Queues
 
 Pointers are ``wk_lq_ptr_t``/``wk_sq_ptr_t`` (index and wrap bit). Adding *k* to a pointer adds
 to the index and, at or past the ring size, subtracts the size and inverts the wrap bit.
-Entries in [head, tail) are allocated.
+Entries in [head, tail) are allocated. Pointer *a* is older than pointer *b* when *b* lies 1 to
+*N* entries after *a* (*N* the ring size): equal indices with different wrap bits are a full ring
+apart, which is a real distance (a load dispatched into a full SQ records an ``sq_ptr`` a full
+ring past the oldest store's pointer).
 
 Allocation (dispatch, S1). Each valid slot of ``dis_lsu_valid_i`` takes an LQ entry
 (``OP_LOAD``, ``OP_LOADU``, ``OP_LR``) or an SQ entry (``OP_STORE``, ``OP_SC``, the AMOs) at the
@@ -727,120 +730,37 @@ committed stores), partial-overlap stalls, drops, forwarded loads flushed by the
 early and waiting fences, AMOs, SC successes and failures, window accesses, page faults, error
 beats, fill-buffer hits, quiesce cleans, first-pass hits, replay flushes of both kinds.
 
-Results (``make test-lsu_edge test-lsu_sensor``): both **fail**, on one difference from the
-specification, the same in every case seen: the store-address search does not find a younger
-load whose ``sq_ptr`` is SQ_ENTRIES entries past the store's pointer (the load was dispatched
-while the SQ was full, and the store is the oldest SQ entry). No replay request comes; the load
-keeps the value it read before the store and commits it. The directed full-SQ sequence shows it
-in both configurations:
-
-* edge-application, seed 11: cycle 1279, an 8-byte store to 0x8000_3E00 (M1 in 1276), 8-byte load
-  of 0x8000_3E00 (M1 in 1250, completed in 1253): no request, the model requires one naming the
-  load; at its commit (cycle 1284) the load returned 0x79038e159b1ca52a, program order gives
-  0x2a2113f1241bbf25. Cycle 1395: 8-byte store to 0x8000_3F00 (M1 1392), 4-byte load of
-  0x8000_3F04 (M1 1366, completed 1369): no request; returned 0x3fb841cf, expected
-  0xffffffffb8ed73ae. Otherwise the run completes: 60,000 ops, 17,919 commits, 150,977 cycles,
-  257 ordering requests (205 searches with a certain victim, 9 requests in consecutive cycles,
-  14 victims completed in the search cycle), 90 DTLB replays, 430 forwards (111 from committed
-  stores), 1,384 partial-overlap stalls, 10,837 loads held by the trained predictor, 5,755
-  stores drained and 2 dropped, 3,272 drain writes refused by the cache, 33 forwarded loads
-  flushed by their store's trap, 8 fences committed early and
-  10 after waiting, 13
-  quiesce cleans, load-to-use of a hit 3 cycles (5,172 hits).
-* sensor-gateway, seed 12: the directed sequence at cycles 2161 and 2309 (the same loads and
-  stores; returned 0x79038e159b1ca52a for 0xe993f75df411d6f0 and 0x3fb841cf for 0x53af1d7f),
-  and the random stream at cycles 43331 (4-byte store to 0x8000_80F0, 1-byte load of it,
-  returned 0xffffffffffffffeb for 0x21), 74033 (4-byte store and 4-byte load at 0x8000_4094;
-  no value difference followed at commit) and 321367 (4-byte store to 0x8000_A0C4, 1-byte
-  load returned 0x6a for 0xffffffffffffffc7). 60,000 ops, 26,731 commits, 524,650 cycles, 206
-  ordering requests, 80 DTLB replays, 566 forwards, 922 stalls, 2 drops, 6,389 drain refusals.
-
-Edge-application seeds 3, 4 and 5 show the same difference (the directed sequence and one to
-three random cases each) and nothing else. With a debugging option that keeps loads from being
-dispatched while the SQ is full (``+lsu_tb_no_full_sq``, a run-time argument of the built test,
-not used by ``make``), edge-application seeds 11, 3, 4, 5 and sensor-gateway seeds 12, 6, 7, 8
-pass with every mechanism exercised; every covergroup bin is hit on edge-application seed 11
-(60 bins), and on sensor-gateway seed 12 all but the replay of a victim killed in the request
+Results (``make test-lsu_edge test-lsu_sensor``): both pass. The first runs found one
+difference from the specification, the same in every case: the store-address search did not
+find a younger load whose ``sq_ptr`` is SQ_ENTRIES entries past the store's pointer (a load
+dispatched while the SQ was full, the store being the oldest SQ entry), so the load kept the
+value it read before the store and committed it (edge-application seed 11 at cycles 1279 and
+1395, sensor-gateway seed 12 in the directed sequence and three times in the random stream).
+The age compare of two ring pointers treated a distance of a full ring as "not older"; a full
+ring is a real distance for a load's ``sq_ptr`` and for the SQ head against a waiting load's
+store pointer (`Queues`_). With the compare fixed, edge-application seed 11 runs 60,000
+ops, 18,573 commits and 386 ordering requests (298 searches with a certain victim, 10
+requests in consecutive cycles, 21 victims completed in the search cycle), 98 DTLB replays,
+346 forwards (97 from committed stores), 1,363 partial-overlap stalls, 8,445 loads held by
+the trained predictor, 5,502 stores drained and 2 dropped, 47 forwarded loads flushed by
+their store's trap, 15 quiesce cleans and a load-to-use of 3 cycles on a hit; sensor-gateway
+seed 12 passes too. Edge-application seeds 3, 4 and 5 and sensor-gateway seeds 6, 7 and 8
+were run once by hand and pass. Every covergroup bin is hit on edge-application seed 11 (60
+bins), and on sensor-gateway seed 12 all but the replay of a victim killed in the request
 cycle. Each run takes a few seconds of simulation (about 5 s on edge-application and 9 s on
-sensor-gateway on this machine), after a build of about 95 s.
+sensor-gateway), after a build of about 95 s.
 
 Two planted one-line faults, each on a copy of the RTL, run on edge-application seed 11:
 the load-wait predictor's read forced to zero (``rd_wait_o`` of ``wk_lsu_lwp``) is caught at
 cycle 1600 by the predictor rule (a load whose PC was trained at cycle 1499 completed before an
 older store's address); the partial-overlap stall removed (a partial match in
 ``wk_lsu_sq_search`` taken as a cover) is caught at cycle 2308 by the stall rule and by the
-load value (0xb800000000000000 for 0xb81693e860fb7ef5). Both runs also show the full-SQ
-difference above.
+load value (0xb800000000000000 for 0xb81693e860fb7ef5). Both runs were made before the
+full-SQ fix.
 
 Not modelled: the replay flush re-fetches nothing (the flushed ops are gone and new random
 ops follow); interrupts are only flushes before non-LSU head ops; ``sfence.vma`` is only
 completed, not checked at the MMU port; reset under traffic is not applied; priv is M only.
-
-Bring-up test
-~~~~~~~~~~~~~
-
-``dv/unit/lsu_smoke`` (``lsu_smoke_edge`` and ``lsu_smoke_sensor``, fixed seeds, random initial
-state, every checker bound) is the bring-up test the unit test above replaces; it stays in the
-suite while the unit test fails (results above). It reads internal signals of the design for
-its mechanism counts. ``wk_lsu`` and ``wk_dcache`` with a model of the core around them and a
-memory model.
-
-* Core model: dispatch by the LSU's tails and free counts (bubbles, up to DECODE_W per cycle),
-  loads of every size and sign (FP included), stores, LR/SC pairs (half the time the SC right
-  after its LR; the SC at the reserved address, at another word of the reserved line, or
-  elsewhere), AMOs, fences, ``sfence.vma`` and branches; issue of address and data halves in
-  random order and delay; branch resolution in any order with mispredicts; a ROB that commits in
-  order, traps on faults and takes random interrupt flushes before non-LSU head ops; quiesce
-  clean requests (``pmu_lsu_dclean_req_i``) at random times, held until done, with no dispatch
-  and no store, SC or AMO commit while one is pending; at the end a ``fence.i`` clean, half the
-  time requested in the same cycle as a quiesce clean. Addresses mix a few heavily shared sets
-  (forwarding, partial overlap, evictions), a 64 KiB region, an error range, a line with one
-  erroring beat, device registers with an error range, misaligned addresses and addresses with
-  bits above 55; now and then a burst, longer than the SQ, of byte stores into one double word
-  each followed by a double-word load over them (partial overlaps that fill the SQ while the ROB
-  head load waits).
-* Memory model: line reads with random ready and latency, WRAP beats critical first, at most
-  one beat every two cycles, MSHRs answered out of order; write-backs with random ready and
-  response delay; device accesses with random latency; it checks the valid/ready rules and
-  the ID use.
-* Checks, from flat reference memories (main and device) updated by committed stores, SCs and
-  AMOs in program order: every committed load's value (completion and bus 3; device loads
-  against the reference device memory), every exception and ``tval``, the trace fields, each
-  SC's result (success exactly with a valid reservation at its address), each op completed
-  exactly once and only while live, every bus 3 write announced by a ``load_spec`` hit or a
-  wakeup, the tails and the LQ free count against the model, the number of device accesses, the
-  miss events against the line reads, the line memory against the reference at every quiesce
-  done pulse and after the final clean (both cleans answered by one done pulse when requested
-  together), and the device memory at the end. It fails if a mechanism was not exercised
-  (forwarding, each wait reason, fill-buffer data, fill errors, preemption, AMO, SC success, SC
-  failure in the reserved line, SC at the reserved address after a trap, a quiesce clean, a
-  cycle with a full LQ or SQ while the ROB head load waits for a store, an ordering-replay
-  request and a replay flush).
-* Ordering replays: the core model gives each load one of 16 PCs (``pc_low``), so the
-  load-wait predictor is trained and read, and turns ``wkctrl.LOAD_WAIT`` off for about a
-  quarter of the run, in phases of 4,096 cycles. A replay request must name a live load (or one
-  killed in that cycle); the model never commits it and flushes with ``FLUSH_REPLAY`` when it
-  reaches the head. A violation the LSU missed shows as a committed load value that differs from
-  the reference memory; the bound checkers (``wk_lsu_viol_sva``) check the search rules.
-  The memory model's error lines fail on every read, so no store can be dropped at its drain;
-  the testbench fails on a bus-error report from the LSU.
-* It prints the measured load-to-use of a hit (bus 3 cycle minus M1 cycle): 3 cycles.
-
-Results with speculative loads (60,000 generated ops per configuration, ``make
-test-lsu_smoke_edge test-lsu_smoke_sensor``): edge-application seed 1 passes (18,215 commits,
-3,653 write-backs, 497 device accesses, 6,094 first-pass hits at three cycles, 15 quiesce
-cleans, 549 waits for a store address, 1,720 partial-overlap waits, 55 ordering-replay requests
-and 20 replay flushes, the others named loads already flushed by an older event); sensor-gateway
-seed 2 passes (8 requests, 5 replay flushes). Other seeds were not run again after speculation
-was built (before it, edge-application seeds 2 to 6 and sensor-gateway seeds 1, 3 and 4
-passed). Planted one-line faults (edge-application, seed 1), each caught before speculation was
-built: eight run against an earlier version of the test (forwarding cover check, store merge bypass,
-SQ pop condition, fill word select, eviction write-back, bank rotation, AMO min,
-unknown-address wait) and five against this one: the reservation kept on the line instead of
-the address, the reservation cleared by a flush, the clean started without waiting for the SQ
-(by ``a_clean_drained``), the quiesce done pulse given to the wrong requester (hang), and a
-device load performed before the older stores left the SQ (by ``a_dev_after_stores``; the
-value checks alone do not see it).
 
 Top-level programs
 ------------------

@@ -455,13 +455,10 @@ memory image                        line memory at every quiesce and the final c
                                     device memory, device access count
 =================================== ================================================== ==========
 
-Results: both fail. The store-address search misses a younger load dispatched into a full SQ
-(its ``sq_ptr`` SQ_ENTRIES past the oldest store, whose address resolves after the load has
-executed); the load commits a stale value. The directed full-SQ sequence shows it on both
-configurations, the random stream three times more on sensor-gateway; seeds, cycles and values
-are in ``lsu.rst`` (unit test). Every other check holds on those runs, and with that case kept
-out of the stimulus by a debugging option both configurations pass on four seeds each. The
-bring-up test ``test-lsu_smoke_<cfg>`` stays in the suite until the unit test passes.
+Results: both pass (``lsu.rst``, unit test). Their first runs found a data-corrupting
+difference, fixed in the LSU: the store-address search missed a younger load dispatched into a
+full SQ (its ``sq_ptr`` SQ_ENTRIES past the oldest store), which then committed a stale value.
+The unit test replaces the earlier bring-up test of the LSU.
 
 Cover points
 ------------
