@@ -1,12 +1,13 @@
-// lsu_smoke_mem: behavioural memory of the LSU bring-up test, at the bus-interface messages of
-// the D-cache and the device port. Line reads: random ready, random latency, WRAP beats
-// critical first, at most one beat every two cycles, MSHRs answered out of order; error lines
-// return err. Write-backs: random ready, the line written into the physical memory when
-// accepted, response after a random delay. Device accesses: one at a time, random ready and
-// latency, err in the device error range. Every protocol rule it relies on is checked here.
-module lsu_smoke_mem
+// lsu_tb_mem: behavioural memory of the LSU unit test, at the bus-interface messages of the
+// D-cache and the device port. Line reads: random ready, random latency, WRAP beats critical
+// first, at most one beat every two cycles, MSHRs answered out of order; error lines return
+// err, and an armed line fails at its next read only (the drain refill error). Write-backs:
+// random ready, the line written into the physical memory when accepted, response after a
+// random delay. Device accesses: one at a time, random ready and latency, err in the device
+// error range. Every protocol rule it relies on is checked here.
+module lsu_tb_mem
   import wk_pkg::*;
-  import lsu_smoke_pkg::*;
+  import lsu_tb_pkg::*;
 (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -39,6 +40,7 @@ module lsu_smoke_mem
     longint unsigned paddr;
     longint unsigned ready_at;
     int unsigned     sent;      // beats sent
+    bit              err_once;  // the read of the armed line: every beat errs
   } rd_t;
 
   typedef struct {
@@ -96,33 +98,38 @@ module lsu_smoke_mem
       cycle++;
       // ---- Requests taken at this edge, with the valid/ready rules
       if (rd_holding && (!dc_biu_rd_valid_i || dc_biu_rd_req_i != rd_hold)) begin
-        $error("lsu_smoke_mem: line read request dropped or changed before accepted");
+        $error("lsu_tb_mem: line read request dropped or changed before accepted");
       end
       rd_holding = dc_biu_rd_valid_i && !dc_biu_rd_ready_o;
       rd_hold = dc_biu_rd_req_i;
       if (dc_biu_rd_valid_i && dc_biu_rd_ready_o) begin
         rd_t r;
-        if (rd_busy[dc_biu_rd_req_i.mshr]) $error("lsu_smoke_mem: read ID reused while busy");
+        if (rd_busy[dc_biu_rd_req_i.mshr]) $error("lsu_tb_mem: read ID reused while busy");
         rd_busy[dc_biu_rd_req_i.mshr] = 1'b1;
         r.mshr = dc_biu_rd_req_i.mshr;
         r.paddr = longint'(dc_biu_rd_req_i.paddr);
         r.ready_at = cycle + $urandom_range(40, 6);
         r.sent = 0;
+        r.err_once = once_err_armed && ((r.paddr & ~64'h3F) == once_err_line);
+        if (r.err_once) begin
+          once_err_armed = 1'b0;
+          once_err_reads++;
+        end
         rd_q.push_back(r);
         n_reads_o++;
       end
       if (wr_holding && (!dc_biu_wr_valid_i || dc_biu_wr_req_i != wr_hold)) begin
-        $error("lsu_smoke_mem: write-back request dropped or changed before accepted");
+        $error("lsu_tb_mem: write-back request dropped or changed before accepted");
       end
       wr_holding = dc_biu_wr_valid_i && !dc_biu_wr_ready_o;
       wr_hold = dc_biu_wr_req_i;
       if (dc_biu_wr_valid_i && dc_biu_wr_ready_o) begin
         wr_t w;
         longint unsigned line;
-        if (wr_busy[dc_biu_wr_req_i.wbb]) $error("lsu_smoke_mem: write ID reused while busy");
+        if (wr_busy[dc_biu_wr_req_i.wbb]) $error("lsu_tb_mem: write ID reused while busy");
         wr_busy[dc_biu_wr_req_i.wbb] = 1'b1;
         line = longint'(dc_biu_wr_req_i.paddr);
-        if (line[5:0] != 0) $error("lsu_smoke_mem: write-back address not line aligned");
+        if (line[5:0] != 0) $error("lsu_tb_mem: write-back address not line aligned");
         for (int unsigned b = 0; b < 64; b++) phys_mem[line+b] = dc_biu_wr_req_i.data[8*b+:8];
         w.wbb = dc_biu_wr_req_i.wbb;
         w.ready_at = cycle + $urandom_range(30, 4);
@@ -130,12 +137,12 @@ module lsu_smoke_mem
         n_writebacks_o++;
       end
       if (dev_holding && (!dc_biu_dev_valid_i || dc_biu_dev_req_i != dev_hold)) begin
-        $error("lsu_smoke_mem: device request dropped or changed before accepted");
+        $error("lsu_tb_mem: device request dropped or changed before accepted");
       end
       dev_holding = dc_biu_dev_valid_i && !dc_biu_dev_ready_o;
       dev_hold = dc_biu_dev_req_i;
       if (dc_biu_dev_valid_i && dc_biu_dev_ready_o) begin
-        if (dev_busy) $error("lsu_smoke_mem: second device access while one is outstanding");
+        if (dev_busy) $error("lsu_tb_mem: second device access while one is outstanding");
         dev_busy = 1;
         dev_req = dc_biu_dev_req_i;
         dev_ready_at = cycle + $urandom_range(15, 3);
@@ -159,7 +166,7 @@ module lsu_smoke_mem
           bt.mshr = 2'(rd_q[i].mshr);
           bt.beat = 2'(beat);
           bt.data = beat_data(line, beat);
-          bt.err = in_err(line) || in_part_err_beat(line + 16 * beat);
+          bt.err = in_err(line) || in_part_err_beat(line + 16 * beat) || rd_q[i].err_once;
           bt.last = (rd_q[i].sent == 3);
           biu_dc_rd_valid_o <= 1'b1;
           biu_dc_rd_beat_o  <= bt;

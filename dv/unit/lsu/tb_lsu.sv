@@ -1,8 +1,10 @@
-// tb_lsu_smoke: bring-up test of the load-store unit with its L1 data cache. wk_lsu and
-// wk_dcache as in the core, the core model around them (dispatch, issue, ROB, reference
-// memory) and the line, write-back and device memory model; bound checkers on. Passes when the
-// run ends with no error and every check of the models held; prints the measured load-to-use.
-module tb_lsu_smoke;
+// tb_lsu: unit test of the load-store unit with the L1 data cache (doc/lsu.rst, unit test).
+// wk_lsu and wk_dcache connected as in the core, the core model with its directed sequences
+// and the reference model of the LQ/SQ rules (lsu_tb_core, lsu_tb_ref), the DTLB model with
+// translated windows (lsu_tb_dtlb), and the line, write-back and device memory model
+// (lsu_tb_mem); bound checkers on. Passes when the run ends with no error and every mechanism
+// was exercised; a cycle watchdog and a time limit fail a hang.
+module tb_lsu;
 
   import wk_cfg_pkg::*;
   import wk_pkg::*;
@@ -47,6 +49,7 @@ module tb_lsu_smoke;
   logic                                rob_lsu_dclean_req;
   logic                                lsu_rob_dclean_done;
   logic                                lsu_rob_replay_valid;
+  logic                                lsu_evt_order_replay;
   wk_rob_ptr_t                         lsu_rob_replay_ptr;
   logic                                lsu_csr_buserr_valid;
   wk_paddr_t                           lsu_csr_buserr_addr;
@@ -74,7 +77,7 @@ module tb_lsu_smoke;
   logic                                dc_lsu_clean_done;
   wk_events_t                          dc_csr_events;
   logic                                dc_pmu_busy;
-  // ---- DTLB port: Bare translation, as the MMU's DTLB gives it in M mode
+  // ---- DTLB port
   wk_tlb_req_t                         dtlb_req;
   wk_tlb_rsp_t                         dtlb_rsp;
   // ---- Bus side
@@ -99,11 +102,12 @@ module tb_lsu_smoke;
   logic                                done;
   int unsigned                         errors;
 
-  always_comb begin
-    dtlb_rsp              = '0;
-    dtlb_rsp.paddr        = dtlb_req.vaddr[PADDR_W-1:0];
-    dtlb_rsp.access_fault = (dtlb_req.vaddr[VADDR_W-1:PADDR_W] != '0);
-  end
+  lsu_tb_dtlb u_dtlb (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .lsu_mmu_dtlb_req_i(dtlb_req),
+      .mmu_lsu_dtlb_rsp_o(dtlb_rsp)
+  );
 
   wk_lsu u_lsu (
       .clk_i                  (clk),
@@ -130,6 +134,7 @@ module tb_lsu_smoke;
       .lsu_rob_dclean_done_o  (lsu_rob_dclean_done),
       .lsu_rob_replay_valid_o (lsu_rob_replay_valid),
       .lsu_rob_replay_ptr_o   (lsu_rob_replay_ptr),
+      .lsu_evt_order_replay_o (lsu_evt_order_replay),
       .lsu_csr_buserr_valid_o (lsu_csr_buserr_valid),
       .lsu_csr_buserr_addr_o  (lsu_csr_buserr_addr),
       .exu_br_update_i        (exu_br_update),
@@ -199,7 +204,7 @@ module tb_lsu_smoke;
       .dc_pmu_busy_o      (dc_pmu_busy)
   );
 
-  lsu_smoke_mem u_mem (
+  lsu_tb_mem u_mem (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .dc_biu_rd_valid_i (dc_biu_rd_valid),
@@ -222,7 +227,7 @@ module tb_lsu_smoke;
       .n_dev_o           (n_dev)
   );
 
-  lsu_smoke_core #(
+  lsu_tb_core #(
       .N_OPS(NOps)
   ) u_core (
       .clk_i                  (clk),
@@ -250,90 +255,99 @@ module tb_lsu_smoke;
       .lsu_pmu_dclean_done_i  (lsu_pmu_dclean_done),
       .lsu_rob_replay_valid_i (lsu_rob_replay_valid),
       .lsu_rob_replay_ptr_i   (lsu_rob_replay_ptr),
+      .lsu_evt_order_replay_i (lsu_evt_order_replay),
+      .lsu_csr_buserr_valid_i (lsu_csr_buserr_valid),
+      .lsu_csr_buserr_addr_i  (lsu_csr_buserr_addr),
       .exu_br_update_o        (exu_br_update),
       .rob_flush_o            (rob_flush),
       .csr_lsu_state_o        (csr_lsu_state),
       .lsu_pmu_busy_i         (lsu_pmu_busy),
+      .dtlb_req_i             (dtlb_req),
+      .dtlb_rsp_i             (dtlb_rsp),
+      .dc_lsu_done_i          (dc_lsu_done),
+      .dc_lsu_fill_i          (dc_lsu_fill),
+      .dc_lsu_rsp_m3_i        (dc_lsu_rsp_m3),
+      .dc_biu_dev_valid_i     (dc_biu_dev_valid),
       .n_dev_i                (n_dev),
       .done_o                 (done),
       .errors_o               (errors)
   );
 
-  // Coverage of the mechanisms: counted from the design's internal signals (observation only)
-  int unsigned cov_fwd;
-  int unsigned cov_wait_addr;
-  int unsigned cov_wait_data;
-  int unsigned cov_wait_leave;
-  int unsigned cov_fillbuf;
-  int unsigned cov_wbb_serve;
-  int unsigned cov_preempt;
-  int unsigned cov_drain_retry;
-  int unsigned cov_amo;
-  int unsigned cov_sc_ok;
-  int unsigned cov_clean;
-  int unsigned cov_bus_lost;
-  int unsigned cov_fill_err;
-  int unsigned cov_full_held;  // LQ or SQ full while the ROB head load waits for a store
-  logic        head_held;
-  always_comb begin
-    head_held = 1'b0;
-    for (int e = 0; e < LQ_ENTRIES; e++) begin
-      if (u_lsu.u_lq.live[e] && u_lsu.u_lq.rob_ptr_q[e] == rob_lsu_head && rob_lsu_head_valid
-          && u_lsu.u_lq.state_q[e] == LQ_WAIT_ST)
-        head_held = 1'b1;
-    end
+  // Port trace for debugging, on request: +trace_from=<cycle> +trace_to=<cycle>
+  longint tr_cyc;
+  longint tr_from;
+  longint tr_to;
+  initial begin
+    if (!$value$plusargs("trace_from=%d", tr_from)) tr_from = -1;
+    if (!$value$plusargs("trace_to=%d", tr_to)) tr_to = -1;
   end
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cov_fwd <= 0;
-      cov_wait_addr <= 0;
-      cov_wait_data <= 0;
-      cov_wait_leave <= 0;
-      cov_fillbuf <= 0;
-      cov_wbb_serve <= 0;
-      cov_preempt <= 0;
-      cov_drain_retry <= 0;
-      cov_amo <= 0;
-      cov_sc_ok <= 0;
-      cov_clean <= 0;
-      cov_bus_lost <= 0;
-      cov_fill_err <= 0;
-      cov_full_held <= 0;
-    end else begin
-      if (u_lsu.lq_m3_we && u_lsu.u_pipe.m3a_srch_q.kind == wk_lsu_pkg::SRCH_FWD
-          && u_lsu.u_pipe.m3a_is_ld)
-        cov_fwd <= cov_fwd + 1;
-      if (u_lsu.lq_m3_we && u_lsu.lq_m3_state == LQ_WAIT_ST) begin
-        case (u_lsu.lq_m3_wait_kind)
-          WAIT_ADDR: cov_wait_addr <= cov_wait_addr + 1;
-          WAIT_DATA: cov_wait_data <= cov_wait_data + 1;
-          default:   cov_wait_leave <= cov_wait_leave + 1;
-        endcase
+    if (!rst_n) tr_cyc <= 0;
+    else tr_cyc <= tr_cyc + 1;
+    if (rst_n && tr_cyc >= tr_from && tr_cyc <= tr_to) begin
+      for (int d = 0; d < DECODE_W; d++) begin
+        if (dis_lsu_valid[d]) begin
+          $display("%0d dispatch %s rob %0d lq %0d sq %0d mask %b", tr_cyc,
+                   dis_lsu_uop[d].op.name(), dis_lsu_uop[d].rob_ptr, dis_lsu_uop[d].lq_ptr,
+                   dis_lsu_uop[d].sq_ptr, dis_lsu_uop[d].br_mask);
+        end
       end
-      if (dc_lsu_rsp_m3.valid && dc_lsu_rsp_m3.outcome == DC_FILLBUF)
-        cov_fillbuf <= cov_fillbuf + 1;
-      if (u_dcache.u_mshr.wbb_chk && u_dcache.wbb_look_hit) cov_wbb_serve <= cov_wbb_serve + 1;
-      if (u_dcache.rd_preempt) cov_preempt <= cov_preempt + 1;
-      if (u_lsu.dr_rsp && dc_lsu_rsp_m3.outcome != DC_HIT) cov_drain_retry <= cov_drain_retry + 1;
-      if (dc_lsu_done.valid && dc_lsu_done.atomic && u_lsu.u_amo.op_q != OP_SC)
-        cov_amo <= cov_amo + 1;
-      if (dc_lsu_done.valid && dc_lsu_done.atomic && u_lsu.u_amo.op_q == OP_SC)
-        cov_sc_ok <= cov_sc_ok + 1;
-      if (u_dcache.clean_gnt) cov_clean <= cov_clean + 1;
-      if (u_lsu.late_claim) cov_bus_lost <= cov_bus_lost + 1;
-      if (dc_lsu_fill.valid && dc_lsu_fill.err) cov_fill_err <= cov_fill_err + 1;
-      if (head_held && (lsu_dis_lq_free == '0 || lsu_dis_sq_free == '0))
-        cov_full_held <= cov_full_held + 1;
+      if (isu_lsu_req.valid) begin
+        $display("%0d issue %s rob %0d lq %0d sq %0d va %h mask %b", tr_cyc,
+                 isu_lsu_req.uop.op.name(), isu_lsu_req.uop.rob_ptr, isu_lsu_req.uop.lq_ptr,
+                 isu_lsu_req.uop.sq_ptr, isu_lsu_req.rs1 + 64'(longint'(isu_lsu_req.uop.imm)),
+                 isu_lsu_req.uop.br_mask);
+      end
+      if (isu_lsu_std.valid) $display("%0d std sq %0d", tr_cyc, isu_lsu_std.sq_ptr);
+      for (int p = 0; p < 2; p++) begin
+        if (lsu_rob_complete[p].valid) begin
+          $display("%0d complete[%0d] rob %0d exc %0d data %h", tr_cyc, p,
+                   lsu_rob_complete[p].rob_ptr, lsu_rob_complete[p].exc_valid,
+                   lsu_rob_complete[p].data);
+        end
+      end
+      if (lsu_rob_replay_valid) $display("%0d replay rob %0d", tr_cyc, lsu_rob_replay_ptr);
+      if (exu_br_update.valid) begin
+        $display("%0d br tag %0d mispredict %0d rob %0d", tr_cyc, exu_br_update.br_tag,
+                 exu_br_update.mispredict, exu_br_update.rob_ptr);
+      end
+      if (rob_flush.valid) $display("%0d flush kind %0d", tr_cyc, rob_flush.kind);
+      if (rob_lsu_commit_loads != 0 || rob_lsu_commit_stores != 0) begin
+        $display("%0d commit loads %0d stores %0d", tr_cyc, rob_lsu_commit_loads,
+                 rob_lsu_commit_stores);
+      end
+      if (dc_lsu_done.valid) $display("%0d done sq %0d", tr_cyc, dc_lsu_done.sq_idx);
+      if (lsu_dc_req_valid) begin
+        $display("%0d dc req kind %0d gnt %0d", tr_cyc, lsu_dc_req.kind, lsu_dc_req_gnt);
+      end
+      if (dc_lsu_rsp_m3.valid) $display("%0d dc rsp %0d", tr_cyc, dc_lsu_rsp_m3.outcome);
     end
   end
 
-  // Miss events counted by the performance-event output
+  // Miss events of the cache against the line reads of the memory model
   int unsigned n_miss_evt;
   always @(posedge clk) begin
     if (!rst_n) n_miss_evt <= 0;
-    // a line read comes from a demand miss or from a stream prefetch
     else if (dc_csr_events[int'(EVT_DCACHE_MISS)] || dc_csr_events[int'(EVT_DC_PF_ISSUE)]) begin
       n_miss_evt <= n_miss_evt + 1;
+    end
+  end
+
+  // Drain backpressure: store writes of the drain granted in M1 and refused at M3
+  logic [1:0] dr_granted;
+  int unsigned n_drain_refused;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dr_granted <= '0;
+      n_drain_refused <= 0;
+    end else begin
+      dr_granted <= {
+        dr_granted[0],
+        lsu_dc_req_valid && lsu_dc_req_gnt && lsu_dc_req.kind == DC_STWRITE && !lsu_dc_req.atomic
+      };
+      if (dr_granted[1] && dc_lsu_rsp_m3.valid && dc_lsu_rsp_m3.outcome != DC_HIT) begin
+        n_drain_refused <= n_drain_refused + 1;
+      end
     end
   end
 
@@ -341,133 +355,23 @@ module tb_lsu_smoke;
     @(posedge rst_n);
     wait (done === 1'b1);
     @(posedge clk);
-    $display("lsu_smoke: %0d line reads, %0d write-backs, %0d device accesses, %0d miss and %s",
+    $display("lsu_tb: %0d store writes of the drain refused by the cache", n_drain_refused);
+    if (n_drain_refused == 0) $fatal(1, "lsu_tb FAILED: no drain backpressure");
+    $display("lsu_tb: %0d line reads, %0d write-backs, %0d device accesses, %0d miss and %s",
              n_reads, n_writebacks, n_dev, n_miss_evt, "prefetch events");
-    $display("lsu_smoke: forwards %0d, waits for address %0d / data %0d / partial overlap %0d",
-             cov_fwd, cov_wait_addr, cov_wait_data, cov_wait_leave);
-    $display("lsu_smoke: fill-buffer hits %0d, write-back-buffer hits %0d", cov_fillbuf,
-             cov_wbb_serve);
-    $display("lsu_smoke: bank preemptions %0d, drain refusals %0d", cov_preempt, cov_drain_retry);
-    $display("lsu_smoke: AMOs %0d, successful SCs %0d, clean reads %0d", cov_amo, cov_sc_ok,
-             cov_clean);
-    $display("lsu_smoke: bus slots lost %0d, error beats %0d", cov_bus_lost, cov_fill_err);
-    $display("lsu_smoke: cycles with a full LQ or SQ and the ROB head load waiting for a store %0d",
-             cov_full_held);
-    if (cov_fwd == 0 || cov_wait_addr == 0 || cov_wait_data == 0 || cov_wait_leave == 0
-        || cov_fillbuf == 0 || cov_amo == 0 || cov_sc_ok == 0 || cov_clean == 0
-        || cov_fill_err == 0 || cov_preempt == 0 || cov_full_held == 0) begin
-      $display("ERROR lsu_smoke: a mechanism was not exercised");
-      $fatal(1, "lsu_smoke FAILED");
-    end
     if (n_miss_evt < n_reads) begin
-      $display("ERROR lsu_smoke: miss events %0d fewer than line reads %0d", n_miss_evt, n_reads);
-      $fatal(1, "lsu_smoke FAILED");
+      $display("ERROR lsu_tb: miss events %0d fewer than line reads %0d", n_miss_evt, n_reads);
+      $fatal(1, "lsu_tb FAILED");
     end
-    if (errors != 0) $fatal(1, "lsu_smoke FAILED with %0d errors", errors);
-    $display("lsu_smoke PASSED");
+    if (errors != 0) $fatal(1, "lsu_tb FAILED with %0d errors", errors);
+    $display("lsu_tb PASSED");
     $finish;
   end
 
+  // Time limit of the run (the core model's watchdog catches a hang of the commit first)
   initial begin
     #20ms;
-    $fatal(1, "lsu_smoke: time limit");
-  end
-
-  // Debug trace of the drain, on request
-  always @(posedge clk) begin
-    if ($test$plusargs("trace_drain") && rst_n) begin
-      if (u_lsu.dr_take) $display("%0t drain offer taken sq %0d", $time, u_lsu.dr_idx);
-      if (u_lsu.dr_rsp)
-        $display(
-            "%0t drain rsp sq %0d outcome %0d", $time, u_lsu.dr_rsp_idx, dc_lsu_rsp_m3.outcome
-        );
-      if (dc_lsu_done.valid)
-        $display("%0t done sq %0d atomic %0d", $time, dc_lsu_done.sq_idx, dc_lsu_done.atomic);
-      if (u_dcache.u_pipe.m3_stwrite_fail) $display("%0t m3 stwrite fail", $time);
-      if (rob_flush.valid) $display("%0t flush", $time);
-      if (exu_br_update.valid && exu_br_update.mispredict)
-        $display(
-            "%0t mispredict rob %0d lq %0d sq %0d tag %0d",
-            $time,
-            exu_br_update.rob_ptr,
-            exu_br_update.lq_ptr,
-            exu_br_update.sq_ptr,
-            exu_br_update.br_tag
-        );
-      if (exu_br_update.valid && !exu_br_update.mispredict)
-        $display("%0t resolve tag %0d", $time, exu_br_update.br_tag);
-      if (u_lsu.lq_lw_take)
-        $display(
-            "%0t late take lq %0d rob %0d state %0d mask %b",
-            $time,
-            u_lsu.lq_lw_idx,
-            u_lsu.lq_rd_rob_ptr,
-            u_lsu.lq_rd_state,
-            u_lsu.lq_rd_br_mask
-        );
-      if (u_lsu.at_res_take)
-        $display("%0t late take atomic rob %0d", $time, u_lsu.at_res_cpl.rob_ptr);
-      if (u_lsu.lq_m3_we)
-        $display(
-            "%0t lq m3 write lq %0d state %0d first %0d",
-            $time,
-            u_lsu.lq_m3_idx,
-            u_lsu.lq_m3_state,
-            u_lsu.lq_m3_first
-        );
-      if (isu_lsu_req.valid)
-        $display(
-            "%0t issue %s rob %0d lq %0d",
-            $time,
-            isu_lsu_req.uop.op.name(),
-            isu_lsu_req.uop.rob_ptr,
-            isu_lsu_req.uop.lq_ptr
-        );
-      for (int d = 0; d < DECODE_W; d++)
-      if (dis_lsu_valid[d])
-        $display(
-            "%0t dispatch %s rob %0d lq %0d sq %0d mask %b",
-            $time,
-            dis_lsu_uop[d].op.name(),
-            dis_lsu_uop[d].rob_ptr,
-            dis_lsu_uop[d].lq_ptr,
-            dis_lsu_uop[d].sq_ptr,
-            dis_lsu_uop[d].br_mask
-        );
-    end
-  end
-
-  // Debug dump of the queues (called by the core model when it sees a hang)
-  task automatic dump_state();
-    begin
-      for (int e = 0; e < LQ_ENTRIES; e++) begin
-        $display("LQ %0d state %0d", e, u_lsu.u_lq.state_q[e]);
-      end
-      for (int e = 0; e < SQ_ENTRIES; e++) begin
-        $display("SQ %0d addr %0d data %0d line %0d compl %0d acc %0d wr %0d dev %0d at %0d", e,
-                 u_lsu.u_sq.addr_valid_q[e], u_lsu.u_sq.data_valid_q[e], u_lsu.u_sq.line_q[e],
-                 u_lsu.u_sq.completed_q[e], u_lsu.u_sq.accepted_q[e], u_lsu.u_sq.written_q[e],
-                 u_lsu.u_sq.device_q[e], u_lsu.u_sq.atomic_q[e]);
-      end
-      $display("SQ head %0d drain %0d commit %0d tail %0d dwait %0d", u_lsu.u_sq.head_q,
-               u_lsu.u_sq.drain_q, u_lsu.u_sq.commit_q, u_lsu.u_sq.tail_q, u_lsu.u_sq.dwait_q);
-      $display("LQ head %0d tail %0d", u_lsu.u_lq.head_q, u_lsu.u_lq.tail_q);
-      for (int m = 0; m < DCACHE_MSHRS; m++) begin
-        $display("MSHR %0d valid %0d phase %0d arrived %b written %b vneed %0d inflight %0d", m,
-                 u_dcache.u_mshr.valid_q[m], u_dcache.u_mshr.phase_q[m],
-                 u_dcache.u_mshr.arrived_q[m], u_dcache.u_mshr.written_q[m],
-                 u_dcache.u_mshr.vneed_q[m], u_dcache.u_mshr.inflight_q[m]);
-      end
-      $display("atomic state %0d dev state %0d", u_lsu.u_amo.state_q, u_lsu.u_dev.state_q);
-    end
-  endtask
-
-  // The memory model's error lines fail at every read, so every store that needs one faults at
-  // its probe: no committed store can be dropped at its drain here.
-  always_ff @(posedge clk) begin
-    if (rst_n && lsu_csr_buserr_valid) begin
-      $error("store dropped at its drain (addr %h)", lsu_csr_buserr_addr);
-    end
+    $fatal(1, "lsu_tb: time limit");
   end
 
   logic unused;
