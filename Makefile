@@ -91,10 +91,13 @@ $(LINT_VERILATOR): lint-verilator-%:
 $(LINT_SLANG): lint-slang-%:
 	@$(call run_check,$@,$(SLANG) -f lint/slang.flags -f rtl/wk_$*.f --top $(TOP))
 
-# Verible's formatter must leave every file unchanged; no line over 100 columns.
+# Verible's formatter must leave every file unchanged; no line over 100 columns. A file that
+# Verible cannot parse (it then prints the file and a syntax error, and may exit 0) fails: any
+# message of the formatter fails the check.
 lint-format:
-	@$(call run_check,$@,test -n '$(SV_FILES)' || exit 1; printf '%s\n' $(SV_FILES) \
-	  | xargs -n 1 $(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify; status=\$$?; \
+	@$(call run_check,$@,test -n '$(SV_FILES)' || exit 1; status=0; for f in $(SV_FILES); do \
+	  msg=\$$($(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify \$$f 2>&1 > /dev/null) \
+	  || status=1; if [ -n \"\$$msg\" ]; then echo \"\$$msg\"; status=1; fi; done; \
 	  awk 'length > 100 { print FILENAME \":\" FNR \": over 100 columns\"; bad = 1 } \
 	  END { exit bad }' $(SV_FILES) && exit \$$status)
 

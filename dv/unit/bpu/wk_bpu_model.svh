@@ -49,25 +49,25 @@ class wk_bpu_model;
   int unsigned                n_ext_with_p4;
 `ifdef WK_BPU_TB_TAGE
   // ---- TAGE-class and indirect predictors, P3 override
-  wk_bpu_model_tage           tg;
-  bit                         tage_en;
-  bit                         ittage_en;
-  logic                [31:0] phist;
-  wk_bpu_p3wr_t               p3wr;      // P3 write of the cycle (eval)
-  bit                         p3_ovr;    // the P3 block overrides
-  bit                         p3_is_tage;
-  wk_bpu_br_t                 p3_br;     // its corrected branch
-  logic                [63:0] p3_next;
-  int unsigned                n_p3_writes;
-  int unsigned                n_p3_ovr_tage;
-  int unsigned                n_p3_ovr_itc;
-  int unsigned                n_p3_dropped;
-  int unsigned                n_p3_with_p4_no_squash;
+  wk_bpu_model_tage        tg;
+  bit                      tage_en;
+  bit                      ittage_en;
+  logic             [31:0] phist;
+  wk_bpu_p3wr_t            p3wr;  // P3 write of the cycle (eval)
+  bit                      p3_ovr;  // the P3 block overrides
+  bit                      p3_is_tage;
+  wk_bpu_br_t              p3_br;  // its corrected branch
+  logic             [63:0] p3_next;
+  int unsigned             n_p3_writes;
+  int unsigned             n_p3_ovr_tage;
+  int unsigned             n_p3_ovr_itc;
+  int unsigned             n_p3_dropped;
+  int unsigned             n_p3_with_p4_no_squash;
 `endif
 
   function new(logic [63:0] boot);
-    l1 = new();
-    l2 = new();
+    l1  = new();
+    l2  = new();
     bim = new();
     ras = new();
 `ifdef WK_BPU_TB_TAGE
@@ -220,8 +220,8 @@ class wk_bpu_model;
         p3_br.target = p3.itc_target;
       end
       p3wr.ovr = p3_ovr;
-      p3wr.br = p3_br;
-      p3_next = p3_br.taken ? p3_br.target : tb_region_next(p3.start);
+      p3wr.br  = p3_br;
+      p3_next  = p3_br.taken ? p3_br.target : tb_region_next(p3.start);
     end
     ovr.p3 = p3wr;
     // The enqueue depends on the state only: none in the first cycle and none under a P4 or
@@ -260,6 +260,8 @@ class wk_bpu_model;
 
     p4_live = p4_hit && !r.valid;
     squash  = p4_live && ovr.squash;
+    // Without the P3 predictors no block overrides at P3.
+    p3_live = 1'b0;
 `ifdef WK_BPU_TB_TAGE
     p3_live = p3_ovr && !r.valid && !squash;
     if (p3_ovr && !p3_live) n_p3_dropped++;
@@ -269,7 +271,7 @@ class wk_bpu_model;
     // P1 reads
     tg.write_t();
 `endif
-    accept  = enq_valid && ftq_ready && !r.valid;
+    accept = enq_valid && ftq_ready && !r.valid;
     if (p4_hit && r.valid) begin
       n_p4_killed++;
       n_ext_with_p4++;
@@ -362,12 +364,12 @@ class wk_bpu_model;
 `ifdef WK_BPU_TB_TAGE
     // The P3 override events; free when a redirect or a P4 squash drops the override
     if (p3_live) begin
-      evt_n[EVT_TAGE_OVERRIDE] = p3_is_tage;
+      evt_n[EVT_TAGE_OVERRIDE]   = p3_is_tage;
       evt_n[EVT_ITTAGE_OVERRIDE] = !p3_is_tage;
       if (p3_is_tage) n_p3_ovr_tage++;
       else n_p3_ovr_itc++;
     end else if (p3_ovr) begin
-      loose_n[EVT_TAGE_OVERRIDE] = 1'b1;
+      loose_n[EVT_TAGE_OVERRIDE]   = 1'b1;
       loose_n[EVT_ITTAGE_OVERRIDE] = 1'b1;
     end
 `endif
@@ -395,8 +397,8 @@ class wk_bpu_model;
       pc_p1 = ovr_next;
       restore(p4.ckpt);
       effect(p4_e.br_type, 1'b1, {p4.start[63:5], p4_e.br_off, 1'b0}, p4_e.br_rvc);
-`ifdef WK_BPU_TB_TAGE
     end else if (p3_live) begin
+`ifdef WK_BPU_TB_TAGE
       pc_p1 = p3_next;
       restore(p3.ckpt);
       effect(p3_br.br_type, p3_br.taken, {p3.start[63:5], p3_br.br_off, 1'b0}, p3_br.br_rvc);
@@ -457,8 +459,11 @@ class wk_bpu_model;
     way = 0;
     if (!(st.valid && st.made)) return 0;
     for (int i = 0; i < L2Ways; i++) begin
-      if (st.rd[i].valid && st.rd[i].data.br_type != BR_NONE && st.rd[i].ptag == tb_ptag(st.start)
-          && int'(st.rd[i].data.br_off) >= tb_off(st.start)) begin
+      if (st.rd[i].valid && st.rd[i].data.br_type != BR_NONE && st.rd[i].ptag == tb_ptag(
+              st.start
+          ) && int'(st.rd[i].data.br_off) >= tb_off(
+              st.start
+          )) begin
         way = i;
         return 1;
       end
