@@ -370,12 +370,36 @@ program, flushes of every kind. Phases: random (8,000 cycles), trigger pressure 
 port (4,000), the enable toggled (4,000), fence.i racing (6,000: fence.i one to three cycles
 after a grant and with a request in E2), the reservation corner case (5,000: the block granted
 in one of the last two cycles is probed, with trap or replay flushes in the same or adjacent
-cycles), a reset under traffic, random again (to 36,000 cycles). Every flop starts random.
+cycles), a reset under traffic, random again (to 36,000 cycles), then two directed phases
+(``wk_btbpf_dir.svh``) that force the specification's two corner cases at every cycle offset.
+Every flop starts random.
+
+* **Reservation, demand miss and flush** (192 trials): a block B at the return address of a
+  call trigger is requested, and granted five cycles later in cycle G; the environment plays
+  the prediction unit for B: a P1 probe of B at G + dp for dp = -4 to 3 (before the grant,
+  with its own L2-BTB hit copied into the L1-BTB in the grant, R1, R2 or fill cycle; in the
+  grant cycle; with the read in R1 or R2; after the fill), the P3 check two cycles after a
+  probe that found B reserved, the P4 use, the U-stage copy into the L1-BTB and the triggers;
+  and a redirect at G + dp + df for df = -1, 0, 1 (one cycle before, in the cycle of, one
+  cycle after the demand miss) that kills the lookups in P1 to P4 (a check already in P3 is
+  sent, its answer not used) and probes B again in the next cycle. The redirect is a branch
+  mispredict (no ROB flush) or a ROB flush of a kind other than fence.i; B hits or misses the
+  L2-BTB. Every combination twice.
+* **fence.i racing prefetched entries** (16 trials): block A arrived in the buffer, R granted in
+  G_R, Q in E2 and Q2 in the queue; fence.i at G_R + fo for fo = 0 (with the grant), 1 (R1), 2
+  (R2: the fill at the fence edge) and 3 (R arrived), with or without a grant of Q in the fence
+  cycle; then eight cycles of probes of A, R, Q and Q2 while R's (and Q's) answer still
+  arrives.
 
 Checks independent of the model: a P3 check two cycles after a probe that found a reserved
 entry must hit (the section's timing argument), unless the L2-BTB missed, a fence.i came, an
 L1-BTB write of the block freed it or a reservation took the entry; and no probe ever hits an
-entry whose grant came before the last fence.i or less than three cycles before.
+entry whose grant came before the last fence.i or less than three cycles before. In the
+directed phases, from the section's timing: a probe of B at G or before finds nothing, at
+G + 1 and G + 2 finds it reserved (also after a redirect and after an L1-BTB write of B), from
+G + 3 hits exactly when the L2-BTB hit and no L1-BTB write of B came from G + 3 on, and a P3
+check answers by the same rule; after the fence.i no probe of A, R, Q or Q2 hits or finds a
+reserved entry and no L2-BTB request is made.
 
 Cover points (minimum; counts of the seeds above): initial triggers (100), allocations of a
 conditional (10), a call (10), an indirect call (5), allocation over a live slot (10),
@@ -386,7 +410,10 @@ of an ended chain (5), past the depth (1), chains reaching the depth (1), with t
 (10), fills (50), frees (10), generation drops (5), fence.i (20), with a read in flight (5),
 with a request in E2 (5), with a queued address (5), L1-BTB write invalidations (10), probe
 hits (50), probes finding a reserved entry (20), P3 check claims (10), corner-case probes
-(20), with a flush in the cycle (5), triggers while disabled (10), resets under traffic (1).
+(20), with a flush in the cycle (5), triggers while disabled (10), resets under traffic (1);
+each of the 96 combinations of the reservation race (1), each fence.i offset with and without
+a grant in its cycle (1), fence.i with an arrived, a reserved, an E2 and a queued entry at once
+(4), directed probes and checks judged (300).
 Reported only (0): cancels by the buffer shadow or E2 and cycles with no entry to reserve,
 which the section's filters and the three-cycle read make unreachable (T2 already drops an
 address the buffer or E2 holds; at most three entries are reserved at once).

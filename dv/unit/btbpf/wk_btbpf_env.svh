@@ -7,7 +7,8 @@
 // enable. Phases: random traffic; trigger pressure with a slow port (queue full, duplicates);
 // the enable toggled; fence.i racing requests in the queue, in E2 and in flight; the
 // reservation corner case (a probe of the reserved block, then its P3 check, with non-fence
-// flushes in the same and adjacent cycles); a reset under traffic; random traffic again.
+// flushes in the same and adjacent cycles); a reset under traffic; random traffic again; then
+// the directed reservation and fence.i races of wk_btbpf_dir.
 // Besides the model, two checks independent of it: a P3 check two cycles after a reserved
 // probe hits (the section's timing argument; unless the L2-BTB missed, a fence.i came, an
 // L1-BTB write of the block freed it or a reservation took it in between), and no probe ever
@@ -15,11 +16,12 @@
 class wk_btbpf_env;
   wk_btbpf_model           m;
   wk_btbpf_prog            prog;
+  wk_btbpf_dir             dir;
   wk_rng                   rng;
   bit                      done;
   int unsigned             cyc;
   int unsigned             phase;
-  int unsigned             phase_end        [8];
+  int unsigned             phase_end        [9];
 
   // ---- Inputs of the next cycle
   bit                      rst_n;
@@ -60,12 +62,15 @@ class wk_btbpf_env;
   function new(longint unsigned seed);
     m = new();
     prog = new(seed);
+    dir = new(seed);
     rng = new(seed, 3);
     done = 0;
     cyc = 0;
     phase = 0;
-    // Phase ends (cycles): random, pressure, enable, fence racing, corner case, reset, random
-    phase_end = '{8000, 12000, 16000, 22000, 27000, 27200, 36000, 36000};
+    // Phase ends (cycles): random, pressure, enable, fence racing, corner case, reset, random;
+    // the directed phases (wk_btbpf_dir: reservation race, fence.i race) end when their
+    // trials are done, at the latest at these cycles (an error).
+    phase_end = '{8000, 12000, 16000, 22000, 27000, 27200, 36000, 42000, 46000};
     rst_n = 0;
     enable = 1;
     flush = '0;
@@ -198,6 +203,7 @@ class wk_btbpf_env;
       m.eval(probe_pc, chk, trig.valid, enable, fence);
       compare(probe_o, chk_o, req_o, busy_o, evt_o);
       side_checks(probe_o, chk_o);
+      if (phase >= 7) dir.observe(phase, probe_pc, probe_o, chk, chk_o, req_o);
       record_outputs(probe_o);
       if (fence) begin
         if (m.e2_valid) n_fence_e2++;
@@ -206,7 +212,7 @@ class wk_btbpf_env;
       // Bookkeeping of the grant (before the model's clock, which consumes the request)
       if (gnt && m.req.valid) begin
         grant_cycle[m.req.pc] = longint'(tb_cycle);
-        grant_hit[m.req.pc]   = prog.answer(m.req.pc).hit;
+        grant_hit[m.req.pc]   = answer(m.req.pc).hit;
         recent.push_back(m.req.pc);
         if (recent.size() > 12) void'(recent.pop_front());
       end
@@ -232,16 +238,26 @@ class wk_btbpf_env;
   endfunction
 
   // ---- The inputs of the next cycle
+  // The L2-BTB's answer: from the program, or for a block of a directed trial from its table.
+  function wk_bpu_pf_l2rsp_t answer(logic [63:0] pc);
+    return dir.known(pc) ? dir.answer(pc) : prog.answer(pc);
+  endfunction
+
   function void plan();
     bit req_next;
-    // Phase changes
-    if (cyc >= phase_end[phase]) begin
+    // Phase changes; a directed phase ends with its last trial
+    if ((phase == 7 && dir.race_done) || (phase == 8 && dir.fence_done)) begin
       phase++;
-      if (phase >= 7) begin
-        done = 1;
-        return;
-      end
+      dir.trial = 0;
+      dir.state = 0;
+    end else if (cyc >= phase_end[phase]) begin
+      if (phase >= 7) tb_error($sformatf("directed phase %0d did not finish its trials", phase));
+      phase++;
       knobs();
+    end
+    if (phase >= 9) begin
+      done = 1;
+      return;
     end
     // Grant pipeline of the environment: answers two cycles after the grant
     granted[2] = granted[1];
@@ -261,6 +277,15 @@ class wk_btbpf_env;
       grant_cycle.delete();
       grant_hit.delete();
       if (cyc > 3) n_resets++;
+    end
+
+    // Directed phases: every input from wk_btbpf_dir; the answer of a grant as below
+    if (phase >= 7) begin
+      enable = 1;
+      dir.plan(this, phase);
+      rsp = '0;
+      if (granted[1]) rsp = answer(granted_pc[1]);
+      return;
     end
 
     // Enable: toggled in phase 2
@@ -338,7 +363,7 @@ class wk_btbpf_env;
     rsp.hit = rng.chance(50);
     rsp.way = PfL2WayW'(rng.range(0, L2Ways - 1));
     rsp.data = prog.entry[prog.pick()];
-    if (granted[1]) rsp = prog.answer(granted_pc[1]);
+    if (granted[1]) rsp = answer(granted_pc[1]);
   endfunction
 
   // ---- Cover points: every mechanism of the section must have occurred
@@ -386,5 +411,6 @@ class wk_btbpf_env;
     cover_point("corner case: with a flush in the cycle", n_corner_flush, 5);
     cover_point("triggers while disabled", m.n_trig_disabled, 10);
     cover_point("resets under traffic", n_resets, 1);
+    dir.report(this);
   endfunction
 endclass

@@ -110,6 +110,7 @@ package wk_btbpf_tb_pkg;
   `include "wk_rng.svh"
   `include "wk_btbpf_model.svh"
   `include "wk_btbpf_prog.svh"
+  `include "wk_btbpf_dir.svh"
   `include "wk_btbpf_env.svh"
 
 endpackage
