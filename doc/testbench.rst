@@ -242,12 +242,48 @@ it lowers the armed lines through IRQ_CLR and waits until they read low (or clea
 software-interrupt bit). Any other trap ends the test with fail code 0x700 + cause. Registers
 t6 (and t5 in the macros) are reserved; a0 carries the fail code.
 
-``dv/gen/wk_rand_gen.py --name rand_<int|br|mem|csr|mix>_<seed>`` writes a random program
-(1500 instructions by default; the same name gives the same program): integer and M
-arithmetic on interesting values, forward branches, bounded loops, direct and indirect calls,
-loads and stores of every size with overlapping store-load pairs, AMOs and LR/SC on a 4 KiB
-buffer, CSR read-modify-writes and illegal CSR accesses caught by the handler. It reads no
-counter and no device, so its retire sequence is deterministic.
+``dv/gen/wk_rand_gen.py --name rand_<stream>_<seed>`` writes a random program (1500 lines of
+random code by default, 900 for ``mmu``; the same name gives the same program). It reads no
+counter and no device, so its retire sequence is deterministic: Spike checks it in lockstep and
+standalone Spike must run it to the pass exit. Streams:
+
+* ``int``, ``br``, ``mem``, ``csr``, ``mix``: integer and M arithmetic on interesting values,
+  forward branches, bounded loops, direct and indirect calls, loads and stores of every size
+  with overlapping store-load pairs, AMOs and LR/SC on a 4 KiB buffer, CSR read-modify-writes
+  and illegal CSR accesses caught by the handler; ``mix`` has all of them.
+* ``alias``: stores whose address waits for a divide, then loads of overlapping bytes, on 128
+  bytes of the buffer.
+* ``fp``: F and D ops in every format and rounding mode with FP loads, stores, moves and
+  conversions, mixed with integer, branch and memory code.
+* ``lsq`` (memory aliasing): loads and stores of every width on a pool of 256 bytes (four
+  lines), four fifths of them on three pairs of neighbouring hot doublewords. Stores whose
+  address comes from a divide or multiply result (masked to zero, or to an aligned offset in
+  the pool that only the data decides) followed by loads of the same or neighbouring bytes
+  (ordering violations and replays); one to three stores of mixed widths into one doubleword
+  followed by loads across it (full forwarding, loads that need bytes of several stores or of
+  a store and the cache: partial-overlap stalls); store data from a divide; loads at a late
+  address between stores; AMOs among loads of their bytes; load, store, load of the same
+  bytes; fences.
+* ``mmu``: the program writes Sv39 tables for two address spaces with their own random ASIDs at
+  fixed physical addresses (0x8070_0000: per space a root, a level-1 and a level-0 table):
+  the code gigapages (identity for S mode, an alias with U set for U mode, global and equal
+  in both), a data gigapage at 0xC000_0000, a gigapage over the data pages, three 2 MiB and
+  sixteen 4 KiB leaves with random R/W/X/U (A and D always set; about a fifth global, then
+  equal in both spaces; several virtual pages on one physical page), invalid root, level-1 and
+  level-0 entries, a misaligned 2 MiB leaf, and a non-canonical address. It fills the start
+  of every data page and puts ``addi; ret`` at offset 0xF00 of each (``fence.i``). An M-mode
+  driver then runs six to nine segments of random code, each in S or U mode under a chosen
+  satp, SUM and MXR, ending with an ecall; between segments it changes leaf PTEs (stored
+  physically) and fences them. In a segment: loads, stores and AMOs of every width and jumps
+  to the code at 0xF00 on the data pages, integer code, branches and calls; in S mode also
+  ``sfence.vma`` in its four operand forms, leaf PTE changes through the identity map each
+  followed by a fence that covers it, and satp switches between the spaces (no fence: entries
+  carry the ASID). The generator walks its own copy of the tables with the privileged
+  architecture's rules (validity, superpage alignment, U against the privilege and SUM, R, W,
+  X and MXR) and arms ``wk_exp`` before every access that must fault with the cause (12, 13
+  or 15), the trapping PC, the tval (the address) and the resume label; the M-mode handler
+  checks them and skips the access, and ``CHECK_TRAPPED`` after it fails the test if the trap
+  did not come. Any other trap fails the test.
 
 Self-tests
 ----------

@@ -62,7 +62,10 @@ the load-wait predictor          the predictor on and off, mhpmcounter3 on
                                  iterations and the predictor removes three
                                  quarters of them), ``rand_alias_1`` (stores
                                  whose address waits for a divide, loads of
-                                 the same bytes, on 128 bytes)
+                                 the same bytes, on 128 bytes),
+                                 ``rand_lsq_1``, ``rand_lsq_2`` (mixed widths
+                                 on four lines: late store addresses and data,
+                                 partial overlaps, AMOs)
 forwarded store that faults      ``lsu_fwd_fault`` (whole, part, a load        trap store
                                  speculating past the late store address, a    access
                                  forwarded value feeding a branch and a load)
@@ -97,16 +100,19 @@ random streams (fixed seeds)     ``rand_int_1``, ``rand_int_2``,               a
                                  ``rand_csr_1``, ``rand_mix_1``,
                                  ``rand_mix_2``, ``rand_alias_1``,
                                  ``rand_fp_1``, ``rand_fp_2`` (FP mixed with
-                                 integer, branch and memory code)
+                                 integer, branch and memory code),
+                                 ``rand_lsq_1``, ``rand_lsq_2``,
+                                 ``rand_mmu_1`` to ``rand_mmu_3``
 every trap cause, delegation,    ``trap_fetch``, ``trap_edge``,                trap cause x
 mret/sret with MPRV, CSR rules,  ``trap_illegal``, ``trap_tvm``, ``trap_mem``, priv,
 interrupt priority, WFI with TW, ``trap_xret``, ``csr_rules``, ``irq_prio``,   interrupt
 fences, exact counters           ``irq_wfi_tw``, ``irq_storm``,                causes
                                  ``fence_order``, ``csr_counters`` (table in
                                  the ROB section)
-Sv39 in S and U with 1 GiB,      ``mmu_sv39``, ``mmu_fault``, ``mmu_sum``      trap cause x
-2 MiB and 4 KiB pages; every                                                   priv
-page-fault cause; SUM, MXR, MPRV
+Sv39 in S and U with 1 GiB,      ``mmu_sv39``, ``mmu_fault``, ``mmu_sum``,     trap cause x
+2 MiB and 4 KiB pages; every     ``rand_mmu_1`` to ``rand_mmu_3`` (random      priv
+page-fault cause; SUM, MXR, MPRV tables of two ASIDs, faults checked by the
+                                 handler, sfence.vma forms, satp switches)
 ASIDs, global pages, every       ``mmu_sfence``                                -
 ``sfence.vma`` form, satp switch
 PMP: NA4, TOR, NAPOT, priority,  ``mmu_pmp``                                   trap load/store

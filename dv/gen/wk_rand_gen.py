@@ -11,9 +11,15 @@ buffer, many stores with an address that waits for a divide followed by a load o
 overlapping bytes: memory-ordering violations and their replays), fp (F and D ops in every
 format and rounding mode, FP loads and stores, moves and conversions to and from the integer
 registers, fflags and frm accesses, mixed with integer, branch and memory code; FS is set to
-Initial and every FP register written first). The same name always gives the same program.
-Programs read no counter and no device, so their retire sequence is deterministic: the
-Spike scoreboard checks them, and standalone Spike must run them to the pass exit.
+Initial and every FP register written first), lsq (memory aliasing: loads and stores of
+mixed widths on four lines, most on a few hot doublewords, with late store addresses and
+data from divides, partial overlaps and AMOs: forwarding, partial-overlap stalls and
+ordering replays), mmu (Sv39 tables of two ASIDs with 4 KiB, 2 MiB and 1 GiB leaves of
+random permissions, random code in S and U mode, page faults checked by the M-mode handler,
+sfence.vma forms, PTE changes and satp switches; class MmuGen). The same name always gives
+the same program. Programs read no counter and no device, so their retire sequence is
+deterministic: the Spike scoreboard checks them, and standalone Spike must run them to the
+pass exit.
 """
 import argparse
 import random
@@ -49,6 +55,9 @@ FP_R3 = ["fmadd", "fmsub", "fnmadd", "fnmsub"]
 FP_R2 = ["fadd", "fsub", "fmul"]
 FP_NORM = ["fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax"]
 FP_CMP = ["feq", "flt", "fle"]
+# Stream lsq: the pool of bytes from s0 its accesses use, and the ops whose result is late.
+LSQ_POOL = 256
+SLOW_OPS = ["div", "divu", "rem", "remu", "divw", "remuw", "mul", "mulhu"]
 
 
 class Gen:
@@ -144,6 +153,125 @@ class Gen:
         else:
             op, n = self.rng.choice(STORES)
             self.emit(f"{op} x{self.reg()}, {self.rng.randrange(-64, 64, n)}(s0)")
+
+    # ---- Stream lsq: loads and stores of every width on a pool of LSQ_POOL bytes from s0
+    # (four 64-byte lines), most of them on a few hot doublewords (pairs of neighbours), so
+    # that accesses overlap fully, partly or not at all.
+    def lsq_setup(self):
+        slots = LSQ_POOL // 8
+        hot = set()
+        for d in self.rng.sample(range(slots), 3):
+            hot.add(d)
+            hot.add(d + 1 if d + 1 < slots else d - 1)
+        self.lsq_hot = sorted(hot)
+
+    def lsq_off(self, n):
+        """Offset from s0 of an n-byte access inside the pool, naturally aligned."""
+        if self.rng.random() < 0.8:
+            dw = self.rng.choice(self.lsq_hot)
+        else:
+            dw = self.rng.randrange(LSQ_POOL // 8)
+        return dw * 8 + self.rng.randrange(0, 8, n)
+
+    def slow_value(self, t):
+        """x<t> = the result of a divide or a multiply (known late)."""
+        op = self.rng.choice(SLOW_OPS)
+        self.emit(f"{op} x{t}, x{self.reg()}, x{self.reg()}")
+        if self.rng.random() < 0.3:
+            self.emit(f"{self.rng.choice(SLOW_OPS)} x{t}, x{t}, x{self.reg()}")
+
+    def slow_base(self, t, n):
+        """x<t> = s0 (returns False), or s0 plus an n-aligned pool offset taken from the
+        value (returns True), from a divide or multiply result: the access's address is
+        known late."""
+        self.slow_value(t)
+        masked = self.rng.random() < 0.5
+        self.emit(f"andi x{t}, x{t}, {((LSQ_POOL - 1) & ~(n - 1)) if masked else 0:#x}")
+        self.emit(f"add x{t}, x{t}, s0")
+        return masked
+
+    def lsq_load(self, base="s0", off=None, n=None):
+        op, ln = self.rng.choice(LOADS) if n is None else self.rng.choice(
+            [x for x in LOADS if x[1] == n])
+        if off is None:
+            off = self.lsq_off(ln)
+        self.emit(f"{op} x{self.reg()}, {off}({base})")
+
+    def lsq_op(self):
+        g = self.rng
+        r = g.random()
+        if r < 0.25:
+            # Store at a late address, then loads of the same or neighbouring bytes whose
+            # address is known at once: they execute first, and an overlap is an ordering
+            # violation (replay).
+            t = self.reg()
+            sop, sn = g.choice(STORES)
+            dw = g.choice(self.lsq_hot)
+            soff = 0 if self.slow_base(t, sn) else dw * 8 + g.randrange(0, 8, sn)
+            self.emit(f"{sop} x{self.reg((t,))}, {soff}(x{t})")
+            for _ in range(g.randint(0, 2)):
+                self.int_op()
+            for _ in range(g.randint(1, 3)):
+                _, ln = g.choice(LOADS)
+                self.lsq_load(off=(dw + g.choice([0, 0, 0, 1, -1])) % (LSQ_POOL // 8) * 8
+                              + g.randrange(0, 8, ln), n=ln)
+        elif r < 0.42:
+            # Stores of mixed widths into one doubleword, then loads across it: whole
+            # forwarding, a load that needs bytes of several stores or of a store and the
+            # cache (partial overlap: it waits for the stores to drain).
+            dw = g.choice(self.lsq_hot)
+            for _ in range(g.randint(1, 3)):
+                sop, sn = g.choice(STORES)
+                self.emit(f"{sop} x{self.reg()}, {dw * 8 + g.randrange(0, 8, sn)}(s0)")
+            for _ in range(g.randint(1, 2)):
+                _, ln = g.choice(LOADS)
+                self.lsq_load(off=dw * 8 + g.randrange(0, 8, ln), n=ln)
+        elif r < 0.52:
+            # Store data known late: the load waits for the data of a matching store.
+            t = self.reg()
+            self.slow_value(t)
+            sop, sn = g.choice(STORES)
+            off = self.lsq_off(sn)
+            self.emit(f"{sop} x{t}, {off}(s0)")
+            _, ln = g.choice(LOADS)
+            self.lsq_load(off=off - off % 8 + g.randrange(0, 8, ln), n=ln)
+        elif r < 0.62:
+            # Load at a late address between stores of known addresses.
+            t = self.reg()
+            sop, sn = g.choice(STORES)
+            self.emit(f"{sop} x{self.reg()}, {self.lsq_off(sn)}(s0)")
+            _, ln = g.choice(LOADS)
+            masked = self.slow_base(t, ln)
+            self.lsq_load(base=f"x{t}",
+                          off=0 if masked else g.choice(self.lsq_hot) * 8 + g.randrange(0, 8, ln),
+                          n=ln)
+            sop, sn = g.choice(STORES)
+            self.emit(f"{sop} x{self.reg()}, {self.lsq_off(sn)}(s0)")
+        elif r < 0.67:
+            # An AMO on a hot word among loads of its bytes.
+            t = self.reg()
+            width = g.choice(["w", "d"])
+            n = 8 if width == "d" else 4
+            off = g.choice(self.lsq_hot) * 8 + g.randrange(0, 8, n)
+            self.emit(f"addi x{t}, s0, {off}")
+            self.emit(f"{g.choice(AMOS)}.{width} x{self.reg()}, x{self.reg()}, (x{t})")
+            _, ln = g.choice(LOADS)
+            self.lsq_load(off=off - off % 8 + g.randrange(0, 8, ln), n=ln)
+        elif r < 0.72:
+            # Load, store to the same bytes, load again.
+            op, n = g.choice(LOADS)
+            off = self.lsq_off(n)
+            self.emit(f"{op} x{self.reg()}, {off}(s0)")
+            self.emit(f"{g.choice([x for x in STORES if x[1] == n])[0]} x{self.reg()}, {off}(s0)")
+            self.emit(f"{op} x{self.reg()}, {off}(s0)")
+        elif r < 0.74:
+            self.emit(g.choice(["fence", "fence rw, rw", "fence r, r", "fence w, w"]))
+        elif r < 0.87:
+            op, n = g.choice(LOADS)
+            self.emit(f"{op} x{self.reg()}, {self.lsq_off(n)}(s0)")
+        else:
+            op, n = g.choice(STORES)
+            self.emit(f"{op} x{self.reg()}, {self.lsq_off(n)}(s0)")
 
     def csr_op(self):
         r = self.rng.random()
@@ -278,7 +406,10 @@ class Gen:
             self.emit(f"fsrmi {self.rng.randint(0, 4)}")
         kinds = {"int": ["int"], "br": ["br", "int"], "mem": ["mem", "int"], "csr": ["csr", "int"],
                  "mix": ["int", "br", "mem", "csr"], "alias": ["alias", "int"],
-                 "fp": ["fp", "fp", "fp", "int", "mem", "br"]}[stream]
+                 "fp": ["fp", "fp", "fp", "int", "mem", "br"],
+                 "lsq": ["lsq", "lsq", "lsq", "int"]}[stream]
+        if stream == "lsq":
+            self.lsq_setup()
         n = 0
         while n < length:
             k = self.rng.choice(kinds)
@@ -291,6 +422,8 @@ class Gen:
                 self.mem_op()
             elif k == "alias":
                 self.alias_op()
+            elif k == "lsq":
+                self.lsq_op()
             elif k == "fp":
                 self.fp_op()
             else:
@@ -308,20 +441,405 @@ class Gen:
         return "\n".join(self.out) + "\n"
 
 
+
+# ---- Stream mmu (class MmuGen): Sv39 page tables built by the program at fixed physical
+# addresses, random code in S and U mode on mapped pages, page faults checked by the M-mode
+# handler of crt0.S.
+PTE_V, PTE_R, PTE_W, PTE_X, PTE_U, PTE_G, PTE_A, PTE_D = 0x1, 0x2, 0x4, 0x8, 0x10, 0x20, 0x40, 0x80
+SATP_SV39 = 8 << 60
+ST_SUM = 1 << 18
+ST_MXR = 1 << 19
+CAUSE_FETCH_PAGE, CAUSE_LOAD_PAGE, CAUSE_STORE_PAGE = 12, 13, 15
+PAGE_4K, PAGE_2M, PAGE_1G = 1 << 12, 1 << 21, 1 << 30
+UALIAS = 0x40000000      # U-mode alias of the code: VA = label - UALIAS (root index 1)
+PT_BASE = 0x80700000     # per address space a: root, level-1 and level-0 table (below)
+PA_4K = 0x80800000       # sixteen 4 KiB data pages
+PA_2M = [0x80A00000, 0x80C00000, 0x80E00000]
+PA_1G = 0xC0000000
+VA_1G_A = 3 << 30        # root index 3: a gigapage of PA_1G
+VA_L1 = 4 << 30          # root index 4: the level-1 table
+VA_1G_B = 5 << 30        # root index 5: a gigapage of 0x8000_0000 (the data pages again)
+VA_4K = VA_L1 + 3 * PAGE_2M   # level-1 index 3: the level-0 table, sixteen 4 KiB leaves
+N_4K = 16
+N_2M = len(PA_2M)        # level-1 indices 0 to 2: 2 MiB leaves
+L1_MISALIGNED = 5        # a 2 MiB leaf whose PPN is not 2 MiB aligned
+# Accesses that find no valid leaf: an invalid root entry, an invalid level-1 entry, an
+# invalid level-0 entry (index N_4K), the misaligned superpage, a non-canonical address.
+VA_BAD = [6 << 30, VA_L1 + 4 * PAGE_2M, VA_4K + N_4K * PAGE_4K, VA_L1 + L1_MISALIGNED * PAGE_2M,
+          1 << 38]
+PO_2M = [0, PAGE_4K, 0x100000, PAGE_2M - PAGE_4K]    # pages used inside a 2 MiB leaf
+PO_1G = [0, PAGE_4K, PAGE_2M, 0x3FFF000]             # ... inside the PA_1G gigapage
+DATA_BYTES = 32          # bytes initialized at the start of each data page; accesses stay there
+SNIPPET_OFF = 0xF00      # each data page holds "addi x7, x7, 1; ret" here (fetch tests)
+SNIPPET = [0x00138393, 0x00008067]
+PERMS = [PTE_R, PTE_R | PTE_W, PTE_R | PTE_X, PTE_R | PTE_W | PTE_X, PTE_X]
+
+
+def pte(pa, flags):
+    return ((pa >> 12) << 10) | flags
+
+
+class MmuGen(Gen):
+    """Random Sv39 program. Two address spaces with their own ASIDs, each with a root, a
+    level-1 and a level-0 table at PT_BASE: code gigapages (global, the same in both), data
+    gigapages, 2 MiB and 4 KiB leaves with random R/W/X/U (A and D always set, some global and
+    then equal in both), invalid and misaligned entries. The M-mode driver runs segments of
+    random code in S or U mode under a chosen satp, SUM and MXR; each segment ends with an
+    ecall back to M. Every access the model says faults is armed in wk_exp first (cause, PC,
+    tval, resume label, privilege), and the handler checks it and skips the access. S-mode
+    segments also switch satp between the two spaces, change leaf PTEs and run sfence.vma in
+    its four forms; the M driver changes PTEs between segments."""
+
+    def __init__(self, seed):
+        super().__init__(seed)
+        g = self.rng
+        self.asid = g.sample(range(1, 1 << 16), 2)
+        self.leaf = [{}, {}]
+        for a in range(2):
+            self.leaf[a]["1gA"] = self.new_leaf(PA_1G, 2)
+            self.leaf[a]["1gB"] = self.new_leaf(0x80000000, 2)
+            for i in range(N_2M):
+                self.leaf[a][("2m", i)] = self.new_leaf(PA_2M[g.randrange(N_2M)], 1)
+            for j in range(N_4K):
+                self.leaf[a][("4k", j)] = self.new_leaf(PA_4K + g.randrange(N_4K) * PAGE_4K, 0)
+            self.leaf[a][("2m", L1_MISALIGNED)] = dict(
+                self.new_leaf(PA_2M[0] + PAGE_4K, 1), v=True, misaligned=True)
+        # Global leaves: the same PTE in both spaces.
+        for key in [("4k", j) for j in range(N_4K)] + [("2m", i) for i in range(N_2M)]:
+            if g.random() < 0.2:
+                e = dict(self.new_leaf(self.leaf[0][key]["pa"], self.leaf[0][key]["level"]),
+                         v=True, g=True)
+                self.leaf[0][key] = e
+                self.leaf[1][key] = dict(e)
+        self.places = self.data_places()
+        self.traps = 0
+
+    def new_leaf(self, pa, level):
+        g = self.rng
+        p = g.choice(PERMS)
+        return {"pa": pa, "level": level, "v": g.random() < 0.92, "r": bool(p & PTE_R),
+                "w": bool(p & PTE_W), "x": bool(p & PTE_X), "u": g.random() < 0.5, "g": False,
+                "misaligned": False}
+
+    @staticmethod
+    def leaf_pte(e):
+        f = PTE_A | PTE_D
+        f |= (PTE_V if e["v"] else 0) | (PTE_R if e["r"] else 0) | (PTE_W if e["w"] else 0)
+        f |= (PTE_X if e["x"] else 0) | (PTE_U if e["u"] else 0) | (PTE_G if e["g"] else 0)
+        return pte(e["pa"], f)
+
+    @staticmethod
+    def root_pa(a):
+        return PT_BASE + a * PAGE_4K
+
+    @staticmethod
+    def l1_pa(a):
+        return PT_BASE + (2 + a) * PAGE_4K
+
+    @staticmethod
+    def l0_pa(a):
+        return PT_BASE + (4 + a) * PAGE_4K
+
+    def satp(self, a):
+        return SATP_SV39 | (self.asid[a] << 44) | (self.root_pa(a) >> 12)
+
+    @staticmethod
+    def data_places():
+        """(VA, PA) of the start of every data page the accesses use (PA None: no leaf)."""
+        places = []
+        for j in range(N_4K):
+            places.append((VA_4K + j * PAGE_4K, "4k", j))
+        for i in range(N_2M):
+            for po in PO_2M:
+                places.append((VA_L1 + i * PAGE_2M + po, "2m", i))
+        for po in PO_1G:
+            places.append((VA_1G_A + po, "1gA", None))
+        for pa in data_pages():
+            if pa < PA_1G:
+                places.append((VA_1G_B + pa - 0x80000000, "1gB", None))
+        return places
+
+    def walk(self, a, va):
+        """The leaf of va in space a, or None (not canonical, or no valid entry on the way)."""
+        if va >= 1 << 38:
+            return None
+        r = (va >> 30) & 511
+        if r == 3:
+            return self.leaf[a]["1gA"]
+        if r == 5:
+            return self.leaf[a]["1gB"]
+        if r != 4:
+            return None
+        i = (va >> 21) & 511
+        if i < N_2M or i == L1_MISALIGNED:
+            return self.leaf[a][("2m", i)]
+        if i == 3 and ((va >> 12) & 511) < N_4K:
+            return self.leaf[a][("4k", (va >> 12) & 511)]
+        return None
+
+    def fault(self, va, kind):
+        """Cause of the page fault of an access of kind load, store (also AMO) or fetch at va
+        in the current state, or None."""
+        cause = {"load": CAUSE_LOAD_PAGE, "store": CAUSE_STORE_PAGE, "fetch": CAUSE_FETCH_PAGE}
+        e = self.walk(self.cur, va)
+        if e is None or not e["v"] or e["misaligned"]:
+            return cause[kind]
+        if self.priv == 0 and not e["u"]:
+            return cause[kind]
+        if self.priv == 1 and e["u"] and (kind == "fetch" or not self.sum):
+            return cause[kind]
+        ok = {"fetch": e["x"], "load": e["r"] or (e["x"] and self.mxr), "store": e["w"]}[kind]
+        return None if ok else cause[kind]
+
+    # ---- Code
+    def write_tables(self):
+        code_flags = PTE_V | PTE_R | PTE_W | PTE_X | PTE_G | PTE_A | PTE_D
+        for a in range(2):
+            root = [0] * 8
+            root[1] = pte(0x80000000, code_flags | PTE_U)
+            root[2] = pte(0x80000000, code_flags)
+            root[3] = self.leaf_pte(self.leaf[a]["1gA"])
+            root[4] = pte(self.l1_pa(a), PTE_V)
+            root[5] = self.leaf_pte(self.leaf[a]["1gB"])
+            l1 = [0] * 8
+            for i in range(N_2M):
+                l1[i] = self.leaf_pte(self.leaf[a][("2m", i)])
+            l1[3] = pte(self.l0_pa(a), PTE_V)
+            l1[L1_MISALIGNED] = self.leaf_pte(self.leaf[a][("2m", L1_MISALIGNED)])
+            l0 = [self.leaf_pte(self.leaf[a][("4k", j)]) for j in range(N_4K)] + [0]
+            for base, words in ((self.root_pa(a), root), (self.l1_pa(a), l1),
+                                (self.l0_pa(a), l0)):
+                self.emit(f"li t0, {base:#x}")
+                for k, w in enumerate(words):
+                    self.emit(f"li t1, {w:#x}")
+                    self.emit(f"sd t1, {8 * k}(t0)")
+
+    def init_data(self):
+        """DATA_BYTES of a running pattern at the start of every data page, the fetch snippet
+        at SNIPPET_OFF, then fence.i."""
+        g = self.rng
+        self.emit(f"li t1, {g.getrandbits(64):#x}")
+        self.emit(f"li t2, {g.getrandbits(64) | 1:#x}")
+        for pa in data_pages():
+            self.emit(f"li t0, {pa:#x}")
+            self.emit(f"li t3, {DATA_BYTES // 8}")
+            lab = self.new_label()
+            self.out.append(f"{lab}:")
+            self.emit("sd t1, 0(t0)")
+            self.emit("addi t0, t0, 8")
+            self.emit("add t1, t1, t2")
+            self.emit("addi t3, t3, -1")
+            self.emit(f"bnez t3, {lab}")
+        self.emit(f"li t1, {SNIPPET[0]:#x}")
+        self.emit(f"li t2, {SNIPPET[1]:#x}")
+        for pa in data_pages():
+            self.emit(f"li t0, {pa + SNIPPET_OFF:#x}")
+            self.emit("sw t1, 0(t0)")
+            self.emit("sw t2, 4(t0)")
+        self.emit("fence.i")
+
+    def arm(self, cause, epc, resume, tval_reg):
+        """Arms wk_exp for one page fault: cause, trapping PC (a label, or a VA for a fetch),
+        tval, resume label and the current privilege. Uses t5 and t6."""
+        self.emit("la t6, wk_exp")
+        self.emit(f"li t5, {cause}")
+        self.emit("sd t5, EXP_CAUSE(t6)")
+        self.emit(f"{'la' if isinstance(epc, str) else 'li'} t5, {epc}")
+        self.emit("sd t5, EXP_EPC(t6)")
+        self.emit(f"la t5, {resume}")
+        self.emit("sd t5, EXP_RESUME(t6)")
+        self.emit(f"sd x{tval_reg}, EXP_TVAL(t6)")
+        self.emit("li t5, 1")
+        self.emit("sd t5, EXP_TVAL_CHECK(t6)")
+        self.emit(f"li t5, {self.priv}")
+        self.emit("sd t5, EXP_PRIV(t6)")
+
+    def access(self):
+        g = self.rng
+        r = g.random()
+        if r < 0.08:
+            va_page = g.choice(VA_BAD)
+        else:
+            va_page = g.choice(self.places)[0]
+        b = self.reg((1, 30))  # not ra (fetch link) nor t5 (arm)
+        if r > 0.9:
+            kind = "fetch"
+            va = va_page + SNIPPET_OFF
+        else:
+            q = g.random()
+            if q < 0.5:
+                kind, (op, n) = "load", g.choice(LOADS)
+                insn = f"{op} x{self.reg()}, 0(x{b})"
+            elif q < 0.88:
+                kind, (op, n) = "store", g.choice(STORES)
+                insn = f"{op} x{self.reg()}, 0(x{b})"
+            else:
+                width = g.choice(["w", "d"])
+                kind, n = "store", (4 if width == "w" else 8)
+                insn = f"{g.choice(AMOS)}.{width} x{self.reg()}, x{self.reg()}, (x{b})"
+            va = va_page + g.randrange(0, DATA_BYTES, n)
+        cause = self.fault(va, kind)
+        self.emit(f"li x{b}, {va:#x}")
+        at = self.new_label()
+        resume = self.new_label()
+        if cause is not None:
+            self.arm(cause, va if kind == "fetch" else at, resume, b)
+        self.out.append(f"{at}:")
+        self.emit(f"jalr x1, 0(x{b})" if kind == "fetch" else insn)
+        self.out.append(f"{resume}:")
+        if cause is not None:
+            self.traps += 1
+            self.emit(f"CHECK_TRAPPED {0x200 + self.traps % 0x100:#x}")
+
+    def sfence(self, va=None, a=None):
+        """One of the four sfence.vma forms; va and a (space) given: a form that covers that
+        page of that space."""
+        g = self.rng
+        form = g.randrange(4)
+        if va is None:
+            va = g.choice(self.places)[0]
+        if a is None:
+            a = g.randrange(2)
+        rv = self.reg()
+        ra = self.reg((rv,))
+        if form & 1:
+            self.emit(f"li x{rv}, {va:#x}")
+        if form & 2:
+            self.emit(f"li x{ra}, {self.asid[a]}")
+        self.emit(f"sfence.vma {f'x{rv}' if form & 1 else 'x0'}, {f'x{ra}' if form & 2 else 'x0'}")
+
+    def change_pte(self):
+        """A new leaf PTE for a page that is not global (stored through the identity map in S
+        mode, physically in M mode), then a fence that covers it."""
+        g = self.rng
+        a = g.randrange(2)
+        keys = [k for k in self.leaf[a] if k[0] in ("4k", "2m") and not self.leaf[a][k]["g"]
+                and not self.leaf[a][k]["misaligned"]]
+        key = g.choice(keys)
+        old = self.leaf[a][key]
+        e = dict(self.new_leaf(old["pa"], old["level"]))
+        self.leaf[a][key] = e
+        if key[0] == "4k":
+            addr, va = self.l0_pa(a) + 8 * key[1], VA_4K + key[1] * PAGE_4K
+        else:
+            addr, va = self.l1_pa(a) + 8 * key[1], VA_L1 + key[1] * PAGE_2M
+        t = self.reg()
+        v = self.reg((t,))
+        self.emit(f"li x{t}, {addr:#x}")
+        self.emit(f"li x{v}, {self.leaf_pte(e):#x}")
+        self.emit(f"sd x{v}, 0(x{t})")
+        self.sfence(va, a)
+
+    def segment(self, k, length):
+        g = self.rng
+        self.out.append(f"wk_mmu_seg{k}:")
+        n = 0
+        while n < length:
+            before = len(self.out)
+            r = g.random()
+            if r < 0.45:
+                self.access()
+            elif r < 0.8:
+                self.int_op()
+            elif r < 0.88:
+                self.branch_block()
+            elif self.priv == 0:
+                self.access()
+            elif r < 0.93:
+                self.sfence()
+            elif r < 0.96:
+                self.change_pte()
+            else:
+                self.cur = 1 - self.cur
+                t = self.reg()
+                self.emit(f"li x{t}, {self.satp(self.cur):#x}")
+                self.emit(f"csrw satp, x{t}")
+            n += len(self.out) - before
+        self.emit(f"VM_RET {self.priv}")
+
+    def program(self, stream, length):
+        g = self.rng
+        self.funcs = 4
+        nseg = g.randint(6, 9)
+        plans = []
+        self.out += ["#include \"wk_test.h\"", "#include \"wk_vm.h\"", "", "  .bss",
+                     "  .balign 8", "vm_back:", "  .space 8", "", "  .text", "  .globl main",
+                     "main:"]
+        self.emit("addi sp, sp, -16")
+        self.emit("sd ra, 0(sp)")
+        self.write_tables()
+        self.init_data()
+        for r in POOL:
+            self.emit(f"li x{r}, {self.value()}")
+        # The driver: per segment a space, a privilege, SUM and MXR, sometimes a PTE change.
+        for k in range(nseg):
+            plans.append((g.randrange(2), 1 if g.random() < 0.55 else 0, g.random() < 0.5,
+                          g.random() < 0.3))
+        seg_code = []
+        state = []
+        for k, (a, priv, sum_, mxr) in enumerate(plans):
+            if k and g.random() < 0.4:
+                self.priv = 3
+                self.change_pte()
+            self.emit(f"li t0, {self.satp(a):#x}")
+            self.emit("csrw satp, t0")
+            self.emit(f"li t0, {ST_SUM | ST_MXR:#x}")
+            self.emit("csrc mstatus, t0")
+            bits = (ST_SUM if sum_ else 0) | (ST_MXR if mxr else 0)
+            if bits:
+                self.emit(f"li t0, {bits:#x}")
+                self.emit("csrs mstatus, t0")
+            self.emit(f"la t1, wk_mmu_seg{k}")
+            if priv == 0:
+                self.emit(f"li t0, {UALIAS:#x}")
+                self.emit("sub t1, t1, t0")
+            self.emit(f"RUN_AT {priv}, t1")
+            # The segment's code is generated now, in program order, so that the model's
+            # state (tables, satp) follows the execution; it is placed after main.
+            self.cur, self.priv, self.sum, self.mxr = a, priv, sum_, mxr
+            main_out = self.out
+            self.out = []
+            self.segment(k, length // nseg)
+            seg_code += self.out
+            self.out = main_out
+        self.emit("csrw satp, zero")
+        self.emit("ld ra, 0(sp)")
+        self.emit("addi sp, sp, 16")
+        self.emit("li a0, 0")
+        self.emit("ret")
+        self.out += seg_code
+        for f in range(self.funcs):
+            self.out.append(f"wk_rand_f{f}:")
+            for _ in range(self.rng.randint(2, 10)):
+                self.int_op(avoid=(1,))
+            self.emit("ret")
+        return "\n".join(self.out) + "\n"
+
+
+def data_pages():
+    """Physical start of every data page of the mmu stream (initialized by the program)."""
+    pages = [PA_4K + j * PAGE_4K for j in range(N_4K)]
+    pages += [pa + po for pa in PA_2M for po in PO_2M]
+    pages += [PA_1G + po for po in PO_1G]
+    return pages
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__,
                                  formatter_class=argparse.RawDescriptionHelpFormatter)
     ap.add_argument("--name", required=True, help="rand_<stream>_<seed>")
-    ap.add_argument("--length", type=int, default=1500)
+    ap.add_argument("--length", type=int, default=None,
+                    help="lines of random code (default 1500, 900 for the mmu stream)")
     ap.add_argument("-o", "--output", required=True)
     args = ap.parse_args()
     parts = args.name.split("_")
-    streams = ["int", "br", "mem", "csr", "mix", "alias", "fp"]
+    streams = ["int", "br", "mem", "csr", "mix", "alias", "fp", "lsq", "mmu"]
     if len(parts) != 3 or parts[0] != "rand" or parts[1] not in streams:
-        sys.exit(f"{args.name}: expected rand_<int|br|mem|csr|mix|alias|fp>_<seed>")
+        sys.exit(f"{args.name}: expected rand_<{'|'.join(streams)}>_<seed>")
     stream, seed = parts[1], int(parts[2])
-    text = Gen(seed * 1000 + streams.index(stream)).program(
-        stream, args.length)
+    gen = MmuGen if stream == "mmu" else Gen
+    length = args.length or (900 if stream == "mmu" else 1500)
+    text = gen(seed * 1000 + streams.index(stream)).program(stream, length)
     header = (f"/* Generated by dv/gen/wk_rand_gen.py --name {args.name}: "
               f"stream {stream}, seed {seed}. */\n")
     with open(args.output, "w") as f:

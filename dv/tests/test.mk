@@ -45,7 +45,8 @@ WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns 
                isa_fp_arith isa_fp_misc fp_state
 WK_PERF := perf_fletcher perf_branch perf_ptrchase perf_l2btb perf_stream
 WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
-             rand_mix_1 rand_mix_2 rand_alias_1 rand_fp_1 rand_fp_2
+             rand_mix_1 rand_mix_2 rand_alias_1 rand_fp_1 rand_fp_2 rand_lsq_1 rand_lsq_2 \
+             rand_mmu_1 rand_mmu_2 rand_mmu_3
 WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM)
 # Programs that run only on the core: they check exact counter values, which the reference
 # core of the scoreboard self-tests deliberately perturbs, values of the bus-error status that
