@@ -368,15 +368,32 @@ PB entries with equal tags; the clock enable high whenever any stage or the queu
 after ``fence.i`` everything empty. The L2 port checker (``wk_bpu_l2btb_sva``) adds the
 arbitration rules, one port use per cycle and both wait bounds.
 
+The two corner cases of the requirements are forced at every cycle offset by the unit test's
+directed phases (``dv/unit/btbpf/wk_btbpf_dir.svh``, ``doc/testplan_bpu.rst``): a reservation
+granted in cycle G with a demand lookup of the same block from G - 4 to G + 3 (its own L2-BTB
+copy landing in the grant, R1, R2 or fill cycle; in the grant cycle; with the read in R1 or
+R2; after the fill) and a branch mispredict or a non-fence ROB flush one cycle before, in,
+and one cycle after that lookup, for an L2-BTB hit and miss; and fence.i with an arrived, a
+reserved, an E2 and a queued entry at once, at the grant, R1, R2 and arrival of the
+reservation, with and without a grant in the fence cycle. The top-level programs reach these
+states by timing only: ``bpu_fencei_pf`` sweeps the callee's delay so that fence.i finds the
+return block's prefetch queued, in flight or arrived (it checks the path and the buffer hits,
+not which state each trial met), and ``perf_region`` makes demand lookups meet reserved
+entries (late prefetches) without a redirect at a chosen offset.
+
 What was run: Verilator and slang lint, Verible format and the Yosys elaboration check of both
 configurations; the top-level programs ``br_patterns``, ``fencei_smc``, ``isa_rvc``,
 ``perf_branch``, ``perf_fletcher``, ``rand_br_1`` and ``perf_l2btb`` (every retired
 instruction compared with Spike, every checker above bound). The prefetcher has its own
 cycle-model unit test (``make test-btbpf``, ``test-btbpf_sensor``) and the prediction-unit
-test models the per-set pseudo-LRU of the L2-BTB (``make test-bpu``); both pass. Measured in
-the full run with the TAGE-class and indirect predictors in: bubbles per L2-BTB hit 2.998
-(``make test-top_sensor_perf_l2btb``, 3.002 before the per-set replacement and the withdrawn
-lookup) and 3.001 on edge-application (``make test-top_edge_perf_l2btb``, a known issue);
-demand misses removed by the prefetcher on the region-transition kernel 44 % on
-edge-application and 24 % on sensor-gateway (``make test-top_<cfg>_perf_region``). Not run:
-synthesis and timing (the figures above are estimates).
+test models the per-set pseudo-LRU of the L2-BTB (``make test-bpu``); both pass. Measured with
+the TAGE-class and indirect predictors in: bubbles per L2-BTB hit 3.000 on both configurations
+(12384 cycles for 24 iterations of 129 blocks, one demand miss and one override per block;
+``make test-top_<cfg>_perf_l2btb``). The program's earlier timing, from two call sites,
+reported 3.001 (edge-application) and 2.998 (sensor-gateway) although a trace of
+edge-application showed every iteration of both runs at 516 cycles: the difference came from
+the front end's head start into the chain when each run read mcycle (``doc/testplan.rst``,
+requirement figures). Demand misses removed by the prefetcher on the region-transition kernel:
+44 % on edge-application (judged) and 21 % on sensor-gateway (printed;
+``make test-top_<cfg>_perf_region``). Not run: synthesis and timing (the figures above are
+estimates).

@@ -172,6 +172,20 @@ interrupt after WFI                      (wake monitor)     the line's edge
                                                             read (worst)
 ======================================== ================== ================= =============
 
+L2-BTB hit (``perf_l2btb``): a chain of 128 jumps and a loop branch, 129 blocks of their own
+per iteration, every one an L1-BTB miss and an L2-BTB hit once warm; the figure is the
+difference of a timed run of 24 and one of 48 iterations, so each iteration should cost 516
+cycles (four per block). Both timed runs go through one function called from one loop, whose
+counter reads wait behind four dependent divides, so that the front end, which runs ahead of
+the serializing reads, has stopped on a full FTQ with the same blocks and prediction state
+when mcycle is read. Timed from different call sites, right after the previous run's reads,
+the two runs started with the front end 29 and 25 cycles into the chain (a cold call found
+by a decode-time resteer, a partial-tag alias of a block of the calling code), and the
+difference reported 3.001 bubbles although every iteration cost 516 cycles (traced on
+edge-application; sensor-gateway read 2.998). Measured now: 12384 cycles for 24 iterations,
+3.000 bubbles, one demand miss and one override per block on both configurations, and the
+same on edge-application with three other seeds.
+
 Streaming read (``perf_stream``): the kernel loads every 8-byte word of a 128 KiB buffer
 (four times the edge-application D-cache) in address order and sums it (the sum is checked);
 the last 1920 of its 2048 lines are timed. It runs with the AXI agent's ``lat8`` profile: a

@@ -16,15 +16,29 @@
  * different sets of both I-caches (128 and 32 sets of 64 bytes) and the chain stays resident.
  *
  * Order: slot (k, i) jumps to slot (k + 1, i), slot (7, i) to slot (0, i + 1), slot (7, 15)
- * to the loop branch, which goes back to slot (0, 0). After a warm-up run the program times
- * a run of ITER and one of 2 * ITER iterations with mcycle; their difference is ITER
- * iterations without the fixed costs. It prints the cycles per block minus one (the bubbles
- * per L2-BTB hit, x1000) with the requirement's target of at most three bubbles, and, from
- * mhpmcounter3 and mhpmcounter4 counting the L1-BTB demand misses and the L2-BTB overrides,
- * the misses and overrides per block (x1000; 1000 when every block misses and hits as
- * intended; printed only, as the difference of two runs carries a count of noise), and
- * from mhpmcounter5 the I-cache misses of the ITER iterations (0 when the chain stays
- * resident). */
+ * to the loop branch, which goes back to slot (0, 0). The program times, through the same
+ * code (timed, called from one loop), a warm-up run of ITER iterations, a run of ITER and one
+ * of 2 * ITER; the difference of the last two is ITER iterations without the fixed costs.
+ *
+ * The fixed costs cancel only if both runs start from the same front-end state. The front end
+ * runs ahead of the serializing counter reads that open a run, so the chain blocks it has
+ * predicted (and copied from the L2-BTB into the L1-BTB) when mcycle is read depend on the path
+ * it took there and on how long the back end needed to reach the read: a call site seen for
+ * the first time is found by a decode-time resteer whose time depends on the back end, and a
+ * block of the calling code can alias another block's L2-BTB entry (8-bit partial tags, the
+ * block's start offset folded into the set index), which costs a resteer. Runs started from
+ * different call sites, each right after the counter reads of the previous run, so differed
+ * by a few cycles of head start, which the difference reports as a fraction of a bubble per
+ * block. Here every run goes through one call site (timed), and the counter reads wait behind
+ * a chain of dependent divides, longer than the front end needs to fill the fetch target
+ * queue: at the first counter read of either run the front end has stopped on a full queue,
+ * holding the same blocks, with the same prediction state.
+ *
+ * It prints the cycles per block minus one (the bubbles per L2-BTB hit, x1000) with the
+ * requirement's target of at most three bubbles, and, from mhpmcounter3 and mhpmcounter4
+ * counting the L1-BTB demand misses and the L2-BTB overrides, the misses and overrides per
+ * block (x1000; 1000 when every block misses and hits as intended; printed only), and from
+ * mhpmcounter5 the I-cache misses of the ITER iterations (0 when the chain stays resident). */
 #include "wk_test.h"
 
 #define ITER 24
@@ -35,8 +49,12 @@
 #define EVT_L1BTB_DEMAND_MISS 1
 #define EVT_L2BTB_OVERRIDE 3
 #define EVT_ICACHE_MISS 5
+#define RUNS 3
 
   .section .rodata
+  .align 3
+run_iters:
+  .dword ITER, ITER, 2 * ITER
 name_cyc:
   .string "l2btb_chain_cycles"
 name_bub:
@@ -54,66 +72,65 @@ unit_cyc:
 unit_x1000:
   .string "x1000"
 
+  .bss
+  .align 3
+/* Per run: cycles, L1-BTB demand misses, L2-BTB overrides, I-cache misses. */
+run_results:
+  .space RUNS * 32
+
   .text
   .globl main
 main:
   addi sp, sp, -48
   sd ra, 0(sp)
-  sd s0, 8(sp)
-  sd s1, 16(sp)
-  sd s2, 24(sp)
-  sd s3, 32(sp)
-  sd s4, 40(sp)
+  sd s1, 8(sp)
+  sd s2, 16(sp)
+  sd s3, 24(sp)
+  sd s4, 32(sp)
+  sd s5, 40(sp)
   li t0, EVT_L1BTB_DEMAND_MISS
   csrw mhpmevent3, t0
   li t0, EVT_L2BTB_OVERRIDE
   csrw mhpmevent4, t0
   li t0, EVT_ICACHE_MISS
   csrw mhpmevent5, t0
-  /* Warm-up: every block is trained into the L1-BTB and evicted into the L2-BTB. */
-  li a0, ITER
-  call chain
-  /* Run of ITER iterations: cycles in s1, event counts in s2, s3 and s4. */
-  csrr s2, mhpmcounter3
-  csrr s3, mhpmcounter4
-  csrr s4, mhpmcounter5
-  li a0, ITER
-  csrr s0, mcycle
-  call chain
-  csrr s1, mcycle
-  csrr t1, mhpmcounter3
-  csrr t2, mhpmcounter4
-  csrr t5, mhpmcounter5
-  sub s1, s1, s0
-  sub s2, t1, s2
-  sub s3, t2, s3
-  sub s4, t5, s4
-  /* Run of 2 * ITER iterations; the differences are ITER iterations. */
-  csrr t3, mhpmcounter3
-  csrr t4, mhpmcounter4
-  csrr a4, mhpmcounter5
-  li a0, 2 * ITER
-  csrr s0, mcycle
-  call chain
-  csrr t0, mcycle
-  csrr t1, mhpmcounter3
-  csrr t2, mhpmcounter4
-  csrr t5, mhpmcounter5
-  sub t0, t0, s0
-  sub s1, t0, s1
-  sub t1, t1, t3
-  sub s2, t1, s2
-  sub t2, t2, t4
-  sub s3, t2, s3
-  sub t5, t5, a4
-  sub s4, t5, s4
+  /* The warm-up (every block trained into the L1-BTB and evicted into the L2-BTB), then the
+     two measured runs, all from this one call site. */
+  la s1, run_iters
+  la s2, run_results
+  li s3, RUNS
+1:
+  ld a0, 0(s1)
+  call timed
+  sd a0, 0(s2)
+  sd a1, 8(s2)
+  sd a2, 16(s2)
+  sd a3, 24(s2)
+  addi s1, s1, 8
+  addi s2, s2, 32
+  addi s3, s3, -1
+  bnez s3, 1b
+  /* Differences of the 2 * ITER run and the ITER run. */
+  la t0, run_results
+  ld s1, 64(t0)
+  ld t1, 32(t0)
+  sub s1, s1, t1
+  ld s2, 72(t0)
+  ld t1, 40(t0)
+  sub s2, s2, t1
+  ld s3, 80(t0)
+  ld t1, 48(t0)
+  sub s3, s3, t1
+  ld s4, 88(t0)
+  ld t1, 56(t0)
+  sub s4, s4, t1
   la a0, name_cyc
   mv a1, s1
   la a2, unit_cyc
   li a3, 0
   call wk_report
   /* Bubbles per block: (1000 * cycles - 1000 * blocks) / blocks, rounded to the nearest
-     unit (the fixed costs of the two runs can differ by a cycle). */
+     unit. */
   li t0, 1000
   mul a1, s1, t0
   li t0, ITER * BLOCKS * 1000 - (ITER * BLOCKS) / 2
@@ -146,13 +163,42 @@ main:
   li a3, 0
   call wk_report
   ld ra, 0(sp)
-  ld s0, 8(sp)
-  ld s1, 16(sp)
-  ld s2, 24(sp)
-  ld s3, 32(sp)
-  ld s4, 40(sp)
+  ld s1, 8(sp)
+  ld s2, 16(sp)
+  ld s3, 24(sp)
+  ld s4, 32(sp)
+  ld s5, 40(sp)
   addi sp, sp, 48
   li a0, 0
+  ret
+
+/* timed(a0 iterations): runs chain(a0) and returns its core cycles in a0 and its L1-BTB
+   demand misses, L2-BTB overrides and I-cache misses in a1 to a3. The divides delay the
+   counter reads until the fetch target queue is full (see the header). */
+timed:
+  addi sp, sp, -16
+  sd ra, 0(sp)
+  li t0, -1
+  li t1, 3
+  divu t0, t0, t1
+  divu t0, t0, t1
+  divu t0, t0, t1
+  divu t0, t0, t1
+  csrr t3, mhpmcounter3
+  csrr t4, mhpmcounter4
+  csrr t5, mhpmcounter5
+  csrr t2, mcycle
+  call chain
+  csrr t1, mcycle
+  csrr a1, mhpmcounter3
+  csrr a2, mhpmcounter4
+  csrr a3, mhpmcounter5
+  sub a0, t1, t2
+  sub a1, a1, t3
+  sub a2, a2, t4
+  sub a3, a3, t5
+  ld ra, 0(sp)
+  addi sp, sp, 16
   ret
 
 /* chain(a0): a0 iterations of the 128 jumps and the loop branch. In a section of its own,
