@@ -184,7 +184,7 @@ by a decode-time resteer, a partial-tag alias of a block of the calling code), a
 difference reported 3.001 bubbles although every iteration cost 516 cycles (traced on
 edge-application; sensor-gateway read 2.998). Measured now: 12384 cycles for 24 iterations,
 3.000 bubbles, one demand miss and one override per block on both configurations, and the
-same on edge-application with three other seeds.
+same with other test seeds (three on edge-application, two on sensor-gateway).
 
 Streaming read (``perf_stream``): the kernel loads every 8-byte word of a 128 KiB buffer
 (four times the edge-application D-cache) in address order and sums it (the sum is checked);
