@@ -21,7 +21,7 @@ class wk_btbpf_dir;
   localparam int unsigned RaceRounds = 2;
   localparam int unsigned FenceFo = 4;  // fo = 0 .. 3
   localparam int unsigned FenceRounds = 2;
-  localparam int unsigned MaxWait = 24;  // cycles a trial waits for its request
+  localparam longint MaxWait = 24;  // cycles a trial waits for its request
 
   typedef enum int unsigned {
     KIND_MISPREDICT = 0,
@@ -55,8 +55,8 @@ class wk_btbpf_dir;
   int unsigned trial;
   longint t_wait;
   longint g;  // grant cycle of B (race) or R (fence)
-  int dp;
-  int df;
+  longint dp;
+  longint df;
   kill_kind_e kind;
   bit b_hit;
   logic [63:0] blk_p;  // trigger block (a call) whose return address is blk_b
@@ -64,7 +64,7 @@ class wk_btbpf_dir;
   demand_t dem[$];
   longint l1wr_b[$];  // cycles of L1-BTB writes of B
   longint end_at;
-  int fo;
+  longint fo;
   bit qgrant;
   logic [63:0] blk_a;
   logic [63:0] blk_r;
@@ -191,8 +191,8 @@ class wk_btbpf_dir;
           return;
         end
         if (!model_idle(e.m)) return;
-        dp = int'(trial % RaceDp) - 4;
-        df = int'((trial / RaceDp) % RaceDf) - 1;
+        dp = longint'(int'(trial % RaceDp)) - 4;
+        df = longint'(int'((trial / RaceDp) % RaceDf)) - 1;
         kind = kill_kind_e'((trial / (RaceDp * RaceDf)) % 2);
         b_hit = ((trial / (RaceDp * RaceDf * 2)) % 2) == 0;
         make_block(e.m, b_hit, blk_p, blk_b);
@@ -275,7 +275,7 @@ class wk_btbpf_dir;
       end
     end
     if (n == end_at) begin
-      n_race[dp+4][df+1][int'(kind)][b_hit]++;
+      n_race[int'(dp+4)][int'(df+1)][int'(kind)][b_hit]++;
       trial++;
       state = 0;
     end
@@ -290,7 +290,7 @@ class wk_btbpf_dir;
           return;
         end
         if (!model_idle(e.m)) return;
-        fo = int'(trial % FenceFo);
+        fo = longint'(int'(trial % FenceFo));
         qgrant = ((trial / FenceFo) % 2) == 1;
         make_block(e.m, 1, blk_p, blk_a);
         e.trig = call_trigger(blk_p);
@@ -336,7 +336,7 @@ class wk_btbpf_dir;
           e.flush.valid = 1'b1;
           e.flush.kind = FLUSH_FENCE_I;
           e.flush.pc = blk_a;
-          if (fo != 0 || !qgrant) n_fence[fo][qgrant&&q_requests]++;
+          if (fo != 0 || !qgrant) n_fence[int'(fo)][qgrant&&q_requests]++;
           if (arrived(
                   e.m, blk_a
               ) && (e.m.r1.valid || e.m.r2.valid || fo == 0) && (e.m.e2_valid || fo == 0) &&
@@ -439,17 +439,19 @@ class wk_btbpf_dir;
       for (int b = 0; b < RaceDf; b++) begin
         for (int k = 0; k < 2; k++) begin
           for (int h = 0; h < 2; h++) begin
-            e.cover_point($sformatf(
-                          "race demand grant%s, %s %s, L2 %s",
-                          off(
-                              a - 4
-                          ),
-                          k == 0 ? "mispredict" : "ROB flush",
-                          off(
-                              b - 1
-                          ),
-                          h != 0 ? "hit" : "miss"
-                          ), n_race[a][b][k][h], 1);
+            string name;
+            name = $sformatf(
+                "race demand grant%s, %s %s, L2 %s",
+                off(
+                    longint'(a) - 4
+                ),
+                k == 0 ? "mispredict" : "ROB flush",
+                off(
+                    longint'(b) - 1
+                ),
+                h != 0 ? "hit" : "miss"
+            );
+            e.cover_point(name, n_race[a][b][k][h], 1);
           end
         end
       end
