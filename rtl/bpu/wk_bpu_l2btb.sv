@@ -59,8 +59,9 @@ module wk_bpu_l2btb
   begin : g_bad_entries
     $error("wk_bpu_l2btb: L2BTB_ENTRIES / L2BTB_WAYS must be a power of two, at least 16");
   end
-  if ((L2BTB_PTAG_W < 1) || (FETCH_BLOCK_OFF_W + SetW + L2BTB_PTAG_W > VADDR_W)) begin : g_bad_ptag
-    $error("wk_bpu_l2btb: L2BTB_PTAG_W must be at least 1 and fit above the set index");
+  if ((L2BTB_PTAG_W < FETCH_BLOCK_OFF_W - 1) || (FETCH_BLOCK_OFF_W + SetW + L2BTB_PTAG_W > VADDR_W))
+  begin : g_bad_ptag
+    $error("wk_bpu_l2btb: L2BTB_PTAG_W must hold the start parcel and fit above the set index");
   end
   if ((PORT_WAIT < 1) || (PORT_WAIT > 15)) begin : g_bad_wait
     $error("wk_bpu_l2btb: PORT_WAIT must be from 1 to 15");
@@ -94,6 +95,17 @@ module wk_bpu_l2btb
     return set_t'(bpu_fold(pc, SetW));
   endfunction
 
+  // Partial tag: the PTAG_W bits above the set index, with the start parcel PC[4:1] XORed into
+  // its low bits. The set index folds PC[4:1] into PC[8:5], so two blocks of one 16 KiB window
+  // with the same fold (0x..4a0 and 0x..482) share a set; the start parcel in the tag keeps them
+  // apart, as the L1-BTB's full tag does.
+  // Only the tag and start-parcel bits of the PC are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ptag_t ptag_of(wk_vaddr_t pc);
+    return pc[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W] ^ ptag_t'(pc[FETCH_BLOCK_OFF_W-1:1]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---- Initialization sweep
   logic sweep_q;
   set_t sweep_set_q;
@@ -123,11 +135,7 @@ module wk_bpu_l2btb
   assign vict_wr.set = set_of(vict_pc_i);
   assign vict_wr.hint_valid = vict_hint_valid_i;
   assign vict_wr.hint_way = vict_hint_way_i;
-  assign vict_wr.word = '{
-          valid: 1'b1,
-          ptag: vict_pc_i[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W],
-          data: vict_data_i
-      };
+  assign vict_wr.word = '{valid: 1'b1, ptag: ptag_of(vict_pc_i), data: vict_data_i};
 
   wk_fifo #(
       .WIDTH(WrW),
@@ -285,7 +293,7 @@ module wk_bpu_l2btb
   logic  [L2BTB_WAYS-1:0] p4_match;
   ptag_t                  p4_ptag;
 
-  assign p4_ptag = cmp_pc[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W];
+  assign p4_ptag = ptag_of(cmp_pc);
 
   // The L2-BTB is indexed and tagged by the 32-byte region, so an entry written for a block
   // that starts earlier in the region can hold a branch before this block's start parcel: that
