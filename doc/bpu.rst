@@ -50,7 +50,7 @@ P1      PC register ``pc_p1``: L1-BTB set read (flops) and tag compare of all wa
         bimodal counter read (flops), return-stack top read, next-PC select, the
         redirect priority mux into ``pc_p1``, the FTQ entry write and the return-stack and
         history update at the end of the cycle. In parallel: the index and tag hashes of the
-        four TAGE tables and of the indirect target table from ``pc_p1`` and the history
+        four TAGE tables and of the two indirect target tables from ``pc_p1`` and the history
         registers, and their RAM read requests (enabled by the L1-BTB entry's type and
         alternate bit)
 P2      the P1 block's pipeline register; for an L1-BTB and prefetch-buffer miss, the L2-BTB
@@ -59,8 +59,8 @@ P2      the P1 block's pipeline register; for an L1-BTB and prefetch-buffer miss
         access; the read words are registered into P3
 P3      the L2-BTB RAMs' read data; registered into P4 (four ways); for a block waiting for a
         reserved prefetch-buffer entry, the check of that entry, registered into P4. TAGE tag
-        compares, provider and alternate select, final direction; indirect-table tag and target
-        compare; the P3 override redirects P1 at the end of the cycle and writes the FTQ
+        compares, provider and alternate select, final direction; indirect tables' tag
+        compares, provider and alternate select, target compare; the P3 override redirects P1 at the end of the cycle and writes the FTQ
         entry's predictor metadata (and, on an override, its branch)
 P4      partial-tag compare of the four ways, way select, direction and target; the override
         redirects P1 at the end of the cycle and corrects the FTQ entry; the hit is copied into
@@ -106,8 +106,9 @@ Estimated paths at the slow corner (budget: a 32-bit add takes about 1.1 ns):
 * P3: RAM access and the wrapper's row mux, into the P4 registers.
 * P1 TAGE and indirect index (about 0.5 ns plus RAM setup, not in series with the L1-BTB
   path): each folded history bit is the XOR of at most eight history bits (a 64-bit history
-  folded into at least 8 bits; the 32-bit path history into at least 5 bits: at most seven),
-  three XOR2 levels, then one XOR with the PC fold, into the RAM address pins. The read
+  folded into at least 8 bits; the 32-bit path history into an indirect index of at least 4
+  bits: at most eight), three XOR2 levels, then one XOR with the PC fold, into the RAM address
+  pins. The read
   enables come from the selected L1-BTB way's type and alternate bit (about 1.4 ns, the
   way-select point of the P1 path, before the next-PC muxes) ANDed with the enable bits.
 * P2 (TAGE): RAM access (macro clock-to-output, or the flop wrapper's registered read of a
@@ -117,7 +118,9 @@ Estimated paths at the slow corner (budget: a 32-bit add takes about 1.1 ns):
   and alternate (0.4 ns), the weak-counter test and the final direction (0.2 ns), the compare
   with the P1 direction, the kill by a P4 squash of the same cycle (``squash_p4``, ready at
   about 1.2 ns), the redirect priority mux into ``pc_p1`` and the history restore mux. The
-  indirect table's 9-bit tag compare and 63-bit target equality (0.7 ns) run in parallel.
+  indirect tables' two 9-bit tag compares, the 2:1 provider select and the 63-bit target
+  equality with the P1 target (0.9 ns) run in parallel, as does the alternate compare of the
+  metadata.
   The FTQ's override position, distance compares and ``tail``/``fch`` update add about
   1.0 ns after the override decision.
 * T (about 1.2 ns): registered message, hashes (0.5 ns), rule decisions from the registered
@@ -155,9 +158,9 @@ Bimodal       ``fold_BW(S)``, BW = log2      none
 TAGE table    ``fold_IW(S) ^ hfold(ghist,``  ``S[5+IW +: TW] ^ hfold(ghist, L_t, TW)``
 *t*           ``L_t, IW)``, IW = log2        ``^ (hfold(ghist, L_t, TW-1) << 1)``
               (TAGE_ENTRIES)                 (TW = TAGE_TAG_W)
-Indirect      ``fold_JW(S) ^ hfold(phist,``  ``S[5+JW +: JT] ^ hfold(phist, PHIST_W,``
-table         ``PHIST_W, JW)``, JW = log2    ``JT)`` (JT = ITTAGE_TAG_W)
-              (ITTAGE_ENTRIES)
+Indirect      ``fold_JW(S) ^ pfold(phist,``  ``S[5+JW +: JT] ^ pfold(phist, M_t, JT)``
+table *t*     ``M_t, JW)``, JW = log2        ``^ (pfold(phist, M_t, JT-1) << 1)``
+              (ITTAGE_ENTRIES / 2)           (JT = ITTAGE_TAG_W)
 ============= ============================== ========================================
 
 The history fold ``hfold(h, L, W)`` (W-bit result) cuts the youngest ``L`` bits of a history
@@ -165,6 +168,17 @@ register into W-bit chunks and XORs them: bit *j* (0 <= *j* < W) is the XOR of `
 over every *k* >= 0 with ``k*W + j < L``. ``<< 1`` is a shift by one within TW bits (the top
 bit is dropped, bit 0 is zero). The TAGE history lengths are ``L_t`` = 8, 16, 32, 64 for
 tables *t* = 0 to 3 (``TAGE_HIST_LEN`` in ``wk_bpu_pkg``); ``PHIST_W`` = 32.
+
+The path-history fold ``pfold(h, M, W)`` (W-bit result) places the youngest ``M`` bits of the
+path history by entry: history bit *i* belongs to entry *k* = *i* / 4 (``PATH_BITS`` = 4 bits
+per taken branch) as its bit *b* = *i* mod 4, and enters result bit (*k* x 2 + *b*) mod W
+(``PATH_STRIDE`` = 2, half an entry); bits that land on one position are XORed. A plain fold
+(offset *k* x 4) into 8 bits would put entry *k* exactly on entry *k* + 2: the dispatch jump
+of an interpreter loop, which is every other taken branch, would cancel itself and the
+handlers' branches would be reduced to the XOR of their codes (measured: 16 contexts of one
+dispatch on 8 indices). With half-entry offsets, entries *k* and *k* + 2 lie side by side.
+The history lengths of the indirect tables are ``M_t`` = 16 and 32 bits (the last 4 and 8
+taken branches; ``itc_hist_len`` in ``wk_bpu_pkg``).
 
 ================= ======================= ========================
 size              edge-application        sensor-gateway
@@ -181,11 +195,12 @@ TAGE tables       4 x 512 entries, tag 9  4 x 128 entries, tag 8
                   word in 4 fakeregfile   word in flops; u: 128 x
                   128x64 macros each; u:  2 bits in flops
                   512 x 2 bits in flops
-Indirect table    256 entries, tag 9 bits 32 entries, tag 8 bits
-                  (S[21:13]), 73-bit word (S[17:10]), 72-bit word
-                  in 4 fakeregfile 128x64 in flops; counters 32 x
-                  macros; counters 256 x  2 bits in flops
-                  2 bits in flops
+Indirect tables   2 x 128 entries, tag 9   2 x 16 entries, tag 8
+                  bits (S[20:12]), 73-bit bits (S[16:9]), 72-bit
+                  word in 2 fakeregfile   word in flops; counters
+                  128x64 macros each;     16 x 4 bits in flops
+                  counters 128 x 4 bits
+                  in flops
 Global history    64 bits                 64 bits
 Path history      32 bits                 32 bits
 ================= ======================= ========================
@@ -251,12 +266,17 @@ TAGE tables (``wk_bpu_tage``)
   cycles); during it no lookup is made and training is dropped (an initial word that happens to match a tag is weak with
   ``u`` = 0, so the alternate prediction is used, see below).
 
-Indirect target table (``wk_bpu_ittage``)
-  One tagged table of ``ITTAGE_ENTRIES`` entries, direct-mapped, indexed by the block PC and
-  the path history (a tagged target cache). A ``wk_ram_1r1w`` of words ``{valid, tag,
-  target[63:1]}`` and a ``wk_ram_1r1w`` of 2-bit confidence counters ``conf``. Its own sweep
-  (``itc_sweep``, ``ITTAGE_ENTRIES`` cycles from the reset release, as above) writes
-  ``valid`` = 0 and ``conf`` = 0 everywhere; no lookup and no training during it.
+Indirect target tables (``wk_bpu_ittage``)
+  An ITTAGE-class predictor: ``ITC_TABLES`` = 2 tagged tables of ``ITTAGE_ENTRIES`` / 2
+  entries each, direct-mapped, indexed by the block PC and the youngest ``M_t`` bits of the
+  path history (table 0 the 16-bit, table 1 the 32-bit history). Per table a ``wk_ram_1r1w``
+  of words ``{valid, tag, target[63:1]}`` and a ``wk_ram_1r1w`` of counter words ``{u, conf}``
+  (2-bit useful counter, 2-bit confidence), written together with the word or alone. The
+  short table learns a target that follows from the last two dispatches; the long one
+  separates the contexts that collide or alias in the short one. Its own sweep
+  (``itc_sweep``, ``ITTAGE_ENTRIES`` / 2 cycles from the reset release, both tables in
+  parallel) writes ``valid`` = 0 and the counters to 0 everywhere; no lookup and no training
+  during it.
 
 Prediction in P1
 ----------------
@@ -295,7 +315,7 @@ For the block at ``S = pc_p1``, with ``hi = S[63:5]``:
      four tags ``tag_t`` are computed, from ``S`` and ``ghist`` (before the block's effect);
    * indirect lookup ``itc_look = ittage_en_i && !itc_sweep && br_valid && e.br_type`` is
      ``BR_IJUMP`` or ``BR_ICALL`` (never ``BR_RET``, which keeps the return stack): the
-     indirect table is read at its index, from ``S`` and ``phist``.
+     two indirect tables are read at their indices, from ``S`` and ``phist``.
 
    The two are exclusive (one branch per block). Both flags and the computed tags move to P2
    with the block when it is accepted; the RAM words are read in every cycle with a lookup,
@@ -398,11 +418,14 @@ in P3 whether or not it overrides.
 Indirect target predictor
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a block with ``itc_look``, P3 computes ``itc_hit = word.valid && word.tag == itag`` and,
-when ``itc_hit`` and ``{word.target, 1'b0}`` differs from the P1 target (the BTB entry's
-target), overrides with the P1 branch whose ``target`` is the table's target (still taken; an
-indirect call keeps its return-address push, re-applied by the repair). The metadata is
-written in P3 as for the TAGE.
+For a block with ``itc_look``, P3 computes per table ``hit_t = word_t.valid && word_t.tag ==
+itag_t``. The **provider** is the longest hitting table; ``itc_hit`` = a provider exists; the
+predicted target is the provider's ``{word.target, 1'b0}``. The **alternate** is table 0 when
+both tables hit, else the P1 target (the BTB entry's). When ``itc_hit`` and the provider's
+target differs from the P1 target, P3 overrides with the P1 branch whose ``target`` is the
+provider's (still taken; an indirect call keeps its return-address push, re-applied by the
+repair). The metadata is written in P3 as for the TAGE, with ``itc_alt_diff`` = the alternate
+target differs from the provider's.
 
 P3 override
 ~~~~~~~~~~~
@@ -433,7 +456,7 @@ entries already in the FTQ keep their metadata and train.
 Prediction metadata
 ~~~~~~~~~~~~~~~~~~~
 
-``wk_bpu_meta_t`` (25 bits), held in the FTQ entry and returned in the training message:
+``wk_bpu_meta_t`` (33 bits), held in the FTQ entry and returned in the training message:
 
 ==================== ========================================================================
 field                meaning
@@ -447,8 +470,10 @@ field                meaning
 ``tage_pred``        the final TAGE direction (step 3)
 ``tage_u``           4 x 2 bits: ``u`` of each table's word as read (hit or not)
 ``itc_used``         the indirect lookup was made (``itc_look``); the fields below are valid
-``itc_hit``          ``itc_hit``
-``itc_conf``         2 bits: the confidence counter of the word as read (hit or not)
+``itc_hit``          2 bits: ``hit_t`` of each indirect table
+``itc_conf``         2 x 2 bits: ``conf`` of each table's word as read (hit or not)
+``itc_u``            2 x 2 bits: ``u`` of each table's word as read (hit or not)
+``itc_alt_diff``     a provider exists and the alternate target differs from its target
 ==================== ========================================================================
 
 Training of the TAGE and indirect tables
@@ -481,23 +506,27 @@ TAGE, with outcome ``o = br.taken``:
 The bimodal counter is trained as before for every resolved conditional (``dir_valid``),
 whether or not the TAGE provided.
 
-Indirect table, with ``T = br.target`` and ``c = corrected`` (the target was changed after
-prediction by a mispredict or resteer):
+Indirect tables, with ``T = br.target``, ``c = corrected`` (the target was changed after
+prediction by a mispredict or resteer: the predicted target was wrong) and ``p`` the provider
+(the highest table with ``itc_hit``, if any); all writes of table *t* go to ``idx_t``:
 
-========================== ===================================================================
-case                       writes
-========================== ===================================================================
-``itc_hit``, not ``c``     ``conf`` = ``itc_conf`` + 1 (saturating at 3)
-``itc_hit``, ``c``,        ``conf`` = ``itc_conf`` - 1
-``itc_conf`` > 0
-``itc_hit``, ``c``,        word = ``{1, itag, T}``, ``conf`` = 0 (replace the target)
-``itc_conf`` = 0
-no hit, ``c``,             word = ``{1, itag, T}``, ``conf`` = 0 (allocate)
-``itc_conf`` = 0
-no hit, ``c``,             ``conf`` = ``itc_conf`` - 1 (age the resident entry)
-``itc_conf`` > 0
-no hit, not ``c``          nothing (the BTB target was right)
-========================== ===================================================================
+1. **Provider** (when there is one): on ``!c``, ``conf_p`` = ``itc_conf[p]`` + 1 (saturating
+   at 3) and, when ``itc_alt_diff``, ``u_p`` = ``itc_u[p]`` + 1 (saturating at 3: the entry
+   was right where the alternate would have been wrong); on ``c`` with ``itc_conf[p]`` > 0,
+   ``conf_p`` = ``itc_conf[p]`` - 1; on ``c`` with ``itc_conf[p]`` = 0, the word becomes
+   ``{1, itag_p, T}`` with ``conf_p`` = 0 and ``u_p`` unchanged (replace the target). The
+   counter word is written with the values as read where a field does not change.
+2. **Allocation on a wrong target** (``c``) when the provider is not table 1 (or there is
+   none): the candidates are the tables above ``p`` (both without a provider). The lowest
+   candidate *j* with ``itc_u[j]`` = 0 gets word ``{1, itag_j, T}`` and counters ``{u 0,
+   conf 0}``. Otherwise every candidate's ``u`` is decremented (graceful aging, as for the
+   TAGE), its ``conf`` written back as read.
+3. A correct target without a provider (the BTB target was right): nothing.
+
+The provider's replacement and an allocation never write the same table (the allocation is
+above the provider), so each table gets at most one word write and one counter write per
+message, through its own write ports; a provider in table 0 with a wrong target at zero
+confidence is replaced and an entry is allocated in table 1 in the same cycle.
 
 Redirects and repair
 --------------------
@@ -605,8 +634,9 @@ Parameters: ``L1BTB_ENTRIES``, ``L1BTB_WAYS``, ``L2BTB_ENTRIES``, ``L2BTB_WAYS``
 ``ITTAGE_ENTRIES``, ``ITTAGE_TAG_W``, defaulting from ``wk_cfg_pkg``. Checked:
 ways and set counts are powers of two, L2 sets at least 16, the partial tag fits the PC,
 bimodal at least 16 and a power of two, ``RAS_ENTRIES`` a power of two from 2 to the
-package's value (the checkpoint width), TAGE and indirect entries powers of two from 16 to
-4096 (TAGE) and 2048 (indirect), tag widths from 4 to 16 and within the PC.
+package's value (the checkpoint width), TAGE entries a power of two from 16 to 4096,
+indirect entries (both tables together) a power of two from 32 to 4096, tag widths from 4 to
+16 and within the PC.
 
 ============================ ===== =============================================================
 port                         dir   meaning
@@ -667,7 +697,7 @@ sweep, write queue, port arbitration, P2 request, P4 compare), ``wk_bpu_l2btb_re
 pseudo-LRU), ``wk_bpu_bimodal``, ``wk_bpu_ras``, ``wk_bpu_upd`` (U-request arbitration and
 bimodal training), ``wk_bpu_hist`` (global and path history registers, effect and repair),
 ``wk_bpu_tage`` (TAGE tables, sweep, P1 hashes, P3 select, T-stage training), ``wk_bpu_ittage``
-(indirect table, the same stages); each holds its index and tag functions, used by both its P1
+(the two indirect tables, the same stages); each holds its index and tag functions, used by both its P1
 and its T stage, and ``wk_bpu_pkg`` the history fold and the path-history bits.
 
 Verification
@@ -693,7 +723,8 @@ cycle (two bubbles). In ``wk_bpu_tage_tbl_sva`` (``wk_bpu_tage``): no lookup and
 during the sweep; the provider is the longest hit and the alternate the longest below it;
 writes only from the T stage, at most one allocation above the provider and no write below
 it. In ``wk_bpu_ittage_sva`` (``wk_bpu_ittage``): no lookup and no training during the sweep; a
-hit needs a lookup; a new target comes with a zero confidence. In ``wk_ftq_p3_sva``
+hit needs a lookup; writes only from the T stage; a target is written only for a mispredicted
+target, and with a counter write of zero confidence. In ``wk_ftq_p3_sva``
 (``wk_ftq``): a redirect and a P4 squash drop the P3 write; a P4 correction and a P3 write in
 one cycle are both applied to different entries; the squash source rule.
 
@@ -714,13 +745,10 @@ no resolution record, wrong L1 victim way) each make the test fail.
 ``dv/unit/bpu`` (``make test-bpu``, ``test-bpu_sensor``; ``testplan_bpu.rst``) is the
 independent reference-model testbench of the unit and the FTQ, written from this section by
 another engineer; it measures one prediction per cycle on L1-BTB taken hits and three bubbles
-per L2-BTB hit. Its reference model does not yet hold the TAGE and indirect predictors: its
-testbench leaves ``tage_en_i`` and ``ittage_en_i`` unconnected (tied low), so it runs the unit
-with both predictors disabled, which is the behaviour its model describes. Its model does not
-yet remove the L2-BTB copy on a ``NONE`` request (`Training and BTB updates`_): in the
-``l2-write-pressure`` and ``random`` phases it expects L2-BTB hits on blocks that a decode-time
-invalidation has removed, so ``make test-bpu`` reports ``bpu_ftq_ovr_o`` and enqueue
-differences there until the model follows this section.
+per L2-BTB hit. Its reference model holds the TAGE-class predictor and both indirect tables
+with the rules of this section (lookups, P3 override and metadata, T-stage training) and
+removes the L2-BTB copy on a ``NONE`` request; the testbench drives ``tage_en_i`` and
+``ittage_en_i`` per phase (both on except in ``predictors-off``).
 
 The top-level programs run the unit in the core with both predictors enabled (the control
 register's reset value), every retired instruction compared with Spike. Measured on both

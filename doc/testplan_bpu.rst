@@ -299,19 +299,19 @@ TAGE-class and indirect predictors
 When the RTL has them (``rtl/bpu/wk_bpu_tage.sv`` exists, ``test.mk`` then defines
 ``WK_BPU_TB_TAGE``), the model adds them from the prediction-unit section; with today's main
 RTL the define is absent and the test is the one described above. ``wk_bpu_model_tage`` holds
-its own tables: four tagged tables of ``{tag, ctr}`` words and useful counters, the indirect
-table of ``{valid, tag, target}`` words and confidence counters, both sweeps (counted from the
-reset release), the index and tag hashes (``fold`` of the block PC, ``hfold`` of the global
-history over 8, 16, 32 and 64 bits, of the 32-bit path history for the indirect table). The
-cycle model then:
+its own tables: four tagged tables of ``{tag, ctr}`` words and useful counters, the two
+indirect tables of ``{valid, tag, target}`` words with confidence and useful counters, both
+sweeps (counted from the reset release), the index and tag hashes (``fold`` of the block PC,
+``hfold`` of the global history over 8, 16, 32 and 64 bits, ``pfold`` of the youngest 16 and 32
+bits of the path history for the indirect tables). The cycle model then:
 
 * keeps the path history (four bits ``br_pc[4:1] ^ br_pc[8:5]`` per taken branch) beside the
   global history, in every checkpoint and repair, and compares it wherever a checkpoint is
   compared (enqueue, redirect);
 * makes the P1 lookups (``tage_look``, ``itc_look``) of every accepted block, reading the
   tables after the T-stage writes of the same cycle;
-* in P3 computes provider, alternate, final direction, the indirect hit and target, the
-  metadata and the override, and expects ``bpu_ftq_ovr_o.p3`` (valid, ``ovr``, index,
+* in P3 computes provider, alternate, final direction, the indirect provider, target and
+  alternate, the metadata and the override, and expects ``bpu_ftq_ovr_o.p3`` (valid, ``ovr``, index,
   metadata, and the corrected branch when it overrides) in every cycle without an external
   redirect or a P4 squash, the enqueue withheld in an override cycle, the redirect of P1 with
   the repair from the block's checkpoint and the corrected effect, the P2 block killed, and
@@ -321,8 +321,9 @@ cycle model then:
   squash with the squash source rule of the FTQ section) and expects the metadata and both
   histories in the training message;
 * registers every accepted training message into T and applies, one cycle later, the provider
-  counter, useful-counter, allocation and graceful-aging rules, and the indirect table's
-  confidence, replacement and allocation rules, from the message's metadata.
+  counter, useful-counter, allocation and graceful-aging rules, and the indirect provider's
+  confidence, useful-counter and replacement rules and the allocation and aging above it,
+  from the message's metadata.
 
 Metadata fields that the section leaves open are not compared: the TAGE fields without
 ``tage_used``, ``prov`` and ``prov_ctr`` without ``prov_valid``, the indirect fields without

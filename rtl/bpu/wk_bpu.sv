@@ -614,20 +614,21 @@ module wk_bpu
       .ITTAGE_ENTRIES(ITTAGE_ENTRIES),
       .ITTAGE_TAG_W  (ITTAGE_TAG_W)
   ) u_ittage (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .p1_look_i   (itc_look_p1),
-      .p1_pc_i     (pc_p1_q),
-      .p1_phist_i  (phist_q),
-      .p1_fire_i   (fire_p1),
-      .p2_valid_i  (valid_p2_q),
-      .p3_look_o   (itc_look_p3),
-      .p3_hit_o    (itc_hit_p3),
-      .p3_target_o (itc_target_p3),
-      .p3_meta_o   (itc_meta_p3),
-      .train_fire_i(train_fire),
-      .train_i     (ftq_bpu_train_i),
-      .sweep_o     (itc_sweep)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .p1_look_i      (itc_look_p1),
+      .p1_pc_i        (pc_p1_q),
+      .p1_phist_i     (phist_q),
+      .p1_fire_i      (fire_p1),
+      .p2_valid_i     (valid_p2_q),
+      .p3_btb_target_i(st_p3_q.br.target),
+      .p3_look_o      (itc_look_p3),
+      .p3_hit_o       (itc_hit_p3),
+      .p3_target_o    (itc_target_p3),
+      .p3_meta_o      (itc_meta_p3),
+      .train_fire_i   (train_fire),
+      .train_i        (ftq_bpu_train_i),
+      .sweep_o        (itc_sweep)
   );
 
   // ==========================================================================================

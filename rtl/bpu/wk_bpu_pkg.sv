@@ -19,7 +19,13 @@ package wk_bpu_pkg;
   localparam int unsigned TAGE_PROV_W = 2;
   localparam int unsigned TAGE_CTR_W = 3;
   localparam int unsigned TAGE_U_W = 2;
+  // Indirect target predictor: tagged tables on the path history (table 0 shortest), each
+  // word with a 2-bit confidence and a 2-bit useful counter.
+  localparam int unsigned ITC_TABLES = 2;
   localparam int unsigned ITC_CONF_W = 2;
+  localparam int unsigned ITC_U_W = 2;
+  // Offset between the fold positions of successive path-history entries (bpu_pfold).
+  localparam int unsigned PATH_STRIDE = PATH_BITS / 2;
   // Return-stack pointer width in a checkpoint: sized for the configuration's return stack.
   localparam int unsigned RAS_PTR_W = (wk_cfg_pkg::RAS_ENTRIES > 1) ? $clog2(
       wk_cfg_pkg::RAS_ENTRIES
@@ -39,6 +45,11 @@ package wk_bpu_pkg;
   // History length of TAGE table t: 8, 16, 32, 64 branches (geometric, ratio 2).
   function automatic int unsigned tage_hist_len(int unsigned t);
     return 8 << t;
+  endfunction
+
+  // Path-history length of indirect table t: 16, 32 bits (the last 4 and 8 taken branches).
+  function automatic int unsigned itc_hist_len(int unsigned t);
+    return (PHIST_W / 2) << t;
   endfunction
 
   // 2-bit saturating counter: predict taken when bit 1 is set.
@@ -76,17 +87,19 @@ package wk_bpu_pkg;
   // Prediction-time metadata of the TAGE and indirect-table lookups of a block (P3), kept in
   // its FTQ entry for training.
   typedef struct packed {
-    logic                                 tage_used;   // the TAGE lookup was made
-    logic [TAGE_TABLES-1:0]               tage_hit;    // tag hit per table
-    logic                                 prov_valid;  // a provider table hit
-    logic [TAGE_PROV_W-1:0]               prov;        // the provider (longest hit)
-    logic [TAGE_CTR_W-1:0]                prov_ctr;    // its counter as read
-    logic                                 alt_pred;    // alternate prediction
-    logic                                 tage_pred;   // final TAGE direction
-    logic [TAGE_TABLES-1:0][TAGE_U_W-1:0] tage_u;      // useful counter per table, as read
-    logic                                 itc_used;    // the indirect lookup was made
-    logic                                 itc_hit;
-    logic [ITC_CONF_W-1:0]                itc_conf;    // confidence of the word read
+    logic                                  tage_used;     // the TAGE lookup was made
+    logic [TAGE_TABLES-1:0]                tage_hit;      // tag hit per table
+    logic                                  prov_valid;    // a provider table hit
+    logic [TAGE_PROV_W-1:0]                prov;          // the provider (longest hit)
+    logic [TAGE_CTR_W-1:0]                 prov_ctr;      // its counter as read
+    logic                                  alt_pred;      // alternate prediction
+    logic                                  tage_pred;     // final TAGE direction
+    logic [TAGE_TABLES-1:0][TAGE_U_W-1:0]  tage_u;        // useful counter per table, as read
+    logic                                  itc_used;      // the indirect lookup was made
+    logic [ITC_TABLES-1:0]                 itc_hit;       // tag hit per indirect table
+    logic [ITC_TABLES-1:0][ITC_CONF_W-1:0] itc_conf;      // confidence per table, as read
+    logic [ITC_TABLES-1:0][ITC_U_W-1:0]    itc_u;         // useful counter per table
+    logic                                  itc_alt_diff;  // alternate target differs
   } wk_bpu_meta_t;
 
   // P1 prediction, enqueued into the FTQ.
@@ -253,6 +266,35 @@ package wk_bpu_pkg;
     for (int unsigned i = 0; i < GHIST_W; i++) begin
       if (i < len) f[j] = f[j] ^ h[i];
       j = (j + 1 == w) ? 0 : j + 1;
+    end
+    return f;
+  endfunction
+
+  // Path-history fold: the youngest len bits of h, entry k (PATH_BITS bits, bits k*PATH_BITS
+  // and up) placed at offset k*PATH_STRIDE, every position wrapped to w bits, and XORed. With
+  // PATH_STRIDE half an entry, entries k and k+2 land side by side instead of on top of each
+  // other (a plain fold into 2*PATH_BITS bits would cancel a branch that recurs every other
+  // entry, such as the dispatch jump of an interpreter loop). Result in the low w bits.
+  function automatic logic [31:0] bpu_pfold(wk_bpu_phist_t h, int unsigned len, int unsigned w);
+    logic [31:0] f;
+    int unsigned base;  // offset of the current entry, below w
+    int unsigned b;  // bit within the entry
+    int unsigned pos;
+    f = '0;
+    base = 0;
+    b = 0;
+    for (int unsigned i = 0; i < PHIST_W; i++) begin
+      // base < w and b < PATH_BITS <= w, so one wrap is enough (callers pass w >= 4).
+      pos = base + b;
+      if (pos >= w) pos = pos - w;
+      if (i < len) f[pos] = f[pos] ^ h[i];
+      if (b + 1 == PATH_BITS) begin
+        b = 0;
+        base = base + PATH_STRIDE;
+        if (base >= w) base = base - w;
+      end else begin
+        b = b + 1;
+      end
     end
     return f;
   endfunction

@@ -347,7 +347,9 @@ module wk_bpu_tage
       t_meta_q.tage_hit,
       t_meta_q.itc_used,
       t_meta_q.itc_hit,
-      t_meta_q.itc_conf
+      t_meta_q.itc_conf,
+      t_meta_q.itc_u,
+      t_meta_q.itc_alt_diff
   };
 
 endmodule

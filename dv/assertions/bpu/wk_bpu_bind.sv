@@ -93,6 +93,7 @@ bind wk_bpu_ittage wk_bpu_ittage_sva u_wk_bpu_ittage_sva (
     .look_p3_q(look_p3_q),
     .hit_p3   (hit_p3),
     .t_valid_q(t_valid_q),
+    .t_corr_q (t_corr_q),
     .w_we     (w_we),
     .c_we     (c_we),
     .c_data   (c_data)

@@ -215,7 +215,7 @@ class wk_bpu_model;
         p3_is_tage = 1;
         p3_br.taken = p3.meta.tage_pred;
       end
-      if (p3.itc_look && p3.meta.itc_hit && p3.itc_target != p3.br.target) begin
+      if (p3.itc_look && (|p3.meta.itc_hit) && p3.itc_target != p3.br.target) begin
         p3_ovr = 1;
         p3_br.target = p3.itc_target;
       end
@@ -427,7 +427,7 @@ class wk_bpu_model;
       if (p2_n.look) p2_n.meta = tg.lookup(enq.start_pc, 64'(enq.ckpt.ghist), enq.ctr);
       if (p2_n.itc_look) begin
         logic [63:0] t;
-        p2_n.meta = tg.it_lookup(enq.start_pc, 32'(enq.ckpt.phist), t);
+        p2_n.meta = tg.it_lookup(enq.start_pc, 32'(enq.ckpt.phist), enq.br.target, t);
         p2_n.itc_target = t;
       end
 `endif

@@ -1,10 +1,11 @@
 // wk_bpu_model_tage: reference model of the TAGE-class direction predictor and the indirect
 // target table, from the prediction-unit section: the four tagged tables ({tag, 3-bit ctr}
-// words and 2-bit useful counters), the indirect table ({valid, tag, target} words and 2-bit
-// confidence counters), their index and tag hashes over the global and path history, the
-// initialization sweeps, the P3 provider, alternate and final direction, the indirect hit and
-// target, the metadata, and the training rules of the T stage (provider counter, useful
-// counter, allocation with graceful aging; the indirect table's confidence and replacement).
+// words and 2-bit useful counters), the two indirect tables ({valid, tag, target} words, 2-bit
+// confidence and 2-bit useful counters), their index and tag hashes over the global and path
+// history, the initialization sweeps, the P3 provider, alternate and final direction, the
+// indirect provider, target and alternate, the metadata, and the training rules of the T stage
+// (provider counter, useful counter, allocation with graceful aging, for both predictors; the
+// indirect provider's confidence and target replacement).
 // In each cycle: write_t() performs the T-stage writes of the message registered in the cycle
 // before; lookup() and it_lookup() then read the tables (a P1 read of a word written in the
 // same cycle returns the new word); train() registers the message accepted in the cycle;
@@ -15,19 +16,22 @@ class wk_bpu_model_tage;
   localparam int unsigned Entries = wk_cfg_pkg::TAGE_ENTRIES;
   localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned TagW = wk_cfg_pkg::TAGE_TAG_W;
-  localparam int unsigned ItEntries = wk_cfg_pkg::ITTAGE_ENTRIES;
+  localparam int unsigned ItTables = 2;
+  localparam int unsigned ItEntries = wk_cfg_pkg::ITTAGE_ENTRIES / ItTables;  // per table
   localparam int unsigned ItIdxW = $clog2(ItEntries);
+  localparam int unsigned ItHistLen[ItTables] = '{16, 32};
   localparam int unsigned ItTagW = wk_cfg_pkg::ITTAGE_TAG_W;
   localparam int unsigned PhistW = 32;
   localparam int unsigned HistLen[Tables] = '{8, 16, 32, 64};
 
-  logic          [  TagW-1:0] tag            [   Tables] [Entries];
-  logic          [       2:0] ctr            [   Tables] [Entries];
-  logic          [       1:0] u              [   Tables] [Entries];
-  bit                         it_valid       [ItEntries];
-  logic          [ItTagW-1:0] it_tag         [ItEntries];
-  logic          [      62:0] it_target      [ItEntries];
-  logic          [       1:0] it_conf        [ItEntries];
+  logic          [  TagW-1:0] tag            [  Tables][  Entries];
+  logic          [       2:0] ctr            [  Tables][  Entries];
+  logic          [       1:0] u              [  Tables][  Entries];
+  bit                         it_valid       [ItTables][ItEntries];
+  logic          [ItTagW-1:0] it_tag         [ItTables][ItEntries];
+  logic          [      62:0] it_target      [ItTables][ItEntries];
+  logic          [       1:0] it_conf        [ItTables][ItEntries];
+  logic          [       1:0] it_u           [ItTables][ItEntries];
   int unsigned                sweep_left;
   int unsigned                it_sweep_left;
   // The training message registered into T (written at the end of the next cycle)
@@ -46,6 +50,7 @@ class wk_bpu_model_tage;
   int unsigned                n_it_alloc;
   int unsigned                n_it_conf_up;
   int unsigned                n_it_conf_down;
+  int unsigned                n_it_aging;
   int unsigned                n_trainings;
   int unsigned                n_it_trainings;
 
@@ -63,11 +68,14 @@ class wk_bpu_model_tage;
         u[t][i]   = '0;
       end
     end
-    for (int i = 0; i < ItEntries; i++) begin
-      it_valid[i] = 0;
-      it_tag[i] = '0;
-      it_target[i] = '0;
-      it_conf[i] = '0;
+    for (int t = 0; t < ItTables; t++) begin
+      for (int i = 0; i < ItEntries; i++) begin
+        it_valid[t][i] = 0;
+        it_tag[t][i] = '0;
+        it_target[t][i] = '0;
+        it_conf[t][i] = '0;
+        it_u[t][i] = '0;
+      end
     end
     sweep_left = Entries;
     it_sweep_left = ItEntries;
@@ -105,12 +113,31 @@ class wk_bpu_model_tage;
     return a ^ b ^ c;
   endfunction
 
-  static function int unsigned it_idx_of(logic [63:0] s, logic [31:0] ph);
-    return (tb_index(s, ItIdxW) ^ int'(hfold(64'(ph), PhistW, ItIdxW))) % ItEntries;
+  // pfold(h, L, W): history bit i (entry i / 4, bit i % 4 of it) enters result bit
+  // ((i / 4) * 2 + i % 4) mod W.
+  static function logic [31:0] pfold(logic [31:0] h, int unsigned len, int unsigned w);
+    logic [31:0] r;
+    r = '0;
+    for (int unsigned i = 0; i < len; i++) begin
+      int unsigned p;
+      p = ((i / 4) * 2 + i % 4) % w;
+      r[p] = r[p] ^ h[i];
+    end
+    return r;
   endfunction
 
-  static function logic [ItTagW-1:0] it_tag_of(logic [63:0] s, logic [31:0] ph);
-    return ItTagW'(s >> (5 + ItIdxW)) ^ ItTagW'(hfold(64'(ph), PhistW, ItTagW));
+  static function int unsigned it_idx_of(logic [63:0] s, logic [31:0] ph, int unsigned t);
+    return (tb_index(s, ItIdxW) ^ int'(pfold(ph, ItHistLen[t], ItIdxW))) % ItEntries;
+  endfunction
+
+  static function logic [ItTagW-1:0] it_tag_of(logic [63:0] s, logic [31:0] ph, int unsigned t);
+    logic [ItTagW-1:0] a;
+    logic [ItTagW-1:0] b;
+    logic [ItTagW-1:0] c;
+    a = ItTagW'(s >> (5 + ItIdxW));
+    b = ItTagW'(pfold(ph, ItHistLen[t], ItTagW));
+    c = ItTagW'(pfold(ph, ItHistLen[t], ItTagW - 1)) << 1;
+    return a ^ b ^ c;
   endfunction
 
   // P3 of a TAGE lookup made in P1 for block s with history gh and bimodal counter ctr_b:
@@ -147,16 +174,32 @@ class wk_bpu_model_tage;
     return m;
   endfunction
 
-  // P3 of an indirect lookup: the metadata (itc fields) and, on a hit, the table's target.
-  function wk_bpu_meta_t it_lookup(logic [63:0] s, logic [31:0] ph, output logic [63:0] target);
-    wk_bpu_meta_t m;
-    int unsigned  i;
+  // P3 of an indirect lookup of block s with BTB target btb: the metadata (itc fields) and,
+  // when a table hits, the provider's target (the longest hit); the alternate is the next
+  // shorter hit, else the BTB target.
+  function wk_bpu_meta_t it_lookup(logic [63:0] s, logic [31:0] ph, logic [63:0] btb,
+                                   output logic [63:0] target);
+    wk_bpu_meta_t        m;
+    logic         [63:0] alt;
+    int                  prov;
     m = '0;
-    i = it_idx_of(s, ph);
     m.itc_used = 1'b1;
-    m.itc_hit = it_valid[i] && it_tag[i] == it_tag_of(s, ph);
-    m.itc_conf = it_conf[i];
-    target = {it_target[i], 1'b0};
+    prov = -1;
+    alt = btb;
+    target = '0;
+    for (int t = 0; t < ItTables; t++) begin
+      int unsigned i;
+      i = it_idx_of(s, ph, t);
+      m.itc_hit[t] = it_valid[t][i] && it_tag[t][i] == it_tag_of(s, ph, t);
+      m.itc_conf[t] = it_conf[t][i];
+      m.itc_u[t] = it_u[t][i];
+      if (m.itc_hit[t]) begin
+        if (prov >= 0) alt = target;
+        prov   = t;
+        target = {it_target[t][i], 1'b0};
+      end
+    end
+    m.itc_alt_diff = (prov >= 0) && (alt[63:1] != target[63:1]);
     n_it_lookups++;
     return m;
   endfunction
@@ -235,21 +278,56 @@ class wk_bpu_model_tage;
       end
       if (m.itc_used && tr.br.br_valid && tr.br.taken &&
           (tr.br.br_type == BR_IJUMP || tr.br.br_type == BR_ICALL) && !it_sweeping()) begin
-        int unsigned i;
-        i = it_idx_of(s, ph);
+        int p;
+        int j;
+        p = -1;
+        for (int t = 0; t < ItTables; t++) if (m.itc_hit[t]) p = t;
         n_it_trainings++;
-        if (m.itc_hit && !tr.corrected) begin
-          it_conf[i] = (m.itc_conf == 2'd3) ? 2'd3 : m.itc_conf + 2'd1;
-          n_it_conf_up++;
-        end else if (tr.corrected && m.itc_conf != 2'd0) begin
-          it_conf[i] = m.itc_conf - 2'd1;
-          n_it_conf_down++;
-        end else if (tr.corrected) begin
-          it_valid[i] = 1;
-          it_tag[i] = it_tag_of(s, ph);
-          it_target[i] = tr.br.target[63:1];
-          it_conf[i] = 2'd0;
-          n_it_alloc++;
+        // Provider: confidence (and, when the alternate differs, usefulness) up on a correct
+        // target; confidence down on a wrong one; at zero confidence the target is replaced.
+        if (p >= 0) begin
+          int unsigned i;
+          i = it_idx_of(s, ph, p);
+          it_u[p][i] = m.itc_u[p];
+          it_conf[p][i] = m.itc_conf[p];
+          if (!tr.corrected) begin
+            if (m.itc_conf[p] != 2'd3) it_conf[p][i] = m.itc_conf[p] + 2'd1;
+            if (m.itc_alt_diff && m.itc_u[p] != 2'd3) it_u[p][i] = m.itc_u[p] + 2'd1;
+            n_it_conf_up++;
+          end else if (m.itc_conf[p] != 2'd0) begin
+            it_conf[p][i] = m.itc_conf[p] - 2'd1;
+            n_it_conf_down++;
+          end else begin
+            it_valid[p][i] = 1;
+            it_tag[p][i] = it_tag_of(s, ph, p);
+            it_target[p][i] = tr.br.target[63:1];
+          end
+        end
+        // A wrong target with the provider below the longest table: allocate in the lowest
+        // table above it whose useful counter read zero, else age every such table.
+        if (tr.corrected && p != ItTables - 1) begin
+          j = -1;
+          for (int t = p + 1; t < ItTables; t++) begin
+            if (j < 0 && m.itc_u[t] == 2'd0) j = t;
+          end
+          if (j >= 0) begin
+            int unsigned i;
+            i = it_idx_of(s, ph, j);
+            it_valid[j][i] = 1;
+            it_tag[j][i] = it_tag_of(s, ph, j);
+            it_target[j][i] = tr.br.target[63:1];
+            it_conf[j][i] = 2'd0;
+            it_u[j][i] = 2'd0;
+            n_it_alloc++;
+          end else begin
+            for (int t = p + 1; t < ItTables; t++) begin
+              int unsigned i;
+              i = it_idx_of(s, ph, t);
+              it_u[t][i] = m.itc_u[t] - 2'd1;
+              it_conf[t][i] = m.itc_conf[t];
+            end
+            n_it_aging++;
+          end
         end
       end
       t_valid = 0;

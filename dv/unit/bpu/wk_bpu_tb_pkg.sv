@@ -169,13 +169,15 @@ package wk_bpu_tb_pkg;
         return 0;
       if (a.prov_valid && (a.prov !== b.prov || a.prov_ctr !== b.prov_ctr)) return 0;
     end
-    if (a.itc_used && (a.itc_hit !== b.itc_hit || a.itc_conf !== b.itc_conf)) return 0;
+    if (a.itc_used && (a.itc_hit !== b.itc_hit || a.itc_conf !== b.itc_conf ||
+                       a.itc_u !== b.itc_u || a.itc_alt_diff !== b.itc_alt_diff))
+      return 0;
     return 1;
   endfunction
 
   function automatic string tb_meta_str(wk_bpu_meta_t m);
     return $sformatf(
-        "{tage %0d hit %b prov %0d/%0d ctr %0d alt %0d pred %0d u %h; itc %0d hit %0d conf %0d}",
+        "{tage %0d hit %b prov %0d/%0d ctr %0d alt %0d pred %0d u %h; %s}",
         m.tage_used,
         m.tage_hit,
         m.prov_valid,
@@ -184,9 +186,14 @@ package wk_bpu_tb_pkg;
         m.alt_pred,
         m.tage_pred,
         m.tage_u,
-        m.itc_used,
-        m.itc_hit,
-        m.itc_conf
+        $sformatf(
+            "itc %0d hit %b conf %h u %h alt-diff %0d",
+            m.itc_used,
+            m.itc_hit,
+            m.itc_conf,
+            m.itc_u,
+            m.itc_alt_diff
+        )
     );
   endfunction
 `endif
