@@ -579,6 +579,13 @@ Request kinds and their effect in U, for block start ``S``:
   ``d.alt``; the hint becomes the request's if it has one, else stays. On a miss, the victim is
   the lowest invalid way, else the way of the set's round-robin pointer, which then advances by
   one. A valid victim whose type is not ``BR_NONE`` is queued for the L2-BTB (below).
+  A ``WRITE`` without a hint that hits an entry with an L2 way hint and changes its
+  ``br_type`` (old type not ``BR_NONE``; a resteer correcting a ``jalr`` whose kind changed,
+  or a training write) also rewrites the L2-BTB copy: ``{1, S[5+S2W +: PTAG_W], new data}`` to
+  set ``fold_S2W(S)``, the hint's way, queued on the victim path. So after a kind change the
+  L1-BTB entry and the L2-BTB copy both carry the new type, and a later L1-BTB miss or a
+  prefetch read of the block does not bring the old one back (the prefetch buffer's arrived
+  copy is invalidated by the L1-BTB write itself, L1-BTB prefetcher section).
 ``ALT``
   On a hit whose entry is ``BR_COND`` at the request's offset: ``alt`` = 1. Else nothing.
 ``NONE`` (decode-time invalidation)

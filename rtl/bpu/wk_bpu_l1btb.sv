@@ -204,10 +204,20 @@ module wk_bpu_l1btb
 
   // A decode-time invalidation of an entry copied from the L2-BTB also removes that copy: a
   // word of type BR_NONE (which never hits) is written over it through the victim path, at
-  // the way of the hint. It is a hit, so no allocation victim leaves in the same cycle.
+  // the way of the hint. A WRITE without a hint that changes the branch type of such an entry
+  // (a resteer's correction of a jalr whose kind changed, or a training write) rewrites that
+  // copy with the new data the same way, so that neither a later L2-BTB lookup nor a
+  // prefetch read of the block returns the old type. It is a hit, so no allocation victim
+  // leaves in the same cycle.
   logic l2_inval;
+  logic l2_retype;
+  logic l2_sync;
   assign l2_inval = upd_valid_i && (upd_kind_i == UPD_NONE) && u_hit &&
       hint_valid_q[u_set][u_way] && (old_data.br_type != BR_NONE);
+  assign l2_retype = upd_valid_i && (upd_kind_i == UPD_WRITE) && !upd_hint_valid_i && u_hit &&
+      hint_valid_q[u_set][u_way] && (old_data.br_type != BR_NONE) &&
+      (upd_data_i.br_type != old_data.br_type);
+  assign l2_sync = l2_inval || l2_retype;
 
   always_comb begin
     vict_valid_o      = u_alloc && valid_q[u_set][u_alloc_idx] &&
@@ -216,13 +226,12 @@ module wk_bpu_l1btb
     vict_data_o = data_q[u_set][u_alloc_idx];
     vict_hint_valid_o = hint_valid_q[u_set][u_alloc_idx];
     vict_hint_way_o = hint_way_q[u_set][u_alloc_idx];
-    if (l2_inval) begin
-      vict_valid_o        = 1'b1;
-      vict_pc_o           = upd_pc_i;
-      vict_data_o         = '0;
-      vict_data_o.br_type = BR_NONE;
-      vict_hint_valid_o   = 1'b1;
-      vict_hint_way_o     = hint_way_q[u_set][u_way];
+    if (l2_sync) begin
+      vict_valid_o      = 1'b1;
+      vict_pc_o         = upd_pc_i;
+      vict_data_o       = new_data;
+      vict_hint_valid_o = 1'b1;
+      vict_hint_way_o   = hint_way_q[u_set][u_way];
     end
   end
 

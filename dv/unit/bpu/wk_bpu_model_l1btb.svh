@@ -24,6 +24,7 @@ class wk_bpu_model_l1btb;
   int unsigned             n_victims;
   int unsigned             n_rr_victims;
   int unsigned             n_l2_removals;
+  int unsigned             n_l2_retypes;
 
   function new();
     reset();
@@ -111,6 +112,19 @@ class wk_bpu_model_l1btb;
 `endif
       if (data[s][w].br_type == BR_COND && d.br_type == BR_COND && data[s][w].br_off == d.br_off)
         d.alt = d.alt | data[s][w].alt;
+`ifdef WK_BPU_TB_TAGE
+      // A WRITE without a hint that changes the branch type of an entry copied from the L2-BTB
+      // rewrites that copy with the new data (the hint's way, on the victim path).
+      if (kind == UPD_WRITE && !has_hint && hint_valid[s][w] &&
+          data[s][w].br_type != BR_NONE && d.br_type != data[s][w].br_type) begin
+        vict_valid = 1;
+        vict_start = pc;
+        vict_data = d;
+        vict_hint_valid = 1;
+        vict_hint_way = hint_way[s][w];
+        n_l2_retypes++;
+      end
+`endif
       data[s][w] = d;
       if (has_hint) begin
         hint_valid[s][w] = 1;
