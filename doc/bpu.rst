@@ -764,4 +764,15 @@ many), edge-application / sensor-gateway: a conditional branch following a perio
 alone in its block, mispredicted 4 / 4 times with the TAGE enabled and 900 / 900 times with it
 disabled (799 / 801 TAGE overrides); one ``jalr`` dispatching to 8 handlers in a repeating
 order mispredicted 4 / 4 times with the indirect predictor enabled and 1,402 / 1,402 times with
-it disabled (1,225 / 1,224 indirect overrides). Not run yet: synthesis and timing (the stage paths above are estimates).
+it disabled (1,225 / 1,224 indirect overrides).
+
+The interpreter loop of ``perf_indirect`` (one ``jr`` to 8 handlers in a 16-step order in
+which every handler appears twice, so the next target follows from the last two): with the
+former single direct-mapped table and the plain path-history fold, a trace of the run showed
+the 16 contexts of the dispatch on only 8 indices (the dispatch jump's entries cancelled and the
+handlers' branches were reduced to the XOR of their codes), and 306 of 1000 dispatches were
+predicted right on edge-application. With the two tables and ``pfold``, ``make
+test-top_edge_perf_indirect`` measures 994 of 1000 (3 mispredicts in 512 counted dispatches,
+457 indirect overrides; target 900). Not yet run on sensor-gateway with this design (its
+figure was 373 of 1000 with the former one); a scratch model of the tables outside the project
+predicts a low figure there (2 x 16 entries for 16 contexts). Not run yet: synthesis and timing (the stage paths above are estimates).
