@@ -1,0 +1,361 @@
+// tb_mmu_ref: reference model of the MMU's lookup results, written from the RISC-V privileged
+// specification (Sv39 virtual-address translation process, PMP, SFENCE.VMA) and doc/mmu.rst.
+// For one lookup (VA, kind, size, CSR context, cycle) it gives the set of results the MMU may
+// answer: a TLB may hold any translation that was valid at some time since the last
+// sfence.vma that covers it, so the model walks the page tables over every value each PTE
+// held in that window (tb_mmu_image), across all combinations of levels, and keeps a path only
+// when each of its PTE values was current after the fence that covers that PTE: for the leaf
+// (or the PTE that faults) every fence whose VA lies in the leaf's page and whose ASID selects
+// it (global leaves are kept by ASID fences); for the pointers above it only fences with
+// rs1 = x0 (a VA fence orders only leaf PTEs). A miss is always allowed, except in Bare mode
+// and for a non-canonical VA, which the lookup answers without a walk. A global leaf found
+// by a walk of another address space's tables is allowed too (global mappings are the same in
+// every address space, so a TLB may keep one across a satp write). The walk follows the
+// specification's steps: PMP of each 8-byte PTE read with S privilege and a bus error are
+// access faults of the original access; V clear, W without R, bits [63:54] set, a pointer at
+// level 0 or with D, A or U set are page faults; a leaf needs X for a fetch, R (or X with MXR)
+// for a load, W for a store; U pages only from U, or from S for loads and stores with SUM; S
+// pages never from U; a superpage with PPN bits below its size set is a page fault; A clear,
+// or D clear on a store, is a page fault (Svade); then the physical address is checked by PMP
+// (access fault) and, for a fetch, against cacheable memory.
+class tb_mmu_ref;
+
+  tb_mmu_image img;
+  u64_t roots[$];  // root table of every address space in use
+  int unsigned root_asid[$];
+  pmp_model_cfg_t pmp;
+  fence_t fences[$];
+  u64_t last_full;  // cycle of the last sfence.vma x0, x0
+  u64_t prev_full;  // and of the one before (lookups are checked up to a cycle late)
+  int unsigned walks;  // walk enumerations (statistics)
+  int unsigned paths;
+
+  function new(tb_mmu_image image);
+    img = image;
+    last_full = 0;
+    prev_full = 0;
+    for (int unsigned i = 0; i < ModelEntries; i++) begin
+      pmp.cfg[i]  = 8'h00;
+      pmp.addr[i] = 0;
+    end
+  endfunction
+
+  function void fence(fence_t f);
+    fences.push_back(f);
+    if (f.all_va && f.all_asid) begin
+      prev_full = last_full;
+      last_full = f.cycle;
+      // Only the full fence before the last and the ones after it decide a window from now on
+      while (fences.size() > 0 && fences[0].cycle < prev_full) void'(fences.pop_front());
+      img.prune(prev_full);
+    end
+  endfunction
+
+  // Does fence f cover a cached PTE (leaf or fault: is_leaf) of page vpn, size level, ASID?
+  static function bit covers(fence_t f, u64_t vpn, int unsigned level, int unsigned asid, bit g,
+                             bit is_leaf);
+    u64_t m;
+    if (!f.all_va) begin
+      if (!is_leaf) return 1'b0;
+      m = ~((64'd1 << (9 * level)) - 1);
+      if (((f.vpn ^ vpn) & m & 64'h7FF_FFFF) != 0) return 1'b0;
+    end
+    if (f.all_asid) return 1'b1;
+    return !g && (f.asid == asid);
+  endfunction
+
+  // Cycle from which a cached PTE must have been current (the last covering fence before now)
+  function u64_t window(u64_t vpn, int unsigned level, int unsigned asid, bit g, bit is_leaf,
+                        u64_t now);
+    for (int i = int'(fences.size()) - 1; i >= 0; i--) begin
+      if (fences[i].cycle >= now) continue;
+      if (covers(fences[i], vpn, level, asid, g, is_leaf)) return fences[i].cycle;
+    end
+    return 0;
+  endfunction
+
+  // PMP of a PTE read: S privilege, 8 bytes, read
+  function bit pte_pmp_ok(u64_t pa);
+    pmp_why_e why;
+    return model_check(pmp, pa, 3, KindLoad, PrivS, why);
+  endfunction
+
+  static function bit is_pointer(u64_t pte);
+    return pte[PteV] && !pte[PteR] && !pte[PteW] && !pte[PteX];
+  endfunction
+
+  // Step 3 and 4 of the translation process for one PTE: 0 leaf, 1 pointer, 2 page fault
+  static function int unsigned classify(u64_t pte, int unsigned level, output why_e why);
+    why = WhyOk;
+    if (!pte[PteV] || (pte[PteW] && !pte[PteR])) begin
+      why = WhyPteInvalid;
+      return 2;
+    end
+    if ((pte & PteRsvdMask) != 0) begin
+      why = WhyPteReserved;
+      return 2;
+    end
+    if (pte[PteR] || pte[PteX]) begin
+      if (level > 0 && ((pte >> 10) & ((64'd1 << (9 * level)) - 1)) != 0) begin
+        why = WhyMisaligned;
+        return 2;
+      end
+      return 0;
+    end
+    if (level == 0) begin
+      why = WhyPtrLevel0;
+      return 2;
+    end
+    if (pte[PteD] || pte[PteA] || pte[PteU]) begin
+      why = WhyPteReserved;
+      return 2;
+    end
+    return 1;
+  endfunction
+
+  // Every walk outcome of vpn under root_ppn allowed at cycle now
+  function void walk_all(u64_t vpn, int unsigned asid, u64_t root_ppn, u64_t now,
+                         ref walk_t out[$]);
+    u64_t pa[Levels];
+    u64_t v2[$], s2[$], e2[$];
+    u64_t v1[$], s1[$], e1[$];
+    u64_t v0[$], s0[$], e0[$];
+    int unsigned c;
+    why_e why;
+    walk_t w;
+    u64_t from;
+    walks++;
+    out.delete();
+    from  = (last_full < now) ? last_full : prev_full;
+    pa[2] = root_ppn * PageBytes + ((vpn >> 18) & 64'h1FF) * PteBytes;
+    if (!pte_pmp_ok(pa[2]) || img.bus_err(pa[2])) begin
+      w = '{WalkAccessFault, pte_pmp_ok(pa[2]) ? WhyPteBusErr : WhyPtePmp, 0, 2, 0, pa[2]};
+      out.push_back(w);
+      return;
+    end
+    img.versions(pa[2], from, now, v2, s2, e2);
+    foreach (v2[i2]) begin
+      c = classify(v2[i2], 2, why);
+      if (c != 1) begin
+        w = '{c == 0 ? WalkLeaf : WalkPageFault, why, v2[i2], 2, c == 0 && v2[i2][PteG], pa[2]};
+        if (e2[i2] > window(vpn, 2, asid, w.g, 1'b1, now)) push_walk(out, w);
+        continue;
+      end
+      if (e2[i2] <= window(vpn, 2, asid, v2[i2][PteG], 1'b0, now)) continue;
+      pa[1] = ((v2[i2] & PtePpnMask) >> 10) * PageBytes + ((vpn >> 9) & 64'h1FF) * PteBytes;
+      if (!pte_pmp_ok(pa[1]) || img.bus_err(pa[1])) begin
+        w = '{
+            WalkAccessFault,
+            pte_pmp_ok(pa[1]) ? WhyPteBusErr : WhyPtePmp,
+            0,
+            1,
+            v2[i2][PteG],
+            pa[1]
+        };
+        push_walk(out, w);
+        continue;
+      end
+      img.versions(pa[1], from, now, v1, s1, e1);
+      foreach (v1[i1]) begin
+        bit g1;
+        g1 = v2[i2][PteG] || v1[i1][PteG];
+        c  = classify(v1[i1], 1, why);
+        if (c != 1) begin
+          w = '{
+              c == 0 ? WalkLeaf : WalkPageFault,
+              why,
+              v1[i1],
+              1,
+              c == 0 ? g1 : v2[i2][PteG],
+              pa[1]
+          };
+          if (e1[i1] > window(vpn, 1, asid, g1, 1'b1, now)) push_walk(out, w);
+          continue;
+        end
+        if (e1[i1] <= window(vpn, 1, asid, g1, 1'b0, now)) continue;
+        pa[0] = ((v1[i1] & PtePpnMask) >> 10) * PageBytes + (vpn & 64'h1FF) * PteBytes;
+        if (!pte_pmp_ok(pa[0]) || img.bus_err(pa[0])) begin
+          w = '{WalkAccessFault, pte_pmp_ok(pa[0]) ? WhyPteBusErr : WhyPtePmp, 0, 0, g1, pa[0]};
+          push_walk(out, w);
+          continue;
+        end
+        img.versions(pa[0], from, now, v0, s0, e0);
+        foreach (v0[i0]) begin
+          bit g0;
+          g0 = g1 || v0[i0][PteG];
+          c  = classify(v0[i0], 0, why);
+          w  = '{c == 0 ? WalkLeaf : WalkPageFault, why, v0[i0], 0, c == 0 ? g0 : g1, pa[0]};
+          if (e0[i0] > window(vpn, 0, asid, g0, 1'b1, now)) push_walk(out, w);
+        end
+      end
+    end
+  endfunction
+
+  function void push_walk(ref walk_t out[$], input walk_t w);
+    paths++;
+    foreach (out[i]) begin
+      if (out[i].kind == w.kind && out[i].pte == w.pte && out[i].level == w.level &&
+          out[i].why == w.why)
+        return;
+    end
+    out.push_back(w);
+  endfunction
+
+  // Steps 5 to 8 for a leaf, then PMP and PMA of the physical address
+  function res_t leaf_result(walk_t w, u64_t va, int unsigned kind, int unsigned size,
+                             int unsigned priv, bit sum, bit mxr);
+    res_t r;
+    u64_t pte;
+    u64_t off_mask;
+    pmp_why_e pwhy;
+    pte = w.pte;
+    r.level = w.level;
+    r.g = w.g;
+    r.paddr = 0;
+    r.kind = ResPageFault;
+    r.why = WhyPerm;
+    if (priv == PrivU && !pte[PteU]) return r;
+    if (priv == PrivS && pte[PteU] && (kind == KindFetch || !sum)) return r;
+    case (kind)
+      KindFetch: if (!pte[PteX]) return r;
+      KindLoad:  if (!(pte[PteR] || (mxr && pte[PteX]))) return r;
+      default:   if (!pte[PteW]) return r;
+    endcase
+    if (!pte[PteA] || (kind == KindStore && !pte[PteD])) begin
+      r.why = WhyAccessedDirty;
+      return r;
+    end
+    off_mask = (64'd1 << (12 + 9 * w.level)) - 1;
+    r.paddr  = ((((pte & PtePpnMask) >> 10) << 12) & ~off_mask) | (va & off_mask);
+    r.paddr  = r.paddr & 64'h00FF_FFFF_FFFF_FFFF;
+    return phys_checks(r, kind, size, priv);
+  endfunction
+
+  function res_t phys_checks(res_t r, int unsigned kind, int unsigned size, int unsigned priv);
+    pmp_why_e pwhy;
+    r.kind = ResOk;
+    r.why  = WhyOk;
+    if (!model_check(pmp, r.paddr, size, kind, priv, pwhy)) begin
+      r.kind = ResAccessFault;
+      r.why  = WhyLeafPmp;
+    end else if (kind == KindFetch && (r.paddr < PmaBase || r.paddr >= PmaLimit)) begin
+      r.kind = ResAccessFault;
+      r.why  = WhyFetchPma;
+    end
+    return r;
+  endfunction
+
+  // The allowed results of one lookup; miss_ok tells whether a miss is allowed
+  function void expect_lookup(u64_t va, int unsigned kind, int unsigned size, ctx_t ctx, u64_t now,
+                              ref res_t allowed[$], output bit miss_ok);
+    int unsigned priv;
+    bit sv39;
+    res_t r;
+    walk_t ws[$];
+    u64_t vpn;
+    allowed.delete();
+    priv = (kind == KindFetch) ? ctx.priv : ctx.ld_st_priv;
+    sv39 = (ctx.satp_mode == SatpSv39) && (priv != PrivM);
+    r.level = 0;
+    r.g = 0;
+    if (!sv39) begin
+      miss_ok = 1'b0;
+      r.paddr = va & 64'h00FF_FFFF_FFFF_FFFF;
+      if ((va >> 56) != 0) begin
+        r.kind = ResAccessFault;
+        r.why  = WhyBareUpper;
+      end else begin
+        r = phys_checks(r, kind, size, priv);
+      end
+      allowed.push_back(r);
+      return;
+    end
+    if ((va[63:38] != 26'h0) && (va[63:38] != 26'h3FF_FFFF)) begin
+      miss_ok = 1'b0;
+      r.kind  = ResPageFault;
+      r.why   = WhyCanonical;
+      r.paddr = 0;
+      allowed.push_back(r);
+      return;
+    end
+    miss_ok = 1'b1;
+    vpn = (va >> 12) & 64'h7FF_FFFF;
+    walk_all(vpn, ctx.asid, ctx.root_ppn, now, ws);
+    // A global leaf may have been cached from a walk of another address space's tables
+    foreach (roots[a]) begin
+      walk_t wo[$];
+      if (roots[a] == ctx.root_ppn) continue;
+      walk_all(vpn, root_asid[a], roots[a], now, wo);
+      foreach (wo[i]) if (wo[i].kind == WalkLeaf && wo[i].g) push_walk(ws, wo[i]);
+    end
+    foreach (ws[i]) begin
+      if (ws[i].kind == WalkLeaf) begin
+        r = leaf_result(ws[i], va, kind, size, priv, ctx.sum, ctx.mxr);
+      end else begin
+        r.kind  = (ws[i].kind == WalkPageFault) ? ResPageFault : ResAccessFault;
+        r.why   = ws[i].why;
+        r.paddr = 0;
+        r.level = ws[i].level;
+        r.g     = ws[i].g;
+      end
+      push_res(allowed, r);
+    end
+  endfunction
+
+  static function void push_res(ref res_t q[$], input res_t r);
+    foreach (q[i]) begin
+      if (q[i].kind == r.kind && (r.kind != ResOk || q[i].paddr == r.paddr)) return;
+    end
+    q.push_back(r);
+  endfunction
+
+  // The single walk outcome with the current memory only (directed trials, figures)
+  function walk_t walk_now(u64_t vpn, u64_t root_ppn, output int unsigned reads);
+    walk_t w;
+    u64_t pte;
+    u64_t tbl_ppn;
+    int unsigned c;
+    why_e why;
+    bit g;
+    tbl_ppn = root_ppn;
+    g = 0;
+    reads = 0;
+    for (int lvl = 2; lvl >= 0; lvl--) begin
+      u64_t pa;
+      pa = tbl_ppn * PageBytes + ((vpn >> (9 * lvl)) & 64'h1FF) * PteBytes;
+      w.last_pa = pa;
+      w.level = lvl;
+      if (!pte_pmp_ok(pa)) begin
+        w.kind = WalkAccessFault;
+        w.why  = WhyPtePmp;
+        w.g    = g;
+        return w;
+      end
+      reads++;
+      if (img.bus_err(pa)) begin
+        w.kind = WalkAccessFault;
+        w.why  = WhyPteBusErr;
+        w.g    = g;
+        return w;
+      end
+      pte = img.read(pa);
+      g = g || pte[PteG];
+      c = classify(pte, lvl, why);
+      w.pte = pte;
+      w.g = g;
+      w.why = why;
+      if (c == 0) begin
+        w.kind = WalkLeaf;
+        return w;
+      end
+      if (c == 2) begin
+        w.kind = WalkPageFault;
+        return w;
+      end
+      tbl_ppn = (pte & PtePpnMask) >> 10;
+    end
+    w.kind = WalkPageFault;
+    return w;
+  endfunction
+
+endclass
