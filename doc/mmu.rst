@@ -287,6 +287,108 @@ at most one answer per cycle and only while its miss is outstanding; no lookup, 
 starts in a generation-advance cycle and a stale walk never answers or fills the walk cache;
 ``mmu_pmu_busy_o`` is low only with every walker idle, no miss outstanding and L1 empty.
 
+Unit testbench
+--------------
+
+``dv/unit/mmu/tb_mmu.sv`` (``make test-mmu_edge``, ``make test-mmu_sensor``, one build per
+configuration) runs ``wk_mmu`` as ``wk_core`` connects it, the walkers' clock gated by
+``mmu_pmu_busy_o`` through ``wk_clock_gate``, and compares every lookup result with its own
+reference model, written from the privileged specification (Sv39 virtual-address translation,
+PMP, ``SFENCE.VMA``) and this section; expected values never come from the RTL, and the
+testbench reads only the MMU's ports.
+
+Agents, all in one cycle loop (inputs driven after the rising edge, outputs sampled at the
+falling edge):
+
+* fetch: ITLB port 0 reissues its access in most cycles until the answer is not a miss (the F2
+  replay loop); the result is the registered one of the previous cycle's lookup;
+* fetch-directed probes: ITLB port 1 looks random addresses up; a probe never starts a walk;
+* loads and stores: a pool of four ops (load or store, 1 to 8 bytes, aligned), one looked up
+  in most cycles on the combinational DTLB port, each until it hits or faults (LSU replays);
+  one in seven shares the fetch's page, which makes the two TLBs miss on the same page;
+* CSR state: privilege U, S or M, ``mstatus.MPRV`` and MPP (``ld_st_priv`` formed as the CSR
+  file does), SUM, MXR, ``satp`` with three ASIDs (0x0001, 0x02A5, 0xFFFF) or Bare; every change
+  comes with a flush (trap, xret or refetch); random flushes of every kind besides;
+* ``sfence.vma``: all four rs1/rs2 forms, the operands in one cycle and the commit pulse one to
+  seven cycles later with its refetch flush in the same cycle, the cycle before (the ROB's
+  order, ``rob.rst``) or the cycle after; a second fence before the first commits;
+* walker memory (``tb_mmu_mem.svh``): per walker port random backpressure, a random latency
+  per read (one in twenty long) so that answers of the two walkers come back out of order,
+  SLVERR/DECERR by address range; the read returns the memory image at the accepting cycle.
+
+Reference model (``tb_mmu_ref.svh``). For a lookup (VA, kind, size, CSR state, cycle) it gives
+the set of allowed results. A TLB may hold any translation that was valid at some time since
+the last ``sfence.vma`` that covers it, so the model keeps every value each PTE word has held
+(``tb_mmu_image.svh``) and walks the tables over all of them: a path is allowed when its leaf
+(or the PTE that faults) held its value after the last fence that selects it (VA in the leaf's
+page and ASID, global leaves kept by ASID fences) and each pointer above it after the last
+fence with rs1 = x0 that selects it (a VA fence orders only leaf PTEs). A global leaf found
+through another address space's tables is allowed too. The walk follows the specification's
+steps: PMP of each 8-byte PTE read with S privilege and a bus error are access faults; V clear,
+W without R, bits [63:54], a pointer at level 0 or with D, A or U set are page faults; the leaf
+check (X; R or X with MXR; W; U pages from U, or from S for loads and stores with SUM; S pages
+never from U), misaligned superpages, A clear or D clear on a store (Svade) are page faults;
+then PMP of the physical address with the effective privilege, and fetch outside cacheable
+memory, are access faults. Bare mode (and M) and non-canonical VAs must never miss. PMP
+changes happen only between phases, followed by ``sfence.vma`` x0, x0 as the specification
+requires.
+
+Stimulus (``tb_mmu_ptgen.svh``): random tables per ASID with 1 GiB, 2 MiB and 4 KiB leaves,
+pointers, invalid and reserved encodings, random R/W/X (W without R too), U, A, D, RSW and
+misaligned superpages; a global level-1 table and a global 1 GiB leaf in every root. During a
+phase PTEs are rewritten (one every 150 cycles on average), with fences, ``satp`` writes, CSR
+changes and flushes at random. Eight phases (``+phases``) of 40 000 requests (``+requests``) in
+all, each with its own PMP configuration (eight entries: OFF, TOR, NA4, NAPOT, locked ones,
+some over page-table pages), bus-error ranges and memory timing.
+
+Directed trials: for the DTLB and the ITLB, a ``satp`` write (ASID 0x0001 to 0x02A5, which maps
+the page elsewhere) and each ``sfence.vma`` form after the leaf PTE is rewritten, forced at
+every relative cycle from the first lookup of a three-level walk to one cycle after its fill
+(fixed memory latency): the first answer after the event, and the lookups after it, must be the
+new state's (the model's window then allows only that one, which the trial also checks). Last,
+an overlap trial per TLB: a 4 KiB page is looked up, its root PTE becomes a 1 GiB leaf without a
+fence, another page of that range outside the first 2 MiB is looked up (a walk fills the 1 GiB
+leaf), then the first page again: either translation is allowed.
+
+Checks besides the model: a watchdog fails a request unanswered for 4000 cycles and a clock
+enable that stays high 3000 cycles after the requests stop; ``mmu_pmu_busy_o`` must be high
+while a PTE read is outstanding; one read per walker port, 8-byte aligned. The bound checkers
+of ``dv/assertions/mmu`` are compiled in, with two added for the walker handshakes:
+``wk_mmu_walk_sva`` (in every ``wk_mmu_ptw``: a request only to a ready walker, with a requester
+and start level 2 or 0; a merge only into a busy walk that offers it; a read only within a
+walk, aligned and known; a walk-cache fill only with an error-free PTE response; at most one
+answer per walk, to a requester) and ``wk_mmu_port_sva`` (on ``wk_mmu``'s PTE read ports: the
+address held until accepted, aligned, one read outstanding, a response only for it, and
+``mmu_pmu_busy_o`` high while a read is requested or outstanding).
+
+Coverage (``tb_mmu_cov.sv``, covergroups with ``--coverage-user`` and counters): result by port
+and kind, every fault reason, page size, walk length and walk-cache hit, merge (both TLBs
+answered by one walk), generation drop (a walk in flight at a fence or ``satp`` write), both
+walkers busy, out-of-order PTE answers, bus errors, each fence form, ``satp`` writes and two
+fences in flight. The test fails when a bin is never reached. Figures printed: cycles per walk
+level (total and in the walker), walk-cache hits, requests answered at their first lookup,
+miss-to-answer latency and the share of lookups per port that are not a miss.
+
+Results (``make test-mmu_edge``, seed 41): 40 002 requests in 128 971 cycles, 180 directed
+trials (an undisturbed three-level walk answers 16 cycles after the first lookup at a memory
+latency of 3), 278 117 checked lookups with no difference from the model and no coverage hole
+(92 merges, 957 generation drops, 751 walk-cache hits); figures: 6.23 cycles per walk level of
+which 1.19 in the walker, 51.6 % of requests answered at their first lookup, 26.6 cycles from
+a miss to its answer on average. Then both overlap trials fail the bound checker
+``a_hit_onehot`` (``wk_tlb_sva``): after the 1 GiB fill, two entries of the DTLB (and of the
+ITLB) match the first page, against `TLB entry and lookup`_ ("at most one entry matches"); the
+answer seen was the 1 GiB translation, which is allowed, so the difference is the duplicate
+entry, not the data. The test therefore fails, on both configurations, until a fill removes
+entries it overlaps or the lookup is specified and checked for two matches; the check stays
+in the suite. The same failure was first seen in random traffic (sensor-gateway, seed 43,
+before the overlap trial existed: a global root PTE rewritten into a 1 GiB leaf while a 4 KiB
+entry of its range was held). ``make test-mmu_sensor`` (seed 43) reaches the overlap trial
+likewise: 379 875 checked lookups with no difference before it.
+
+Not covered: the D-cache path of PTE reads and Svadu (not built, see `Not built`_); ``stval``
+(the MMU answers a fault kind; the IFU and LSU report the VA); ``mmu_csr_events_o``; PMP changes
+while walks are in flight; reset under traffic.
+
 Not built
 ---------
 
@@ -297,14 +399,11 @@ Not built
   re-checks it): not built; see `A and D bits and the co-simulation`_.
 * Exact PMP on fetch: the check covers the first 4-byte word of a fetch access; an executable
   region boundary inside a fetch access (up to 16 bytes) is not seen.
-* The MMU unit testbench of translation (L2 TLB, walkers, walk cache, fills, fences, the
-  corner case of a walk answered after a ``satp`` write or ``sfence.vma``) and its reference
-  model; the PMP decode and check and the permission result of a TLB hit have their unit tests
-  (``test-mmu_pmp``, ``test-mmu_tlb``: ``testplan.rst``, MMU unit tests).
 
 What was run: the ``mmu_*`` programs of the test plan and the existing trap, CSR, load/store,
 AMO, fence.i, interrupt, performance and random programs on both configurations through the
 Spike co-simulation, with the bound checkers on; the standalone Spike runs of the ``mmu_*``
 programs; lint and the Yosys elaboration of both configurations; the unit tests ``test-mmu_pmp``
-and ``test-mmu_tlb`` (both configurations, they pass). Not run: synthesis and timing (the path
-estimates above are not measured), the MMU unit testbench of translation (not written).
+and ``test-mmu_tlb`` (both configurations, they pass); ``test-mmu_edge`` and ``test-mmu_sensor``
+(see `Unit testbench`_: they fail on the overlap trial). Not run: synthesis and timing (the
+path estimates above are not measured).

@@ -257,8 +257,11 @@ flush                                            unit)
 satp write or sfence.vma during a walk           generation rule checked by the MMU's bound
                                                  checkers (``a_ans_fresh``, ``a_wc_fresh``,
                                                  ``a_no_ans_on_adv``) in every program;
-                                                 forced at every cycle of a walk: not yet
-                                                 (needs the MMU unit testbench)
+                                                 forced at every cycle of a walk, from the
+                                                 first lookup to one cycle after the fill,
+                                                 for the DTLB and the ITLB, each fence form
+                                                 and a ``satp`` write: ``test-mmu_edge``,
+                                                 ``test-mmu_sensor`` (directed trials)
 prefetch-buffer reservation in flight with a     ``test-btbpf``/``test-btbpf_sensor`` phase
 demand miss for the same block and a mispredict  "corner": the P1 probe of a block granted one
 flush                                            or two cycles before (reserved), its P3 check
@@ -267,7 +270,8 @@ flush                                            or two cycles before (reserved)
                                                  prefetcher must ignore them); the check must
                                                  hit (``testplan_bpu.rst``). At the prediction
                                                  unit's ports (wait, P4 use) not yet covered
-satp write or sfence.vma during a walk           not yet written (MMU programs come with Sv39)
+satp write or sfence.vma during a walk           ``test-mmu_edge``, ``test-mmu_sensor``
+                                                 (directed trials, see above)
 forwarded store that later faults                ``axi_err`` (store to an error window with a
                                                  younger load of the same address),
                                                  ``lsu_fwd_fault`` (four forms, eight lines)
@@ -388,7 +392,33 @@ target            checks
                   entries kept by ASID fences): 225 000 checks on seed 37. Fails on a mismatch
                   (printed with entry, context, access, expected and got) or when one of its
                   20 decision cases is never reached
+``test-mmu_edge`` and ``test-mmu_sensor`` (the same testbench on sensor-gateway): ``wk_mmu``
+                  as the core connects it (both TLBs, L2 TLB, walkers, walk cache, merging,
+                  PMP, ``sfence.vma``, generation; walker clock gated by
+                  ``mmu_pmu_busy_o``) with agents for fetch, probes, loads and stores (MPRV,
+                  SUM, MXR), the CSR state (three ASIDs and Bare), ``sfence.vma`` (all four
+                  forms, flush before, with or after the pulse, two in flight), flushes and the
+                  walkers' memory (backpressure, random latency, out-of-order answers,
+                  SLVERR/DECERR by range), against the reference model ``tb_mmu_ref.svh``:
+                  the set of results a TLB may give from any PTE value held since the last
+                  fence that covers it (``mmu.rst``, Unit testbench). Eight random phases of
+                  40 000 requests in all over random tables (all page sizes, reserved and
+                  misaligned encodings, A/D states, global pages), PTE rewrites, fences and
+                  ``satp`` writes at random; 180 (edge) directed trials of a ``satp`` write and
+                  each fence form at every cycle of a walk up to one after its fill, DTLB and
+                  ITLB; an overlap trial per TLB (a 1 GiB leaf filled over a held 4 KiB entry
+                  after a PTE rewrite without a fence). Fails on a result the model does not
+                  allow, a miss in Bare mode or for a non-canonical VA, a request unanswered
+                  for 4000 cycles, a clock enable low with a read outstanding or stuck high,
+                  a bound checker, or a coverage bin never reached. Results: see below
 ================= ===========================================================================
+
+``test-mmu_edge`` (seed 41): 40 002 requests, 180 directed trials, 278 117 checked lookups, no
+difference from the model and no coverage hole; figures 6.23 cycles per walk level (1.19 in
+the walker), 51.6 % of requests answered at their first lookup. ``test-mmu_sensor`` (seed 43):
+379 875 checked lookups, no difference. Both then fail in the overlap trial on ``a_hit_onehot``
+(two TLB entries match one lookup after a 1 GiB fill over a held 4 KiB entry; the answer was
+the allowed 1 GiB translation): a known issue, the check stays (``mmu.rst``, Unit testbench).
 
 Also run by hand on seeds 1 to 6 with ``+configs=3000`` and ``+trials=6000`` (2 592 000 and
 450 000 checks each): no mismatch. The models' sensitivity was checked once by hand on copies
