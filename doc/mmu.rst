@@ -356,7 +356,7 @@ while a PTE read is outstanding; one read per walker port, 8-byte aligned. The b
 of ``dv/assertions/mmu`` are compiled in, with two added for the walker handshakes:
 ``wk_mmu_walk_sva`` (in every ``wk_mmu_ptw``: a request only to a ready walker, with a requester
 and start level 2 or 0; a merge only into a busy walk that offers it; a read only within a
-walk, aligned and known; a walk-cache fill only with an error-free PTE response; at most one
+walk, aligned and known; no walk-cache fill from a PTE response with a bus error; at most one
 answer per walk, to a requester) and ``wk_mmu_port_sva`` (on ``wk_mmu``'s PTE read ports: the
 address held until accepted, aligned, one read outstanding, a response only for it, and
 ``mmu_pmu_busy_o`` high while a read is requested or outstanding).

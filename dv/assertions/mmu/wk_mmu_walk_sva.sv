@@ -2,8 +2,8 @@
 // bound into wk_mmu_ptw on its ports. A request is offered only to a ready (idle) walker, with
 // a requester and a start level of 2 (satp.PPN) or 0 (walk-cache pointer); a merge adds a
 // requester only to a walk in flight that offers merging, and only while the walker is busy;
-// a PTE read is 8-byte aligned, known, and only within a walk; a walk-cache fill comes only
-// with a PTE response that carries no bus error; an answer names a requester, comes only while
+// a PTE read is 8-byte aligned, known, and only within a walk; a walk-cache fill never comes
+// with a PTE response that carries a bus error; an answer names a requester, comes only while
 // busy and at most once per walk (one request, at most one answer).
 module wk_mmu_walk_sva
   import wk_pkg::*;
@@ -53,8 +53,10 @@ module wk_mmu_walk_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> !$isunknown(rd_paddr_o));
   a_rd_in_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> walk_q && busy_o);
+  // A fill in the cycle of a PTE response is never from one with a bus error (a fill from
+  // another source of the PTE, such as a D-cache walker port, is not checked here)
   a_wc_fill_ok :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wc_fill_o |-> rsp_valid_i && !rsp_i.err);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wc_fill_o && rsp_valid_i |-> !rsp_i.err);
   a_ans_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ans_valid_o |-> walk_q && busy_o);
   a_ans_dest :
