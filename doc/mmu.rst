@@ -57,7 +57,7 @@ An entry holds valid, VPN[26:0] (VA[38:12]), ASID[15:0], G, the page size (4 KiB
 1 GiB), PPN[43:0] and the leaf permission bits R, W, X, U, A, D as read from the PTE. An entry
 matches a lookup when it is valid, its ASID equals ``satp.ASID`` or G is set, VPN[26:18]
 matches, and VPN[17:9] (unless 1 GiB) and VPN[8:0] (only for 4 KiB) match. At most one entry
-matches (a fill never duplicates an entry: see Misses). The physical address takes the PPN bits
+matches (a fill invalidates every entry its page overlaps: see Misses). The physical address takes the PPN bits
 above the page size and the VA bits below it.
 
 The lookup checks the permissions of the matching entry against the access in the same cycle
@@ -107,6 +107,12 @@ one outstanding miss (a register: VPN and ASID). A miss while none is outstandin
 sets it and raises the TLB's request to the walker arbiter (valid/ready); a miss while one is
 outstanding sends nothing. The register clears when its walk answers (fill or fault) or on a
 generation advance; the request is counted once as ``EVT_ITLB_MISS`` or ``EVT_DTLB_MISS``.
+A fill writes the pseudo-LRU victim and, in the same cycle, invalidates every other entry whose
+page overlaps the filled page in an address space both can match (either global, or the same
+ASID): a PTE rewritten without an ``sfence.vma`` can make a walk return a superpage that
+covers a page still held, and two matching entries would OR their translations. Pages are
+aligned, so two overlap exactly when one's VPN lies in the other (``tlb_vpn_match`` both ways,
+two 27-bit compares per entry on the registered walk answer).
 
 Fetch: the IFU's F2 replay loop reissues the access every cycle until the ITLB hits or faults
 (doc/ifu.rst, ITLB miss); the walk's answer ends it.

@@ -4,7 +4,8 @@
 // or a fault (fetches also need cacheable memory): in the same cycle (REG_OUT = 0, DTLB in
 // M2) or registered and held until the next lookup (REG_OUT = 1, ITLB from F1 to F2). A miss
 // of port 0 with no miss outstanding sends one walk request (valid/ready) and waits for its
-// answer; the answer fills the pseudo-LRU victim or sets the one-entry fault register.
+// answer; the answer fills the pseudo-LRU victim (invalidating any entry its page overlaps)
+// or sets the one-entry fault register.
 // sfence.vma invalidates selected entries; a generation advance drops the outstanding miss
 // and the fault register. All writes take effect at the end of the cycle.
 module wk_tlb
@@ -249,6 +250,22 @@ module wk_tlb
     end
   end
 
+  // A fill must not create a second entry that matches one lookup. Without an sfence.vma between
+  // them, a PTE rewrite can make a walk return a superpage that covers an entry still held (a
+  // 4 KiB page cached before its root PTE became a 1 GiB leaf), or a page inside a superpage
+  // entry: every entry whose page overlaps the filled page, in an address space both can match,
+  // is invalidated by the fill. Both pages are aligned, so they overlap exactly when one page's
+  // VPN matches the other at the larger page size.
+  logic [ENTRIES-1:0] fill_overlap;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      fill_overlap[e] = (ent_q[e].g || ans_i.entry.g || (ent_q[e].asid == ans_i.entry.asid)) &&
+          (tlb_vpn_match(ent_q[e].vpn, ent_q[e].size, ans_i.entry.vpn) ||
+          tlb_vpn_match(ans_i.entry.vpn, ans_i.entry.size, ent_q[e].vpn));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -256,6 +273,7 @@ module wk_tlb
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (sfence_valid_i && sf_inval[e]) valid_q[e] <= 1'b0;
         else if (fill && victim[e]) valid_q[e] <= 1'b1;
+        else if (fill && fill_overlap[e]) valid_q[e] <= 1'b0;
       end
     end
   end
