@@ -14,31 +14,63 @@ and stops at the first that fails:
 1. The stock OpenROAD flow's ``synth`` step on the configuration ``SYNTH_CFG`` (default
    ``edge``) with ``syn/config.mk`` and ``syn/wk_core.sdc``, on ASAP7: the slang front end,
    Yosys's coarse synthesis without its own ABC run (``SYNTH_ARGS = -noabc``), then the flow's
-   flop mapping and its ABC mapping to the standard cells. RAM arrays over 4,096 bits are RAM
-   macros (``fakeram*``, ``fakeregfile*``) placed by the RAM wrappers ``wk_ram_1p`` and
+   flop mapping and its ABC mapping to the standard cells. Synthesis is hierarchical (below):
+   ABC maps one kept module at a time. RAM arrays over 4,096 bits are RAM macros
+   (``fakeram*``, ``fakeregfile*``) placed by the RAM wrappers ``wk_ram_1p`` and
    ``wk_ram_1r1w`` (``common.rst``); the flow takes their liberty and LEF views and treats them
-   as black boxes. ``SYNTH_CORES`` (default 2) threads.
+   as black boxes. ``SYNTH_CORES`` (default 2) threads for the flow's OpenROAD steps (Yosys and
+   ABC run on one thread).
 2. ``syn/wk_sta.tcl`` through the flow's ``run`` target: OpenSTA at the slow corner (WC), ideal
    clocks, no wire load, after the flow's pre-placement buffering of high-fanout nets
    (``repair_design -pre_placement``). Setup is checked on data pins only: the reset nets are
    not buffered before placement, so recovery and removal checks are left to layout. It writes
-   ``wk_sta_*.rpt`` into the flow's reports folder.
+   ``wk_sta_*.rpt`` into the flow's reports folder: cell and macro counts in all and per unit,
+   the worst endpoint and every failing endpoint per path group (``-format end``), the start
+   and end point of each failing endpoint's worst path (``-format summary``), the 100 worst
+   paths in full and every path between the two clocks.
 3. ``syn/wk_synth_report.py`` reads those reports and prints the cell count (before and after
-   buffering), the macro count, the worst and total negative setup slack per clock, the
-   number of clock-domain crossings that no exception covers, and the 20 worst paths with the
-   unit of their start and end point (the top-level instance of the flattened name; ``port``
-   for a port). A missing report or a line it cannot read fails it.
+   buffering), the macro count, the cells and macros of each unit, the worst and total
+   negative setup slack per clock and for the crossings' exceptions, the failing endpoints
+   grouped by the units of their path's start and end point (count, worst and total slack),
+   the number of paths between the clocks that no exception covers, and the 20 worst paths
+   with their slack, their logic depth (the cells of the data path between start and end
+   point, buffers included) and the units they pass through. A missing report or a line it
+   cannot read fails it.
+
+The unit of a cell is the first level of its name under ``wk_core``: the netlist is
+hierarchical and the timing tools link it flat, so a cell of a module that synthesis kept is
+named ``u_lsu/u_lq/...``, and one that it flattened into its parent ``u_lsu/u_lq.u_age...``
+(with ``.`` between flattened levels); a cell of ``wk_core``'s own logic (the reset
+synchronizers) is named ``u_core_rst_sync.sync_q...``. The SDC's exceptions name their cells
+with ``.`` between the RTL's levels and match either separator (``wk_cells`` in
+``syn/wk_core.sdc``), so they hold whichever levels synthesis keeps; a pattern that matches no
+cell stops the constraints.
 
 Everything goes under ``$(BUILD_DIR)/synth``; nothing of it is committed.
 
 Flow settings
 -------------
 
-``syn/config.mk`` holds the flow settings, each with its reason. Two differ from the flow's
-defaults for this design: ``ABC_CLOCK_PERIOD_IN_PS`` is 2500, because the flow reads the period
-from the SDC only when it is a literal; ``SYNTH_MEMORY_MAX_BITS`` is 8192, because the L1-BTB's
-data array (16 sets of four 72-bit entries, 4,608 bits) is built from flops on purpose (it is
-read and compared in one cycle) and Yosys infers it as a memory before mapping it to flops.
+``syn/config.mk`` holds the flow settings, each with its reason. These differ from the flow's
+defaults for this design:
+
+* ``SYNTH_HIERARCHICAL = 1`` with ``SYNTH_MINIMUM_KEEP_SIZE = 10000``: modules estimated above
+  10,000 NAND2 equivalents keep their hierarchy and are mapped by ABC one at a time; smaller
+  ones are flattened into their parent and optimized with it. ABC's mapping of the flattened
+  core needed more memory than the shared machine had (two runs killed by the out-of-memory
+  killer, the second at 7 GB). Logic is not optimized across a kept module's
+  boundary, so a path through several kept modules is mapped in pieces, each against the
+  whole period: the slack of such a path is pessimistic compared with a flat mapping.
+* ``ABC_AREA = 1``: ABC's area script (one structural choice pass, then mapping constrained
+  by the clock period, buffering and sizing) instead of the speed script, whose five rounds of
+  resynthesis took 12 minutes on a single kept module of about a twentieth of the core's
+  logic; the whole core would have taken hours. Both scripts map against the clock period
+  (``ABC_CLOCK_PERIOD_IN_PS``); the speed script's resynthesis would give shorter paths.
+* ``ABC_CLOCK_PERIOD_IN_PS = 2500``, because the flow reads the period from the SDC only when it
+  is a literal.
+* ``SYNTH_MEMORY_MAX_BITS = 8192``, because the L1-BTB's data array (16 sets of four 72-bit
+  entries, 4,608 bits) is built from flops on purpose (it is read and compared in one cycle)
+  and Yosys infers it as a memory before mapping it to flops.
 
 Clock-domain crossings
 ----------------------

@@ -19,6 +19,22 @@ export SDC_FILE = $(WK_ROOT)/syn/wk_core.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Hierarchical synthesis: ABC maps one kept module at a time instead of the flattened core,
+# whose mapping needs more memory than a shared build machine has (over 7 GB with the area
+# script, killed before it finished). Modules estimated above SYNTH_MINIMUM_KEEP_SIZE NAND2
+# equivalents keep their hierarchy, smaller ones are flattened into their parent: 10,000 keeps
+# every unit and its large blocks (register files, issue queues, predictor tables, FPU stages)
+# as their own mapping jobs while the small glue modules are still optimized with their user.
+# The netlist keeps wk_core's units as its first hierarchy level, which gives per-unit figures.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
+# ABC's area script (one structural choice pass, then delay-constrained mapping to the clock
+# period, buffering and sizing) instead of its speed script, whose five rounds of resynthesis
+# took 12 minutes on one kept module of about 1/20 of the core: the whole core would need
+# hours. The mapping still meets the period where the logic allows it; the timing step below
+# measures the result.
+export ABC_AREA = 1
 # The flow reads the clock period from the SDC only when it is a literal; give it the core's.
 export ABC_CLOCK_PERIOD_IN_PS = 2500
 

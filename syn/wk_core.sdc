@@ -67,12 +67,20 @@ set_case_analysis 0 [get_ports test_en_i]
 # the core period changes at most one bit per capture window of either side. Hold is not
 # checked across unrelated clocks: the first synchronizer flop may sample either value.
 
-# Cells of a pattern; an exception whose cells are missing would silently time nothing, so a
-# pattern that matches none stops the constraints.
-proc wk_cells {pattern} {
-  set cells [get_cells $pattern]
-  if {[llength $cells] == 0} {
-    error "wk_core.sdc: no cell matches $pattern"
+# Cells of a list of patterns, each written with "." between the levels of the RTL's hierarchy.
+# Hierarchical synthesis keeps some levels as modules and flattens others into their parent,
+# whose cells are then named "u_parent.u_child.reg"; the flattened netlist that the timing tools
+# link names a kept level "u_parent/u_child/reg". So each "." matches either separator ("?").
+# An exception whose cells are missing would silently time nothing, so a pattern that matches
+# none stops the constraints.
+proc wk_cells {patterns} {
+  set cells {}
+  foreach pattern $patterns {
+    set found [get_cells [string map {. ?} $pattern]]
+    if {[llength $found] == 0} {
+      error "wk_core.sdc: no cell matches $pattern"
+    }
+    lappend cells {*}$found
   }
   return $cells
 }
