@@ -114,22 +114,62 @@ at speed), and every port has a delay of 40 % of its clock's period on the outsi
 Results
 -------
 
-No timed netlist of edge-application exists yet. What was run, and what was not:
+What was run on edge-application, and what was not:
 
-* ``make synth`` with the flow's settings as committed (ABC speed script): the slang front end
-  and coarse synthesis took about 20 minutes; the ABC mapping of the flattened core was then
-  stopped by the operating system's out-of-memory killer after 60 minutes, with Yosys at about
-  2 GB, on a 24 GB machine shared with other builds.
-* ``make synth ABC_AREA=1`` (the flow's lighter area script, tried to get a netlist in the time
-  available): ABC was stopped the same way after 16 minutes, at 7 GB.
+* ``make synth`` with the flat flow (ABC speed script, then area script): stopped both times by
+  the operating system's out-of-memory killer during ABC mapping of the flattened core (after
+  60 minutes; after 16 minutes at 7 GB). No netlist.
+* ``make synth`` with the settings above but ABC's speed script: ABC took 12 minutes for the
+  third kept module (a twentieth of the core's mapping input) and was stopped by hand after 35
+  minutes in all, because at that rate the core would have needed about four hours.
+* ``make synth`` with the settings as committed (hierarchical, area script), 2 threads, on the
+  shared machine, measured with ``/usr/bin/time -v``: the synthesis steps completed.
 
-So the cell count, the slack per clock and the worst paths of the core are not measured. The
-timing step and the summary script were run on ``wk_axi_cdc`` synthesized alone (area script,
-1 ns port budgets on the core side, 2 ns on the AXI side, the SDC's crossing exceptions with
-its instance prefix removed): 16,123 cells, no failing endpoint in either clock or in the
-crossings (worst crossing slack +1,269 ps), and all 490 paths between the clocks listed fall
-into OpenSTA's ``path delay`` group, that is, none is timed without an exception; hold is not
-timed on them. A run needs a machine with well over 8 GB free for ABC. No RTL change for timing was
-made: without a timed netlist of the whole core none of the four unit-boundary paths known to
-fail when their units are timed as their own tops (with 1 ns port budgets) was shown to fail
-in the core.
+  ============================== ============ ==================================================
+  step                           wall time    peak memory (largest process)
+  ============================== ============ ==================================================
+  slang front end                1 min 31 s   0.5 GB
+  Yosys coarse synthesis, ABC    73 min 57 s  5.2 GB (ABC mapping ``wk_rob_entries``; Yosys
+  (75 kept modules)                           itself 2.6 GB beside it, 7.8 GB together)
+  netlist to OpenDB, SDC read    1 min 47 s   4.0 GB
+  ``syn/wk_sta.tcl``             (below)      over 4.7 GB (below)
+  ============================== ============ ==================================================
+
+  Yosys's ABC pass took 1,943 s of the 74 minutes; the mapping of ``wk_rob_entries`` alone
+  about 15 minutes. The SDC's exceptions matched their cells in the hierarchical netlist (the
+  flow's SDC read reports no missing cell; ``wk_cells`` stops on one).
+
+Netlist of edge-application (``wk_sta_units.rpt``): 1,515,865 cells, 108 RAM macros, area
+228,618 square micrometres before placement (Yosys ``stat``), of which 22.9 % in flops.
+
+=================== =========== ====== ========================================================
+unit (first level)  cells       macros notes
+=================== =========== ====== ========================================================
+``isu``             330,982     0      integer register file alone 177,321 (flop array, all
+                                       read ports); FP register file 50,571
+``rob``             321,269     0      ``wk_rob_entries`` alone 303,894
+``dcache``          163,189     16     tag array and its compare 113,377
+``bpu``             159,774     44     L1-BTB 63,808
+``mmu``             91,174      8
+``ifu``             89,585      40
+``lsu``             78,765      0
+``rename``          63,347      0
+``exu``             56,444      0      multiplier 36,334
+``ftq``             49,619      0
+``fpu``             41,354      0      see below: the FPU's own glue counts under wk_core
+``btbpf``           22,553      0      likewise
+``decode``          3,775       0
+wk_core             40,516      0      logic of the units that synthesis flattened into
+                                       ``wk_core`` (below)
+``axi_cdc``         2,904       0      flops only (likewise)
+``biu``             589         0      flops only (likewise)
+``pmu``             19          0      flops only (likewise)
+=================== =========== ====== ========================================================
+
+The units whose top module was estimated below 10,000 NAND2 equivalents (``wk_biu``,
+``wk_axi_cdc``, ``wk_pmu``, ``wk_dispatch``, the glue of ``wk_fpu``, ``wk_btbpf`` and
+``wk_rob``, the reset synchronizers) were flattened into ``wk_core``: their flops keep their
+hierarchical names, but ABC names the gates it maps there without hierarchy, so those gates
+count under ``wk_core`` (40,516) and not under their unit. Listing these modules in the
+flow's ``SYNTH_KEEP_MODULES`` would keep them apart; that was not run.
+
