@@ -132,11 +132,12 @@ What was run on edge-application, and what was not:
   Yosys coarse synthesis, ABC    73 min 57 s  5.2 GB (ABC mapping ``wk_rob_entries``; Yosys
   (75 kept modules)                           itself 2.6 GB beside it, 7.8 GB together)
   netlist to OpenDB, SDC read    1 min 47 s   4.0 GB
-  ``syn/wk_sta.tcl``             (below)      over 4.7 GB (below)
+  ``syn/wk_sta.tcl``             not finished over 7.2 GB (below)
   ============================== ============ ==================================================
 
   Yosys's ABC pass took 1,943 s of the 74 minutes; the mapping of ``wk_rob_entries`` alone
-  about 15 minutes. The SDC's exceptions matched their cells in the hierarchical netlist (the
+  about 15 minutes. The three synthesis steps took 77 minutes; the whole ``make synth`` run,
+  with the timing step until it was stopped, 91 min 40 s. The SDC's exceptions matched their cells in the hierarchical netlist (the
   flow's SDC read reports no missing cell; ``wk_cells`` stops on one).
 
 Netlist of edge-application (``wk_sta_units.rpt``): 1,515,865 cells, 108 RAM macros, area
@@ -173,3 +174,18 @@ hierarchical names, but ABC names the gates it maps there without hierarchy, so 
 count under ``wk_core`` (40,516) and not under their unit. Listing these modules in the
 flow's ``SYNTH_KEEP_MODULES`` would keep them apart; that was not run.
 
+Timing (``syn/wk_sta.tcl``) of this netlist has not completed. The first run, inside
+``make synth`` after the synthesis steps above, was stopped by the out-of-memory killer at
+4.7 GB during the pre-placement buffering (``repair_design``) while other builds held the
+rest of the machine; the cell counts above are its reports, written before that point. A
+second run of the step alone (the flow's ``run`` target on the same netlist) was still in
+``repair_design`` after 21 minutes at 7.2 GB when this was written. So there is still no
+worst or total negative slack per clock, no list of failing paths and no check of the
+crossings on the core; the crossing exceptions were last timed on ``wk_axi_cdc`` synthesized
+alone (area script, 1 ns port budgets on the core side, 2 ns on the AXI side): 16,123 cells,
+no failing endpoint in either clock or in the crossings (worst crossing slack +1,269 ps), all
+490 paths between the clocks under an exception. No RTL was changed for timing.
+
+A timing run of the core needs more than 7.2 GB for OpenROAD alone and, at 1.5 million
+cells, more than 21 minutes of ``repair_design``. The netlist's size is itself a finding: the integer register file (177,321 cells) and the ROB entries (303,894 cells) are
+flop arrays with many ports, and together are 31 % of the core.
