@@ -14,31 +14,63 @@ and stops at the first that fails:
 1. The stock OpenROAD flow's ``synth`` step on the configuration ``SYNTH_CFG`` (default
    ``edge``) with ``syn/config.mk`` and ``syn/wk_core.sdc``, on ASAP7: the slang front end,
    Yosys's coarse synthesis without its own ABC run (``SYNTH_ARGS = -noabc``), then the flow's
-   flop mapping and its ABC mapping to the standard cells. RAM arrays over 4,096 bits are RAM
-   macros (``fakeram*``, ``fakeregfile*``) placed by the RAM wrappers ``wk_ram_1p`` and
+   flop mapping and its ABC mapping to the standard cells. Synthesis is hierarchical (below):
+   ABC maps one kept module at a time. RAM arrays over 4,096 bits are RAM macros
+   (``fakeram*``, ``fakeregfile*``) placed by the RAM wrappers ``wk_ram_1p`` and
    ``wk_ram_1r1w`` (``common.rst``); the flow takes their liberty and LEF views and treats them
-   as black boxes. ``SYNTH_CORES`` (default 2) threads.
+   as black boxes. ``SYNTH_CORES`` (default 2) threads for the flow's OpenROAD steps (Yosys and
+   ABC run on one thread).
 2. ``syn/wk_sta.tcl`` through the flow's ``run`` target: OpenSTA at the slow corner (WC), ideal
    clocks, no wire load, after the flow's pre-placement buffering of high-fanout nets
    (``repair_design -pre_placement``). Setup is checked on data pins only: the reset nets are
    not buffered before placement, so recovery and removal checks are left to layout. It writes
-   ``wk_sta_*.rpt`` into the flow's reports folder.
+   ``wk_sta_*.rpt`` into the flow's reports folder: cell and macro counts in all and per unit,
+   the worst endpoint and every failing endpoint per path group (``-format end``), the start
+   and end point of each failing endpoint's worst path (``-format summary``), the 100 worst
+   paths in full and every path between the two clocks.
 3. ``syn/wk_synth_report.py`` reads those reports and prints the cell count (before and after
-   buffering), the macro count, the worst and total negative setup slack per clock, the
-   number of clock-domain crossings that no exception covers, and the 20 worst paths with the
-   unit of their start and end point (the top-level instance of the flattened name; ``port``
-   for a port). A missing report or a line it cannot read fails it.
+   buffering), the macro count, the cells and macros of each unit, the worst and total
+   negative setup slack per clock and for the crossings' exceptions, the failing endpoints
+   grouped by the units of their path's start and end point (count, worst and total slack),
+   the number of paths between the clocks that no exception covers, and the 20 worst paths
+   with their slack, their logic depth (the cells of the data path between start and end
+   point, buffers included) and the units they pass through. A missing report or a line it
+   cannot read fails it.
+
+The unit of a cell is the first level of its name under ``wk_core``: the netlist is
+hierarchical and the timing tools link it flat, so a cell of a module that synthesis kept is
+named ``u_lsu/u_lq/...``, and one that it flattened into its parent ``u_lsu/u_lq.u_age...``
+(with ``.`` between flattened levels); a cell of ``wk_core``'s own logic (the reset
+synchronizers) is named ``u_core_rst_sync.sync_q...``. The SDC's exceptions name their cells
+with ``.`` between the RTL's levels and match either separator (``wk_cells`` in
+``syn/wk_core.sdc``), so they hold whichever levels synthesis keeps; a pattern that matches no
+cell stops the constraints.
 
 Everything goes under ``$(BUILD_DIR)/synth``; nothing of it is committed.
 
 Flow settings
 -------------
 
-``syn/config.mk`` holds the flow settings, each with its reason. Two differ from the flow's
-defaults for this design: ``ABC_CLOCK_PERIOD_IN_PS`` is 2500, because the flow reads the period
-from the SDC only when it is a literal; ``SYNTH_MEMORY_MAX_BITS`` is 8192, because the L1-BTB's
-data array (16 sets of four 72-bit entries, 4,608 bits) is built from flops on purpose (it is
-read and compared in one cycle) and Yosys infers it as a memory before mapping it to flops.
+``syn/config.mk`` holds the flow settings, each with its reason. These differ from the flow's
+defaults for this design:
+
+* ``SYNTH_HIERARCHICAL = 1`` with ``SYNTH_MINIMUM_KEEP_SIZE = 10000``: modules estimated above
+  10,000 NAND2 equivalents keep their hierarchy and are mapped by ABC one at a time; smaller
+  ones are flattened into their parent and optimized with it. ABC's mapping of the flattened
+  core needed more memory than the shared machine had (two runs killed by the out-of-memory
+  killer, the second at 7 GB). Logic is not optimized across a kept module's
+  boundary, so a path through several kept modules is mapped in pieces, each against the
+  whole period: the slack of such a path is pessimistic compared with a flat mapping.
+* ``ABC_AREA = 1``: ABC's area script (one structural choice pass, then mapping constrained
+  by the clock period, buffering and sizing) instead of the speed script, whose five rounds of
+  resynthesis took 12 minutes on a single kept module of about a twentieth of the core's
+  logic; the whole core would have taken hours. Both scripts map against the clock period
+  (``ABC_CLOCK_PERIOD_IN_PS``); the speed script's resynthesis would give shorter paths.
+* ``ABC_CLOCK_PERIOD_IN_PS = 2500``, because the flow reads the period from the SDC only when it
+  is a literal.
+* ``SYNTH_MEMORY_MAX_BITS = 8192``, because the L1-BTB's data array (16 sets of four 72-bit
+  entries, 4,608 bits) is built from flops on purpose (it is read and compared in one cycle)
+  and Yosys infers it as a memory before mapping it to flops.
 
 Clock-domain crossings
 ----------------------
@@ -82,22 +114,78 @@ at speed), and every port has a delay of 40 % of its clock's period on the outsi
 Results
 -------
 
-No timed netlist of edge-application exists yet. What was run, and what was not:
+What was run on edge-application, and what was not:
 
-* ``make synth`` with the flow's settings as committed (ABC speed script): the slang front end
-  and coarse synthesis took about 20 minutes; the ABC mapping of the flattened core was then
-  stopped by the operating system's out-of-memory killer after 60 minutes, with Yosys at about
-  2 GB, on a 24 GB machine shared with other builds.
-* ``make synth ABC_AREA=1`` (the flow's lighter area script, tried to get a netlist in the time
-  available): ABC was stopped the same way after 16 minutes, at 7 GB.
+* ``make synth`` with the flat flow (ABC speed script, then area script): stopped both times by
+  the operating system's out-of-memory killer during ABC mapping of the flattened core (after
+  60 minutes; after 16 minutes at 7 GB). No netlist.
+* ``make synth`` with the settings above but ABC's speed script: ABC took 12 minutes for the
+  third kept module (a twentieth of the core's mapping input) and was stopped by hand after 35
+  minutes in all, because at that rate the core would have needed about four hours.
+* ``make synth`` with the settings as committed (hierarchical, area script), 2 threads, on the
+  shared machine, measured with ``/usr/bin/time -v``: the synthesis steps completed.
 
-So the cell count, the slack per clock and the worst paths of the core are not measured. The
-timing step and the summary script were run on ``wk_axi_cdc`` synthesized alone (area script,
-1 ns port budgets on the core side, 2 ns on the AXI side, the SDC's crossing exceptions with
-its instance prefix removed): 16,123 cells, no failing endpoint in either clock or in the
-crossings (worst crossing slack +1,269 ps), and all 490 paths between the clocks listed fall
-into OpenSTA's ``path delay`` group, that is, none is timed without an exception; hold is not
-timed on them. A run needs a machine with well over 8 GB free for ABC. No RTL change for timing was
-made: without a timed netlist of the whole core none of the four unit-boundary paths known to
-fail when their units are timed as their own tops (with 1 ns port budgets) was shown to fail
-in the core.
+  ============================== ============ ==================================================
+  step                           wall time    peak memory (largest process)
+  ============================== ============ ==================================================
+  slang front end                1 min 31 s   0.5 GB
+  Yosys coarse synthesis, ABC    73 min 57 s  5.2 GB (ABC mapping ``wk_rob_entries``; Yosys
+  (75 kept modules)                           itself 2.6 GB beside it, 7.8 GB together)
+  netlist to OpenDB, SDC read    1 min 47 s   4.0 GB
+  ``syn/wk_sta.tcl``             not finished over 7.2 GB (below)
+  ============================== ============ ==================================================
+
+  Yosys's ABC pass took 1,943 s of the 74 minutes; the mapping of ``wk_rob_entries`` alone
+  about 15 minutes. The three synthesis steps took 77 minutes; the whole ``make synth`` run,
+  with the timing step until it was stopped, 91 min 40 s. The SDC's exceptions matched their cells in the hierarchical netlist (the
+  flow's SDC read reports no missing cell; ``wk_cells`` stops on one).
+
+Netlist of edge-application (``wk_sta_units.rpt``): 1,515,865 cells, 108 RAM macros, area
+228,618 square micrometres before placement (Yosys ``stat``), of which 22.9 % in flops.
+
+=================== =========== ====== ========================================================
+unit (first level)  cells       macros notes
+=================== =========== ====== ========================================================
+``isu``             330,982     0      integer register file alone 177,321 (flop array, all
+                                       read ports); FP register file 50,571
+``rob``             321,269     0      ``wk_rob_entries`` alone 303,894
+``dcache``          163,189     16     tag array and its compare 113,377
+``bpu``             159,774     44     L1-BTB 63,808
+``mmu``             91,174      8
+``ifu``             89,585      40
+``lsu``             78,765      0
+``rename``          63,347      0
+``exu``             56,444      0      multiplier 36,334
+``ftq``             49,619      0
+``fpu``             41,354      0      see below: the FPU's own glue counts under wk_core
+``btbpf``           22,553      0      likewise
+``decode``          3,775       0
+wk_core             40,516      0      logic of the units that synthesis flattened into
+                                       ``wk_core`` (below)
+``axi_cdc``         2,904       0      flops only (likewise)
+``biu``             589         0      flops only (likewise)
+``pmu``             19          0      flops only (likewise)
+=================== =========== ====== ========================================================
+
+The units whose top module was estimated below 10,000 NAND2 equivalents (``wk_biu``,
+``wk_axi_cdc``, ``wk_pmu``, ``wk_dispatch``, the glue of ``wk_fpu``, ``wk_btbpf`` and
+``wk_rob``, the reset synchronizers) were flattened into ``wk_core``: their flops keep their
+hierarchical names, but ABC names the gates it maps there without hierarchy, so those gates
+count under ``wk_core`` (40,516) and not under their unit. Listing these modules in the
+flow's ``SYNTH_KEEP_MODULES`` would keep them apart; that was not run.
+
+Timing (``syn/wk_sta.tcl``) of this netlist has not completed. The first run, inside
+``make synth`` after the synthesis steps above, was stopped by the out-of-memory killer at
+4.7 GB during the pre-placement buffering (``repair_design``) while other builds held the
+rest of the machine; the cell counts above are its reports, written before that point. A
+second run of the step alone (the flow's ``run`` target on the same netlist) was still in
+``repair_design`` after 21 minutes at 7.2 GB when this was written. So there is still no
+worst or total negative slack per clock, no list of failing paths and no check of the
+crossings on the core; the crossing exceptions were last timed on ``wk_axi_cdc`` synthesized
+alone (area script, 1 ns port budgets on the core side, 2 ns on the AXI side): 16,123 cells,
+no failing endpoint in either clock or in the crossings (worst crossing slack +1,269 ps), all
+490 paths between the clocks under an exception. No RTL was changed for timing.
+
+A timing run of the core needs more than 7.2 GB for OpenROAD alone and, at 1.5 million
+cells, more than 21 minutes of ``repair_design``. The netlist's size is itself a finding: the integer register file (177,321 cells) and the ROB entries (303,894 cells) are
+flop arrays with many ports, and together are 31 % of the core.
