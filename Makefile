@@ -5,6 +5,7 @@
 #   make summary           every check's result, last line "N passed, N failed"
 #   make synth             synthesis and pre-placement timing of edge-application (outside CI;
 #                          needs FLOW_HOME, the OpenROAD flow's folder)
+#   make synth-unit UNIT=m the same for one unit as its own top (doc/synthesis.rst)
 #
 #   BUILD_DIR=<dir>        build products (default build)
 #   CFG=edge|sensor        configuration of the tests that need one (default edge); lint and
@@ -120,6 +121,27 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/wk_sta.tcl) RUN_LOG_NAME_STEM=wk_sta
 	python3 syn/wk_synth_report.py $(SYNTH_REPORTS)
+
+# One unit synthesized as its own top with the same flow settings (syn/wk_unit.mk) and timed at
+# the slow corner with the unit SDC (syn/wk_unit.sdc, port budgets in syn/wk_unit_budget.tcl),
+# for a unit's own paths while the whole core is not timed: make synth-unit UNIT=wk_ftq.
+# UNIT_IO_PS sets the default port delay (1000), UNIT_UNIFORM=1 drops the unit's own budgets,
+# UNIT_PORTS=1 adds the per-port slack table (slow on large units).
+UNIT ?= wk_ftq
+UNIT_IO_PS ?= 1000
+UNIT_UNIFORM ?= 0
+UNIT_PORTS ?= 0
+UNIT_WORK = $(abspath $(BUILD_DIR))/synth_unit/$(UNIT)
+UNIT_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/wk_unit.mk) \
+            WK_CFG=$(SYNTH_CFG) WK_UNIT=$(UNIT) WORK_HOME=$(UNIT_WORK) NUM_CORES=$(SYNTH_CORES) \
+            WK_UNIT_IO_PS=$(UNIT_IO_PS) WK_UNIT_UNIFORM=$(UNIT_UNIFORM) WK_UNIT_PORTS=$(UNIT_PORTS)
+
+.PHONY: synth-unit
+synth-unit:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth-unit: FLOW_HOME is not the OpenROAD flow"; exit 1; }
+	rm -rf $(UNIT_WORK)
+	$(UNIT_FLOW) synth
+	$(UNIT_FLOW) run RUN_SCRIPT=$(abspath syn/wk_unit_sta.tcl) RUN_LOG_NAME_STEM=wk_unit_sta
 
 clean:
 	rm -rf $(BUILD_DIR)

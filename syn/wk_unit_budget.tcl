@@ -1,0 +1,106 @@
+# Port budgets of the units timed as their own tops (syn/wk_unit.sdc), in picoseconds, for
+# edge-application. Each is the delay outside the unit on a port whose neighbour in wk_core was
+# itself timed alone (make synth-unit, uniform 1,000 ps ports, slow corner): an input gets the
+# neighbour's clock-to-port arrival, an output the neighbour's port-to-register need (or, for a
+# port that passes on combinationally, that plus the next port's budget), each plus 150 ps for
+# the wire between the units and rounded up to 50 ps. A port driven by a register of the
+# neighbour with no gate after it gets 250 ps, one that enters a register of the neighbour
+# (at most a 2:1 mux in front) 200 ps. Every other port keeps the 1,000 ps default.
+# doc/synthesis.rst lists the figures these come from.
+# wk_budget <in|out> <delay> <port patterns>
+proc wk_budget {dir delay patterns} {
+  set ports [get_ports -quiet $patterns]
+  if {[llength $ports] == 0} {
+    error "wk_unit_budget.tcl: no port matches $patterns"
+  }
+  if {$dir eq "in"} {
+    set_input_delay $delay -clock clk_core $ports
+  } else {
+    set_output_delay $delay -clock clk_core $ports
+  }
+}
+
+# Bits of a bus, for a field of a packed struct: wk_bits name lsb msb.
+proc wk_bits {name lsb msb} {
+  set l {}
+  for {set i $lsb} {$i <= $msb} {incr i} {
+    lappend l "${name}\[$i\]"
+  }
+  return $l
+}
+
+switch -- $::env(WK_UNIT) {
+  wk_ftq {
+    # Registers of their units: the branch resolution (wk_exu), flush and commit (wk_rob), the
+    # branch unit's RR index (wk_isu), the resteer (wk_ifu, 157 ps and 99 ps measured).
+    wk_budget in 250 {exu_br_update_i* rob_flush_i* rob_ftq_commit_i* exu_ftq_rd_idx_i*}
+    wk_budget in 350 {ifu_ftq_resteer_i*}
+    wk_budget in 250 {ifu_ftq_resteer_rvc_i}
+    # Fetch unit: the request ready (476 ps, from its registers and the redirects), probe
+    # ready (245 ps).
+    wk_budget in 650 {ifu_ftq_fetch_ready_i}
+    wk_budget in 400 {ifu_ftq_pf_ready_i}
+    # Prediction unit: the P1 enqueue (1,237 ps, the P1 path), and the fields of the P4
+    # correction and P3 write (wk_bpu_ovr_t): valid 764, squash 1,103, index 765, branch
+    # 1,071, P3 valid 1,115, P3 override 919, P3 index 126, P3 branch 705, metadata 589 ps.
+    wk_budget in 950 {bpu_ftq_enq_valid_i}
+    wk_budget in 1400 {bpu_ftq_enq_i*}
+    wk_budget in 950 [wk_bits bpu_ftq_ovr_i 186 186]
+    wk_budget in 1300 [wk_bits bpu_ftq_ovr_i 185 185]
+    wk_budget in 950 [wk_bits bpu_ftq_ovr_i 181 184]
+    wk_budget in 1250 [wk_bits bpu_ftq_ovr_i 106 180]
+    wk_budget in 1300 [wk_bits bpu_ftq_ovr_i 105 105]
+    wk_budget in 1100 [wk_bits bpu_ftq_ovr_i 104 104]
+    wk_budget in 300 [wk_bits bpu_ftq_ovr_i 100 103]
+    wk_budget in 900 [wk_bits bpu_ftq_ovr_i 0 99]
+    # Into the prediction unit: the redirect (1,013 ps to the return stack), the resteer's
+    # BTB correction (413 ps), ready and index (483 ps, 57 ps), training (at most 400 ps).
+    wk_budget out 1200 {ftq_bpu_redirect_o*}
+    wk_budget out 600 {ftq_bpu_fix_o*}
+    wk_budget out 650 {ftq_bpu_enq_ready_o}
+    wk_budget out 250 {ftq_bpu_enq_idx_o*}
+    wk_budget out 550 {ftq_bpu_train_valid_o ftq_bpu_train_o*}
+    # Into the fetch unit: request valid (396 ps) and payload (1,527 ps: the line-end
+    # increment), probe valid (248 ps) and PC (580 ps), squash (879 ps to its registers) and
+    # squash index (1,230 ps).
+    wk_budget out 550 {ftq_ifu_fetch_valid_o}
+    wk_budget out 1700 {ftq_ifu_fetch_o*}
+    wk_budget out 400 {ftq_ifu_pf_valid_o}
+    wk_budget out 750 {ftq_ifu_pf_o*}
+    wk_budget out 1050 {ftq_ifu_squash_o}
+    wk_budget out 1400 {ftq_ifu_squash_idx_o*}
+    # The branch unit registers the RR read.
+    wk_budget out 200 {ftq_exu_rd_start_pc_o* ftq_exu_rd_pred_target_o* ftq_exu_rd_pred_taken_o}
+    wk_budget out 200 {ftq_exu_rd_br_off_o*}
+  }
+  wk_ifu {
+    # FTQ: request valid (282 ps) and payload (591 ps, the 16:1 entry mux), squash (133 ps
+    # from its register, or 48 ps after the resteer it passes on), squash index (99 ps), probe
+    # valid and PC (655 ps, 675 ps); resolution and flush registers.
+    wk_budget in 450 {ftq_ifu_req_valid_i}
+    wk_budget in 750 {ftq_ifu_req_i*}
+    wk_budget in 550 {ftq_ifu_squash_valid_i}
+    wk_budget in 250 {ftq_ifu_squash_idx_i*}
+    wk_budget in 850 {ftq_ifu_pf_valid_i ftq_ifu_pf_i*}
+    wk_budget in 250 {exu_br_update_i* rob_flush_i*}
+    # Into the FTQ: request ready (1,375 ps to its pointers), probe ready (872 ps), resteer
+    # (1,399 ps to its registers, 602 ps to its redirect output, whose budget is 1,200 ps).
+    wk_budget out 1550 {ifu_ftq_req_ready_o}
+    wk_budget out 1050 {ifu_ftq_pf_ready_o}
+    wk_budget out 2000 {ifu_ftq_resteer_o*}
+    # Into decode: the group valid bits reach the D1 load enable and valid registers (242 ps
+    # in wk_decode alone), the instructions the decoders and the D1 register (616 ps).
+    wk_budget out 450 {ifu_dec_valid_o*}
+    wk_budget out 800 {ifu_dec_insn_o*}
+  }
+  wk_rob {
+    # ALU0's CSR request (wk_csr_req_t): valid, op, address, read and write come from the
+    # issue unit's EX1 register (valid also through the kill check there); the operand comes
+    # after the EX1 bypass and keeps the default. The response enters ALU0's result register
+    # through one 2:1 mux.
+    wk_budget in 500 [wk_bits exu_csr_req_i 85 85]
+    wk_budget in 250 [concat [wk_bits exu_csr_req_i 66 84] [wk_bits exu_csr_req_i 0 1]]
+    wk_budget out 250 {csr_exu_rsp_o*}
+  }
+  default {}
+}

@@ -1,0 +1,68 @@
+# Pre-placement timing of a unit synthesized as its own top (make synth-unit), run through the
+# OpenROAD flow's `run` target: as syn/wk_sta.tcl (slow corner, ideal clocks, no wires, setup
+# on data pins, the flow's pre-placement buffering), for the unit's one clock. Prints the cell
+# count, the worst and total negative slack and the worst paths, one per endpoint, and writes
+# them into wk_unit_sta.rpt in the reports folder; with WK_UNIT_PORTS=1 also the port table
+# wk_unit_ports.rpt.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set corner WC
+set sta_recovery_removal_checks_enabled 0
+set rpt $::env(REPORTS_DIR)/wk_unit_sta.rpt
+
+set block [ord::get_db_block]
+set cells [llength [$block getInsts]]
+repair_design -pre_placement
+
+set n_paths 20
+if {[info exists ::env(WK_UNIT_PATHS)] && $::env(WK_UNIT_PATHS) ne ""} {
+  set n_paths $::env(WK_UNIT_PATHS)
+}
+
+set f [open $rpt w]
+puts $f "unit $::env(DESIGN_NAME) cells $cells cells_buffered [llength [$block getInsts]]"
+close $f
+report_wns >> $rpt
+report_tns >> $rpt
+report_checks -path_delay max -scenes $corner -group_path_count $n_paths -endpoint_path_count 1 \
+  -sort_by_slack -format end >> $rpt
+report_checks -path_delay max -scenes $corner -group_path_count $n_paths -endpoint_path_count 1 \
+  -sort_by_slack -format full -fields {fanout} >> $rpt
+
+puts [exec cat $rpt]
+
+# Port table (for the budgets of the neighbours), with WK_UNIT_PORTS=1: per input bus the worst
+# slack into the unit's registers and into its outputs, per output bus the worst slack from the
+# unit's registers and from its inputs, each with the port delays of the SDC.
+if {!([info exists ::env(WK_UNIT_PORTS)] && $::env(WK_UNIT_PORTS) eq "1")} {
+  exit
+}
+set buses {}
+foreach p [get_ports *] {
+  set name [regsub {(\[[0-9]+\])+$} [get_full_name $p] ""]
+  if {![string match clk*_i $name]} {
+    dict lappend buses $name $p
+  }
+}
+proc wk_slack {args} {
+  set paths [find_timing_paths -path_delay max {*}$args -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return "-"
+  }
+  return [format %.0f [sta::time_sta_ui [[lindex $paths 0] slack]]]
+}
+set f [open $::env(REPORTS_DIR)/wk_unit_ports.rpt w]
+puts $f [format "%-36s %-3s %10s %10s" port dir "to/from reg" "to/from io"]
+set regs_d [all_registers -data_pins]
+set regs_c [all_registers -clock_pins]
+dict for {b ps} $buses {
+  if {[get_property [lindex $ps 0] direction] eq "input"} {
+    puts $f [format "%-36s %-3s %10s %10s" $b in [wk_slack -from $ps -to $regs_d] \
+      [wk_slack -from $ps -to [all_outputs]]]
+  } else {
+    puts $f [format "%-36s %-3s %10s %10s" $b out [wk_slack -from $regs_c -to $ps] \
+      [wk_slack -from [all_inputs -no_clocks] -to $ps]]
+  }
+}
+close $f
