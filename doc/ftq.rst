@@ -200,14 +200,44 @@ Timing
 ------
 
 All outputs except the redirect, the fix and the read-port data come from registers or from
-16:1 muxes on registered pointers. Estimated paths at the slow corner:
+16:1 muxes on registered pointers. Paths at the slow corner:
 
-* Redirect (about 0.9 ns of the 1.6 ns external-redirect path of the prediction unit): input
-  valid bits to the 3-way priority, ``ftq_idx`` to the 16:1 mux of checkpoint and start PC.
-* Pointers (about 1.0 ns): commit index minus ``head`` (4-bit subtract), plus ``block_end``,
-  the priority mux of ``tail`` and ``fch`` with their distance compares, registers.
+* Redirect: input valid bits to the 3-way priority, ``ftq_idx`` to the 16:1 mux of checkpoint
+  and start PC. Measured (``make synth-unit UNIT=wk_ftq``, ``synthesis.rst``): 740 ps from
+  ``exu_br_update_i.ftq_idx`` to ``ftq_bpu_redirect_o``, most of it the fan-out buffering of
+  the index over the 16:1 mux of about 230 bits. The prediction unit needs 1,013 ps from the
+  port to its return stack (the return-address increment), so from the branch unit's
+  resolution register the path is about 1.9 ns with 150 ps of wire.
+* Pointers: commit index minus ``head`` (4-bit subtract), plus ``block_end``, the priority mux
+  of ``tail``, ``fch`` and ``pf`` with their distance compares, registers. The squash
+  decisions of the prediction unit (``bpu_ftq_ovr_i.squash`` at about 1.1 ns, after its P4
+  compare; ``p3.ovr`` at about 0.9 ns) only select: the pointers a squash gives (its entry's
+  position from the registered index, whether it was sent, for a fetch transfer and without
+  one, the fetch pointer and the probe pointer limited to the new tail) are computed for
+  both sources beside the other cases, and the probe pointer is clamped per case rather than
+  after the selection. The fetch unit's ready (about 0.5 ns) selects between the two
+  ``sent`` compares.
 * Entry write: enqueue data from the prediction unit's P1 (the P1 path) and the correction data
   of the winning redirect or override, per-entry write select, flops.
+
+Measured at the slow corner, each unit alone (``synthesis.rst``), before and after the pointer
+restructuring (slack with the uniform 1,000 ps port budget; sum = the prediction unit's
+arrival of the bit plus the queue's need from its port, without wire; no buffering by
+``repair_design`` in these two columns):
+
+================================ ============ ============ ===================================
+path                             before       after        note
+================================ ============ ============ ===================================
+P4 ``squash`` to the pointers    need 1,254   need 552 ps  arrival 1,103 ps: sum 2,357 ps
+                                 ps                        (-7 ps with 150 ps of wire), now
+                                                           1,655 ps (+695 ps)
+P3 ``valid`` to the pointers     need 1,039   need 493 ps  arrival 1,115 ps: sum 2,154 ps,
+                                 ps                        now 1,608 ps
+redirect, ``exu_br_update_i`` to -240 ps      -207 ps      uniform budget: 1,000 ps on both
+``ftq_bpu_redirect_o``                                     ends of a combinational path;
+                                                           with the neighbours' budgets
+                                                           +434 ps (no ``repair_design``)
+================================ ============ ============ ===================================
 
 Combinational paths from inputs to outputs: ``rob_flush_i``, ``exu_br_update_i``,
 ``ifu_ftq_resteer_i`` and ``rob_ftq_commit_i`` to ``ftq_bpu_redirect_o`` and ``ftq_bpu_fix_o``;

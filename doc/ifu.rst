@@ -146,6 +146,28 @@ Estimated paths at the slow corner (about 1.1 ns for a 32-bit add):
 * Stall path: ``ibuf_free`` (register) against the F3 bound (register) gives the F3, F2 and F1
   advance enables; the F1 read does not depend on the F2 hit.
 
+Measured (``make synth-unit UNIT=wk_ifu``, edge-application, slow corner, before placement;
+``synthesis.rst``): 73,386 cells; no path fails with the port budgets of the neighbours. With
+a uniform 1,000 ps on every port the worst are two paths that start at the FTQ's registers:
+
+=============================== ============ ========== ============================================
+path                            in the unit  uniform    with the neighbours' budgets
+=============================== ============ ========== ============================================
+squash index to the decode      534 ps       -34 ps     +1,252 ps (index 99 ps after the FTQ's register,
+group valid bits (age compare                           decode needs 242 ps)
+per buffer position, kept
+count, ``ifu_dec_valid_o``)
+squash to the instruction       1,230 ps     +270 ps    +1,142 ps
+buffer and F1 to F3 registers
+request to the line-end         1,527 ps     -28 ps     +355 ps (payload 591 ps after the FTQ's
+address (58-bit increment                               register)
+into the F1 register)
+=============================== ============ ========== ============================================
+
+The budget column is without ``repair_design``. The squash path of the earlier exploratory
+run (-220 ps, squash into the instruction buffer) is the first row under those uniform
+budgets; no RTL change was needed for it.
+
 Ports of wk_ifu
 ---------------
 

@@ -396,7 +396,14 @@ Estimated paths at the slow corner (a 32-bit add is about 1.1 ns):
 * Trap vector (``TRAP`` state, all inputs registered): delegation bit select, ``xtvec``
   select, 64-bit add of four times the code, flush-PC mux into a register: about 1.6 ns.
 * CSR read for ALU0: address decode and an AND-OR mux of about 130 sources: about 0.8 ns of the
-  EX1 cycle.
+  EX1 cycle. Measured (``make synth-unit UNIT=wk_rob``, ``synthesis.rst``): 693 ps from
+  ``exu_csr_req_i.addr`` to ``csr_exu_rsp_o``. With 1,000 ps on both ports the path fails by
+  193 ps (the -133 ps of the earlier exploratory run); with the budgets of its neighbours (the
+  address from the issue unit's EX1 register, the response into ALU0's result register
+  through one mux, 250 ps each with the wire) the response has +1,019 ps (no
+  ``repair_design``; the worst is ``time_i`` at its default budget), and the whole path from the
+  EX1 register to the result register is about 1.2 ns. The CSR read is therefore kept in EX1,
+  answered in the same cycle; no stage was added.
 * Counters: 64-bit increment from registers: about 1.3 ns.
 * Allocation: per-entry write enable from the registered ``tail + k`` compare: about 0.4 ns.
 
@@ -609,5 +616,6 @@ TVM, SUM and MXR read-only and ``sfence.vma`` illegal, and has no page-fault bit
 program passes through the reference core and on both configurations. Five faults planted by
 hand in scratch copies of the RTL (interrupt priority MSI below MTI, ``wfi`` legal in S with TW,
 MPRV cleared by every ``mret``, the vectored offset halved, delegation also from M) were each
-caught by at least one of these programs on the sensor-gateway configuration. Not run: synthesis
-and timing; the path estimates above are not measured.
+caught by at least one of these programs on the sensor-gateway configuration. Synthesis and
+timing of ``wk_rob`` alone were run (the CSR read above; 55,656 cells); the other path estimates
+above are not measured.

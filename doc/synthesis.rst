@@ -101,3 +101,77 @@ timed on them. A run needs a machine with well over 8 GB free for ABC. No RTL ch
 made: without a timed netlist of the whole core none of the four unit-boundary paths known to
 fail when their units are timed as their own tops (with 1 ns port budgets) was shown to fail
 in the core.
+
+Timing measured per unit
+------------------------
+
+While the whole core has no timed netlist, units are synthesized and timed as their own tops:
+``make synth-unit UNIT=<module>`` (``FLOW_HOME`` set; ``SYNTH_CFG``, default ``edge``). It runs
+the same flow settings as ``make synth`` (``syn/wk_unit.mk`` includes ``syn/config.mk`` and
+only replaces the top and the SDC: the slang front end, ``-noabc``, then the flow's ABC
+mapping) and ``syn/wk_unit_sta.tcl``: OpenSTA at the slow corner after the flow's
+pre-placement buffering, ideal clock, no wires, setup on data pins only. Its report
+(``wk_unit_sta.rpt`` under ``$(BUILD_DIR)/synth_unit/<module>``) gives the cell count, the
+worst and total negative slack and the 20 worst endpoints; ``UNIT_PORTS=1`` adds a table of the
+worst slack per port into and out of the unit's registers, from which the neighbours' budgets
+below were taken.
+
+Constraints (``syn/wk_unit.sdc``): the unit's ``clk*_i`` ports at 2.5 ns; every other port a
+delay of 1,000 ps outside the unit (40 % of the period, as ``syn/wk_core.sdc`` gives the core's
+ports), then, unless ``UNIT_UNIFORM=1``, the port budgets of ``syn/wk_unit_budget.tcl``. A
+budget is what the neighbour uses, measured by timing the neighbour alone with the uniform
+delays: an input gets the neighbour's clock-to-port arrival, an output the neighbour's
+port-to-register need (for a port that the neighbour passes on combinationally, that plus the
+next port's budget), each plus 150 ps for the wire between the units, rounded up to 50 ps. A
+port driven by a register with no gate after it gets 250 ps, one that enters a register
+through at most a 2:1 mux 200 ps. Ports without a measured neighbour keep the 1,000 ps default.
+
+The uniform 1,000 ps on both ends of a path that crosses a unit combinationally leaves that
+unit 0.5 ns; the paths known from an earlier exploratory run were all of that kind. Figures
+measured on edge-application (``make synth-unit``; slack in ps; "uniform" with
+``UNIT_UNIFORM=1``):
+
+============== ========= ====================================================== ======= =======
+unit           cells     worst path                                             uniform budgets
+============== ========= ====================================================== ======= =======
+``wk_ifu``     73,386    ``ftq_ifu_squash_idx_i`` to ``ifu_dec_valid_o``        -34     +355
+                         (squash age compare per buffer position, 534 ps in
+                         the unit); ``ftq_ifu_req_i`` to the line-end address
+                         (58-bit increment, 1,527 ps in the unit): -28; with
+                         budgets the worst is the latter (no ``repair_design``)
+``wk_ftq``     52,210    ``exu_br_update_i.ftq_idx`` to ``ftq_bpu_redirect_o``  -207    +131
+                         (16:1 checkpoint and start-PC mux with its index
+                         fan-out, about 700 ps in the unit; -240 before the
+                         pointer change below, 52,289 cells); with budgets
+                         the worst is ``ftq_rob_rd_pc_o`` at the default
+``wk_rob``     55,656    ``exu_csr_req_i.addr`` to ``csr_exu_rsp_o`` (address   -193    +315
+                         decode and read mux of the CSR file, 693 ps); with
+                         budgets the worst is a 64-bit counter increment
+``wk_bpu``     154,436   P1 to ``bpu_ftq_enq_o`` (1,489 ps from ``pc_p1``)      +11     --
+``wk_decode``  3,385     ``ifu_dec_insn_i`` into D1 (616 ps), ``ifu_dec_valid_i`` 0       --
+                         to the D1 load enable (242 ps)
+============== ========= ====================================================== ======= =======
+
+With the budgets of their neighbours none of the three paths fails: the squash comes from the
+FTQ's register (99 ps), the redirect's inputs from the registers of the branch unit, the ROB and
+the fetch unit, and the CSR request's address from the issue unit's EX1 register, whose result
+register takes the response through one mux. Across the two units the paths are: squash index to
+decode's D1 registers about 1.2 ns, branch resolution through the FTQ to the prediction unit's
+return stack about 1.9 ns, CSR address to ALU0's result register about 1.2 ns (with 150 ps of
+wire on each crossing).
+
+The per-unit timing found one path that does fail between two units: the prediction unit's P4
+squash decision (``bpu_ftq_ovr_o.squash``, 1,103 ps in ``wk_bpu``) into the FTQ's pointers
+(1,254 ps in ``wk_ftq``): 2,357 ps before wire, -7 ps with 150 ps of it (figures without
+``repair_design``). The FTQ now computes the pointers of both squash sources beside its other
+cases and lets the late decisions only select (``ftq.rst``, Timing): the FTQ's need fell to
+552 ps, the path to 1,655 ps (+695 ps with the wire). The P3 override (``p3.valid`` at
+1,115 ps) went from 2,154 ps to 1,608 ps.
+
+In ``wk_bpu`` no internal path is among the 20 worst endpoints (all are outputs at the
+uniform budget); without ``repair_design`` its worst register-to-register path is the L2-BTB
+RAM address (+602 ps), so the P1 loop (L1-BTB compare and way select beside the
+prefetch-buffer probe, estimated 1.95 ns) and the TAGE P3 compare and select each have at least
++602 ps. Not measured per unit: the issue unit (``wk_isu``: its synthesis did not finish within
+the session, so the wakeup and select loop has no figure), the execution units and the memory
+side; wire delays before placement (the 150 ps per crossing is an allowance, not a figure).

@@ -7,6 +7,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# The flow writes the SDC out after synthesis with the port delays of that run; the unit's budgets
+# are applied again here, so that they take effect without a new synthesis.
+if {!([info exists ::env(WK_UNIT_UNIFORM)] && $::env(WK_UNIT_UNIFORM) eq "1")} {
+  set core_period 2500
+  source $::env(WK_UNIT_BUDGET)
+}
+
 set corner WC
 set sta_recovery_removal_checks_enabled 0
 set rpt $::env(REPORTS_DIR)/wk_unit_sta.rpt

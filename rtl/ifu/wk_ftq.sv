@@ -149,6 +149,8 @@ module wk_ftq
   assign enq_ready = ring_dist(tail_q, head_q) != ptr_t'(FTQ_ENTRIES);
   // The entry at tail is free, so it is written even when a redirect drops the block.
   assign enq_we    = bpu_ftq_enq_valid_i && enq_ready;
+  // The block is taken: tail advances past it. The pointer update below uses enq_we in the
+  // case without a redirect or squash, where the two are equal.
   assign enq_fire  = enq_we && !red_v && !sq_v;
 
   assign ftq_bpu_enq_ready_o = enq_ready;
@@ -168,40 +170,80 @@ module wk_ftq
   // ==========================================================================================
   // Next pointers
   // ==========================================================================================
+  // The squash decisions of the prediction unit (bpu_ftq_ovr_i.squash after the P4 compare,
+  // p3.ovr after the TAGE and indirect compares) arrive late in the cycle, after most of its
+  // P3 and P4 work. So the pointers that a squash would give are computed for both sources
+  // from their registered indices beside the other cases, and those decisions only select
+  // among them at the end; the probe pointer is clamped per case, not after the selection.
   ptr_t fch_1;  // after the fetch transfer
   ptr_t pf_1;  // after the probe transfer
+  ptr_t pf_m;  // the later of pf_1 and fch_1
   ptr_t red_tail;  // tail after a mispredict or resteer
-  ptr_t ovr_pos;  // position of the overridden entry (squash source)
   logic ovr_sent;  // it has been sent to the fetch unit (this cycle included)
+  ptr_t d_fch;  // distance of fch_q from head
+  ptr_t sq_pos[2];  // per squash source (0: P4, 1: P3): position of its entry,
+  logic sq_sent[2];  // ... the entry has been sent (this cycle included),
+  ptr_t sq_fch[2];  // ... and the fetch and probe pointers after its squash
+  ptr_t sq_pf[2];
 
-  assign fch_1    = fch_q + ptr_t'(fetch_xfer);
-  assign pf_1     = pf_xfer ? pf_idx + ptr_t'(1) : pf_q;
-  assign red_tail = pos(red_idx, head_q) + ptr_t'(1);
-  assign ovr_pos  = pos(sq_idx, head_q);
-  assign ovr_sent = ring_dist(fch_1, head_q) > ring_dist(ovr_pos, head_q);
+  // Of two positions in the ring, the one nearer to or farther from head.
+  function automatic ptr_t ptr_min(ptr_t a, ptr_t b, ptr_t head);
+    return (ring_dist(a, head) > ring_dist(b, head)) ? b : a;
+  endfunction
 
+  function automatic ptr_t ptr_max(ptr_t a, ptr_t b, ptr_t head);
+    return (ring_dist(a, head) < ring_dist(b, head)) ? b : a;
+  endfunction
+
+  assign fch_1     = fch_q + ptr_t'(fetch_xfer);
+  assign pf_1      = pf_xfer ? pf_idx + ptr_t'(1) : pf_q;
+  assign pf_m      = ptr_max(pf_1, fch_1, head_q);
+  assign red_tail  = pos(red_idx, head_q) + ptr_t'(1);
+
+  assign d_fch     = ring_dist(fch_q, head_q);
+  assign sq_pos[0] = pos(bpu_ftq_ovr_i.ftq_idx, head_q);
+  assign sq_pos[1] = pos(bpu_ftq_ovr_i.p3.ftq_idx, head_q);
+
+  // d(fch_1) > d(pos): with a fetch transfer, d(fch_q) >= d(pos), so the transfer (a ready
+  // input) selects between two compares of registered pointers. The tail after the squash is
+  // pos + 1; the probe pointer is pf_1 limited to it when the entry was sent (pf_1 is then
+  // at least pos), else the later of pf_1 and fch_1 limited to it.
+  for (genvar k = 0; k < 2; k++) begin : g_sq
+    ptr_t d_pos;  // distance of the entry from head
+    assign d_pos = ring_dist(sq_pos[k], head_q);
+    assign sq_sent[k] = fetch_xfer ? (d_fch >= d_pos) : (d_fch > d_pos);
+    assign sq_fch[k] = sq_sent[k] ? sq_pos[k] : fch_1;
+    assign sq_pf[k] = ptr_min(sq_sent[k] ? pf_1 : pf_m, sq_pos[k] + ptr_t'(1), head_q);
+  end
+
+  assign ovr_sent = ovr_sq ? sq_sent[0] : sq_sent[1];
+
+  // Probe pointer: at least the fetch pointer, at most the tail, per case. Without a redirect
+  // or squash, pf_1 and fch_1 are within tail_q; a mispredict or resteer limits the later of
+  // them to the new tail; a flush leaves every pointer at cmt_c.
   always_comb begin
     head_d = head_q + ptr_t'(train_xfer);
     cmt_d  = cmt_c;
-    tail_d = tail_q + ptr_t'(enq_fire);
+    tail_d = tail_q + ptr_t'(enq_we);
     fch_d  = fch_1;
+    pf_d   = pf_m;
     if (flush_v) begin
       tail_d = cmt_c;
       fch_d  = cmt_c;
+      pf_d   = cmt_c;
     end else if (misp_v || rst_v) begin
       tail_d = red_tail;
       if (ring_dist(fch_1, head_q) > ring_dist(red_tail, head_q)) fch_d = red_tail;
-    end else if (sq_v) begin
-      tail_d = ovr_pos + ptr_t'(1);
-      if (ovr_sent) fch_d = ovr_pos;
+      pf_d = ptr_min(pf_m, red_tail, head_q);
+    end else if (ovr_sq) begin
+      tail_d = sq_pos[0] + ptr_t'(1);
+      fch_d  = sq_fch[0];
+      pf_d   = sq_pf[0];
+    end else if (p3_sq) begin
+      tail_d = sq_pos[1] + ptr_t'(1);
+      fch_d  = sq_fch[1];
+      pf_d   = sq_pf[1];
     end
-  end
-
-  // Probe pointer: at least the fetch pointer, at most the tail.
-  always_comb begin
-    pf_d = pf_1;
-    if (ring_dist(pf_d, head_q) < ring_dist(fch_d, head_q)) pf_d = fch_d;
-    if (ring_dist(pf_d, head_q) > ring_dist(tail_d, head_q)) pf_d = tail_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,9 +466,10 @@ module wk_ftq
     assign ftq_rob_rd_pc_o[k] = start_pc_q[rob_ftq_rd_idx_i[k]];
   end
 
-  // Fields of the inputs that the queue does not use.
+  // Fields of the inputs that the queue does not use; enq_fire is kept for observation.
   logic unused_inputs;
   assign unused_inputs = ^{
+      enq_fire,
       exu_br_update_i.br_tag,
       exu_br_update_i.rob_ptr,
       exu_br_update_i.lq_ptr,
