@@ -148,8 +148,8 @@ unit           cells     worst path                                             
                          decode and read mux of the CSR file, 693 ps); with
                          budgets the worst is a 64-bit counter increment
 ``wk_bpu``     154,436   P1 to ``bpu_ftq_enq_o`` (1,489 ps from ``pc_p1``)      +11     --
-``wk_decode``  3,385     ``ifu_dec_insn_i`` into D1 (616 ps), ``ifu_dec_valid_i`` 0       --
-                         to the D1 load enable (242 ps)
+``wk_decode``  3,385     ``ifu_dec_insn_i`` into D1 (616 ps),                   0       --
+                         ``ifu_dec_valid_i`` to the D1 load enable (242 ps)
 ============== ========= ====================================================== ======= =======
 
 With the budgets of their neighbours none of the three paths fails: the squash comes from the
