@@ -138,7 +138,8 @@ What was run on edge-application, and what was not:
   Yosys's ABC pass took 1,943 s of the 74 minutes; the mapping of ``wk_rob_entries`` alone
   about 15 minutes. The three synthesis steps took 77 minutes; the whole ``make synth`` run,
   with the timing step until it was stopped, 91 min 40 s. The SDC's exceptions matched their
-  cells in the hierarchical netlist (the flow's SDC read reports no missing cell; ``wk_cells`` stops on one).
+  cells in the hierarchical netlist (the flow's SDC read reports no missing cell;
+  ``wk_cells`` stops on one).
 
 Netlist of edge-application (``wk_sta_units.rpt``): 1,515,865 cells, 108 RAM macros, area
 228,618 square micrometres before placement (Yosys ``stat``), of which 22.9 % in flops.
