@@ -92,7 +92,8 @@ write buffer one entry (set, way, word, 64-bit word): written into its bank in t
              cycle its bank is free of the M2 read, or when it waited a cycle (then it wins)
 ============ ==============================================================================
 
-Slot arbitration (M1, fixed priority): install, eviction, clean read, prefetch, LSU. The
+Slot arbitration (M1, fixed priority): install, eviction, clean read, walker op, prefetch,
+LSU (see `Walker port`_). The
 grant to the LSU, ``lsu_dc_req_gnt_o``, depends only on the cache's registered state, not on
 the request (the prefetcher's request is registered state too). A prefetch takes a slot only
 when it can take an MSHR, at most one every three cycles, about one per line of a stream. Eviction and clean reads are granted only when no store write or AMO is in M2,
@@ -196,6 +197,69 @@ holds the same word, so writes to one word apply in acceptance order.
 Store-write completion: ``dc_lsu_done_o`` (``wk_dc_done_t``: ``valid``, ``atomic``, ``sq_idx``,
 ``wdata``) pulses in the cycle the write buffer writes its bank, in acceptance order; ``wdata``
 is the whole new 64-bit word.
+
+Walker port
+~~~~~~~~~~~
+
+The page-table walkers of the MMU read PTEs and make their A/D updates through the cache
+(doc/mmu.rst, Walker memory path, A and D bits). Ports: ``mmu_dc_walk_valid_i`` with
+``mmu_dc_walk_req_i`` (``wk_dcw_req_t``: ``kind``, walker ``id``, PTE ``paddr``, synonym
+bit ``syn`` of the set to probe, and for an update the PTE value ``pte`` the walk read and
+``set_d``), ``dc_mmu_walk_ready_o`` (valid/ready: the op enters M2 at the edge where both are
+high; ready depends only on registered state), ``dc_mmu_walk_rsp_o[id]`` (``wk_dcw_rsp_t``:
+``valid``, ``outcome``, ``data``, one result per op, on the walker's own index) and
+``dc_mmu_walk_wake_o`` (an MSHR was freed or a write-back was answered this cycle). The walker
+ops use the M2 slot, the tag compare of both synonym sets and the data banks like an LSU access;
+their set index is the physical index with ``syn`` as the synonym bit, their tag and offset
+come from ``paddr`` (an op of a walker is physically addressed: it has no M2 address from the
+LSU and is never killed).
+
+Priority and starvation. A walker op comes after the install, eviction and clean-read ops, and
+before a prefetch and the LSU. The walkers hold their offer until taken and have one op in
+flight each, so they take at most two slots in three (two walkers, a result two cycles after
+the grant), and the LSU is never locked out. A walker offer waits only for install ops (one per
+filled MSHR) and for eviction and clean reads, which are granted at most once every three cycles
+(one in M2 or M3 at a time); the bound checker ``wk_dc_walk_sva`` asserts that an offer is taken
+within ``MSHRS + 4`` cycles, that the prefetcher and the LSU are not granted while a walker
+offers, one op per walker in flight and a result only for it, and that a walker's write never
+pulses ``dc_lsu_done_o``.
+
+``DCW_RD`` (read of the 8-byte PTE, no allocation), outcome at M3:
+
+============ ================================================================================
+outcome      when
+============ ================================================================================
+DCW_RETRY    the M2 bank read was preempted, or an AMO is in M4 (its word is not in the write
+             buffer yet): offer again
+DCW_DATA     hit: the word of the hit way, with the write buffer's word merged when it holds
+             the same word (every accepted store and AMO is seen); or an MSHR holds the line
+             and the beat with the word arrived without error: the line-buffer word (stores to
+             the line wait for its install, so the buffer is current)
+DCW_WAIT     an MSHR holds the line and the beat has not arrived, or the write-back buffer
+             holds the line (memory is stale until its write response): offer again after
+             ``dc_mmu_walk_wake_o``. Waiting, not serving from the write-back buffer, keeps
+             its data read port to the MSHR copy (step 3 of an MSHR)
+DCW_FAULT    an MSHR holds the line and the beat arrived with a bus error
+DCW_ALIAS    the line is in the other synonym set: offer again with ``syn`` toggled
+DCW_MEM      in none of these: the walker reads memory over AXI (its own bus-interface port
+             and ID); nothing is allocated
+============ ================================================================================
+
+``DCW_AD`` (A/D update) is an AMO to the PTE's word without an LSU: it hits and is accepted
+under the AMO rule (write buffer empty or written this cycle, no AMO in M4; else
+``DCW_RETRY``), or misses: an MSHR holds the line (``DCW_WAIT``), a free MSHR is allocated (as
+for any miss, with the alias eviction and write-back-buffer copy: ``DCW_WAIT``), or none is free
+(``DCW_WAIT``; it counts as a waiting demand miss for the prefetcher's last-MSHR rule). An
+accepted update sets the line's dirty bit at M3 like any accepted write, registers the old word,
+and at M4 compares it with ``pte``: equal, the word with A (bit 6) and, with ``set_d``, D (bit 7)
+set goes to the write buffer, and ``DCW_DONE`` with the new word comes in the cycle the write
+buffer writes its bank (no ``dc_lsu_done_o`` pulse); different, nothing is written and
+``DCW_CHANGED`` with the word comes at M4. The compare is a 64-bit equality on M4 registers,
+next to the AMO ALU, which is longer.
+
+The wake-up is every MSHR free and every write-back response: an op told to wait offers again
+after the next one (a wake-up in the cycle of the outcome counts), so it never waits for an
+event that has passed.
 
 Fill events and MSHR status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,6 +474,10 @@ port                            dir   meaning
 ``dc_lsu_rdata_m3_o``           out   hit word (64 bits)
 ``dc_lsu_fbdata_m3_o``          out   fill-buffer word (64 bits)
 ``dc_lsu_done_o``               out   ``wk_dc_done_t``: a store write or AMO reached its bank
+``mmu_dc_walk_valid_i``         in    walker op ``mmu_dc_walk_req_i`` (``wk_dcw_req_t``)
+``dc_mmu_walk_ready_o``         out   the walker op enters M2 at this edge
+``dc_mmu_walk_rsp_o[2]``        out   ``wk_dcw_rsp_t`` per walker ID
+``dc_mmu_walk_wake_o``          out   an MSHR freed or a write-back answered
 ``dc_lsu_fill_o``               out   ``wk_dc_fill_t``: fill beat event
 ``dc_lsu_mshr_free_o[MSHRS]``   out   MSHR freed
 ``dc_lsu_mshr_err_o[MSHRS]``    out   with the free: the fill had an error
@@ -453,6 +521,10 @@ Bound checkers in ``dv/assertions/dcache`` (``wk_dcache_bind.sv``):
   a response only for an entry that was sent.
 * ``wk_dc_pf_sva``: a prefetch grant only for an offer, one op in flight, its M3 result
   exactly two cycles after the grant, no offer while disabled, known control state.
+* ``wk_dc_walk_sva`` (``wk_dc_walk_bind.sv``, bound into ``wk_dc_pipe``): the walker port rules
+  of `Walker port`_ (offer taken within ``MSHRS + 4`` cycles, no prefetch or LSU grant while a
+  walker offers, one op per walker in flight, a result only for it, no store-done pulse from a
+  walker's write).
 * ``wk_dcache_sva``: ``dc_lsu_rsp_m3_o.valid`` exactly two cycles after a grant that was not
   killed in M2; the write buffer and a fill write never write the same bank in a cycle; clean
   done only while requested; control outputs never unknown.
@@ -464,8 +536,10 @@ Known limitations
   translation exists: in Bare mode the virtual index bit equals the physical one, so a line
   never sits in its other synonym set. A test of the cache alone can drive ``vidx`` and the
   physical address independently.
-* The page-table walker's probe port (``mmu_dc_probe_*``) is not built; it would take an M2
-  slot like the prefetch op (below the internal ops) and use the same M3 compare.
+* A walker's A/D update whose line fill fails (a bus error on the PTE's line after the walk
+  read the PTE without error) is offered again after the free pulse and allocates again; with
+  a line whose fills always fail it keeps retrying (the error windows of the testbench fail
+  the walk's own read first).
 * Streaming reads with every double word loaded reach 74 % of the R channel at a first-beat
   latency of 8 AXI cycles in the unit test, not 80 %: each line costs the access pipeline,
   besides its eight loads, an install op, a prefetch op and the loads that fill writes preempt

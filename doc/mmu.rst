@@ -2,8 +2,9 @@ Memory management unit
 ======================
 
 The MMU (``rtl/mmu``) translates Sv39 virtual addresses for fetch and for loads and stores,
-walks page tables, and checks PMP. This section is the specification of what is built, stage by
-stage; `Not built`_ lists the parts of the architecture's MMU that are still missing.
+walks page tables through the D-cache, sets the A and D bits of leaf PTEs in hardware when
+``menvcfg.ADUE`` is set (Svadu), and checks PMP. This section is the specification of what is
+built, stage by stage; `Not built`_ lists what is still missing.
 
 .. contents::
    :local:
@@ -20,11 +21,13 @@ L2 TLB         512 / 64 entries  4-way set-associative, one ``wk_ram_1p`` per wa
                                  16 sets of ``wk_tlb_entry_t``), valid bits in flops,
                                  all three page sizes, round-robin replacement
 walkers        2 / 1             ``N_WALK``; each serves one miss of either TLB at a
-                                 time; a second miss of the same 4 KiB page merges
+                                 time; a second miss of the same 4 KiB page merges; PTE
+                                 reads and A/D updates through one D-cache port
 walk cache     8 / 4 entries     level-1 non-leaf PTEs (pointer to the last-level
                                  table) with their ASID, round-robin replacement
 PMP            8 regions         ``wk_pmp``: TOR, NA4, NAPOT, lock; 4-byte granularity;
-                                 one ``wk_pmp_check`` per TLB lookup port and walker
+                                 one ``wk_pmp_check`` per TLB lookup port and walker,
+                                 four more on the ITLB's demand port (fetch window)
 generation     3-bit counter     advanced by ``sfence.vma`` and ``satp`` writes
 ============== ================= =====================================================
 
@@ -61,15 +64,20 @@ matches (a fill never duplicates an entry: see Misses). The physical address tak
 above the page size and the VA bits below it.
 
 The lookup checks the permissions of the matching entry against the access in the same cycle
-(a page fault of the access's kind on failure):
+(a page fault of the access's kind on failure), in this order (the privileged specification's:
+permissions before A and D):
 
 * fetch: X, and U = 1 exactly when the privilege is U (S never executes U pages);
 * load (and LR): R, or X with ``mstatus.MXR``; U pages need U, or S with ``mstatus.SUM``;
   S pages are not accessible from U;
 * store, SC and AMO: W and the same U rule;
-* A must be set, and D for a store, SC or AMO: the core does not update A and D in hardware
-  (``menvcfg.ADUE`` is read-only zero, Svade behaviour), so a clear bit is a page fault, as the
-  privileged specification requires without Svadu.
+* then A must be set, and D for a store, SC or AMO. With ``menvcfg.ADUE`` = 0 (its reset value)
+  a clear bit is a page fault (Svade). With ``menvcfg.ADUE`` = 1 the access misses instead and
+  its walk sets the bit (see `A and D bits`_); the walk's answer replaces the entry that hit, so
+  a page is never held twice. A store, SC or AMO that needs D starts that walk only when it is
+  the oldest op in the ROB (``lsu_mmu_dtlb_oldest_i``, from the LSU's M2 op and the ROB head):
+  D must not be set for a store that may be squashed. A younger one misses without a walk and
+  is replayed from the ROB head, where it is the oldest.
 
 Each TLB also has a one-entry fault register: the VPN, ASID and kind (page or access fault) of
 the last walk that ended in a fault for it. A lookup of that page reports the fault without a
@@ -78,8 +86,8 @@ the PTE is seen by the retried access) and by a generation advance.
 
 ITLB in the fetch pipeline: ``wk_tlb`` with two lookup ports and registered results. F1: the
 F1 access's PC (a register of the sequencer) is compared with every entry, the permissions and
-the PMP region are checked, and the result is registered; F2: the physical address, fault and
-miss are used by the I-cache tag compare (the I-cache is VIPT with its index inside the page
+the PMP regions of the whole fetch window are checked (see PMP), and the result is registered;
+F2: the physical address, fault and miss are used by the I-cache tag compare (the I-cache is VIPT with its index inside the page
 offset, so the tag and data read of F1 need no translation). A hit adds no cycle, so an L1-BTB
 taken hit keeps its zero-bubble fetch. Port 1 translates the fetch-directed prefetch probes
 (PF1 to PF2); a probe that misses or faults is dropped, and only port 0 starts walks.
@@ -97,7 +105,9 @@ Timing (2.5 ns): the F1 and M2 lookups start from registers. The match is a 27-b
 (five levels), the permission check a few gates on the selected bits in parallel with the
 physical-address select, and the PMP check two 54-bit magnitude compares per region (see PMP)
 and an eight-way priority pick: about 35 gate levels in all, within the cycle at ASAP7 speed.
-Not measured by synthesis.
+The fetch window's four further word checks run in parallel with the first, behind a 4-bit
+increment of the word index (about four more gate levels), and their first-refused pick is a
+four-input priority encoder into the F2 register. Not measured by synthesis.
 
 Misses
 ------
@@ -129,7 +139,10 @@ L0     a round-robin arbiter (``wk_arb_rr``) grants one request, from the ITLB o
        and the generation does not advance; the set VPN[SetW-1:0] of every way is read
        (with the set's valid bits)
 L1     the four ways are compared (VPN by page size, ASID or G): a hit answers the
-       requester with the entry; a miss merges into a walk in flight whose 4 KiB page and
+       requester with the entry, unless ``menvcfg.ADUE`` is set and the entry's A bit is
+       clear, or its D bit for a store walk that may set D (the oldest op): then the lookup
+       is a miss, and the entry is invalidated when its walk starts (the walk's leaf, with
+       the bit set, replaces it); a miss merges into a walk in flight whose 4 KiB page and
        ASID are the same and whose generation is current (the walk answers both TLBs), else
        reads the walk cache and starts the lowest-numbered free walker, else waits in L1 (the
        read data and valid bits stay as read; nothing else reads the arrays meanwhile)
@@ -151,20 +164,39 @@ the answer cycle; a lookup in the next cycle sees them.
 Walks
 -----
 
-``wk_mmu_ptw`` (one per walker) runs one walk at a time:
+``wk_mmu_ptw`` (one per walker, on the gated walker clock) runs one walk at a time. The request
+carries the page (VPN, ASID), the access that missed (kind, privilege, SUM, MXR) and whether
+the walk may set D (a store, SC or AMO that is the oldest op):
 
 ====== =================================================================================
 state  action
 ====== =================================================================================
-IDLE   takes a request from L1: VPN, ASID, requester mask, the current generation, and the
-       start from the walk cache read in L1 with VPN[26:9] and the ASID (a hit: level 0
-       with the cached pointer; a miss: level 2 with ``satp.PPN``)
-REQ    PTE address = pointer x 4096 + VPN[level] x 8; PMP check of the 8-byte read with S
-       privilege (a failure is an access fault of the original access); the read is sent on
-       ``mmu_biu_walk_*`` (valid/ready, a single 8-byte beat over AXI with the walker's ID)
+IDLE   takes a request from L1: VPN, ASID, access, requester mask, the current generation,
+       and the start from the walk cache read in L1 with VPN[26:9] and the ASID (a hit:
+       level 0 with the cached pointer; a miss: level 2 with ``satp.PPN``); the start is
+       kept, for a walk that starts again
+CHK    PTE address = pointer x 4096 + VPN[level] x 8; PMP check of the 8-byte read with S
+       privilege (a failure is an access fault of the original access). The check has a
+       cycle of its own so that the D-cache offer of DREQ is a register (it feeds the
+       cache's slot arbitration, ahead of the LSU's grant)
+DREQ   the read is offered to the D-cache walker port (valid/ready, ``DCW_RD``)
+DRSP   the cache's outcome, two cycles after the grant: the PTE (data array with the write
+       buffer merged, or an MSHR's line buffer), go to the PTE checks; not in the cache, an
+       MSHR or the write-back buffer: REQ; in the other synonym set: DREQ with the synonym
+       bit toggled; preempted: DREQ; an MSHR or the write-back buffer holds the line: WAIT;
+       the line buffer's beat has a bus error: access fault
+WAIT   until the cache's wake-up (an MSHR freed or a write-back answered), then DREQ or UREQ;
+       a wake-up in the outcome cycle goes there at once
+REQ    the read of memory on ``mmu_biu_walk_*`` (valid/ready, a single 8-byte beat over AXI
+       with the walker's ID, no allocation)
 RSP    the PTE arrives (``biu_mmu_walk_valid_i``); SLVERR or DECERR is an access fault of the
-       original access; otherwise the checks below (a pointer goes back to REQ one level
-       down, unless the walk has become stale)
+       original access; otherwise the PTE checks
+UCHK   PMP check of an 8-byte write of the PTE with S privilege (a failure is an access
+       fault of the original access, as in Spike)
+UREQ   the A/D update is offered to the D-cache (``DCW_AD``: the PTE as read, and
+       whether D is set too)
+URSP   written: the answer is the new PTE; changed (the PTE is no longer the value read):
+       the walk starts again at its start level; retry: UREQ; wait: WAIT
 ANS    the answer is offered to the TLBs for one cycle (none from a stale walk), then IDLE
 ====== =================================================================================
 
@@ -172,33 +204,56 @@ PTE checks, as the privileged specification's translation algorithm: V clear, or
 clear, is a page fault; bits [63:54] not zero (no Svnapot or Svpbmt) is a page fault; R or X set
 is a leaf: at level 1 or 2 the PPN bits below the page size must be zero (misaligned superpage:
 page fault); R, W and X all clear is a pointer: a pointer at level 0, or with D, A or U set, is a
-page fault; else the walk goes down one level with the PTE's PPN. A level-1 pointer is written
-into the walk cache (VPN[26:9], ASID, PPN) unless the walk's generation is stale.
+page fault; else the walk goes down one level with the PTE's PPN (to CHK). A level-1 pointer is
+written into the walk cache (VPN[26:9], ASID, PPN) unless the walk's generation is stale.
 
-The leaf's permissions and A/D bits are not checked by the walker: they are checked by the
-lookup, so one leaf serves every access kind and privilege. A leaf whose A bit is clear is
-installed as well; its lookups then fault (see the lookup rules).
+A leaf is answered as read, except that with ``menvcfg.ADUE`` set it is updated first (UCHK)
+when its A bit is clear, or its D bit is clear and the walk may set D, and its permissions
+grant the access that missed (the lookup's rules, U, SUM and MXR included): A is never set for
+an access that faults on its permissions. The leaf's permissions are checked again by the
+lookup, so one leaf serves every access kind and privilege; a leaf answered with A or D clear
+is installed and its lookups fault (ADUE 0) or walk again (ADUE 1, a later access kind).
 
-PTE reads go to memory over AXI and do not allocate in the D-cache. The D-cache is write-back,
-so PTE stores may sit in it dirty: the privileged specification orders page-table stores before
-later implicit reads only across an ``sfence.vma``, and the core's ``sfence.vma`` cleans the
-D-cache before it commits (see below), so every walk after it reads the stored PTEs. A ``satp``
-write cleans the D-cache in the same way before it commits, so an address-space switch without a
-fence (ASIDs) walks tables stored before the switch. PTE stores after the last ``sfence.vma`` or
-``satp`` write are not seen by walks until the next one, which the specification allows.
+Walker memory path
+~~~~~~~~~~~~~~~~~~
 
-A and D bits and the co-simulation
-----------------------------------
+The walkers read PTEs through the D-cache, so page-table stores are seen without cleaning the
+cache. The cache's walker port (doc/dcache.rst, Walker port) comes after the cache's install,
+eviction and clean-read ops and before the prefetcher and the LSU in the slot arbitration; the
+walkers share it round robin (``wk_arb_rr`` in ``wk_mmu``), each with one op in flight. A
+read that hits returns the word with the cache's write buffer merged, so every store the cache
+has accepted is seen; a line an MSHR is fetching is served from its line buffer once the beat
+has arrived (stores to it wait for the install, so the buffer is current), else the walker
+waits; a line in the write-back buffer is never read from memory while it is there (the walker
+waits for the write response, after which memory holds it); only a line in none of these is
+read from memory over AXI, with the walker's ID and without allocating. A line in the other
+synonym set (VIPT, edge configuration) is probed there. Stores still in the store queue are
+not seen; ``sfence.vma`` (and a ``satp`` write) wait until it has drained (see below).
 
-The core does not update A and D: ``menvcfg.ADUE`` reads zero and ignores writes, and a leaf
-with A clear, or D clear for a store, SC or AMO, is a page fault of the access (the privileged
-specification's behaviour without Svadu, also called Svade). The co-simulation runs Spike with
-``WK_ISA`` (``dv/tests/test.mk``) without ``_svadu``: Spike's ``menvcfg.ADUE`` is then read-only
-zero as well and its walk raises the same page faults, so every access, A/D fault included, is
-compared. The served Spike (``spike`` 0.0.5.dev20 from PyPI) does support Svadu: its ISA parser
-knows ``svadu`` and its ``menvcfg`` has a writable ADUE bit when the extension is given. Once the
-walkers update A and D in hardware (see `Not built`_), the co-simulation adds ``_svadu`` to
-``WK_ISA`` and the programs set ``menvcfg.ADUE``.
+A and D bits
+~~~~~~~~~~~~
+
+``menvcfg.ADUE`` (bit 61, reset 0) selects the scheme. ADUE = 0: a leaf with A clear, or D
+clear for a store, SC or AMO, is a page fault of the access (Svade). ADUE = 1: the walker sets
+them (Svadu) with an atomic read-modify-write in the D-cache (``DCW_AD``): the cache
+allocates the line like an AMO (a miss fetches it, an alias copy is evicted first), reads the
+PTE at M3, compares it at M4 with the value the walk read, and only if it is the same valid leaf
+writes it back with A (and D) set through its write buffer, one op on the line; the walker is
+told "written" when the word reaches its bank, so every later access sees the new PTE. If the
+PTE changed meanwhile (a store of this hart), nothing is written and the walk starts again. As
+the privileged specification requires, A may be set for a speculative access (a walk from a
+load or fetch on a wrong path), but D is set only for the oldest op: a store, SC or AMO whose
+page needs D walks only when it is the ROB head (it is replayed until then), and an answer
+without D for a younger store installs the leaf with D clear.
+
+Spike with ``_svadu`` behaves the same way for every retired access (its walk sets A, and D
+for a store, before the access; its ``menvcfg.ADUE`` resets to 0 and is the only writable bit
+of ``menvcfg`` with the extension; both checked with the served ``spike`` 0.0.5.dev20). The
+co-simulation therefore runs Spike with ``_svadu`` in ``WK_ISA`` (the scoreboard, the
+standalone ``--log-commits`` cross-check and the Spike runs of the programs) and every access
+and PTE value read back is compared. A speculative A update of the core that Spike does not
+make (a wrong-path load) is allowed by the specification but would differ if a program read
+that PTE; the programs do not.
 
 sfence.vma, satp and the generation rule
 ----------------------------------------
@@ -207,9 +262,11 @@ sfence.vma, satp and the generation rule
 (``lsu_mmu_sfence_*``: VA[38:12] of rs1, rs2[15:0] and whether rs1 and rs2 are x0). The MMU
 keeps the operands of one fence (cleared by a flush); a second fence before the first commits
 turns the kept operands into a full flush (rs1 = rs2 = x0), which flushes at least what either
-fence needs. At the ROB head the fence waits, like ``fence.i``, until the committed stores have
-drained and the D-cache clean engine has written back every dirty line; then it commits, the ROB
-pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycle the MMU:
+fence needs. At the ROB head the fence waits until the committed stores have drained from the
+store queue into the D-cache (``lsu_rob_sq_empty_i``, as for ``fence``), which the walkers read:
+every page-table store older than the fence is seen by the walks after it, the ordering the
+privileged specification gives ``sfence.vma``. No D-cache clean is needed. Then it commits, the
+ROB pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycle the MMU:
 
 * invalidates the TLB entries the fence selects, as the privileged specification defines:
   rs1 = x0 and rs2 = x0 every entry; rs1 = x0, rs2 = ASID every non-global entry of that ASID;
@@ -220,7 +277,8 @@ pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycl
   allowed) and every L2 TLB entry (see L2 TLB and walker allocation);
 * advances the generation.
 
-A write of ``satp`` waits at the ROB head for the same drain and clean, then commits; the MMU
+A write of ``satp`` waits at the ROB head for the same drain (so an address-space switch without a
+fence, with ASIDs, walks the tables stored before it), then commits; the MMU
 sees it as a change of the MODE, ASID or PPN broadcast in ``csr_state_i`` in the next cycle and
 advances the generation; it flushes nothing, since entries carry their ASID. The CSR write
 refetches the next instruction.
@@ -251,10 +309,29 @@ them makes the access fail (partial match). The lowest-numbered matching region 
 access needs its R, W or X bit, except in M mode when the region is not locked. With no region
 matching, M mode succeeds and S and U fail. Failure is an access fault of the access's kind.
 
-Check points: fetch in the ITLB's F1 cycle on the access's physical address (port 0 and the probe
-port), loads, stores, LR, SC and AMOs in the DTLB's M2 lookup, and every PTE read of the walkers
-(S privilege, read). The M2 check uses the LSU's effective privilege (with MPRV). Fetch checks
-the first 4-byte word of the fetch access only; see `Not built`_.
+Check points: fetch in the ITLB's F1 cycle (port 0 over the whole fetch window, below; the
+probe port on the first word), loads, stores, LR, SC and AMOs in the DTLB's M2 lookup, every PTE
+read of the walkers (S privilege, read) and every A/D update (S privilege, write). The M2 check
+uses the LSU's effective privilege (with MPRV).
+
+Exact fetch PMP. A fetch access reads a window of up to nine parcels (18 bytes: eight
+instruction starts and the second half of a 32-bit instruction at the last) from any 2-byte
+alignment, inside one 64-byte line, so inside one page: it touches at most five 4-byte words.
+Port 0 of the ITLB checks word 0 with the access's own check (a refusal faults the whole access,
+its first instruction, as before) and words 1 to 4 with four more check ports in the same F1
+cycle; the physical word addresses are word 0's with the word index incremented inside the line
+(a word past the window's end is never used). The first refused word gives the first window
+parcel in it (``wk_fetch_pmp_t``: parcel = 2k - PA[1] for word k), registered with the F1
+result into F2 (``mmu_ifu_itlb_pmp_o``) and carried into F3 with the window. The F3 aligner
+(``wk_ifu_align``) writes the instructions before that parcel as usual; the first instruction
+with a parcel at or after it (one that starts there, or a 32-bit one that starts one parcel
+before and straddles into it) is written as an instruction access fault (upper half, so
+``xtval`` = PC + 2, when it straddles), nothing after it, and fetch halts until the redirect,
+as for any fetch fault. This is what Spike does: it fetches and executes every instruction
+before the refused word and takes the access fault on the parcel in it. A refused parcel past
+the window's valid parcels belongs to the next access, which checks it itself. No F-stage
+bubble is added: the extra checks are in parallel with the existing one, and the F3 change is a
+mask on the items already selected.
 
 Interfaces
 ----------
@@ -266,8 +343,15 @@ signal group                              meaning
 ``lsu_mmu_dtlb_*`` / ``mmu_lsu_dtlb_*``   load/store lookup and result (M2, combinational)
 ``lsu_mmu_sfence_*``                      operands of an issued ``sfence.vma`` (M1)
 ``rob_mmu_sfence_i``                      the ``sfence.vma`` commits (one cycle)
-``mmu_biu_walk_*`` / ``biu_mmu_walk_*``   PTE reads over AXI, one port per walker
+``mmu_ifu_itlb_pmp_o``                    F2: first window parcel PMP refuses (port 0)
+``lsu_mmu_dtlb_oldest_i``                 M2: the lookup's op is the oldest in the ROB
+``mmu_dc_walk_*`` / ``dc_mmu_walk_*``     PTE reads and A/D updates through the D-cache:
+                                          valid, ``wk_dcw_req_t``, ready; results per
+                                          walker ID (``wk_dcw_rsp_t``); wake-up
+``mmu_biu_walk_*`` / ``biu_mmu_walk_*``   PTE reads over AXI (D-cache misses), one port per
+                                          walker
 ``csr_state_i``                           privilege, MPRV (``ld_st_priv``), SUM, MXR, satp
+``csr_mmu_adue_i``                        ``menvcfg.ADUE``
 ``csr_mmu_pmp_cfg_i``/``_addr_i``         PMP registers
 ``rob_flush_i``                           flush (clears the fault registers, except a replay)
 ``mmu_csr_events_o``                      ``EVT_ITLB_MISS``, ``EVT_DTLB_MISS``
@@ -285,22 +369,19 @@ lookup; the PLRU victim is one-hot; the arbiter grant is one-hot, only to a requ
 when L1 can take it; an L1 miss that leaves goes to exactly one walker, a free one; a TLB gets
 at most one answer per cycle and only while its miss is outstanding; no lookup, walk or answer
 starts in a generation-advance cycle and a stale walk never answers or fills the walk cache;
-``mmu_pmu_busy_o`` is low only with every walker idle, no miss outstanding and L1 empty.
+``mmu_pmu_busy_o`` is low only with every walker idle, no miss outstanding and L1 empty; a
+walker's D-cache op holds its payload until taken, has at most one op in flight and a result
+only for it, an idle walker offers nothing, and an A/D update is offered only under
+``menvcfg.ADUE``. The cache side of the walker port has its own checker
+(``dv/assertions/dcache/wk_dc_walk_sva.sv``, doc/dcache.rst).
 
 Not built
 ---------
 
-* The D-cache path of PTE reads (probe of the D-cache before AXI): walks read memory only, made
-  coherent by the D-cache clean of ``sfence.vma`` and ``satp`` writes (each costs a clean of
-  every dirty line).
-* Hardware A/D update (Svadu, an atomic read-modify-write of the PTE in the D-cache that
-  re-checks it): not built; see `A and D bits and the co-simulation`_.
-* Exact PMP on fetch: the check covers the first 4-byte word of a fetch access; an executable
-  region boundary inside a fetch access (up to 16 bytes) is not seen.
-* The MMU unit testbench of translation (L2 TLB, walkers, walk cache, fills, fences, the
-  corner case of a walk answered after a ``satp`` write or ``sfence.vma``) and its reference
-  model; the PMP decode and check and the permission result of a TLB hit have their unit tests
-  (``test-mmu_pmp``, ``test-mmu_tlb``: ``testplan.rst``, MMU unit tests).
+* The MMU unit testbench of translation (L2 TLB, walkers, walk cache, fills, fences, A/D
+  updates, the corner case of a walk answered after a ``satp`` write or ``sfence.vma``) and its
+  reference model; the PMP decode and check and the permission result of a TLB hit have their
+  unit tests (``test-mmu_pmp``, ``test-mmu_tlb``: ``testplan.rst``, MMU unit tests).
 
 What was run: the ``mmu_*`` programs of the test plan and the existing trap, CSR, load/store,
 AMO, fence.i, interrupt, performance and random programs on both configurations through the

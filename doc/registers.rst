@@ -101,8 +101,10 @@ address    name                access meaning
 0x305      ``mtvec``           MRW    BASE [63:2], MODE [0] (0 direct, 1 vectored); bit 1
                                       reads zero
 0x306      ``mcounteren``      MRW    [31:0] all writable
-0x30A      ``menvcfg``         MRW    FIOM [0] writable, the rest zero (ADUE [61] read-only
-                                      zero: no hardware A/D update)
+0x30A      ``menvcfg``         MRW    FIOM [0] and ADUE [61] writable, the rest zero. ADUE
+                                      resets to 0 (as Spike's with Svadu): A and D clear in a
+                                      leaf are page faults (Svade); ADUE 1: the walkers set
+                                      them (Svadu, doc/mmu.rst)
 0x320      ``mcountinhibit``   MRW    CY [0], IR [2], HPM3 to HPM31 [31:3] writable; [1] zero
 0x323-33F  ``mhpmevent3``      MRW    event number, see `Performance events`_
            to ``31``

@@ -171,7 +171,8 @@ ORed onto Spike's ``fflags`` before the step, must give Spike's ``fflags`` after
 instructions show ``fflags`` in their read values). ``mstatus.FS`` is compared through the
 programs' reads of ``mstatus`` and ``sstatus``.
 Spike is configured as the core: ISA ``+isa`` (``WK_ISA``, now
-``rv64imafdc_zicsr_zifencei_zicntr_zihpm``), privilege modes
+``rv64imafdc_zicsr_zifencei_zicntr_zihpm_svadu``: hardware A/D update under ``menvcfg.ADUE``,
+as the core's walkers), privilege modes
 MSU, 8 PMP regions with 4-byte granularity, hart 0, reset PC 0x8000_0000, the memory map
 above (error windows and unmapped addresses raise access faults, instruction fetch from
 device memory faults, atomic accesses to device memory fault as the PMA of the architecture

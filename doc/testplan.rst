@@ -114,6 +114,20 @@ lock, fetch/load/store/walk                                                    /
 faults
 TLB thrashing, both TLBs and     ``mmu_thrash``                                -
 walkers busy
+A/D bits: Svade faults with      ``mmu_ad``                                    trap load/store
+``menvcfg.ADUE`` 0, hardware                                                   /fetch page
+update with ADUE 1 (load, store,
+AMO, LR/SC, fetch), no A on a
+permission fault, PTE rewritten
+and fenced, dirty PTE line
+PTE stores seen by the walk      ``mmu_ptstore``                               -
+right after ``sfence.vma`` (no
+D-cache clean): data, code and
+2 MiB remaps
+PMP boundary inside a fetch      ``mmu_pmp_fetch``                             trap fetch
+access: instructions before it                                                 access
+run, the first with a parcel in
+it faults (also straddling)
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per

@@ -56,7 +56,7 @@ module wk_monitor_selftest_tb;
     wk_rng rng;
     wk_retire_t r;
     if (!$value$plusargs("elf=%s", elf)) $fatal(1, "[monitor selftest] +elf missing");
-    if (!$value$plusargs("isa=%s", isa)) isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm";
+    if (!$value$plusargs("isa=%s", isa)) isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm_svadu";
     if (!$value$plusargs("fault=%s", fault)) fault = "none";
     if (!$value$plusargs("fault_at=%d", fault_at)) fault_at = 100;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -38,7 +38,7 @@ module wk_retire_monitor
       $error("[retire] +elf=<file> missing");
       test_status = TestError;
     end else begin
-      if (!$value$plusargs("isa=%s", isa)) isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm";
+      if (!$value$plusargs("isa=%s", isa)) isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm_svadu";
       if (!$value$plusargs("priv=%s", priv)) priv = "MSU";
       if (!$value$plusargs("retire_log=%s", retire_log)) retire_log = "";
       if (!$value$plusargs("spike_log=%s", spike_log)) spike_log = "";

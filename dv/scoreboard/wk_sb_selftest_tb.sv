@@ -44,7 +44,7 @@ module wk_sb_selftest_tb;
     if (!$value$plusargs("elf=%s", elf)) $fatal(1, "[selftest] +elf=<file> missing");
     if (!$value$plusargs("fault=%s", fault)) fault = "none";
     if (!$value$plusargs("expect=%s", expect_outcome)) expect_outcome = "pass";
-    if (!$value$plusargs("isa=%s", isa)) isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm";
+    if (!$value$plusargs("isa=%s", isa)) isa = "rv64imafdc_zicsr_zifencei_zicntr_zihpm_svadu";
     if (!$value$plusargs("priv=%s", priv)) priv = "MSU";
     if (!$value$plusargs("retire_log=%s", retire_log)) retire_log = "";
     if (!$value$plusargs("spike_log=%s", spike_log)) spike_log = "";

@@ -14,7 +14,7 @@ WK_PYTHON ?= python3
 WK_RV_GCC ?= riscv64-unknown-elf-gcc
 WK_CXX ?= g++
 WK_SPIKE_VERSION := 0.0.5.dev20
-WK_ISA ?= rv64imafdc_zicsr_zifencei_zicntr_zihpm
+WK_ISA ?= rv64imafdc_zicsr_zifencei_zicntr_zihpm_svadu
 WK_MARCH ?= rv64imafdc_zicsr_zifencei
 WK_SEED ?= 1
 # AXI error windows of the memory agent (inclusive, hex), and the matching memory map of
@@ -36,8 +36,10 @@ WK_PROGS_PY := $(WK_PYTHON) dv/tests/wk_progs.py
 # ---------------------------------------------------------------------------------------
 # Test programs
 # ---------------------------------------------------------------------------------------
-# Sv39 translation, page faults, SUM/MXR/MPRV, sfence.vma and ASIDs, PMP, TLB thrashing
-WK_MMU_PROGS := mmu_sv39 mmu_fault mmu_sum mmu_sfence mmu_pmp mmu_thrash
+# Sv39 translation, page faults, SUM/MXR/MPRV, sfence.vma and ASIDs, PMP, TLB thrashing,
+# hardware A/D update, page-table stores seen after sfence.vma alone, exact fetch PMP
+WK_MMU_PROGS := mmu_sv39 mmu_fault mmu_sum mmu_sfence mmu_pmp mmu_thrash mmu_ad mmu_ptstore \
+                mmu_pmp_fetch
 WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns csr_access \
                trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi \
                trap_fetch trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules \

@@ -204,7 +204,7 @@ def main():
     for name in ("spike", "xcheck"):
         p = sub.add_parser(name)
         p.add_argument("--spike", required=True)
-        p.add_argument("--isa", default="rv64imafdc_zicsr_zifencei_zicntr_zihpm")
+        p.add_argument("--isa", default="rv64imafdc_zicsr_zifencei_zicntr_zihpm_svadu")
         p.add_argument("--priv", default="MSU")
         p.add_argument("--pmpregions", default="8")
         p.add_argument("--mem", required=True)

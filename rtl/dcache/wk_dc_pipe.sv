@@ -34,6 +34,11 @@ module wk_dc_pipe
     output logic                                miss_evt_o,
     output logic                                pf_hit_evt_o,
     output logic                                busy_o,
+    // Page-table walkers: PTE read and A/D update ops (valid/ready), results per walker ID
+    input  logic                                walk_valid_i,
+    input  wk_dcw_req_t                         walk_req_i,
+    output logic                                walk_ready_o,
+    output wk_dcw_rsp_t [ DCW_N-1:0]            walk_rsp_o,
     // Tag array and state (wk_dc_tag)
     output logic                                tag_req_o,
     output logic                                tag_we_o,
@@ -169,7 +174,8 @@ module wk_dc_pipe
     PO_INSTALL  = 3'd1,
     PO_PREFETCH = 3'd2,
     PO_EVICT    = 3'd3,
-    PO_CLEAN    = 3'd4
+    PO_CLEAN    = 3'd4,
+    PO_WALK     = 3'd5
   } pipe_op_e;
 
   // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
@@ -186,6 +192,8 @@ module wk_dc_pipe
   logic m2_check_q;
   logic [TAG_W-1:0] m2_tag_q;
   logic m2_squash_q;
+  logic [DCW_ID_W-1:0] m2_walk_id_q;
+  logic m2_walk_d_q;
 
   logic m3_valid_q;
   pipe_op_e m3_op_q;
@@ -198,6 +206,8 @@ module wk_dc_pipe
   wk_paddr_t m3_pa_q;
   logic m3_preempt_q;
   logic m3_squash_q;
+  logic [DCW_ID_W-1:0] m3_walk_id_q;
+  logic m3_walk_d_q;
 
   logic m4_valid_q;
   logic [SetW-1:0] m4_set_q;
@@ -208,6 +218,9 @@ module wk_dc_pipe
   wk_op_e m4_op_q;
   logic m4_wordop_q;
   logic m4_hi_q;
+  logic m4_walk_q;  // an A/D update of a walker: compare and set instead of the AMO ALU
+  logic [DCW_ID_W-1:0] m4_walk_id_q;
+  logic m4_walk_d_q;
 
   logic wb_valid_q;
   logic [SetW-1:0] wb_set_q;
@@ -216,9 +229,12 @@ module wk_dc_pipe
   logic [63:0] wb_data_q;
   logic wb_atomic_q;
   logic [SQ_IDX_W-1:0] wb_sq_idx_q;
+  logic wb_walk_q;  // the word is a walker's A/D update: no done pulse to the LSU
+  logic [DCW_ID_W-1:0] wb_walk_id_q;
 
   function automatic logic is_write(pipe_op_e op, wk_dc_kind_e kind);
-    return (op == PO_LSU) && ((kind == DC_STWRITE) || (kind == DC_AMO));
+    return ((op == PO_LSU) && ((kind == DC_STWRITE) || (kind == DC_AMO)))
+        || ((op == PO_WALK) && (kind == DC_AMO));
   endfunction
 
   logic m3_stwrite_fail;  // a store write in M3 is not accepted
@@ -228,6 +244,7 @@ module wk_dc_pipe
   logic gnt_inst;
   logic gnt_evict;
   logic gnt_clean;
+  logic gnt_walk;
   logic gnt_pf;
   logic gnt_lsu;
 
@@ -243,9 +260,14 @@ module wk_dc_pipe
   assign gnt_inst = inst_req_i;
   assign gnt_evict = !gnt_inst && evict_req_i && evict_ok;
   assign gnt_clean = !gnt_inst && !(evict_req_i && evict_ok) && clean_req_i && evict_ok;
-  assign gnt_pf = !gnt_inst && !(evict_req_i && evict_ok) && !(clean_req_i && evict_ok) && pf_req_i;
+  // A walker op comes after the internal ops and before a prefetch and the LSU (doc/dcache.rst,
+  // Walker port: a walker has one op in flight, so it takes at most one slot in three).
+  assign walk_ready_o = !gnt_inst && !(evict_req_i && evict_ok) && !(clean_req_i && evict_ok);
+  assign gnt_walk = walk_ready_o && walk_valid_i;
+  assign gnt_pf = !gnt_inst && !(evict_req_i && evict_ok) && !(clean_req_i && evict_ok)
+      && !walk_valid_i && pf_req_i;
   assign lsu_dc_req_gnt_o = !gnt_inst && !(evict_req_i && evict_ok)
-      && !(clean_req_i && evict_ok) && !pf_req_i;
+      && !(clean_req_i && evict_ok) && !walk_valid_i && !pf_req_i;
   assign gnt_lsu = lsu_dc_req_gnt_o && lsu_dc_req_valid_i;
 
   assign inst_gnt_o = gnt_inst;
@@ -257,7 +279,23 @@ module wk_dc_pipe
   logic m2_load;
   logic m2_pf;
   wk_dc_req_t pf_req;
-  assign m2_load = gnt_inst || gnt_evict || gnt_clean || gnt_pf || gnt_lsu;
+  assign m2_load = gnt_inst || gnt_evict || gnt_clean || gnt_walk || gnt_pf || gnt_lsu;
+
+  // A walker op: its set from the physical address with the requested synonym bit, its tag and
+  // offset from the physical address (rebuilt at M3 like a prefetch's), an 8-byte access.
+  wk_dc_req_t            walk_dreq;
+  logic       [SetW-1:0] walk_set;
+
+  always_comb begin
+    walk_set = walk_req_i.paddr[LINE_OFF_W+:SetW];
+    if (SynW > 0) walk_set[SynBit] = walk_req_i.syn;
+    walk_dreq       = '0;
+    walk_dreq.kind  = (walk_req_i.kind == DCW_AD) ? DC_AMO : DC_LOAD;
+    walk_dreq.vidx  = {walk_set, walk_req_i.paddr[LINE_OFF_W-1:0]};
+    walk_dreq.size  = 2'd3;
+    walk_dreq.wdata = walk_req_i.pte;
+    walk_dreq.priv  = 1'b1;
+  end
 
   // A prefetch carries its line's critical offset in vidx and its privilege in priv.
   always_comb begin
@@ -278,6 +316,7 @@ module wk_dc_pipe
       m2_squash_q <= gnt_lsu && (lsu_dc_req_i.kind == DC_STWRITE) && m3_stwrite_fail;
       if (gnt_inst) m2_op_q <= PO_INSTALL;
       else if (gnt_evict) m2_op_q <= PO_EVICT;
+      else if (gnt_walk) m2_op_q <= PO_WALK;
       else if (gnt_pf) m2_op_q <= PO_PREFETCH;
       else if (gnt_clean) m2_op_q <= PO_CLEAN;
       else m2_op_q <= PO_LSU;
@@ -286,8 +325,10 @@ module wk_dc_pipe
 
   always_ff @(posedge clk_i) begin
     if (m2_load) begin
-      m2_req_q   <= gnt_pf ? pf_req : lsu_dc_req_i;
-      m2_check_q <= gnt_evict && evict_check_i;
+      m2_req_q     <= gnt_walk ? walk_dreq : (gnt_pf ? pf_req : lsu_dc_req_i);
+      m2_check_q   <= gnt_evict && evict_check_i;
+      m2_walk_id_q <= walk_req_i.id;
+      m2_walk_d_q  <= walk_req_i.set_d;
       if (gnt_inst) begin
         m2_set_q  <= inst_set_i;
         m2_way_q  <= inst_way_i;
@@ -303,6 +344,11 @@ module wk_dc_pipe
         m2_way_q  <= clean_way_i;
         m2_mshr_q <= '0;
         m2_tag_q  <= '0;
+      end else if (gnt_walk) begin
+        m2_set_q  <= walk_set;
+        m2_way_q  <= '0;
+        m2_mshr_q <= '0;
+        m2_tag_q  <= walk_req_i.paddr[PADDR_W-1:TagLsb];
       end else if (gnt_pf) begin
         m2_set_q  <= pf_set_i;
         m2_way_q  <= '0;
@@ -322,8 +368,10 @@ module wk_dc_pipe
   logic m2_lsu_reads;
   logic m2_install;
   logic m2_line;
+  logic m2_walk;
 
   assign m2_lsu = m2_valid_q && (m2_op_q == PO_LSU);
+  assign m2_walk = m2_valid_q && (m2_op_q == PO_WALK);
   assign m2_pf = m2_valid_q && (m2_op_q == PO_PREFETCH);
   assign m2_lsu_reads = m2_lsu && (m2_req_q.kind != DC_STPROBE);
   assign m2_install = m2_valid_q && (m2_op_q == PO_INSTALL);
@@ -335,7 +383,7 @@ module wk_dc_pipe
   assign tag_way_o = m2_way_q;
   assign tag_wdata_o = m2_tag_q;
 
-  assign rd_valid_o = m2_lsu_reads || m2_line;
+  assign rd_valid_o = m2_lsu_reads || m2_walk || m2_line;
   assign rd_line_o = m2_line;
   assign rd_set_o = m2_set_q;
   assign rd_word_o = m2_req_q.vidx[5:3];
@@ -388,8 +436,10 @@ module wk_dc_pipe
       m3_mshr_q <= m2_mshr_q;
       m3_check_q <= m2_check_q;
       m3_tag_q <= m2_tag_q;
-      // a prefetch's physical address: its tag, the set bits below the tag, its offset
-      m3_pa_q <= m2_pf ? pf_paddr(
+      m3_walk_id_q <= m2_walk_id_q;
+      m3_walk_d_q <= m2_walk_d_q;
+      // a prefetch's or walker's physical address: tag, set bits below the tag, offset
+      m3_pa_q <= (m2_pf || m2_walk) ? pf_paddr(
           m2_tag_q, m2_set_q, m2_req_q.vidx[LINE_OFF_W-1:0]
       ) : lsu_dc_paddr_m2_i;
     end
@@ -411,8 +461,8 @@ module wk_dc_pipe
 
   assign m3_lsu = m3_valid_q && (m3_op_q == PO_LSU);
   assign m3_pf = m3_valid_q && (m3_op_q == PO_PREFETCH);
-  assign cmp_tag = (m3_op_q == PO_LSU || m3_op_q == PO_PREFETCH) ? m3_pa_q[PADDR_W-1:TagLsb]
-                                                                   : m3_tag_q;
+  assign cmp_tag = (m3_op_q == PO_LSU || m3_op_q == PO_PREFETCH || m3_op_q == PO_WALK)
+      ? m3_pa_q[PADDR_W-1:TagLsb] : m3_tag_q;
   assign word = m3_req_q.vidx[5:3];
   assign st_set_o = m3_set_q;
 
@@ -466,7 +516,12 @@ module wk_dc_pipe
   logic                      write_hit;
   wk_dc_outcome_e            outcome;
   logic           [IdxW-1:0] rsp_mshr;
+  logic                      m3_walk;
+  logic                      walk_alloc;  // a walker's A/D update allocates an MSHR
+  logic                      walk_full;  // ... finds no free MSHR
+  logic                      walk_ad_hit;  // ... hits and is accepted: compared and set at M4
 
+  assign m3_walk = m3_valid_q && (m3_op_q == PO_WALK);
   assign m3_line_o = m3_pa_q[PADDR_W-1:LINE_OFF_W];
   assign m3_set_o = m3_set_q;
   assign m3_beat_o = m3_pa_q[5:4];
@@ -541,10 +596,10 @@ module wk_dc_pipe
     if (!rst_ni) begin
       dm_wait_q <= 1'b0;
       dm_keep_q <= '0;
-    end else if (m3_lsu && alloc) begin
+    end else if ((m3_lsu && alloc) || walk_alloc) begin
       dm_wait_q <= 1'b0;
       dm_keep_q <= '0;
-    end else if (m3_lsu && outcome == DC_FULL) begin
+    end else if ((m3_lsu && outcome == DC_FULL) || walk_full) begin
       dm_wait_q <= 1'b1;
       dm_keep_q <= '0;
     end else if (dm_wait_q && mshr_free_i) begin
@@ -565,7 +620,7 @@ module wk_dc_pipe
   // the line into the alias set or the write-back buffer while the MSHR holds it: only its
   // MSHR installs the line, and the alias copy, which is not there, is the only source of a
   // push of the line.
-  assign alloc_o = (m3_lsu && alloc) || pf_alloc;
+  assign alloc_o = (m3_lsu && alloc) || walk_alloc || pf_alloc;
   assign alloc_crit_o = m3_pa_q[5:0];
   assign alloc_way_o = victim_way_i;
   // A clean victim is invalidated at the allocation (no accepted write can dirty it later: an
@@ -656,7 +711,7 @@ module wk_dc_pipe
 
 
   // ---- Dirty bits: set by an accepted write, cleared by an eviction or clean read
-  assign dirty_set_o = m3_lsu && write_hit;
+  assign dirty_set_o = (m3_lsu && write_hit) || walk_ad_hit;
   assign dirty_set_set_o = m3_set_q;
   assign dirty_set_way_o = hit_way;
   assign dirty_clr_o = wbb_push_o;
@@ -681,13 +736,59 @@ module wk_dc_pipe
   assign merged = (base_word & ~be_mask) | (m3_req_q.wdata & be_mask);
   assign wb_load_st = m3_lsu && write_hit && (m3_req_q.kind == DC_STWRITE);
 
+  // ---- M3: outcome of a walker op. A PTE read sees the data array with the write buffer's
+  // word merged (every accepted write), and never an AMO still in M4 (retry); a line that an
+  // MSHR holds is served from its line buffer once the beat has arrived (stores to it wait for
+  // the install, so the buffer is current); a line in the write-back buffer waits for its
+  // write response, so memory is never read while it is stale. An A/D update is an AMO: it
+  // hits and is accepted under the AMO rule, or allocates (an alias copy is evicted by the
+  // MSHR as for any miss) and waits for the install.
+  wk_dcw_out_e walk_outcome;
+  wk_xlen_t    walk_data;
+
+  always_comb begin
+    walk_outcome = DCW_RETRY;
+    walk_data    = base_word;
+    walk_alloc   = 1'b0;
+    walk_full    = 1'b0;
+    walk_ad_hit  = 1'b0;
+    if (m3_req_q.kind == DC_LOAD) begin
+      if (m3_preempt_q || m4_valid_q) walk_outcome = DCW_RETRY;
+      else if (hit) walk_outcome = DCW_DATA;
+      else if (m3_match) begin
+        walk_data = m3_fb_word_i;
+        if (!m3_beat_arrived_i) walk_outcome = DCW_WAIT;
+        else if (m3_beat_err_i) walk_outcome = DCW_FAULT;
+        else walk_outcome = DCW_DATA;
+      end else if (alias_hit) walk_outcome = DCW_ALIAS;
+      else if (wbb_dup_i) walk_outcome = DCW_WAIT;
+      else walk_outcome = DCW_MEM;
+    end else begin
+      if (m3_preempt_q) walk_outcome = DCW_RETRY;
+      else if (hit) begin
+        walk_ad_hit  = m3_walk && accept_ok;
+        walk_outcome = DCW_RETRY;
+      end else if (m3_match) walk_outcome = DCW_WAIT;
+      else if (mshr_free_i) begin
+        walk_alloc   = m3_walk;
+        walk_outcome = DCW_WAIT;
+      end else begin
+        walk_full    = m3_walk;
+        walk_outcome = DCW_WAIT;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) m4_valid_q <= 1'b0;
-    else m4_valid_q <= m3_lsu && write_hit && (m3_req_q.kind == DC_AMO);
+    else m4_valid_q <= (m3_lsu && write_hit && (m3_req_q.kind == DC_AMO)) || walk_ad_hit;
   end
 
   always_ff @(posedge clk_i) begin
-    if (m3_lsu && write_hit && (m3_req_q.kind == DC_AMO)) begin
+    if ((m3_lsu && write_hit && (m3_req_q.kind == DC_AMO)) || walk_ad_hit) begin
+      m4_walk_q    <= walk_ad_hit;
+      m4_walk_id_q <= m3_walk_id_q;
+      m4_walk_d_q  <= m3_walk_d_q;
       m4_set_q <= m3_set_q;
       m4_way_q <= hit_way;
       m4_word_q <= word;
@@ -711,10 +812,26 @@ module wk_dc_pipe
       .new_o    (amo_new)
   );
 
+  // ---- M4: A/D update of a walker: the PTE must still be the value the walk read (the same
+  // valid leaf), else nothing is written and the walk starts again.
+  localparam int unsigned PteA = 6;
+  localparam int unsigned PteD = 7;
+  logic     walk_same;
+  logic     m4_write;
+  wk_xlen_t walk_new;
+
+  assign walk_same = (m4_old_q == m4_operand_q);
+  always_comb begin
+    walk_new       = m4_old_q;
+    walk_new[PteA] = 1'b1;
+    if (m4_walk_d_q) walk_new[PteD] = 1'b1;
+  end
+  assign m4_write = m4_valid_q && (!m4_walk_q || walk_same);
+
   // ---- Write buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wb_valid_q <= 1'b0;
-    else wb_valid_q <= wb_load_st || m4_valid_q || (wb_valid_q && !wb_go_i);
+    else wb_valid_q <= wb_load_st || m4_write || (wb_valid_q && !wb_go_i);
   end
 
   always_ff @(posedge clk_i) begin
@@ -725,13 +842,17 @@ module wk_dc_pipe
       wb_data_q <= merged;
       wb_atomic_q <= m3_req_q.atomic;
       wb_sq_idx_q <= m3_req_q.sq_idx;
-    end else if (m4_valid_q) begin
+      wb_walk_q    <= 1'b0;
+      wb_walk_id_q <= '0;
+    end else if (m4_write) begin
       wb_set_q <= m4_set_q;
       wb_way_q <= m4_way_q;
       wb_word_q <= m4_word_q;
-      wb_data_q <= amo_new;
+      wb_data_q    <= m4_walk_q ? walk_new : amo_new;
       wb_atomic_q <= 1'b1;
       wb_sq_idx_q <= '0;
+      wb_walk_q    <= m4_walk_q;
+      wb_walk_id_q <= m4_walk_id_q;
     end
   end
 
@@ -741,7 +862,29 @@ module wk_dc_pipe
   assign wb_word_o = wb_word_q;
   assign wb_data_o = wb_data_q;
 
-  assign dc_lsu_done_o.valid = wb_valid_q && wb_go_i;
+  assign dc_lsu_done_o.valid = wb_valid_q && wb_go_i && !wb_walk_q;
+
+  // ---- Walker results, per walker ID (one op of a walker is in flight): M3 outcomes; an
+  // update's compare failure at M4; its completion when the write buffer writes the bank, so a
+  // walk answers only after every later access sees the new PTE.
+  always_comb begin
+    for (int unsigned i = 0; i < DCW_N; i++) begin
+      walk_rsp_o[i] = '0;
+      if (m3_walk && !walk_ad_hit && (m3_walk_id_q == DCW_ID_W'(i))) begin
+        walk_rsp_o[i].valid   = 1'b1;
+        walk_rsp_o[i].outcome = walk_outcome;
+        walk_rsp_o[i].data    = walk_data;
+      end else if (m4_valid_q && m4_walk_q && !walk_same && (m4_walk_id_q == DCW_ID_W'(i))) begin
+        walk_rsp_o[i].valid   = 1'b1;
+        walk_rsp_o[i].outcome = DCW_CHANGED;
+        walk_rsp_o[i].data    = m4_old_q;
+      end else if (wb_valid_q && wb_go_i && wb_walk_q && (wb_walk_id_q == DCW_ID_W'(i))) begin
+        walk_rsp_o[i].valid   = 1'b1;
+        walk_rsp_o[i].outcome = DCW_DONE;
+        walk_rsp_o[i].data    = wb_data_q;
+      end
+    end
+  end
   assign dc_lsu_done_o.atomic = wb_atomic_q;
   assign dc_lsu_done_o.sq_idx = wb_sq_idx_q;
   assign dc_lsu_done_o.wdata = wb_data_q;

@@ -65,4 +65,41 @@ package wk_dc_pkg;
     logic                     err;
   } wk_dc_fill_t;
 
+  // Page-table walker port (doc/dcache.rst, Walker port): one op per walker in flight
+  localparam int unsigned DCW_N = 2;  // walker IDs (N_WALK of the largest configuration)
+  localparam int unsigned DCW_ID_W = 1;
+
+  typedef enum logic {
+    DCW_RD = 1'b0,  // read the 8-byte PTE, no allocation
+    DCW_AD = 1'b1   // A/D update: compare with pte, write pte | A (| D), allocating
+  } wk_dcw_kind_e;
+
+  typedef struct packed {
+    wk_dcw_kind_e        kind;
+    logic [DCW_ID_W-1:0] id;     // walker
+    wk_paddr_t           paddr;  // PTE address, 8-byte aligned
+    logic                syn;    // synonym bit of the set probed (VA[12] of the index)
+    wk_xlen_t            pte;    // DCW_AD: the PTE value the walk read
+    logic                set_d;  // DCW_AD: set D as well as A
+  } wk_dcw_req_t;
+
+  typedef enum logic [2:0] {
+    DCW_DATA    = 3'd0,  // read: data is the PTE (data array, write buffer or fill buffer)
+    DCW_MEM     = 3'd1,  // read: no copy in the cache, MSHRs or write-back buffer: read memory
+    DCW_ALIAS   = 3'd2,  // read: the line is in the other synonym set: offer again, syn toggled
+    DCW_RETRY   = 3'd3,  // not performed (bank preempted, write buffer busy): offer again
+    DCW_WAIT    = 3'd4,  // an MSHR or write-back entry holds the line, or (update) the line is
+                         // fetched or no MSHR is free: offer again after dc_mmu_walk_wake_o
+    DCW_FAULT   = 3'd5,  // read: the fill-buffer beat of the line arrived with a bus error
+    DCW_DONE    = 3'd6,  // update: written into the data bank; data is the new PTE
+    DCW_CHANGED = 3'd7   // update: the PTE differs from pte, nothing written; data is its value
+  } wk_dcw_out_e;
+
+  typedef struct packed {
+    logic        valid;
+    wk_dcw_out_e outcome;
+    wk_xlen_t    data;
+  } wk_dcw_rsp_t;
+
+
 endpackage

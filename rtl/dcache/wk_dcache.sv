@@ -28,6 +28,13 @@ module wk_dcache
     output logic             [     63:0] dc_lsu_rdata_m3_o,
     output logic             [     63:0] dc_lsu_fbdata_m3_o,
     output wk_dc_done_t                  dc_lsu_done_o,
+    // Page-table walkers: PTE reads and A/D updates (valid/ready), results per walker ID, and
+    // the wake-up of a walker told to wait (an MSHR freed or a write-back answered)
+    input  logic                         mmu_dc_walk_valid_i,
+    input  wk_dcw_req_t                  mmu_dc_walk_req_i,
+    output logic                         dc_mmu_walk_ready_o,
+    output wk_dcw_rsp_t      [DCW_N-1:0] dc_mmu_walk_rsp_o,
+    output logic                         dc_mmu_walk_wake_o,
     // Fill events and MSHR status
     output wk_dc_fill_t                  dc_lsu_fill_o,
     output logic             [MSHRS-1:0] dc_lsu_mshr_free_o,
@@ -441,7 +448,7 @@ module wk_dcache
   wk_dc_pf #(
       .STREAMS(PF_STREAMS),
       .DIST   (PF_DIST),
-      .SETS   (Sets),
+      .SETS (Sets),
       .TAG_W  (TagW)
   ) u_pf (
       .clk_i     (clk_i),
@@ -490,6 +497,10 @@ module wk_dcache
       .miss_evt_o        (miss_evt),
       .pf_hit_evt_o      (pf_hit_evt),
       .busy_o            (pipe_busy),
+      .walk_valid_i      (mmu_dc_walk_valid_i),
+      .walk_req_i        (mmu_dc_walk_req_i),
+      .walk_ready_o      (dc_mmu_walk_ready_o),
+      .walk_rsp_o        (dc_mmu_walk_rsp_o),
       .tag_req_o         (tag_req),
       .tag_we_o          (tag_we),
       .tag_set_o         (tag_set),
@@ -620,7 +631,11 @@ module wk_dcache
     dc_csr_events_o[int'(EVT_DC_MSHR_OCC)] = mshr_busy;
   end
 
-  assign dc_csr_occ_o  = mshr_occ;
+  assign dc_csr_occ_o = mshr_occ;
+
+  // A walker told to wait offers again after any MSHR free or write-back response: the line it
+  // waits for is then installed, or in memory.
+  assign dc_mmu_walk_wake_o = (dc_lsu_mshr_free_o != '0) || biu_dc_wr_valid_i;
 
   assign dc_pmu_busy_o = mshr_busy || !wbb_empty || clean_busy || pipe_busy || pf_busy;
 

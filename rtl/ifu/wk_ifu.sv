@@ -32,6 +32,7 @@ module wk_ifu
     // ITLB lookups (F1, PF1) and their results (F2, PF2): port 0 demand, port 1 probes
     output wk_tlb_req_t      [         1:0] ifu_mmu_itlb_req_o,
     input  wk_tlb_rsp_t      [         1:0] mmu_ifu_itlb_rsp_i,
+    input  wk_fetch_pmp_t                   mmu_ifu_itlb_pmp_i,      // port 0: PMP of the window
     // Squash of blocks already taken: idx and every younger block
     input  logic                            ftq_ifu_squash_valid_i,
     input  wk_ftq_idx_t                     ftq_ifu_squash_idx_i,
@@ -261,6 +262,7 @@ module wk_ifu
       .blk_i         (f3_blk),
       .fault_i       (f3_fault),
       .fault_cause_i (f3_fault_cause),
+      .pmp_i         (mmu_ifu_itlb_pmp_i),
       .parcels_i     (f2_parcels),
       .free_o        (f3_free),
       .ibuf_free_i   (ibuf_free),

@@ -4,7 +4,9 @@
 // pending half or skipping a parcel used by the previous block), expands 16-bit instructions,
 // pre-decodes branches, picks the first resteer candidate and writes the instructions, in
 // order, into the instruction buffer when it has room for the access's bound; otherwise the
-// access waits. The candidate goes to F4 with the write. After a fetch fault nothing more is
+// access waits. The candidate goes to F4 with the write. A PMP refusal of a later word of the
+// window (pmp_i) faults the first instruction that has a parcel in it, after the instructions
+// before it (exact fetch PMP). After a fetch fault nothing more is
 // written until a redirect (halt_o). Kills: kill_all_i (everything, the skip records too) and
 // the squash by age (the F3 access, the pending half, the halt).
 module wk_ifu_align
@@ -14,31 +16,32 @@ module wk_ifu_align
     parameter int unsigned IBUF_ENTRIES = wk_cfg_pkg::IBUF_ENTRIES,
     localparam int unsigned FreeW = $clog2(IBUF_ENTRIES + 1)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // F2 to F3
-    input  logic                                   load_i,
-    input  wk_ifu_acc_t                            acc_i,
-    input  wk_fetch_req_t                          blk_i,
-    input  logic                                   fault_i,
-    input  wk_exc_cause_e                          fault_cause_i,
-    input  logic           [WIN_PARCELS-1:0][15:0] parcels_i,
-    output logic                                   free_o,          // F3 takes an access now
+    input logic load_i,
+    input wk_ifu_acc_t acc_i,
+    input wk_fetch_req_t blk_i,
+    input logic fault_i,
+    input wk_exc_cause_e fault_cause_i,
+    input wk_mmu_pkg::wk_fetch_pmp_t pmp_i,  // first refused parcel
+    input logic [WIN_PARCELS-1:0][15:0] parcels_i,
+    output logic free_o,  // F3 takes an access now
     // Instruction buffer write
-    input  logic           [      FreeW-1:0]       ibuf_free_i,     // free entries (registered)
-    output logic                                   wr_valid_o,
-    output wk_ifu_cnt_t                            wr_count_o,
-    output wk_fetch_insn_t [  MAX_SLOTS-1:0]       wr_slot_o,       // slot 0 oldest
+    input logic [FreeW-1:0] ibuf_free_i,  // free entries (registered)
+    output logic wr_valid_o,
+    output wk_ifu_cnt_t wr_count_o,
+    output wk_fetch_insn_t [MAX_SLOTS-1:0] wr_slot_o,  // slot 0 oldest
     // Resteer candidate to F4 (with the write)
-    output logic                                   cand_valid_o,
-    output wk_ifu_cand_t                           cand_o,
+    output logic cand_valid_o,
+    output wk_ifu_cand_t cand_o,
     // Control
-    input  logic                                   kill_all_i,
-    input  logic                                   squash_valid_i,
-    input  logic           [    FTQ_IDX_W:0]       squash_dist_i,
-    input  wk_ftq_idx_t                            ftq_next_i,
-    output logic                                   halt_o,
-    output logic                                   busy_o
+    input logic kill_all_i,
+    input logic squash_valid_i,
+    input logic [FTQ_IDX_W:0] squash_dist_i,
+    input wk_ftq_idx_t ftq_next_i,
+    output logic halt_o,
+    output logic busy_o
 );
 
   localparam int unsigned Items = MAX_SLOTS;  // item 0: pending half; 1 + i: position i
@@ -56,6 +59,7 @@ module wk_ifu_align
   logic [wk_cfg_pkg::FTQ_ENTRIES-1:0] skip_q;  // block consumed the next block's first parcel
   logic halt_q;
   wk_ftq_idx_t halt_ftq_q;
+  wk_mmu_pkg::wk_fetch_pmp_t f3_pmp_q;  // the window's first parcel that PMP refuses
 
   function automatic logic dropped(wk_ftq_idx_t idx);
     return squash_valid_i && (ftq_dist(ftq_next_i, idx) <= squash_dist_i);
@@ -112,6 +116,17 @@ module wk_ifu_align
       start[i] = chain[i] && (i < int'(acc.n_start));
       complete[i] = start[i] && (is16[i] || ((i + 1) < int'(acc.n_valid)));
       incomplete[i] = start[i] && !complete[i];
+    end
+  end
+
+  // Exact fetch PMP: the instruction at position i has a parcel at or after the refused one.
+  // The first such instruction faults (upper half only when it starts before the refused
+  // parcel), after the instructions before it; a complete window parcel list ends there.
+  logic [WIN_STARTS-1:0] pmp_bad;
+  always_comb begin
+    for (int i = 0; i < WIN_STARTS; i++) begin
+      pmp_bad[i] = f3_pmp_q.valid && (int'(f3_pmp_q.parcel) < int'(acc.n_valid)) && start[i]
+          && ((i >= int'(f3_pmp_q.parcel)) || (!is16[i] && ((i + 1) >= int'(f3_pmp_q.parcel))));
     end
   end
 
@@ -223,7 +238,7 @@ module wk_ifu_align
         event_j[j] = 1'b1;
         kind_j[j]  = CAND_ALIAS;
       end
-      event_j[j]  = event_j[j] && present[j] && !f3_q.fault;
+      event_j[j]  = event_j[j] && present[j] && !f3_q.fault && ((j == 0) || !pmp_bad[j-1]);
       static_j[j] = event_j[j] && (kind_j[j] != CAND_CHECK);
     end
   end
@@ -270,6 +285,11 @@ module wk_ifu_align
       end
       if (f3_q.fault) begin
         emit[j] = fault_item[j];
+      end else if ((j > 0) && pmp_bad[j-1]) begin
+        // the first instruction PMP refuses: emitted as a fault, nothing after it
+        emit[j] = !stop;
+        stop = 1'b1;
+        truncated = 1'b1;
       end else begin
         emit[j] = present[j] && !stop;
         if (event_j[j] && !seen && !stop) begin
@@ -346,6 +366,14 @@ module wk_ifu_align
         item[j].exc_valid = 1'b1;
         item[j].exc_cause = f3_q.fault_cause;
         item[j].exc_upper = (j == 0);
+      end else if ((j > 0) && pmp_bad[j-1]) begin
+        item[j].insn = '0;
+        item[j].raw = '0;
+        item[j].is_rvc = 1'b0;
+        item[j].pred_taken = 1'b0;
+        item[j].exc_valid = 1'b1;
+        item[j].exc_cause = EXC_INSN_ACCESS;
+        item[j].exc_upper = ((j - 1) < int'(f3_pmp_q.parcel));
       end
     end
   end
@@ -444,6 +472,7 @@ module wk_ifu_align
       f3_q.blk <= blk_i;
       f3_q.fault <= fault_i;
       f3_q.fault_cause <= fault_cause_i;
+      f3_pmp_q <= pmp_i;
       f3_q.parcels <= parcels_i;
     end
     if (processed && new_pend) begin
@@ -475,6 +504,9 @@ module wk_ifu_align
         if (f3_q.fault && (|emit)) begin
           halt_q <= 1'b1;
           halt_ftq_q <= pv ? pend_ftq_q : acc.ftq_idx;
+        end else if (|(pmp_bad & emit[Items-1:1])) begin
+          halt_q <= 1'b1;
+          halt_ftq_q <= acc.ftq_idx;
         end
       end else if (pend_valid_q && dropped(pend_ftq_q)) begin
         pend_valid_q <= 1'b0;

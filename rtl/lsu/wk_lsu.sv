@@ -60,6 +60,7 @@ module wk_lsu
     output logic                             lsu_pmu_busy_o,
     // MMU: DTLB lookup (M2) and sfence.vma operands (M1)
     output wk_tlb_req_t                      lsu_mmu_dtlb_req_o,
+    output logic                             lsu_mmu_dtlb_oldest_o,
     input  wk_tlb_rsp_t                      mmu_lsu_dtlb_rsp_i,
     output logic                             lsu_mmu_sfence_valid_o,
     output wk_sfence_t                       lsu_mmu_sfence_o,
@@ -513,6 +514,9 @@ module wk_lsu
       .late_claim_i      (late_claim),
       .lsu_mmu_dtlb_req_o(lsu_mmu_dtlb_req_o),
       .mmu_lsu_dtlb_rsp_i(mmu_lsu_dtlb_rsp_i),
+      .rob_head_i        (rob_lsu_head_i),
+      .rob_head_valid_i  (rob_lsu_head_valid_i),
+      .dtlb_oldest_o     (lsu_mmu_dtlb_oldest_o),
       .sfence_valid_o    (lsu_mmu_sfence_valid_o),
       .sfence_o          (lsu_mmu_sfence_o),
       .tlb_replay_valid_o(tlb_replay_valid),

@@ -75,6 +75,9 @@ module wk_lsu_pipe
     // DTLB (M2), sfence.vma operands (M1), replay of a DTLB miss (W)
     output wk_tlb_req_t                                    lsu_mmu_dtlb_req_o,
     input  wk_tlb_rsp_t                                    mmu_lsu_dtlb_rsp_i,
+    input  wk_rob_ptr_t                                    rob_head_i,
+    input  logic                                           rob_head_valid_i,
+    output logic                                           dtlb_oldest_o,
     output logic                                           sfence_valid_o,
     output wk_sfence_t                                     sfence_o,
     output logic                                           tlb_replay_valid_o,
@@ -390,6 +393,8 @@ module wk_lsu_pipe
       .priv_o(tlb_priv)
   );
 
+  // The M2 op is the oldest in the ROB: only then may its walk set D (never speculatively).
+  assign dtlb_oldest_o = rob_head_valid_i && (m2a_uop_q.rob_ptr == rob_head_i);
   assign a_pa_m2 = m2a_first_q ? tlb_pa : m2a_pa_q;
   assign a_kill_m2 = op_killed(m2a_uop_q.br_mask, br_kill, flush_i.valid);
   assign a_is_ld = (m2a_uop_q.op == OP_LOAD) || (m2a_uop_q.op == OP_LOADU);

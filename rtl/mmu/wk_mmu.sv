@@ -10,6 +10,7 @@
 module wk_mmu
   import wk_pkg::*;
   import wk_mmu_pkg::*;
+  import wk_dc_pkg::*;
 #(
     parameter int unsigned ITLB_ENTRIES = wk_cfg_pkg::ITLB_ENTRIES,
     parameter int unsigned DTLB_ENTRIES = wk_cfg_pkg::DTLB_ENTRIES,
@@ -26,20 +27,30 @@ module wk_mmu
     input  logic                                            rst_ni,
     // Architectural state and recovery
     input  wk_csr_state_t                                   csr_state_i,
+    input  logic                                            csr_mmu_adue_i,          // menvcfg.ADUE
     input  logic          [PMP_REGIONS-1:0][           7:0] csr_mmu_pmp_cfg_i,
     input  logic          [PMP_REGIONS-1:0][PMP_WORD_W-1:0] csr_mmu_pmp_addr_i,
     input  wk_flush_t                                       rob_flush_i,
     // Fetch translation: port 0 demand (starts walks), port 1 prefetch probes
     input  wk_tlb_req_t   [            1:0]                 ifu_mmu_itlb_req_i,
     output wk_tlb_rsp_t   [            1:0]                 mmu_ifu_itlb_rsp_o,
+    output wk_fetch_pmp_t                                   mmu_ifu_itlb_pmp_o,      // port 0, F2
     // Load/store translation (M2)
     input  wk_tlb_req_t                                     lsu_mmu_dtlb_req_i,
+    input  logic                                            lsu_mmu_dtlb_oldest_i,
     output wk_tlb_rsp_t                                     mmu_lsu_dtlb_rsp_o,
     // sfence.vma: operands when issued, pulse when committed
     input  logic                                            lsu_mmu_sfence_valid_i,
     input  wk_sfence_t                                      lsu_mmu_sfence_i,
     input  logic                                            rob_mmu_sfence_i,
-    // PTE reads over AXI, one port per walker
+    // PTE reads and A/D updates through the D-cache (one op per walker in flight; results per
+    // walker ID; wake-up of an op told to wait)
+    output logic                                            mmu_dc_walk_valid_o,
+    output wk_dcw_req_t                                     mmu_dc_walk_req_o,
+    input  logic                                            dc_mmu_walk_ready_i,
+    input  wk_dcw_rsp_t   [      DCW_N-1:0]                 dc_mmu_walk_rsp_i,
+    input  logic                                            dc_mmu_walk_wake_i,
+    // PTE reads over AXI (D-cache misses), one port per walker
     output logic          [     N_WALK-1:0]                 mmu_biu_walk_valid_o,
     input  logic          [     N_WALK-1:0]                 biu_mmu_walk_ready_i,
     output wk_paddr_t     [     N_WALK-1:0]                 mmu_biu_walk_paddr_o,
@@ -50,8 +61,8 @@ module wk_mmu
     output logic                                            mmu_pmu_busy_o
 );
 
-  if (N_WALK < 1 || N_WALK > 2) begin : g_bad_walk
-    $error("wk_mmu: N_WALK must be 1 or 2 (the AXI ID map has two walker IDs)");
+  if (N_WALK < 1 || N_WALK > 2 || N_WALK > DCW_N) begin : g_bad_walk
+    $error("wk_mmu: N_WALK must be 1 or 2 (the AXI and D-cache ID maps have two walker IDs)");
   end
 
   localparam logic [3:0] SatpModeSv39 = 4'd8;
@@ -164,27 +175,32 @@ module wk_mmu
   // ---------------------------------------------------------------------------------------
   // TLBs
   // ---------------------------------------------------------------------------------------
-  logic         [N_REQ-1:0] tlb_req_valid;
-  wk_walk_req_t [N_REQ-1:0] tlb_req;
-  logic         [N_REQ-1:0] tlb_req_ready;
-  logic         [N_REQ-1:0] tlb_ans_valid;
-  wk_walk_ans_t [N_REQ-1:0] tlb_ans;
-  logic         [N_REQ-1:0] tlb_miss_evt;
-  logic         [N_REQ-1:0] tlb_busy;
+  logic          [N_REQ-1:0] tlb_req_valid;
+  wk_walk_req_t  [N_REQ-1:0] tlb_req;
+  logic          [N_REQ-1:0] tlb_req_ready;
+  logic          [N_REQ-1:0] tlb_ans_valid;
+  wk_walk_ans_t  [N_REQ-1:0] tlb_ans;
+  logic          [N_REQ-1:0] tlb_miss_evt;
+  logic          [N_REQ-1:0] tlb_busy;
+  wk_fetch_pmp_t             dtlb_fetch_pmp;  // the DTLB has no fetch window
 
   wk_tlb #(
       .ENTRIES    (ITLB_ENTRIES),
       .PORTS      (2),
       .REG_OUT    (1'b1),
       .PMP_REGIONS(PMP_REGIONS),
-      .REQ_BIT    (REQ_ITLB)
+      .REQ_BIT    (REQ_ITLB),
+      .FETCH_PMP  (1'b1)
   ) u_itlb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ctx_i         (itlb_ctx),
+      .adue_i        (csr_mmu_adue_i),
+      .oldest_i      (1'b0),
       .pmp_i         (pmp),
       .req_i         (ifu_mmu_itlb_req_i),
       .rsp_o         (mmu_ifu_itlb_rsp_o),
+      .fetch_pmp_o   (mmu_ifu_itlb_pmp_o),
       .walk_valid_o  (tlb_req_valid[REQ_ITLB]),
       .walk_req_o    (tlb_req[REQ_ITLB]),
       .walk_ready_i  (tlb_req_ready[REQ_ITLB]),
@@ -208,9 +224,12 @@ module wk_mmu
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ctx_i         (dtlb_ctx),
+      .adue_i        (csr_mmu_adue_i),
+      .oldest_i      (lsu_mmu_dtlb_oldest_i),
       .pmp_i         (pmp),
       .req_i         (lsu_mmu_dtlb_req_i),
       .rsp_o         (mmu_lsu_dtlb_rsp_o),
+      .fetch_pmp_o   (dtlb_fetch_pmp),
       .walk_valid_o  (tlb_req_valid[REQ_DTLB]),
       .walk_req_o    (tlb_req[REQ_DTLB]),
       .walk_ready_i  (tlb_req_ready[REQ_DTLB]),
@@ -241,7 +260,10 @@ module wk_mmu
   logic                                  s1_valid_q;
   wk_walk_req_t                          s1_req_q;
   logic          [ N_REQ-1:0]            s1_dest_q;
-  logic                                  s1_hit;
+  logic                                  s1_hit;  // an L2 TLB entry matches ...
+  logic                                  s1_ad_bad;  // ... but needs A or D set (ADUE)
+  logic                                  s1_use;  // ... and answers the requester
+  logic                                  s1_inval;  // the entry is dropped: the walk replaces it
   wk_tlb_entry_t                         s1_entry;
   logic                                  s1_miss;
   logic                                  s1_move;  // L1 empties at the end of the cycle
@@ -280,12 +302,17 @@ module wk_mmu
     end
   end
 
-  // A generation advance drops the lookup in L1 (its TLB has dropped its miss).
-  assign l2_hit_ans = s1_valid_q && s1_hit && !gen_adv;
-  assign s1_miss = s1_valid_q && !s1_hit && !gen_adv;
+  // A generation advance drops the lookup in L1 (its TLB has dropped its miss). Under ADUE an
+  // entry whose A bit, or D bit for a store, is clear does not answer: the lookup walks, which
+  // sets the bit, and the entry is invalidated when the walk starts (the walk's leaf replaces it).
+  assign s1_ad_bad = csr_mmu_adue_i && (!s1_entry.a || (s1_req_q.exact && !s1_entry.d));
+  assign s1_use = s1_hit && !s1_ad_bad;
+  assign l2_hit_ans = s1_valid_q && s1_use && !gen_adv;
+  assign s1_miss = s1_valid_q && !s1_use && !gen_adv;
+  assign s1_inval = s1_miss && s1_hit && ((merge_hit != '0) || (ptw_ready != '0));
   assign gnt_merge = merge_hit & ~(merge_hit - N_WALK'(1));
   assign alloc = (s1_miss && (merge_hit == '0)) ? free_first : '0;
-  assign s1_move = !s1_valid_q || gen_adv || s1_hit || (merge_hit != '0) || (ptw_ready != '0);
+  assign s1_move = !s1_valid_q || gen_adv || s1_use || (merge_hit != '0) || (ptw_ready != '0);
 
   always_comb begin
     for (int unsigned w = 0; w < N_WALK; w++) begin
@@ -348,6 +375,7 @@ module wk_mmu
       .s1_asid_i   (s1_req_q.asid),
       .s1_hit_o    (s1_hit),
       .s1_entry_o  (s1_entry),
+      .s1_inval_i  (s1_inval),
       .fill_i      (l2_fill),
       .fill_entry_i(l2_fill_entry),
       .flush_i     (sf_commit)
@@ -402,11 +430,50 @@ module wk_mmu
   // ---------------------------------------------------------------------------------------
   // Walkers
   // ---------------------------------------------------------------------------------------
-  logic [N_WALK-1:0] ptw_busy;
+  logic        [N_WALK-1:0] ptw_busy;
+  logic        [N_WALK-1:0] ptw_dc_valid;
+  wk_dcw_req_t [N_WALK-1:0] ptw_dc_req;
+  logic        [N_WALK-1:0] ptw_dc_ready;
+  logic        [N_WALK-1:0] dc_arb_gnt;  // one-hot: the walker offered to the D-cache
+
+  // One D-cache port for the walkers, round robin among the walkers that offer an op. A walker
+  // holds its offer until the cache takes it; the cache takes a walker op within a bounded
+  // number of cycles (doc/dcache.rst, Walker port), so each walker is served within N_WALK such
+  // waits.
+  if (N_WALK > 1) begin : g_dc_arb
+    wk_arb_rr #(
+        .N(N_WALK)
+    ) u_dc_arb (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (ptw_dc_valid),
+        .accept_i(mmu_dc_walk_valid_o && dc_mmu_walk_ready_i),
+        .gnt_o   (dc_arb_gnt)
+    );
+  end else begin : g_dc_one
+    assign dc_arb_gnt = ptw_dc_valid;
+  end
+
+  // Results of walker IDs above N_WALK never come.
+  if (N_WALK < DCW_N) begin : g_dc_ids
+    logic unused_dc_rsp;
+    assign unused_dc_rsp = ^dc_mmu_walk_rsp_i[DCW_N-1:N_WALK];
+  end
+
+  assign mmu_dc_walk_valid_o = |dc_arb_gnt;
+  assign ptw_dc_ready = dc_arb_gnt & {N_WALK{dc_mmu_walk_ready_i}};
+
+  always_comb begin
+    mmu_dc_walk_req_o = '0;
+    for (int unsigned w = 0; w < N_WALK; w++) begin
+      if (dc_arb_gnt[w]) mmu_dc_walk_req_o = mmu_dc_walk_req_o | ptw_dc_req[w];
+    end
+  end
 
   for (genvar w = 0; w < N_WALK; w++) begin : g_ptw
     wk_mmu_ptw #(
-        .PMP_REGIONS(PMP_REGIONS)
+        .PMP_REGIONS(PMP_REGIONS),
+        .ID         (w)
     ) u_ptw (
         .clk_i        (clk_walk_i),
         .rst_ni       (rst_ni),
@@ -421,7 +488,13 @@ module wk_mmu
         .cur_o        (ptw_cur[w]),
         .gen_i        (gen_q),
         .gen_adv_i    (gen_adv),
+        .adue_i       (csr_mmu_adue_i),
         .pmp_i        (pmp),
+        .dc_valid_o   (ptw_dc_valid[w]),
+        .dc_req_o     (ptw_dc_req[w]),
+        .dc_ready_i   (ptw_dc_ready[w]),
+        .dc_rsp_i     (dc_mmu_walk_rsp_i[w]),
+        .dc_wake_i    (dc_mmu_walk_wake_i),
         .rd_valid_o   (mmu_biu_walk_valid_o[w]),
         .rd_paddr_o   (mmu_biu_walk_paddr_o[w]),
         .rd_ready_i   (biu_mmu_walk_ready_i[w]),
@@ -467,7 +540,7 @@ module wk_mmu
 
   // Only the translation fields of the CSR state and the kind of a flush are used here.
   logic unused_state;
-  assign unused_state = ^{csr_state_i.fs, csr_state_i.frm, csr_state_i.wkctrl,
+  assign unused_state = ^{dtlb_fetch_pmp, csr_state_i.fs, csr_state_i.frm, csr_state_i.wkctrl,
                           csr_state_i.ucnt_read_ok, rob_flush_i.pc};
 
 endmodule

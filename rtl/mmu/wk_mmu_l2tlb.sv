@@ -7,7 +7,9 @@
 // the caller). Fill: a write of the victim way (the first invalid, else a round-robin way)
 // takes the port; the caller makes no lookup in that cycle. flush_i invalidates every entry
 // (any sfence.vma: the tags are in RAM, so a selective flush would need a scan, and flushing
-// more is allowed). Writes take effect at the end of the cycle, a flush winning over a fill.
+// more is allowed). s1_inval_i invalidates the first matching way of the compare (an entry
+// that needs A or D set, which the walk then replaces). Writes take effect at the end of the
+// cycle, a flush winning over a fill and an invalidation.
 module wk_mmu_l2tlb
   import wk_pkg::*;
   import wk_mmu_pkg::*;
@@ -26,6 +28,7 @@ module wk_mmu_l2tlb
     input  wk_asid_t      s1_asid_i,
     output logic          s1_hit_o,
     output wk_tlb_entry_t s1_entry_o,
+    input  logic          s1_inval_i,
     // Fill
     input  logic          fill_i,
     input  wk_tlb_entry_t fill_entry_i,
@@ -75,15 +78,26 @@ module wk_mmu_l2tlb
     );
   end
 
+  logic [SetW-1:0] s1_set;
+  logic [WAYS-1:0] hit_first;
+
+  assign s1_set = s1_vpn_i[SetW-1:0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       rr_q    <= '0;
     end else if (flush_i) begin
       valid_q <= '0;
-    end else if (fill_i) begin
-      valid_q[fill_set] <= valid_q[fill_set] | fill_way;
-      rr_q <= rr_q + WayW'(1);
+    end else begin
+      for (int unsigned s = 0; s < Sets; s++) begin
+        logic [WAYS-1:0] v;
+        v = valid_q[s];
+        if (fill_i && (fill_set == SetW'(s))) v = v | fill_way;
+        if (s1_inval_i && (s1_set == SetW'(s))) v = v & ~hit_first;
+        valid_q[s] <= v;
+      end
+      if (fill_i) rr_q <= rr_q + WayW'(1);
     end
   end
 
@@ -101,7 +115,6 @@ module wk_mmu_l2tlb
 
   // Compare (s1): the first matching way
   logic [WAYS-1:0] hit;
-  logic [WAYS-1:0] hit_first;
 
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin

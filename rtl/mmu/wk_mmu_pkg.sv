@@ -68,6 +68,16 @@ package wk_mmu_pkg;
     logic [1:0]   size;   // log2 of the access bytes (PMP check)
   } wk_tlb_req_t;
 
+  // Exact PMP of a fetch window (up to 9 parcels from any 2-byte alignment, inside one line):
+  // the window touches at most five 4-byte words; word 0 is the access's own check, a refusal
+  // of a later word names the first window parcel that lies in it.
+  localparam int unsigned FETCH_PMP_WORDS = 5;
+
+  typedef struct packed {
+    logic       valid;   // a word after the first is refused for execution
+    logic [3:0] parcel;  // the first window parcel in the first refused word (1 to 8)
+  } wk_fetch_pmp_t;
+
   typedef struct packed {
     wk_paddr_t paddr;
     logic      miss;          // no translation yet: a walk is needed or in flight
@@ -75,10 +85,16 @@ package wk_mmu_pkg;
     logic      access_fault;  // PMP, Bare-mode upper bits, or an access fault of the walk
   } wk_tlb_rsp_t;
 
-  // Walk request of a TLB (valid/ready)
+  // Walk request of a TLB (valid/ready): the page, and the access that missed, whose
+  // permissions the walker checks before it sets A (and D for a store) under menvcfg.ADUE
   typedef struct packed {
-    wk_vpn_t  vpn;
-    wk_asid_t asid;
+    wk_vpn_t      vpn;
+    wk_asid_t     asid;
+    wk_acc_kind_e kind;
+    wk_priv_e     priv;
+    logic         sum;
+    logic         mxr;
+    logic         exact;  // a store, SC or AMO that is the oldest op: the walk may set D
   } wk_walk_req_t;
 
   // Answer of a walk to the TLBs in its requester mask (one cycle, no ready)

@@ -4,7 +4,10 @@
 // or a fault (fetches also need cacheable memory): in the same cycle (REG_OUT = 0, DTLB in
 // M2) or registered and held until the next lookup (REG_OUT = 1, ITLB from F1 to F2). A miss
 // of port 0 with no miss outstanding sends one walk request (valid/ready) and waits for its
-// answer; the answer fills the pseudo-LRU victim or sets the one-entry fault register.
+// answer; the answer fills the pseudo-LRU victim or sets the one-entry fault register. With
+// menvcfg.ADUE, a hit whose A bit (or D bit for a store) is clear is a miss whose walk sets the
+// bit; its answer replaces the entry that hit. D is set only for a store that is the oldest op
+// (oldest_i): a younger store whose page needs only D misses without a walk and is replayed.
 // sfence.vma invalidates selected entries; a generation advance drops the outstanding miss
 // and the fault register. All writes take effect at the end of the cycle.
 module wk_tlb
@@ -16,16 +19,20 @@ module wk_tlb
     parameter bit REG_OUT = 1'b0,
     parameter int unsigned PMP_REGIONS = wk_cfg_pkg::PMP_REGIONS,
     parameter int unsigned REQ_BIT = REQ_DTLB,  // this TLB's bit in a walk answer
+    parameter bit FETCH_PMP = 1'b0,  // port 0 also checks the later words of a fetch window
     localparam int unsigned IdxW = $clog2(ENTRIES)
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     // Translation context and PMP regions
     input  wk_tlb_ctx_t                      ctx_i,
+    input  logic                             adue_i,          // menvcfg.ADUE
+    input  logic                             oldest_i,        // port 0: the op is the oldest
     input  wk_pmp_region_t [PMP_REGIONS-1:0] pmp_i,
     // Lookups
     input  wk_tlb_req_t    [      PORTS-1:0] req_i,
     output wk_tlb_rsp_t    [      PORTS-1:0] rsp_o,
+    output wk_fetch_pmp_t                    fetch_pmp_o,     // port 0, with rsp_o (FETCH_PMP)
     // Walk request of a port-0 miss
     output logic                             walk_valid_o,
     output wk_walk_req_t                     walk_req_o,
@@ -71,6 +78,7 @@ module wk_tlb
   logic          [  PORTS-1:0][ENTRIES-1:0] hit;
   logic          [  PORTS-1:0]              any_hit;
   logic          [  PORTS-1:0]              walk_needed;  // a miss that a walk can resolve
+  logic          [  PORTS-1:0]              ad_upd;  // ... of an entry that needs A or D set
   wk_tlb_rsp_t   [  PORTS-1:0]              rsp_d;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -80,6 +88,7 @@ module wk_tlb
     logic          flt_hit;
     logic          u_ok;
     logic          perm_ok;
+    logic          ad_ok;
     wk_paddr_t     paddr;
     logic          pmp_ok;
     logic          pma_ok;
@@ -106,10 +115,13 @@ module wk_tlb
       case (req_i[p].kind)
         ACC_FETCH: perm_ok = sel.x;
         ACC_LOAD:  perm_ok = sel.r || (ctx_i.mxr && sel.x);
-        default:   perm_ok = sel.w && sel.d;
+        default:   perm_ok = sel.w;
       endcase
-      perm_ok = perm_ok && u_ok && sel.a;
+      perm_ok = perm_ok && u_ok;
     end
+    // A set, and D for a store, SC or AMO: without ADUE a clear bit is a page fault (Svade),
+    // with ADUE a walk sets it (Svadu).
+    assign ad_ok = sel.a && ((req_i[p].kind != ACC_STORE) || sel.d);
 
     assign paddr = ctx_i.sv39 ? tlb_paddr(
         sel.ppn, sel.size, req_i[p].vaddr[29:0]
@@ -133,13 +145,18 @@ module wk_tlb
       rsp_d[p] = '0;
       rsp_d[p].paddr = paddr;
       walk_needed[p] = 1'b0;
+      ad_upd[p] = 1'b0;
       if (!ctx_i.sv39) begin
         rsp_d[p].access_fault = (req_i[p].vaddr[VADDR_W-1:PADDR_W] != '0) || !pmp_ok || !pma_ok;
       end else if (!canonical) begin
         rsp_d[p].page_fault = 1'b1;
+      end else if (any_hit[p] && perm_ok && !ad_ok && adue_i) begin
+        rsp_d[p].miss  = 1'b1;
+        walk_needed[p] = 1'b1;
+        ad_upd[p]      = 1'b1;
       end else if (any_hit[p]) begin
-        rsp_d[p].page_fault   = !perm_ok;
-        rsp_d[p].access_fault = perm_ok && (!pmp_ok || !pma_ok);
+        rsp_d[p].page_fault   = !perm_ok || !ad_ok;
+        rsp_d[p].access_fault = perm_ok && ad_ok && (!pmp_ok || !pma_ok);
       end else if (flt_hit) begin
         rsp_d[p].page_fault   = !flt_access_q;
         rsp_d[p].access_fault = flt_access_q;
@@ -147,6 +164,47 @@ module wk_tlb
         rsp_d[p].miss  = 1'b1;
         walk_needed[p] = 1'b1;
       end
+    end
+
+    // Exact fetch PMP (port 0 of the ITLB): words 1 to 4 of the window, in the same page and
+    // line as word 0 (the window never leaves its line), each checked on its own; the first
+    // refused one gives the first window parcel that may not be fetched. Only a lookup that
+    // passes on word 0 reports it.
+    wk_fetch_pmp_t fpmp_d;
+
+    if (FETCH_PMP && (p == 0)) begin : g_fpmp
+      logic [FETCH_PMP_WORDS-1:1] word_ok;
+
+      for (genvar k = 1; k < FETCH_PMP_WORDS; k++) begin : g_word
+        wk_paddr_t wpa;
+        always_comb begin
+          wpa = paddr;
+          wpa[LINE_OFF_W-1:2] = paddr[LINE_OFF_W-1:2] + (LINE_OFF_W - 2)'(k);
+        end
+        wk_pmp_check #(
+            .REGIONS(PMP_REGIONS)
+        ) u_pmp_w (
+            .region_i(pmp_i),
+            .paddr_i (wpa),
+            .size_i  (2'd2),
+            .kind_i  (ACC_FETCH),
+            .priv_i  (ctx_i.priv),
+            .ok_o    (word_ok[k])
+        );
+      end
+
+      always_comb begin
+        fpmp_d = '0;
+        for (int k = FETCH_PMP_WORDS - 1; k >= 1; k--) begin
+          if (!word_ok[k]) begin
+            fpmp_d.valid  = 1'b1;
+            fpmp_d.parcel = 4'(2 * k) - 4'(paddr[1]);
+          end
+        end
+        if (rsp_d[p].miss || rsp_d[p].page_fault || rsp_d[p].access_fault) fpmp_d.valid = 1'b0;
+      end
+    end else begin : g_no_fpmp
+      assign fpmp_d = '0;
     end
 
     if (REG_OUT) begin : g_reg
@@ -162,6 +220,25 @@ module wk_tlb
     end else begin : g_comb
       assign rsp_o[p] = rsp_d[p];
     end
+
+    if (p == 0) begin : g_fpmp_out
+      if (REG_OUT) begin : g_fpmp_reg
+        wk_fetch_pmp_t fpmp_q;
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            fpmp_q <= '0;
+          end else if (req_i[p].valid) begin
+            fpmp_q <= fpmp_d;
+          end
+        end
+        assign fetch_pmp_o = fpmp_q;
+      end else begin : g_fpmp_comb
+        assign fetch_pmp_o = fpmp_d;
+      end
+    end else begin : g_fpmp_none
+      logic unused_fpmp;
+      assign unused_fpmp = ^fpmp_d;
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -173,12 +250,20 @@ module wk_tlb
     MS_WAIT = 2'd2   // walk in flight
   } miss_state_e;
 
-  miss_state_e  ms_q;
-  wk_walk_req_t mreq_q;
-  logic         miss_new;
-  logic         ans_take;
+  miss_state_e             ms_q;
+  wk_walk_req_t            mreq_q;
+  logic         [IdxW-1:0] hit_idx;
+  logic                    mrep_q;  // the answer replaces the entry that hit (A/D update)
+  logic         [IdxW-1:0] mrep_idx_q;
+  logic                    miss_new;
+  logic                    ans_take;
 
-  assign miss_new = (ms_q == MS_IDLE) && req_i[0].valid && walk_needed[0] && !gen_adv_i;
+  // A store whose entry has A but not D waits until it is the oldest op: its walk sets D, which
+  // must not happen for a store that may be squashed.
+  logic                    d_wait;
+
+  assign d_wait   = ad_upd[0] && (req_i[0].kind == ACC_STORE) && !oldest_i;
+  assign miss_new = (ms_q == MS_IDLE) && req_i[0].valid && walk_needed[0] && !d_wait && !gen_adv_i;
   assign ans_take = ans_valid_i && ans_i.dest[REQ_BIT];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,10 +281,25 @@ module wk_tlb
     end
   end
 
+  // The walk request: the page and the access that missed (the walker checks its permissions
+  // before it sets A or D).
+  wk_walk_req_t mreq_d;
+  always_comb begin
+    mreq_d       = '0;
+    mreq_d.vpn   = req_i[0].vaddr[SV39_VA_W-1:PAGE_OFF_W];
+    mreq_d.asid  = ctx_i.asid;
+    mreq_d.kind  = req_i[0].kind;
+    mreq_d.priv  = ctx_i.priv;
+    mreq_d.sum   = ctx_i.sum;
+    mreq_d.mxr   = ctx_i.mxr;
+    mreq_d.exact = (req_i[0].kind == ACC_STORE) && oldest_i;
+  end
+
   always_ff @(posedge clk_i) begin
     if (miss_new) begin
-      mreq_q.vpn  <= req_i[0].vaddr[SV39_VA_W-1:PAGE_OFF_W];
-      mreq_q.asid <= ctx_i.asid;
+      mreq_q     <= mreq_d;
+      mrep_q     <= ad_upd[0];
+      mrep_idx_q <= hit_idx;
     end
   end
 
@@ -212,8 +312,9 @@ module wk_tlb
   // Fills, pseudo-LRU, sfence.vma
   // ---------------------------------------------------------------------------------------
   logic [ENTRIES-1:0] victim;
+  logic [ENTRIES-1:0] fill_sel;  // one-hot: the entry a fill writes
+  logic [   IdxW-1:0] fill_idx;
   logic [   IdxW-1:0] victim_idx;
-  logic [   IdxW-1:0] hit_idx;
   logic               fill;
   logic [ENTRIES-1:0] sf_inval;
 
@@ -227,6 +328,13 @@ module wk_tlb
   assign fill = ans_take && !ans_i.fault;
   assign victim_idx = onehot_idx(victim);
   assign hit_idx = onehot_idx(hit[0]);
+  // An answer to an A/D update replaces the entry that hit, so no page is held twice; it is
+  // the same entry at the answer: only this TLB's own answer or an sfence.vma (which drops the
+  // miss by the generation advance) writes the entries meanwhile.
+  assign fill_idx = mrep_q ? mrep_idx_q : victim_idx;
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) fill_sel[e] = (fill_idx == IdxW'(e));
+  end
 
   wk_tlb_plru #(
       .ENTRIES(ENTRIES)
@@ -237,7 +345,7 @@ module wk_tlb
       .hit_i     (req_i[0].valid && ctx_i.sv39 && any_hit[0]),
       .hit_idx_i (hit_idx),
       .fill_i    (fill),
-      .fill_idx_i(victim_idx),
+      .fill_idx_i(fill_idx),
       .victim_o  (victim)
   );
 
@@ -255,14 +363,14 @@ module wk_tlb
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (sfence_valid_i && sf_inval[e]) valid_q[e] <= 1'b0;
-        else if (fill && victim[e]) valid_q[e] <= 1'b1;
+        else if (fill && fill_sel[e]) valid_q[e] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (fill && victim[e]) ent_q[e] <= ans_i.entry;
+      if (fill && fill_sel[e]) ent_q[e] <= ans_i.entry;
     end
   end
 
@@ -278,7 +386,7 @@ module wk_tlb
 
   // Only port 0 starts walks; a probe port's miss is reported and dropped by its user.
   logic unused_walk_needed;
-  assign unused_walk_needed = ^walk_needed;
+  assign unused_walk_needed = ^{walk_needed, ad_upd};
 
   always_ff @(posedge clk_i) begin
     if (ans_take && ans_i.fault) begin

@@ -52,6 +52,7 @@ module wk_csr
     output wk_csr_state_t csr_state_o,
     output wk_pmp_cfg_t [PMP_ENTRIES-1:0] csr_mmu_pmp_cfg_o,
     output wk_pmp_addr_t [PMP_ENTRIES-1:0] csr_mmu_pmp_addr_o,
+    output logic csr_mmu_adue_o,  // menvcfg.ADUE: the walkers set A and D (Svadu)
     output logic csr_pmu_wake_o,
     output logic [3:0] csr_pmu_irq_en_o  // mie {MEIE, SEIE, MTIE, MSIE}, for QACTIVE
 );
@@ -69,6 +70,7 @@ module wk_csr
   localparam int unsigned StMprv = 17;
   localparam int unsigned StSum = 18;
   localparam int unsigned StMxr = 19;
+  localparam int unsigned MenvcfgAdue = 61;  // menvcfg.ADUE (Svadu)
   localparam int unsigned StTvm = 20;
   localparam int unsigned StTw = 21;
   localparam int unsigned StTsr = 22;
@@ -138,6 +140,7 @@ module wk_csr
   logic     [                15:0] satp_asid_q;
   logic     [                43:0] satp_ppn_q;
   logic                            menvcfg_fiom_q;
+  logic                            menvcfg_adue_q;
   logic                            senvcfg_fiom_q;
   logic     [                31:0] mcounteren_q;
   logic     [                31:0] scounteren_q;
@@ -273,7 +276,7 @@ module wk_csr
       12'(CSR_MIE):          main_data = 64'(mie_q);
       12'(CSR_MTVEC):        main_data = mtvec_q;
       12'(CSR_MCOUNTEREN):   main_data = 64'(mcounteren_q);
-      12'(CSR_MENVCFG):      main_data = 64'(menvcfg_fiom_q);
+      12'(CSR_MENVCFG):      main_data = {2'b00, menvcfg_adue_q, 60'd0, menvcfg_fiom_q};
       12'(CSR_MSCRATCH):     main_data = mscratch_q;
       12'(CSR_MEPC):         main_data = mepc_q;
       12'(CSR_MCAUSE):       main_data = mcause_q;
@@ -531,6 +534,7 @@ module wk_csr
       mscratch_q     <= '0;
       sscratch_q     <= '0;
       menvcfg_fiom_q <= 1'b0;
+      menvcfg_adue_q <= 1'b0;
       senvcfg_fiom_q <= 1'b0;
       mcounteren_q   <= '0;
       scounteren_q   <= '0;
@@ -546,7 +550,10 @@ module wk_csr
       if (we_of(wr_en, hw_addr_q, CSR_STVEC)) stvec_q <= {w[63:2], 1'b0, w[0]};
       if (we_of(wr_en, hw_addr_q, CSR_MSCRATCH)) mscratch_q <= w;
       if (we_of(wr_en, hw_addr_q, CSR_SSCRATCH)) sscratch_q <= w;
-      if (we_of(wr_en, hw_addr_q, CSR_MENVCFG)) menvcfg_fiom_q <= w[0];
+      if (we_of(wr_en, hw_addr_q, CSR_MENVCFG)) begin
+        menvcfg_fiom_q <= w[0];
+        menvcfg_adue_q <= w[MenvcfgAdue];
+      end
       if (we_of(wr_en, hw_addr_q, CSR_SENVCFG)) senvcfg_fiom_q <= w[0];
       if (we_of(wr_en, hw_addr_q, CSR_MCOUNTEREN)) mcounteren_q <= w[31:0];
       if (we_of(wr_en, hw_addr_q, CSR_SCOUNTEREN)) scounteren_q <= w[31:0];
@@ -643,7 +650,7 @@ module wk_csr
         buserr_resp_q  <= biu_csr_buserr_resp_i;
         buserr_id_q    <= biu_csr_buserr_id_i;
         buserr_line_q  <= biu_csr_buserr_addr_i[PADDR_W-1:LINE_OFF_W];
-        buserr_drain_q <= 1'b0;
+        buserr_drain_q    <= 1'b0;
       end else if (lsu_csr_buserr_valid_i && !pending_kept) begin
         buserr_resp_q  <= '0;
         buserr_id_q    <= '0;
@@ -725,6 +732,8 @@ module wk_csr
 
   // Unused: the read side-effect flag (no CSR has read side effects), the offset of the line
   // address, bit 1 of xtvec (always zero).
+  assign csr_mmu_adue_o = menvcfg_adue_q;
+
   logic unused_inputs;
   assign unused_inputs = ^{exu_csr_req_i.read, biu_csr_buserr_addr_i[LINE_OFF_W-1:0],
                            lsu_csr_buserr_addr_i[LINE_OFF_W-1:0], trap_tvec[1]};

@@ -70,6 +70,7 @@ module wk_rob
     output wk_csr_state_t                    csr_state_o,
     output wk_pmp_cfg_t    [PMP_ENTRIES-1:0] csr_mmu_pmp_cfg_o,
     output wk_pmp_addr_t   [PMP_ENTRIES-1:0] csr_mmu_pmp_addr_o,
+    output logic                             csr_mmu_adue_o,           // menvcfg.ADUE
     // Performance events
     input  wk_events_t                       evt_csr_events_i,
     input  wk_evt_count_t                    evt_csr_occ_i,            // busy read MSHRs
@@ -237,6 +238,7 @@ module wk_rob
       .csr_state_o           (csr_state_o),
       .csr_mmu_pmp_cfg_o     (csr_mmu_pmp_cfg_o),
       .csr_mmu_pmp_addr_o    (csr_mmu_pmp_addr_o),
+      .csr_mmu_adue_o        (csr_mmu_adue_o),
       .csr_pmu_wake_o        (csr_pmu_wake_o),
       .csr_pmu_irq_en_o      (csr_pmu_irq_en_o)
   );

@@ -81,8 +81,8 @@ module wk_rob_commit
   logic [4:0] hd_code_q;
   wk_rob_tval_src_e hd_tval_src_q;
   wk_xlen_t hd_tval_q;
-  logic fi_clean_q;  // fence.i, sfence.vma: the SQ has drained, the clean is requested
-  logic hd_clean;  // the head action cleans the D-cache (fence.i, sfence.vma, satp write)
+  logic fi_clean_q;  // fence.i: the SQ has drained, the clean is requested
+  logic hd_clean;  // the head action cleans the D-cache (fence.i)
 
   // PC of head slot k from its FTQ block.
   wk_vaddr_t [RETIRE_W-1:0] slot_pc;
@@ -128,24 +128,21 @@ module wk_rob_commit
                   && slot_i[0].valid && slot_i[0].complete && (slot_i[0].cmt.kind != RK_NONE);
 
   logic slot_satp_wr;  // the head slot is a CSR op that writes satp
-  logic hd_satp_wr;
 
   assign slot_satp_wr = slot_i[0].cmt.csr_write && (slot_trc_i[0].insn[31:20] == 12'(CSR_SATP));
-  assign hd_satp_wr = (hd_kind_q == RK_CSR) && hd_csr_write_q && (hd_insn_q[31:20] == 12'(
-      CSR_SATP
-  ));
-  assign hd_clean = (hd_kind_q == RK_FENCE_I) || (hd_kind_q == RK_SFENCE) || hd_satp_wr;
+  assign hd_clean = (hd_kind_q == RK_FENCE_I);
 
   always_comb begin
     case (slot_i[0].cmt.kind)
-      // A satp write cleans the D-cache first, so walks see the page tables stored before it.
-      RK_CSR:                act_ready = !slot_satp_wr;
-      RK_FENCE:              act_ready = lsu_rob_sq_empty_i;
-      RK_WFI:                act_ready = csr_i.wake;
-      // fence.i and sfence.vma: always through the clean handshake (sfence.vma makes the
-      // stored page tables visible to the walkers, which read memory).
-      RK_FENCE_I, RK_SFENCE: act_ready = 1'b0;
-      default:               act_ready = 1'b1;
+      // sfence.vma and a satp write wait until the committed stores have drained into the
+      // D-cache, which the walkers read: every page-table store older than them is seen by
+      // the walks after them (the privileged specification orders them by sfence.vma).
+      RK_CSR:              act_ready = !slot_satp_wr || lsu_rob_sq_empty_i;
+      RK_FENCE, RK_SFENCE: act_ready = lsu_rob_sq_empty_i;
+      RK_WFI:              act_ready = csr_i.wake;
+      // fence.i: always through the clean handshake (the I-cache fills read memory).
+      RK_FENCE_I:          act_ready = 1'b0;
+      default:             act_ready = 1'b1;
     endcase
   end
 
@@ -154,10 +151,10 @@ module wk_rob_commit
 
   always_comb begin
     case (hd_kind_q)
-      RK_FENCE:                      wait_done = lsu_rob_sq_empty_i;
-      RK_WFI:                        wait_done = csr_i.wake;
-      RK_FENCE_I, RK_SFENCE, RK_CSR: wait_done = fi_clean_q && lsu_rob_dclean_done_i;
-      default:                       wait_done = 1'b1;
+      RK_FENCE, RK_SFENCE, RK_CSR: wait_done = lsu_rob_sq_empty_i;
+      RK_WFI:                      wait_done = csr_i.wake;
+      RK_FENCE_I:                  wait_done = fi_clean_q && lsu_rob_dclean_done_i;
+      default:                     wait_done = 1'b1;
     endcase
   end
 

@@ -7,6 +7,7 @@
 module wk_core
   import wk_pkg::*;
   import wk_mmu_pkg::*;
+  import wk_dc_pkg::*;
 (
     // Core clock domain
     input  logic         clk_core_i,       // core clock, 400 MHz
@@ -316,7 +317,9 @@ module wk_core
   // MMU
   wk_tlb_req_t [1:0] ifu_mmu_itlb_req;
   wk_tlb_rsp_t [1:0] mmu_ifu_itlb_rsp;
+  wk_fetch_pmp_t mmu_ifu_itlb_pmp;
   wk_tlb_req_t lsu_mmu_dtlb_req;
+  logic lsu_mmu_dtlb_oldest;
   wk_tlb_rsp_t mmu_lsu_dtlb_rsp;
   logic lsu_mmu_sfence_valid;
   wk_sfence_t lsu_mmu_sfence;
@@ -324,6 +327,12 @@ module wk_core
   logic [wk_cfg_pkg::PMP_REGIONS-1:0][7:0] csr_mmu_pmp_cfg;
   logic [wk_cfg_pkg::PMP_REGIONS-1:0][PMP_WORD_W-1:0] csr_mmu_pmp_addr;
   wk_events_t mmu_evt;
+  logic csr_mmu_adue;
+  logic mmu_dc_walk_valid;
+  wk_dcw_req_t mmu_dc_walk_req;
+  logic dc_mmu_walk_ready;
+  wk_dcw_rsp_t [DCW_N-1:0] dc_mmu_walk_rsp;
+  logic dc_mmu_walk_wake;
   logic [N_WALK-1:0] mmu_biu_walk_valid;
   logic [N_WALK-1:0] biu_mmu_walk_ready;
   wk_paddr_t [N_WALK-1:0] mmu_biu_walk_paddr;
@@ -464,6 +473,7 @@ module wk_core
       .ifu_ftq_pf_ready_o    (ifu_ftq_pf_ready),
       .ifu_mmu_itlb_req_o    (ifu_mmu_itlb_req),
       .mmu_ifu_itlb_rsp_i    (mmu_ifu_itlb_rsp),
+      .mmu_ifu_itlb_pmp_i    (mmu_ifu_itlb_pmp),
       .ftq_ifu_squash_valid_i(ftq_ifu_squash),
       .ftq_ifu_squash_idx_i  (ftq_ifu_squash_idx),
       .ifu_ftq_resteer_o     (ifu_ftq_resteer),
@@ -666,6 +676,7 @@ module wk_core
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
       .lsu_mmu_dtlb_req_o     (lsu_mmu_dtlb_req),
+      .lsu_mmu_dtlb_oldest_o  (lsu_mmu_dtlb_oldest),
       .mmu_lsu_dtlb_rsp_i     (mmu_lsu_dtlb_rsp),
       .lsu_mmu_sfence_valid_o (lsu_mmu_sfence_valid),
       .lsu_mmu_sfence_o       (lsu_mmu_sfence),
@@ -704,6 +715,11 @@ module wk_core
       .dc_lsu_rdata_m3_o  (dc_lsu_rdata_m3),
       .dc_lsu_fbdata_m3_o (dc_lsu_fbdata_m3),
       .dc_lsu_done_o      (dc_lsu_done),
+      .mmu_dc_walk_valid_i(mmu_dc_walk_valid),
+      .mmu_dc_walk_req_i  (mmu_dc_walk_req),
+      .dc_mmu_walk_ready_o(dc_mmu_walk_ready),
+      .dc_mmu_walk_rsp_o  (dc_mmu_walk_rsp),
+      .dc_mmu_walk_wake_o (dc_mmu_walk_wake),
       .dc_lsu_fill_o      (dc_lsu_fill),
       .dc_lsu_mshr_free_o (dc_lsu_mshr_free),
       .dc_lsu_mshr_err_o  (dc_lsu_mshr_err),
@@ -770,6 +786,7 @@ module wk_core
       .csr_state_o            (csr_state),
       .csr_mmu_pmp_cfg_o      (csr_mmu_pmp_cfg),
       .csr_mmu_pmp_addr_o     (csr_mmu_pmp_addr),
+      .csr_mmu_adue_o         (csr_mmu_adue),
       .evt_csr_events_i       (core_events),
       .evt_csr_occ_i          (dc_occ),
       .biu_csr_buserr_valid_i (biu_csr_buserr_valid),
@@ -792,16 +809,24 @@ module wk_core
       .clk_walk_i            (clk_walk),
       .rst_ni                (rst_n),
       .csr_state_i           (csr_state),
+      .csr_mmu_adue_i        (csr_mmu_adue),
       .csr_mmu_pmp_cfg_i     (csr_mmu_pmp_cfg),
       .csr_mmu_pmp_addr_i    (csr_mmu_pmp_addr),
       .rob_flush_i           (rob_flush),
       .ifu_mmu_itlb_req_i    (ifu_mmu_itlb_req),
       .mmu_ifu_itlb_rsp_o    (mmu_ifu_itlb_rsp),
+      .mmu_ifu_itlb_pmp_o    (mmu_ifu_itlb_pmp),
       .lsu_mmu_dtlb_req_i    (lsu_mmu_dtlb_req),
+      .lsu_mmu_dtlb_oldest_i (lsu_mmu_dtlb_oldest),
       .mmu_lsu_dtlb_rsp_o    (mmu_lsu_dtlb_rsp),
       .lsu_mmu_sfence_valid_i(lsu_mmu_sfence_valid),
       .lsu_mmu_sfence_i      (lsu_mmu_sfence),
       .rob_mmu_sfence_i      (rob_mmu_sfence),
+      .mmu_dc_walk_valid_o   (mmu_dc_walk_valid),
+      .mmu_dc_walk_req_o     (mmu_dc_walk_req),
+      .dc_mmu_walk_ready_i   (dc_mmu_walk_ready),
+      .dc_mmu_walk_rsp_i     (dc_mmu_walk_rsp),
+      .dc_mmu_walk_wake_i    (dc_mmu_walk_wake),
       .mmu_biu_walk_valid_o  (mmu_biu_walk_valid),
       .biu_mmu_walk_ready_i  (biu_mmu_walk_ready),
       .mmu_biu_walk_paddr_o  (mmu_biu_walk_paddr),

@@ -31,7 +31,12 @@ bind wk_mmu_ptw wk_mmu_ptw_sva u_wk_mmu_ptw_sva (
     .ans_valid_o(ans_valid_o),
     .wc_fill_o  (wc_fill_o),
     .stale      (stale),
-    .busy_o     (busy_o)
+    .busy_o     (busy_o),
+    .dc_valid_o (dc_valid_o),
+    .dc_req_o   (dc_req_o),
+    .dc_ready_i (dc_ready_i),
+    .dc_rsp_i   (dc_rsp_i),
+    .adue_i     (adue_i)
 );
 
 bind wk_mmu wk_mmu_sva #(

@@ -19,6 +19,7 @@ class wk_csr_ref_model;
   logic [63:0] medeleg, mideleg, mie, mtvec, stvec, mepc, sepc, mcause, scause, mtval, stval;
   logic [63:0] mscratch, sscratch, satp;
   logic menvcfg_fiom, senvcfg_fiom;
+  logic menvcfg_adue;  // menvcfg.ADUE, bit 61 (Svadu)
   logic [31:0] mcounteren, scounteren, mcountinhibit;
   logic ssip, stip, seip_sw;
   logic [63:0] minstret;
@@ -47,7 +48,7 @@ class wk_csr_ref_model;
     fs = 2'd0;
     {medeleg, mideleg, mie, mtvec, stvec, mepc, sepc, mcause, scause, mtval, stval} = '0;
     {mscratch, sscratch, satp} = '0;
-    {menvcfg_fiom, senvcfg_fiom} = '0;
+    {menvcfg_fiom, senvcfg_fiom, menvcfg_adue} = '0;
     {mcounteren, scounteren, mcountinhibit} = '0;
     {ssip, stip, seip_sw} = '0;
     minstret = '0;
@@ -181,7 +182,7 @@ class wk_csr_ref_model;
       12'h304: return mie;
       12'h305: return mtvec;
       12'h306: return 64'(mcounteren);
-      12'h30A: return 64'(menvcfg_fiom);
+      12'h30A: return {2'b00, menvcfg_adue, 60'd0, menvcfg_fiom};
       12'h320: return 64'(mcountinhibit);
       12'h340: return mscratch;
       12'h341: return mepc;
@@ -262,7 +263,10 @@ class wk_csr_ref_model;
       12'h340: mscratch = w;
       12'h140: sscratch = w;
       12'h180: if (w[63:60] == 4'd0 || w[63:60] == 4'd8) satp = w;
-      12'h30A: menvcfg_fiom = w[0];
+      12'h30A: begin
+        menvcfg_fiom = w[0];
+        menvcfg_adue = w[61];
+      end
       12'h10A: senvcfg_fiom = w[0];
       12'h306: mcounteren = w[31:0];
       12'h106: scounteren = w[31:0];

@@ -112,6 +112,7 @@ module tb_csr;
       .csr_state_o            (csr_state),
       .csr_mmu_pmp_cfg_o      (pmp_cfg),
       .csr_mmu_pmp_addr_o     (pmp_addr),
+      .csr_mmu_adue_o         (),
       .evt_csr_events_i       (events),
       .evt_csr_occ_i          (occ),
       .biu_csr_buserr_valid_i (be_valid),

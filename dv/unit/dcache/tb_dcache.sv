@@ -222,6 +222,11 @@ module tb_dcache;
       .dc_lsu_rdata_m3_o  (dc_lsu_rdata_m3),
       .dc_lsu_fbdata_m3_o (dc_lsu_fbdata_m3),
       .dc_lsu_done_o      (dc_lsu_done),
+      .mmu_dc_walk_valid_i(1'b0),
+      .mmu_dc_walk_req_i  ('0),
+      .dc_mmu_walk_ready_o(),
+      .dc_mmu_walk_rsp_o  (),
+      .dc_mmu_walk_wake_o (),
       .dc_lsu_fill_o      (dc_lsu_fill),
       .dc_lsu_mshr_free_o (dc_lsu_mshr_free),
       .dc_lsu_mshr_err_o  (dc_lsu_mshr_err),
@@ -390,6 +395,7 @@ module tb_dcache;
       .csr_state_o           (),
       .csr_mmu_pmp_cfg_o     (),
       .csr_mmu_pmp_addr_o    (),
+      .csr_mmu_adue_o        (),
       .csr_pmu_wake_o        ()
   );
 

@@ -106,6 +106,7 @@ module tb_ifu_fetch;
       .ifu_ftq_pf_ready_o    (pf_ready),
       .ifu_mmu_itlb_req_o    (itlb_req),
       .mmu_ifu_itlb_rsp_i    (itlb_rsp),
+      .mmu_ifu_itlb_pmp_i    ('0),
       .ftq_ifu_squash_valid_i(squash_valid),
       .ftq_ifu_squash_idx_i  (squash_idx),
       .ifu_ftq_resteer_o     (resteer),

@@ -3,7 +3,8 @@
 # specification's PMP rules.
 UNIT_TESTS += mmu_pmp
 
-MMU_PKG_SOURCES := rtl/pkg/wk_cfg_pkg_$(CFG).sv rtl/pkg/wk_pkg.sv rtl/mmu/wk_mmu_pkg.sv
+MMU_PKG_SOURCES := rtl/pkg/wk_cfg_pkg_$(CFG).sv rtl/pkg/wk_pkg.sv rtl/mmu/wk_mmu_pkg.sv \
+                   rtl/dcache/wk_dc_pkg.sv
 
 test-mmu_pmp:
 	@$(call verilator_test,mmu_pmp,tb_mmu_pmp,$(MMU_PKG_SOURCES) rtl/mmu/wk_pmp.sv \
