@@ -157,7 +157,9 @@ selective invalidation would need a scan of the sets, and invalidating more than
 requires is allowed.
 
 Answer: a leaf is written into every TLB the walk serves (the PLRU victim, an invalid entry
-first); a fault sets the TLB's fault register. A TLB fill also marks the entry most recently
+first; for a miss that was a hit needing A or D, the entry that hit); a fault sets the TLB's
+fault register (and drops the entry that hit, for such a miss: its PTE changed, or PMP refused
+the A/D write, and the fault must answer the access, not the old entry). A TLB fill also marks the entry most recently
 used. Fills, the fault register and the outstanding-miss register are written at the end of
 the answer cycle; a lookup in the next cycle sees them.
 
@@ -383,9 +385,14 @@ Not built
   reference model; the PMP decode and check and the permission result of a TLB hit have their
   unit tests (``test-mmu_pmp``, ``test-mmu_tlb``: ``testplan.rst``, MMU unit tests).
 
-What was run: the ``mmu_*`` programs of the test plan and the existing trap, CSR, load/store,
-AMO, fence.i, interrupt, performance and random programs on both configurations through the
-Spike co-simulation, with the bound checkers on; the standalone Spike runs of the ``mmu_*``
-programs; lint and the Yosys elaboration of both configurations; the unit tests ``test-mmu_pmp``
-and ``test-mmu_tlb`` (both configurations, they pass). Not run: synthesis and timing (the path
-estimates above are not measured), the MMU unit testbench of translation (not written).
+What was run for the D-cache walker path, the A/D update and the exact fetch PMP: the nine
+``mmu_*`` programs (``mmu_ad``, ``mmu_ptstore`` and ``mmu_pmp_fetch`` among them) and
+``isa_ldst``, ``isa_amo``, ``fence_order``, ``fencei_smc``, ``trap_mem``, ``trap_fetch``,
+``csr_rules``, ``axi_err``, ``pm_qch_accept`` and ``perf_ptrchase`` on both configurations
+through the Spike co-simulation (Spike with ``_svadu``), with the bound checkers on; the
+standalone Spike ``--log-commits`` cross-check of the edge-application retire logs of those
+programs; ``test-spike_programs``; the unit tests ``test-mmu_pmp``, ``test-mmu_tlb``,
+``test-csr``, ``test-dcache``, ``test-dcache_sensor``, ``test-ifu_fetch`` and
+``test-lsu_smoke_edge``; lint and the Yosys elaboration of both configurations. Not run:
+synthesis and timing (the path estimates above are not measured), the rest of the top-level
+suite, the MMU unit testbench of translation (not written).

@@ -364,6 +364,9 @@ module wk_tlb
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (sfence_valid_i && sf_inval[e]) valid_q[e] <= 1'b0;
         else if (fill && fill_sel[e]) valid_q[e] <= 1'b1;
+        // An A/D walk that ends in a fault (the PTE changed, or PMP refuses the PTE write)
+        // drops the entry it was to replace, so the fault register answers the access.
+        else if (ans_take && ans_i.fault && mrep_q && fill_sel[e]) valid_q[e] <= 1'b0;
       end
     end
   end

@@ -4,8 +4,10 @@
  * permissions faults without setting A. Then: a PTE rewritten by a store and fenced between
  * two accesses (the second access walks the new PTE and sets its A/D bits), a store to a page
  * whose PTE was just stored (its line dirty in the D-cache), an entry already in the TLBs
- * without A (fetched under ADUE = 0) used after ADUE is set, and the PTE values read back
- * through the identity map after each step. Everything runs in S mode; M toggles ADUE. */
+ * without A (fetched under ADUE = 0) used after ADUE is set, an update that PMP refuses (the
+ * leaf table read-only: the access fault of the load, A left clear, also for a TLB entry that
+ * was waiting for the update), and the PTE values read back through the identity map after
+ * each step. Everything runs in S mode; M toggles ADUE and the PMP entries. */
 #include "wk_test.h"
 #include "wk_vm.h"
 
@@ -69,6 +71,7 @@ main:
   VM_SET_PA vm_l0, 6, (PA_PG+6*4096), PTE_LEAF|PTE_R|PTE_W
   VM_SET_PA vm_l0, 7, (PA_PG+7*4096), PTE_LEAF|PTE_R|PTE_W
   VM_SET_PA vm_l0, 9, (PA_PG+9*4096), PTE_V|PTE_R|PTE_W
+  VM_SET_PA vm_l0, 12, (PA_PG+10*4096), PTE_V|PTE_R|PTE_W
   /* page 10: the code page x_page (a ret), executable, A clear */
   la t3, x_page
   VM_SET vm_l0, 10, t3, PTE_V|PTE_X
@@ -92,6 +95,21 @@ main:
   ADUE_SET
   la s0, s_rewrite
   RUN_AT 1, s0
+  /* PMP: entry 0 NAPOT over vm_l0 (4 KiB) read-only, entry 7 everything RWX */
+  la t0, vm_l0
+  srli t0, t0, 2
+  ori t0, t0, 0x1FF
+  csrw pmpaddr0, t0
+  li t0, -1
+  csrw pmpaddr7, t0
+  li t0, 0x1F00000000000019
+  csrw pmpcfg0, t0
+  la s0, s_pmp_ad
+  RUN_AT 1, s0
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1F
+  csrw pmpcfg0, t0
   ADUE_CLR
   csrw satp, zero
   ld ra, 0(sp)
@@ -112,6 +130,8 @@ s_svade:
   ld t4, 0(t3)
   CHECK_EQ t4, 0x101, 27
   CHECK_AD 1, PTE_A, 28
+  /* page 12: its entry (A clear) is in the DTLB after this fault */
+  FAULT CAUSE_LOAD_PAGE, PG(12)+8, 29, ld t4, 0(s1)
   VM_RET 1
 
 s_svadu:
@@ -203,6 +223,17 @@ s_rewrite:
   CHECK_EQ t4, 0x508, 67
   ld t4, 0(t5)
   CHECK_EQ t4, 0x108, 68
+  VM_RET 1
+
+s_pmp_ad:
+  /* the leaf table is read-only for S: the walk reads it, the A update is an access fault */
+  FAULT CAUSE_LOAD_ACCESS, PG(12)+8, 70, ld t4, 0(s1)
+  FAULT CAUSE_STORE_ACCESS, PG(12)+16, 71, sd t4, 0(s1)
+  CHECK_AD 12, 0, 72
+  /* pages with A (and D) set still work */
+  li t3, PG(0)
+  ld t4, 8(t3)
+  CHECK_EQ t4, 0x200, 73
   VM_RET 1
 
   /* a code page of its own: a ret at offset 0 */

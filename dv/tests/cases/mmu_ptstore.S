@@ -3,7 +3,10 @@
  * perhaps still draining from the store queue when the fence issues) is used by the access
  * right after it. One virtual page is remapped to eight data pages in turn (full fences and
  * fences by address), a store goes through each new mapping at once, a virtual code page is
- * remapped between two code pages and called, and a 2 MiB leaf replaces a pointer. */
+ * remapped between two code pages and called, and a 2 MiB leaf replaces a pointer. Last, the
+ * leaf table is written through a virtual alias whose bit 12 differs from its physical address
+ * (the edge D-cache then holds the PTE line in the other synonym set, where the walker's probe
+ * finds it on its second try), and the remapped page is used at once. */
 #include "wk_test.h"
 #include "wk_vm.h"
 
@@ -52,6 +55,18 @@ main:
   VM_SET_PA vm_l0, 0, PA_PG, PTE_LEAF|PTE_R|PTE_W
   la t3, x_one
   VM_SET vm_l0, 1, t3, PTE_LEAF|PTE_X
+  /* page 2 or 3, whichever has VA[12] unlike the PA of vm_l0: vm_l0 itself, read/write */
+  la t3, vm_l0
+  srli t4, t3, 12
+  andi t4, t4, 1
+  xori t4, t4, 1
+  addi t4, t4, 2
+  slli t4, t4, 3
+  la t0, vm_l0
+  add t0, t0, t4
+  srli t1, t3, 2
+  ori t1, t1, PTE_LEAF|PTE_R|PTE_W
+  sd t1, 0(t0)
   VM_ON vm_root, 1
   la s0, s_code
   RUN_AT 1, s0
@@ -96,6 +111,38 @@ s_code:
   li t3, 0x400000
   ld t4, 0x100(t3)
   CHECK_EQ t4, 0x2222, 23
+  /* s2 = the alias VA of vm_l0 (page 2 or 3 of the 4 KiB range) */
+  la t3, vm_l0
+  srli t4, t3, 12
+  andi t4, t4, 1
+  xori t4, t4, 1
+  addi t4, t4, 2
+  slli t4, t4, 12
+  li s2, VM_4K_BASE
+  add s2, s2, t4
+  /* through the alias: VA page 0 -> data page 5, fenced, used at once */
+  li t3, PA_PG + 5 * 4096
+  srli t1, t3, 2
+  ori t1, t1, PTE_LEAF|PTE_R|PTE_W
+  sd t1, 0(s2)
+  li t3, PG(0)
+  sfence.vma t3, zero
+  ld t4, 0(t3)
+  CHECK_EQ t4, 0x105, 24
+  /* again, data page 6, and a store through the new mapping */
+  li t3, PA_PG + 6 * 4096
+  srli t1, t3, 2
+  ori t1, t1, PTE_LEAF|PTE_R|PTE_W
+  sd t1, 0(s2)
+  sfence.vma
+  li t3, PG(0)
+  li t4, 0x906
+  sd t4, 16(t3)
+  ld t4, 0(t3)
+  CHECK_EQ t4, 0x106, 25
+  li t5, PA_PG + 6 * 4096
+  ld t4, 16(t5)
+  CHECK_EQ t4, 0x906, 26
   VM_RET 1
 
   /* two code pages */
