@@ -54,6 +54,21 @@ module tb_mmu;
   wk_dev_rsp_t   [  NWalk-1:0]                 walk_rsp;
   wk_events_t                                  events;
   logic                                        busy;
+  // The walkers' D-cache port, answered by a cache that never holds a PTE line: every read is
+  // told to go to memory (DCW_MEM) one cycle after it is offered, so the walk's memory agent
+  // below serves all PTEs; A/D updates stay off (csr_mmu_adue_i low).
+  logic                                        dcw_valid;
+  wk_dc_pkg::wk_dcw_req_t                      dcw_req;
+  wk_dc_pkg::wk_dcw_rsp_t [wk_dc_pkg::DCW_N-1:0] dcw_rsp;
+  wk_fetch_pmp_t                               itlb_pmp;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned w = 0; w < wk_dc_pkg::DCW_N; w++) begin
+      dcw_rsp[w].valid   <= rst_n && dcw_valid && (dcw_req.id == w);
+      dcw_rsp[w].outcome <= wk_dc_pkg::DCW_MEM;
+      dcw_rsp[w].data    <= '0;
+    end
+  end
 
   wk_clock_gate u_cg_walk (
       .clk_i    (clk),
@@ -77,6 +92,14 @@ module tb_mmu;
       .lsu_mmu_sfence_valid_i(sf_valid),
       .lsu_mmu_sfence_i      (sf_ops),
       .rob_mmu_sfence_i      (sf_commit),
+      .csr_mmu_adue_i        (1'b0),
+      .mmu_ifu_itlb_pmp_o    (itlb_pmp),
+      .lsu_mmu_dtlb_oldest_i (1'b0),
+      .mmu_dc_walk_valid_o   (dcw_valid),
+      .mmu_dc_walk_req_o     (dcw_req),
+      .dc_mmu_walk_ready_i   (1'b1),
+      .dc_mmu_walk_rsp_i     (dcw_rsp),
+      .dc_mmu_walk_wake_i    (1'b0),
       .mmu_biu_walk_valid_o  (walk_valid),
       .biu_mmu_walk_ready_i  (walk_ready),
       .mmu_biu_walk_paddr_o  (walk_paddr),
