@@ -36,31 +36,31 @@ module tb_mmu;
   logic clk_walk;
   always #5 clk = ~clk;
 
-  wk_csr_state_t                               csr_state;
-  logic          [Regions-1:0][           7:0] pmp_cfg;
-  logic          [Regions-1:0][PMP_WORD_W-1:0] pmp_addr;
-  wk_flush_t                                   flush;
-  wk_tlb_req_t   [        1:0]                 itlb_req;
-  wk_tlb_rsp_t   [        1:0]                 itlb_rsp;
-  wk_tlb_req_t                                 dtlb_req;
-  wk_tlb_rsp_t                                 dtlb_rsp;
-  logic                                        sf_valid;
-  wk_sfence_t                                  sf_ops;
-  logic                                        sf_commit;
-  logic          [  NWalk-1:0]                 walk_valid;
-  logic          [  NWalk-1:0]                 walk_ready;
-  wk_paddr_t     [  NWalk-1:0]                 walk_paddr;
-  logic          [  NWalk-1:0]                 walk_rsp_valid;
-  wk_dev_rsp_t   [  NWalk-1:0]                 walk_rsp;
-  wk_events_t                                  events;
-  logic                                        busy;
+  wk_csr_state_t                                                 csr_state;
+  logic                   [         Regions-1:0][           7:0] pmp_cfg;
+  logic                   [         Regions-1:0][PMP_WORD_W-1:0] pmp_addr;
+  wk_flush_t                                                     flush;
+  wk_tlb_req_t            [                 1:0]                 itlb_req;
+  wk_tlb_rsp_t            [                 1:0]                 itlb_rsp;
+  wk_tlb_req_t                                                   dtlb_req;
+  wk_tlb_rsp_t                                                   dtlb_rsp;
+  logic                                                          sf_valid;
+  wk_sfence_t                                                    sf_ops;
+  logic                                                          sf_commit;
+  logic                   [           NWalk-1:0]                 walk_valid;
+  logic                   [           NWalk-1:0]                 walk_ready;
+  wk_paddr_t              [           NWalk-1:0]                 walk_paddr;
+  logic                   [           NWalk-1:0]                 walk_rsp_valid;
+  wk_dev_rsp_t            [           NWalk-1:0]                 walk_rsp;
+  wk_events_t                                                    events;
+  logic                                                          busy;
   // The walkers' D-cache port, answered by a cache that never holds a PTE line: every read is
   // told to go to memory (DCW_MEM) one cycle after it is offered, so the walk's memory agent
   // below serves all PTEs; A/D updates stay off (csr_mmu_adue_i low).
-  logic                                        dcw_valid;
-  wk_dc_pkg::wk_dcw_req_t                      dcw_req;
-  wk_dc_pkg::wk_dcw_rsp_t [wk_dc_pkg::DCW_N-1:0] dcw_rsp;
-  wk_fetch_pmp_t                               itlb_pmp;
+  logic                                                          dcw_valid;
+  wk_dc_pkg::wk_dcw_req_t                                        dcw_req;
+  wk_dc_pkg::wk_dcw_rsp_t [wk_dc_pkg::DCW_N-1:0]                 dcw_rsp;
+  wk_fetch_pmp_t                                                 itlb_pmp;
 
   always_ff @(posedge clk) begin
     for (int unsigned w = 0; w < wk_dc_pkg::DCW_N; w++) begin
