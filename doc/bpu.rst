@@ -190,6 +190,7 @@ L1-BTB            16 sets x 4 ways,       4 sets x 4 ways,
                   tag 59 bits             tag 61 bits
 L2-BTB            512 sets x 4 ways,      64 sets x 4 ways,
                   partial tag S[21:14]    partial tag S[18:11]
+                  ^ S[4:1]                ^ S[4:1]
 Bimodal           2048 counters, flops    512 counters, flops
 Return stack      16                      8
 TAGE tables       4 x 512 entries, tag 9  4 x 128 entries, tag 8
@@ -197,7 +198,7 @@ TAGE tables       4 x 512 entries, tag 9  4 x 128 entries, tag 8
                   word in 4 fakeregfile   word in flops; u: 128 x
                   128x64 macros each; u:  2 bits in flops
                   512 x 2 bits in flops
-Indirect tables   2 x 128 entries, tag 9   2 x 16 entries, tag 8
+Indirect tables   2 x 128 entries, tag 9  2 x 16 entries, tag 8
                   bits (S[20:12]), 73-bit bits (S[16:9]), 72-bit
                   word in 2 fakeregfile   word in flops; counters
                   128x64 macros each;     16 x 4 bits in flops

@@ -240,8 +240,8 @@ valid and enabled, or a fill in R2), or T1, T2, E2, R1 or R2 holds anything, or 
 empty, or a ``fence.i`` is in the cycle; low otherwise (also throughout idle). It rises in the
 cycle a trigger arrives, before the edge that registers it. It is the enable of the trigger
 generator, chain table, queue and engine. The prefetch buffer and the shadow arrays see every
-P1 probe and L1-BTB write and stay on the ungated clock. The power controller that consumes
-the enable is not built yet; ``wk_core`` carries it on ``btbpf_pmu_busy``.
+P1 probe and L1-BTB write and stay on the ungated clock. ``wk_core`` carries the enable on
+``btbpf_pmu_busy`` to the power controller, which gates ``clk_pf`` with it (``pmu.rst``).
 
 L2-BTB port
 -----------

@@ -17,29 +17,16 @@ difference, kept in the suite.
 ================================= =============================================================
 check                             reason
 ================================= =============================================================
-top_edge_perf_l2btb               Bubbles per L1-BTB miss that hits the L2-BTB: 3.001 against
-                                  at most 3 (it read 2.995 before this landing; the prediction
-                                  unit's own test measures exactly 3, ``bpu_l2_hit_bubbles``).
-                                  The figure is the difference of a run of N and one of 2N and
-                                  carries a few cycles of noise; the extra cycle was not traced.
-top_edge_perf_indirect            Interpreter loop through one ``jr`` to 8 handlers in a
-                                  16-step sequence: 306 of 1000 dispatches predicted right with
-                                  the indirect target predictor (target at least 900; 0
-                                  without it). The tagged target table indexed by PC and path
-                                  history does not yet learn this sequence.
-top_edge_bpu_jalr_kind            A jalr whose kind changes by self-modifying code: the first
-                                  call after the rewrite resteers as specified, but the
-                                  repeated calls after it still count a resteer or a mispredict
-                                  (fail code 0x65); not traced.
-top_edge_perf_stream              Streaming read with an 8-cycle first-beat AXI latency: 60.9 %
-                                  of the AXI read bandwidth and 2.60 read MSHRs busy on average
-                                  (targets at least 80 % and 3.5). The LSU's M2 slot (eight
-                                  loads, the fill install and the prefetch op per line) limits
-                                  it; the D-cache unit test reaches 74 % on the same shape.
-top_edge_perf_stream_fast         The same kernel with an always-ready slave: 61.7 % and 1.88
-                                  MSHRs busy (targets 80 % and 3.5). The kernel now loads every
-                                  word; the figure was 90.8 % with the earlier kernel, which
-                                  loaded one word per line, and was printed, not judged.
+top_edge_perf_stream              Streaming read with an 8-cycle first-beat AXI latency: 60.1 %
+                                  of the AXI read bandwidth and 2.56 read MSHRs busy on average
+                                  (targets at least 80 % and 3.5). Per line the LSU's M2 slot
+                                  carries the eight loads, the fill install op, the prefetch op,
+                                  refused offers and LQ replays (about 13 slots a line where the
+                                  bus moves one in eight cycles).
+top_edge_perf_stream_fast         The same kernel with an always-ready slave: 61.5 % and 1.88
+                                  MSHRs busy (targets 80 % and 3.5). With a fast memory an MSHR
+                                  is held about 29 cycles, so 3.5 busy MSHRs would need a line
+                                  every 8.3 cycles (96 % of the bus) from one load port.
 ================================= =============================================================
 
 Features not built yet
@@ -48,32 +35,17 @@ Features not built yet
 =================================== ===========================================================
 feature                             what the core does instead
 =================================== ===========================================================
-hardware A/D update (Svadu)         The walker does not set A or D: a leaf PTE with A clear,
-                                    or D clear for a store, raises the page fault (Svade
-                                    behaviour); ``menvcfg.ADUE`` reads zero. The co-simulation
-                                    runs Spike without ``_svadu``, so it faults the same way
-                                    and every access is still compared.
-PTE reads through the D-cache       Walkers read PTEs over AXI only, never from the D-cache; to
-                                    see the stored tables, ``sfence.vma`` and ``satp`` writes
-                                    first clean the whole D-cache (the fence.i handshake), so
-                                    each costs a full clean.
-PMP on a whole fetch access         Fetch PMP is checked on the first 4-byte word of a fetch
-                                    access: a region boundary inside an access (up to 16
-                                    bytes) is not seen.
-MMU unit testbench                  Only the PMP and TLB permission checks have a unit test
-                                    (``test-mmu_pmp`` and ``test-mmu_tlb`` where present); the
-                                    walkers, walk cache, merging and the satp/sfence.vma race
-                                    forced at every cycle of a walk have no unit testbench
-                                    (the top-level programs ``mmu_*`` and the bound checkers
-                                    cover them). The random generator has no MMU mode.
-LSU unit testbench                  ``test-lsu_smoke_<cfg>`` (a bring-up test with replays and
-                                    flushes) stands where a testbench with its own reference
-                                    model of the LQ/SQ rules is specified.
+MMU unit testbench: D-cache path    ``test-mmu_<cfg>`` answers the walkers' D-cache port as a
+and A/D update                      cache that holds no PTE line (every PTE read goes to its
+                                    AXI agent) and keeps ``menvcfg.ADUE`` at 0: PTE reads served
+                                    by the D-cache, the write-back-buffer wait and the Svadu
+                                    update are covered only by the top-level programs
+                                    (``mmu_ad``, ``mmu_ptstore``, the ``mmu_*`` programs).
 closure targets                     ``make coverage``, ``formal``, ``mutants`` and ``pnr`` are
-                                    not in the Makefile; ``make synth`` exists but has not
-                                    completed on edge-application (see timing below).
-                                    ``make coverage-top`` lists the covergroup bins of the
-                                    top-level tests only.
+                                    not in the Makefile. ``make synth`` synthesizes
+                                    edge-application but its timing step has not completed (see
+                                    timing below). ``make coverage-top`` lists the covergroup
+                                    bins of the top-level tests only.
 =================================== ===========================================================
 
 Requirement figures not met or not measured
@@ -82,36 +54,29 @@ Requirement figures not met or not measured
 =================================== ===========================================================
 figure                              status
 =================================== ===========================================================
-L2-BTB hit costs at most three      Missed by 0.001 on edge-application: 3.001
-bubbles                             (``make test-top_edge_perf_l2btb``, failing check above);
-                                    sensor-gateway 3.001 (printed).
-prefetcher removes 25 % of L1-BTB   Met on edge-application: 44 % fewer
-demand misses                       (``make test-top_edge_perf_region``); sensor-gateway 24 %
-                                    (printed; two chain slots, a 16-entry L1-BTB).
-indirect jumps of an interpreter    Missed: 306 of 1000 (target 900,
-loop predicted (90 %)               ``make test-top_edge_perf_indirect``).
-streaming read: four misses in      Missed: 60.9 % of the AXI read bandwidth and 2.60 read MSHRs
+streaming read: four misses in      Missed: 60.1 % of the AXI read bandwidth and 2.56 read MSHRs
 flight at 80 % of AXI read          busy at an 8-cycle first-beat latency
-bandwidth                           (``make test-top_edge_perf_stream``); 61.7 % and 1.88 with an
+bandwidth                           (``make test-top_edge_perf_stream``); 61.5 % and 1.88 with an
                                     always-ready slave (``perf_stream_fast``). Sensor-gateway,
-                                    one MSHR: 22.1 % and 33.3 % (printed).
-timing at 2.5 ns and 5 ns           Not measured. ``make synth`` runs the stock flow's
-                                    synthesis and OpenSTA on edge-application; both runs made
-                                    were stopped by the machine's out-of-memory killer during
-                                    ABC mapping (speed script after 60 minutes, area script
-                                    after 16 minutes at 7 GB, with other builds running), so
-                                    there is no cell count, slack or worst path for the core.
-                                    The clock-crossing exceptions of ``syn/wk_core.sdc`` were
-                                    checked on ``wk_axi_cdc`` alone (no failing endpoint, every
-                                    path between the clocks under an exception). Stage depths
-                                    of the FPU, the TAGE-class and indirect predictors, the
-                                    P1 prefetch-buffer probe (about 1.95 ns estimated) and the
-                                    DTLB M2 path are estimates from cell delays. Known from
-                                    an earlier exploratory run, units timed as their own tops
-                                    with 1 ns port budgets: the fetch unit's squash into the
-                                    instruction buffer (-220 ps), the FTQ's flush redirect
-                                    (-149 ps), the LSU's M1 cache request after the branch kill
-                                    (-128 ps), the ROB's CSR response (-133 ps); not fixed.
+                                    one MSHR: 22.1 % and 33.2 % (printed).
+timing at 2.5 ns and 5 ns           Not measured on the whole core. ``make synth`` now completes
+                                    the synthesis of edge-application (hierarchical, ABC area
+                                    script: 1,515,865 cells, 108 RAM macros, 77 minutes, 5.2 GB
+                                    peak per process), but its timing step
+                                    (``syn/wk_sta.tcl``) was stopped by the out-of-memory killer
+                                    in ``repair_design`` once and was still running after 29
+                                    minutes at 7.3 GB the second time: no slack per clock, no
+                                    worst path and no crossing check of the core exist.
+                                    Per unit (``make synth-unit UNIT=<module>``, port budgets
+                                    from the neighbours' measured delays plus 150 ps of wire,
+                                    ``synthesis.rst``): the fetch unit's squash (+1,252 ps),
+                                    the FTQ's redirect (+434 ps) and the ROB's CSR response
+                                    (+1,019 ps) pass; the P4 squash into the FTQ pointers
+                                    failed by 7 ps and was fixed (+695 ps). Not timed per unit:
+                                    the issue unit (its synthesis did not finish), the
+                                    execution units, the LSU and D-cache in the committed form.
+                                    The area script gives longer paths than the speed script
+                                    (which would take about four hours at this size).
 =================================== ===========================================================
 
 Weaknesses found by review
@@ -176,4 +141,38 @@ AXI checkers                        The top-level AXI agent has no per-beat erro
 testbench build time                A top-level testbench build takes over 30 minutes on a
                                     heavily loaded machine (the checks' default time limit,
                                     ``CHECK_TIMEOUT``); on an idle machine it takes about 10.
+A/D update on a failing line fill   An A/D update whose line fill returns a bus error is
+                                    offered again by the walker without end (a hang); the
+                                    testbench's error windows fail the walk's own PTE read
+                                    first, so no test reaches it.
+D bit and interrupts                The D-bit update of the ROB-head store is performed even if
+                                    an interrupt then flushes the store; the store runs again
+                                    after the handler (D was set one store early).
+A bit on a wrong path               A may be set by a wrong-path load or fetch (allowed by the
+                                    privileged specification); a program that reads that PTE
+                                    would differ from the co-simulation's Spike. No program
+                                    does.
+menvcfg.FIOM                        The core lets software write ``menvcfg.FIOM``; the
+                                    co-simulation's Spike keeps it 0. No program writes it.
+selective sfence.vma                The refetch flush of a committing ``sfence.vma`` clears the
+                                    MMU's captured operands one cycle before the commit pulse,
+                                    so every ``sfence.vma`` acts as ``sfence.vma x0, x0``
+                                    (correct, but flushes more than asked).
+indirect target predictor           Two tables (path histories of 16 and 32 bits); the
+                                    sensor-gateway configuration (2 x 16 entries) predicts 369
+                                    of 1000 interpreter-loop dispatches (printed). A correction
+                                    that misses the L1-BTB has no way hint, so an old L2-BTB
+                                    copy of a changed branch stays until it is replaced; a
+                                    prefetch in flight may still install the old kind once.
+L2-BTB figure on sensor-gateway     Reads 3.107 bubbles per L2-BTB hit after this landing's
+                                    merges (3.000 on edge-application, 3.000 on sensor-gateway
+                                    with the measurement fix alone); printed only, not traced.
+TAGE-class tags                     The TAGE and indirect tags, like the L2-BTB partial tag
+                                    before the start parcel was added to it, take no bits of
+                                    the block's start parcel, though the index folds it.
+netlist size                        ``wk_rob_entries`` (303,894 cells) and the integer register
+                                    file (177,321 cells) are multi-ported flop arrays, 31 % of
+                                    the 1.5 million cells of ``make synth``.
+D-cache file sizes                  ``wk_dc_pipe.sv`` and ``wk_dcache.sv`` are past the coding
+                                    standard's 600 lines and are not split.
 =================================== ===========================================================

@@ -465,23 +465,20 @@ fences in flight. The test fails when a bin is never reached. Figures printed: c
 level (total and in the walker), walk-cache hits, requests answered at their first lookup,
 miss-to-answer latency and the share of lookups per port that are not a miss.
 
-Results (``make test-mmu_edge``, seed 41): 40 002 requests in 128 971 cycles, 180 directed
-trials (an undisturbed three-level walk answers 16 cycles after the first lookup at a memory
-latency of 3), 278 117 checked lookups with no difference from the model and no coverage hole
-(92 merges, 957 generation drops, 751 walk-cache hits); figures: 6.23 cycles per walk level of
-which 1.19 in the walker, 51.6 % of requests answered at their first lookup, 26.6 cycles from
-a miss to its answer on average. Then both overlap trials fail the bound checker
-``a_hit_onehot`` (``wk_tlb_sva``): after the 1 GiB fill, two entries of the DTLB (and of the
-ITLB) match the first page, against `TLB entry and lookup`_ ("at most one entry matches"); the
-answer seen was the 1 GiB translation, which is allowed, so the difference is the duplicate
-entry, not the data. The test therefore fails, on both configurations, until a fill removes
-entries it overlaps or the lookup is specified and checked for two matches; the check stays
-in the suite. The same failure was first seen in random traffic (sensor-gateway, seed 43,
-before the overlap trial existed: a global root PTE rewritten into a 1 GiB leaf while a 4 KiB
-entry of its range was held). ``make test-mmu_sensor`` (seed 43) reaches the overlap trial
-likewise: 379 875 checked lookups with no difference before it.
+Results (``make test-mmu_edge``, seed 41). The first runs, before the walkers read through the
+D-cache, completed 40,002 requests, 180 directed trials and 278,117 checked lookups with no
+difference from the model, then failed both overlap trials on the bound checker
+``a_hit_onehot`` (``wk_tlb_sva``): a 1 GiB leaf filled after a PTE rewrite left two entries of
+the DTLB (and of the ITLB) matching the first page. A fill now invalidates every entry its page
+overlaps (`Misses`_). With that fix and the walkers' D-cache port in place (the test answers it
+as a cache that holds no PTE line, so every PTE read reaches its memory agent): 40,001 requests
+in 169,385 cycles, 372,500 checks with no error and no coverage hole before the overlap
+trials, every directed trial checked (a satp write and each ``sfence.vma`` form at cycles 0 to
+26 of a walk, an undisturbed walk answering 25 cycles after the first lookup, both overlap
+trials); 53.0 % of requests answered at their first lookup, 38.1 cycles from a miss to its
+answer on average. ``make test-mmu_sensor`` (seed 43) runs the same trials.
 
-Not covered: the D-cache path of PTE reads and Svadu (not built, see `Not built`_); ``stval``
+Not covered: PTE reads served by the D-cache and the Svadu update (see `Not built`_); ``stval``
 (the MMU answers a fault kind; the IFU and LSU report the VA); ``mmu_csr_events_o``; PMP changes
 while walks are in flight; reset under traffic.
 

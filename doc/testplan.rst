@@ -451,12 +451,10 @@ target            checks
                   a bound checker, or a coverage bin never reached. Results: see below
 ================= ===========================================================================
 
-``test-mmu_edge`` (seed 41): 40 002 requests, 180 directed trials, 278 117 checked lookups, no
-difference from the model and no coverage hole; figures 6.23 cycles per walk level (1.19 in
-the walker), 51.6 % of requests answered at their first lookup. ``test-mmu_sensor`` (seed 43):
-379 875 checked lookups, no difference. Both then fail in the overlap trial on ``a_hit_onehot``
-(two TLB entries match one lookup after a 1 GiB fill over a held 4 KiB entry; the answer was
-the allowed 1 GiB translation): a known issue, the check stays (``mmu.rst``, Unit testbench).
+``test-mmu_edge`` (seed 41) and ``test-mmu_sensor`` (seed 43) pass (``mmu.rst``, Unit
+testbench, for the figures). Their first runs found two TLB entries matching one lookup after a
+1 GiB fill over a held 4 KiB entry (``a_hit_onehot``); a fill now invalidates the entries its
+page overlaps.
 
 Also run by hand on seeds 1 to 6 with ``+configs=3000`` and ``+trials=6000`` (2 592 000 and
 450 000 checks each): no mismatch. The models' sensitivity was checked once by hand on copies
@@ -470,7 +468,8 @@ privilege: ``test-mmu_tlb`` checks S and U there, not the MPRV selection itself 
 ``mmu_sum`` program covers MPRV). ``test-mmu_tlb`` compiles the MMU's bound checkers
 (``dv/assertions/mmu``) with the design. Not covered by these tests: a registered ITLB result
 held over cycles without a lookup, replacement with several entries, the L2 TLB, walks, the
-walk cache and the stale-walk corner case (``mmu.rst``, Not built).
+walk cache and the stale-walk corner case, which the unit testbench ``test-mmu_<cfg>`` below
+covers.
 
 LSU unit test
 -------------

@@ -329,7 +329,8 @@ catches it (now at core cycle 39).
 Not covered
 -----------
 
-* The walker's probe port of the architecture is not built.
+* The walker port (PTE reads and A/D updates, ``dcache.rst``): the unit test ties it off;
+  it is covered by the top-level ``mmu_*`` programs only.
 * The prefetch rules are checked as bounds (lowest free MSHR, page, distance from a recent
   demand line, the last-MSHR rule, the enable); the stream table itself (which stream trains,
   when a stream is confirmed or moves to the next page) is not modelled, so a prefetch that

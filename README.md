@@ -85,7 +85,8 @@ flow's synthesis of edge-application and OpenSTA before placement (`FLOW_HOME` s
   the write-back D-cache with four MSHRs, a stream prefetcher and a write-back buffer.
 - MMU: Sv39 ITLB and DTLB, shared L2 TLB, two walkers with a walk cache and merging, PMP on
   fetch, load, store, AMO and walk, selective sfence.vma, and a generation count that drops a
-  walk across satp writes and fences. A/D bits are not set by hardware (Svade behaviour).
+  walk across satp writes and fences, PTE reads through the D-cache (AXI on a miss), and
+  hardware A/D update (Svadu, `menvcfg.ADUE`) compared with Spike run with `_svadu`.
 - Power: every unit on a gated clock from `wk_pmu`; the FPU, prefetcher, walker and LQ/SQ
   gates open only while their unit has work; WFI light idle gates the whole core and wakes in
   6 to 7 cycles; the AMBA LPI Q-Channel drains, cleans the D-cache, waits for AXI and accepts,
@@ -104,17 +105,17 @@ only). Unit figures are the unit test's `FIGURE` lines.
 
 | figure | target | edge-application | sensor-gateway | make target |
 |---|---|---|---|---|
-| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.725 | `test-top_<cfg>_perf_fletcher` |
-| cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.996 | `test-top_<cfg>_perf_branch` |
+| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.723 | `test-top_<cfg>_perf_fletcher` |
+| cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.993 | `test-top_<cfg>_perf_branch` |
 | predictions per cycle on L1-BTB taken hits (unit) | 1 | 1.00 | 1.00 | `test-bpu`, `test-bpu_sensor` |
-| bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.001 (missed) | 2.998 | `test-top_<cfg>_perf_l2btb` |
+| bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.000 | 3.107 | `test-top_<cfg>_perf_l2btb` |
 | bubbles per L2-BTB hit (unit) | <= 3 | 3 | 3 | `test-bpu`, `test-bpu_sensor` |
-| L1-BTB demand misses removed by the prefetcher | >= 25 % | 44 % | 24 % | `test-top_<cfg>_perf_region` |
-| mispredicts with the TAGE-class predictor / without | <= 0.5 | 0.245 | 0.249 | `test-top_<cfg>_perf_tage` |
-| interpreter-loop indirect jumps predicted right | >= 90 % | 30.6 % (missed) | 37.3 % | `test-top_<cfg>_perf_indirect` |
+| L1-BTB demand misses removed by the prefetcher | >= 25 % | 52 % | 27 % | `test-top_<cfg>_perf_region` |
+| mispredicts with the TAGE-class predictor / without | <= 0.5 | 0.245 | 0.243 | `test-top_<cfg>_perf_tage` |
+| interpreter-loop indirect jumps predicted right | >= 90 % | 99.4 % | 36.9 % | `test-top_<cfg>_perf_indirect` |
 | load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
-| streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 60.9 % (missed) | 22.1 % | `test-top_<cfg>_perf_stream` |
-| read MSHRs busy during that stream (occupancy event) | >= 3.5 | 2.60 (missed) | 0.94 | `test-top_<cfg>_perf_stream` |
+| streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 60.1 % (missed) | 22.1 % | `test-top_<cfg>_perf_stream` |
+| read MSHRs busy during that stream (occupancy event) | >= 3.5 | 2.56 (missed) | 0.94 | `test-top_<cfg>_perf_stream` |
 | fetch after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 6 | 7 | `test-top_<cfg>_pm_wfi_wake` |
 | FMA latency / throughput (unit) | pipelined | 6 cycles / 1.000 per cycle | same | `test-fpu`, `test-fpu_sensor` |
 | integer issues per cycle, independent ops (unit) | 3 | 3.000 | 2.000 (two-wide dispatch) | `test-iq`, `test-iq_sensor` |
@@ -126,19 +127,19 @@ unit's clock enable low throughout light idle and the stopped state is asserted 
 program by the bound checkers (`dv/assertions/pmu`); the power-controller unit test counts no
 gated-clock edge in light idle or stopped (`test-pmu`).
 
-Not measured: timing at 2.5 ns and 5 ns (`make synth` has not completed on the whole core; see
-the known issues).
+Not measured: timing of the whole core at 2.5 ns and 5 ns. `make synth` synthesizes
+edge-application (1,515,865 cells, 108 RAM macros) but its timing step has not completed;
+`make synth-unit UNIT=<module>` times single units with their neighbours' measured budgets
+(`doc/synthesis.rst`).
 
 ## Known issues
 
 `doc/known_issues.rst` holds the full list, a line and a reason each. In short:
 
-- Failing checks, listed so that they do not fail CI: `top_edge_perf_l2btb` (3.001 bubbles),
-  `top_edge_perf_indirect` (30.6 % of the interpreter loop's jumps predicted),
-  `top_edge_bpu_jalr_kind` (repeated calls after a jalr kind change still resteer),
-  `top_edge_perf_stream` and `top_edge_perf_stream_fast` (streaming read below 80 %).
-- Not built: hardware A/D update (the walker raises the page fault, Svade behaviour), PTE reads
-  through the D-cache (walks read AXI; sfence.vma and satp writes clean the D-cache first), the
-  full MMU and LSU unit testbenches; the closure targets coverage, formal, mutants and pnr.
-- Timing is not signed off: `make synth` exists but its runs were stopped by the machine's
-  memory limit during mapping; no slack figure for the core exists.
+- Failing checks, listed so that they do not fail CI: `top_edge_perf_stream` and
+  `top_edge_perf_stream_fast` (streaming read below 80 % of the AXI read bandwidth).
+- Not built: the MMU unit test's D-cache and A/D paths (covered at the top level only); the
+  closure targets coverage, formal, mutants and pnr.
+- Timing is not signed off: the whole-core timing step of `make synth` has not completed (it
+  needs more memory and time than the 1.5-million-cell netlist got here); no slack figure for
+  the core exists.
