@@ -50,15 +50,15 @@ check), so a physical line is cached at most once.
 Arrays
 ~~~~~~
 
-* **Tags in RAM**: ``wk_ram_1p`` per way (``SETS`` x tag bits). RAM rather than flops
-  because the edge tag array is 22.5 Kbit, about five times the area as flops, and every tag
-  access already goes through one pipeline slot per cycle (M2), so a single port suffices;
-  the sensor-gateway arrays are small enough that the wrapper builds them from flops anyway.
-  With a synonym bit each way's tags are two RAMs of ``SETS/2`` words, one per value of the
-  synonym bit, both read at the same address (the index bits below the synonym bit) in every
-  M2 read: one returns the set's tags, the other the alias set's; the registered synonym bit
-  selects at M3. An install writes the bank of its set only. The same bits as one RAM per way;
-  every read reads both halves, which is the price of an alias check without an extra slot.
+* **Tags**: ``wk_ram_1r1w`` per way (``SETS`` x tag bits), one read port and one write port.
+  The read port serves the lookup of the access in M2 (every way of the set), the write port
+  the install, which thus takes no pipeline slot (below). Both configurations' tag words are
+  small enough (edge-application: 64 x 44 bits per bank) that the wrapper builds them from
+  flops. With a synonym bit each way's tags are two RAMs of ``SETS/2`` words, one per value of
+  the synonym bit, both read at the same address (the index bits below the synonym bit) in
+  every M2 read: one returns the set's tags, the other the alias set's; the registered synonym
+  bit selects at M3. An install writes the bank of its set only. Every read reads both halves,
+  which is the price of an alias check without an extra slot.
 * **Valid, dirty, prefetched and pseudo-LRU bits in flops** (``SETS`` x ``WAYS`` each,
   ``WAYS-1`` tree bits per set), read at M3 with the current state (valid bits of the set and of
   the alias set), so a change at the end of one cycle is seen by the access in M3 in the next.
@@ -76,37 +76,65 @@ Pipeline
 ============ ==============================================================================
 stage        work in the cycle
 ============ ==============================================================================
-M1           slot arbitration: one access is granted the M2 slot (internal ops first, then
-             a prefetch, then the LSU request); the request is registered into M2
-M2           tag RAM read of every way of the set and of the alias set (or the tag write of
-             an install); data bank reads; per-bank arbitration against the write buffer and
-             the fill writes; the LSU drives the physical address and the kill for its access
+M1           slot arbitration: one access is granted the M2 slot (an eviction, an urgent
+             presence probe, a clean read, else the LSU request); the request is registered
+             into M2
+M2           tag RAM read of every way of the set and of the alias set; data bank reads;
+             per-bank arbitration against the write buffer and the fill writes; the LSU drives
+             the physical address and the kill for its access. In a cycle without an M2 op
+             the tag read port serves a presence probe instead (below).
 M3           tag compare with the M2 physical address (own set and alias set), valid bits,
              hit way; way select of the data (one AND-OR over the banks, select = hit way
              rotated by the word index); MSHR match; write-back-buffer match; outcome; MSHR
              allocation and victim choice (a clean victim is invalidated here); valid, dirty,
              prefetched and pseudo-LRU updates; store merge into the write buffer; AMO operands
-             registered
+             registered; the result of a presence probe
 M4           AMO only: the AMO ALU computes the new value into the write buffer
 write buffer one entry (set, way, word, 64-bit word): written into its bank in the first
              cycle its bank is free of the M2 read, or when it waited a cycle (then it wins)
+install      its own cycle, beside the slot: tag write (write port), valid, pseudo-LRU, MSHR
+             free, in any cycle whose tag read is not to the same RAM word
+prefetch     the stream prefetcher's MSHR allocation, beside the slot, in the cycle of its
+             offer (stream prefetcher section)
 ============ ==============================================================================
 
-Slot arbitration (M1, fixed priority): install, eviction, clean read, prefetch, LSU. The
+Slot arbitration (M1, fixed priority): eviction, urgent presence probe, clean read, LSU. The
 grant to the LSU, ``lsu_dc_req_gnt_o``, depends only on the cache's registered state, not on
-the request (the prefetcher's request is registered state too). A prefetch takes a slot only
-when it can take an MSHR, at most one every three cycles, about one per line of a stream. Eviction and clean reads are granted only when no store write or AMO is in M2,
-M3, M4 or the write buffer (the line read must include every accepted write), when no other
-eviction or clean read is in M2 or M3, and when the write-back buffer has a free entry.
+the request. Only three kinds of internal op use the slot: evictions (a dirty victim or an
+alias copy), clean reads, and a presence probe whose line has fully arrived without a free
+cycle having come for it (urgent; rare, see the stream prefetcher). A line fill costs the slot
+nothing: its data goes through the fill write path of the banks, its tag through the tag
+RAM's write port, and a prefetch allocates its MSHR directly. Eviction and clean reads are
+granted only when no store write or AMO is in M2, M3, M4 or the write buffer (the line read must
+include every accepted write), when no other eviction or clean read is in M2 or M3, and when
+the write-back buffer has a free entry.
+
+Install cycle. An MSHR whose four beats are written (the last one may be written at the same
+edge) and reported, and whose line is checked (a prefetch's, see below), installs at an edge of
+its own: tag write through the write port, valid set, prefetched bit, way made most recent,
+MSHR freed (free pulse), all at that edge. It waits while the tag read of the cycle (the M2
+op or a presence probe) is to the same RAM word: its set, or with a synonym bit its alias set,
+which shares the word address. So the read returns the tag that the valid bits say at its M3
+(old tag and invalid way, or, one cycle later, new tag and valid way), without relying on the
+RAM's read-during-write behaviour. An access in M3 during the install cycle read the old tags:
+the way is still invalid for it and the MSHR still matches, as before the install.
 
 Bank arbitration (M2): the M2 access reads its banks (a load, store write or AMO: the four
 words *k* of the set; an eviction or clean read: the eight words of one way; a store probe, a
-probe or an install: none). The write buffer and the selected fill write (one beat, two banks)
-write their banks when free. A write that finds its bank taken waits a cycle and is then
-*aged*: an aged write wins over the M2 read, which is then preempted (its outcome is
-``DC_RETRY``); the write buffer wins over a fill write. Eviction and clean reads are never
-preempted. So a load and a store or fill to different banks proceed in the same cycle, and
-no write waits more than one cycle behind loads.
+probe: none). The write buffer and one fill write (one beat, two banks) write their banks
+when free. The fill write picks, over all MSHRs, the first arrived and unwritten beat whose two
+banks neither the M2 read nor the write buffer take this cycle (``bank_busy_o`` of
+``wk_dc_data``, from registers); else the bus beat of the cycle if its banks are free (written
+in its arrival cycle). A load takes the four banks of one half of the eight (the half of word
+*k*), a beat the two banks of one half (beat *j* of way *w*: banks 2\ *j* XOR *w* and
+2\ *j* + 1 XOR *w*), so while a stream's loads walk one half the beats of the other half are
+written. A beat waits for free banks at most four cycles; then the first arrived beat is
+offered whatever its banks, loses once and, *aged*, wins its banks in the next cycle: an aged
+write wins over the M2 read, which is then preempted (its outcome is ``DC_RETRY``); the write
+buffer wins over a fill write. Eviction and clean reads are never preempted. So a load and a
+store or fill to different banks proceed in the same cycle, a fill write costs a load its
+banks only after four cycles without a free half, and no write waits more than a cycle after
+it is offered regardless.
 
 Timing at 2.5 ns. The LSU with its cache (edge-application) was synthesized with the
 project's flow settings (slang front end, no ABC) and timed with OpenSTA on the ASAP7 RVT
@@ -126,6 +154,29 @@ port: 84,700 cells (11,600 flops, 20 RAM macros), worst register-to-register arr
 
 Placement and wires will lengthen these; the slack of about half the cycle leaves room for
 them. No stage needed to be split.
+
+The figures above were measured before the install moved to its own cycle and the prefetcher
+to its direct allocation; those changes were not timed after synthesis (a synthesis of
+``wk_dcache`` alone with the same settings was started but had not finished when this was
+written). Their paths, by gate depth:
+
+* Fill write choice (M2): the banks of the M2 read and the write buffer (``bank_busy_o``, from
+  the M2 registers and the write buffer's register) select, over 16 candidate beats, the
+  first whose two banks are free (an 8:1 bit select and a priority encoder), then the beat's
+  way, set and 128-bit data (16:1) into the bank arbitration: about 1.2 ns, a RAM address and
+  data path of the same kind as the old fixed choice plus the priority encoder.
+* Install: the last fill write's go (bank arbitration) to the MSHR's install candidate, the
+  compare of its set with the tag read address of the cycle (registers), and the tag RAM's
+  write enable, the valid and pseudo-LRU flops and the MSHR's free: about 0.5 ns after the
+  fill write's go.
+* Prefetch allocation: enabled only without an M3 allocation, so the demand allocation's
+  enable, the end of the M3 tag path (1.22 ns above), selects between the two allocations'
+  fields at the MSHRs' inputs: two gate levels more on that path. The prefetch's own terms
+  (the MSHR compare of its line, the victim of its set from the flops, the write-back-buffer
+  compare) start from registers.
+* Demand check of an unchecked MSHR: the hit and alias-hit vectors of the M3 compare, ANDed
+  with the matching MSHR's flags, into the MSHR's checked and dropped flops: in parallel with
+  the allocation, shorter than it.
 
 LSU access interface
 --------------------
@@ -214,12 +265,14 @@ Miss handling
 -------------
 
 MSHR state: line address, critical address (the physical address of the access that
-allocated it), set (with its synonym bits), victim way, privilege, the steps below, and a
-64-byte line buffer with per-beat arrived, error and written flags. One MSHR per line: a miss
+allocated it), set (with its synonym bits), victim way, privilege, the steps below, the
+*checked* and *dropped* flags of a prefetch (stream prefetcher section), and a 64-byte line
+buffer with per-beat arrived, error and written flags. One MSHR per line: a miss
 to a line that an MSHR holds is a secondary miss and only waits (loads in the LQ, stores in the
 SQ); MSHRs merge without limit.
 
-Allocation (M3 of the miss, or of a prefetch): the lowest free MSHR. Victim: the first
+Allocation (M3 of the miss, or the stream prefetcher's direct allocation): the lowest free
+MSHR. Victim: the first
 invalid way of the set not reserved by another MSHR of the same set, else the pseudo-LRU way,
 else (reserved) the first way not reserved. An invalid victim needs no eviction; a valid clean
 victim is invalidated at the allocation (an accepted write sets the dirty bit at its own M3,
@@ -228,12 +281,14 @@ M3); only a dirty victim needs the eviction op. ``EVT_DCACHE_MISS`` pulses on
 ``dc_csr_events_o`` for each demand allocation, ``EVT_DC_PF_ISSUE`` for each prefetch
 allocation.
 
-The M3 of the allocation also knows whether the alias set holds the line (alias check, from
-the M2 read of both banks) and whether the write-back buffer holds it (its duplicate-line
+The M3 of a demand allocation also knows whether the alias set holds the line (alias check,
+from the M2 read of both banks) and whether the write-back buffer holds it (its duplicate-line
 compare serves the M3 line when the M3 op is not an eviction). No other op can put the line
 into the alias set or the write-back buffer while the MSHR holds it: only its MSHR installs the
-line, and the alias copy, which is not there, is the only source of a push of that line. Steps
-of an MSHR, each an op through the M2 slot where it needs the arrays:
+line, and the alias copy, which is not there, is the only source of a push of that line. A
+prefetch allocation checks the write-back buffer with a second compare of its own and leaves
+the check of the arrays to its presence probe (below). Steps of an MSHR; only the evictions
+use the M2 slot:
 
 1. **Alias eviction** (the alias set held the line at M3): step 2 for the alias way, with
    the tag checked again at its M3.
@@ -256,15 +311,15 @@ of an MSHR, each an op through the M2 slot where it needs the arrays:
 5. **Victim eviction** (step 2 for a dirty victim), any time after allocation; one op of an
    MSHR is in flight at a time, 1 before 5.
 6. **Fill writes**: each beat is written into the victim way (two banks) once the victim is
-   evicted and no beat of the line had an error; one beat per cycle over all MSHRs, the
-   oldest arrived beat first; when no arrived beat waits, the bus beat of the cycle is written
-   in its arrival cycle.
-7. **Install** when all four beats are written and reported: an M2 op writes the tag, sets
-   valid, sets the prefetched bit if a prefetch allocated the MSHR and no demand access has
-   matched it, makes the way most recent, and frees the MSHR (free pulse) in that cycle (the
-   way was invalid, so its dirty bit is clear). A line with an error beat is never written or
-   installed: the MSHR is freed (free pulse with error) once all four beats have arrived and no
-   op of it is in flight.
+   evicted, no beat of the line had an error and the line is not dropped; one beat per cycle
+   over all MSHRs, chosen by the banks it needs (bank arbitration above).
+7. **Install** when all four beats are written (the last one possibly at the same edge) and
+   reported, and the line is checked: in its own cycle (install cycle above) it writes the
+   tag, sets valid, sets the prefetched bit if a prefetch allocated the MSHR and no demand
+   access has matched it, makes the way most recent, and frees the MSHR (free pulse) at that
+   edge (the way was invalid, so its dirty bit is clear). A line with an error beat, or a
+   dropped line, is never installed: the MSHR is freed (free pulse, with error for an error
+   beat) once all four beats have arrived and been reported and no op of it is in flight.
 
 The alias eviction precedes the write-back buffer copy, and only an MSHR for a line installs
 that line, so the copy sees every dirty copy: a fill never reads stale data from memory.
@@ -296,13 +351,43 @@ prefetcher never does. A miss that no stream explains and no MSHR holds allocate
 (round robin) with no direction.
 
 Issue. A stream with a direction offers its next line while that line is inside its page and
-at most ``PF_DIST`` lines ahead of the last demand line, no prefetch op is in flight, no clean
-is requested, and an MSHR can be taken at M3 (below; the count includes the MSHR the install
-in M2 frees at this edge). The op goes through the M2 slot above the LSU: M2 reads the tags
-of the line's set and alias set, M3 drops it when either holds the line or an MSHR holds it
-(the stream moves on), else allocates an MSHR for it with the stream's privilege and the
-first beat of its walk as critical address (offset 0 ascending, 0x30 descending); the line is
-then fetched like a demand miss. Without an MSHR at M3 the stream offers the line again.
+at most ``PF_DIST`` lines ahead of the last demand line, no clean is requested, and an MSHR may
+be taken (below); the offer is registered state. It needs no pipeline op: in the cycle of the
+offer the cache compares the line with every MSHR's (held already: the offer is taken and the
+stream moves on) and allocates the lowest free MSHR for it directly, with the stream's
+privilege, the first beat of its walk as critical address (offset 0 ascending, 0x30
+descending), its victim chosen from the valid, dirty and pseudo-LRU flops of its set (a second
+read of them) and the write-back buffer checked by a second compare (held there: the line is
+copied, as for a demand miss). The offer is not taken, and stands, in a cycle whose M3
+allocates (one allocation port: the demand wins), evicts or cleans (a push of the line and its
+valid clear must come before the allocation's checks), or holds a store write or AMO (its dirty
+bit, set at that edge, must be seen by the victim choice). The line read is presented from the
+next cycle, as for a demand miss. So a stream keeps its MSHRs busy whatever the load stream does
+in the slot, and a prefetch never costs a load its slot.
+
+Presence check. A prefetch MSHR is allocated *unchecked*: its line was not looked up in the
+arrays. It may be there (a stream that runs into cached lines), in its set or in the alias set,
+so it is checked by a tag read made after the allocation:
+
+* a demand access in M3 that matches the MSHR: its own tag compare shows the line absent from
+  its set and the alias set (the MSHR becomes *checked* and serves the access as any MSHR), or
+  present: it hits in its set (served from the cache) or finds the line in the alias set
+  (answered ``DC_RETRY``); either way the MSHR is *dropped*;
+* else its *presence probe*: the tag read of a cycle without an M2 op (a free cycle of the
+  slot; the compare is made in the M3 stage of the next cycle, which is then empty), or, once
+  all four beats have arrived and no free cycle came, an urgent probe granted the slot above
+  the LSU. Found in its set or alias set: dropped; else checked.
+
+Only its MSHR installs a line, so a line shown absent stays absent until that MSHR installs
+it, and a checked MSHR is never dropped. A dropped MSHR writes no beat into the data array,
+is never installed, and is freed once its beats have arrived (its read is never cancelled). A
+push of the line into the write-back buffer (an eviction or a clean read of the cached copy,
+whose data may be newer than the memory the MSHR reads) drops an unchecked MSHR as well. An
+access never waits for a dropped MSHR, nor for one whose line sits in the alias set: it is
+answered ``DC_RETRY`` and offered again until the MSHR has gone. So every access that waits on
+a prefetch MSHR (``DC_MISS``, ``DC_FILLBUF``, a store probe's ``DC_HIT``) has itself checked
+it, and the fill data it takes is the line's. A fill event of an unchecked MSHR may carry
+memory data older than a dirty cached copy (the MSHR is then dropped); nothing takes it.
 
 The last free MSHR. A prefetch takes the last free MSHR only while no demand miss waits for
 one: from a demand access answered ``DC_FULL`` until the next demand allocation, or until an
@@ -322,8 +407,11 @@ would, and a fill error on a prefetched line is seen only by demand accesses tha
 Timing. The stream table (4 x about 60 bits of flops) and the offer are registered state; the
 offer's selection is a priority encoder over four comparisons of 7-bit offsets; training
 compares the registered demand line with each stream's page (44 bits), its page plus and
-minus one (two 44-bit incrementers on the registered line) and 7-bit offsets. No path crosses
-M3 except the allocation enable of the prefetch op, which joins the demand allocation's.
+minus one (two 44-bit incrementers on the registered line) and 7-bit offsets. The direct
+allocation crosses M3 in one place: it is enabled only without an M3 allocation, so the demand
+allocation's enable (the end of the M3 tag path) selects between the two allocations' fields
+at the MSHRs' inputs, two gate levels after it; the rest (the MSHR compare of the offered
+line, the victim of its set, the write-back-buffer compare) starts from registers.
 
 MSHR occupancy
 --------------
@@ -335,36 +423,39 @@ count to the CSR file; an hpm counter selecting event 17 adds it each cycle, so 
 misses in flight over a span are the counter's increase over the cycles.
 
 Cycles an MSHR is held on a streaming read (core cycles, AXI clock at half the core clock,
-the line read at once, a clean or invalid victim), by construction of the RTL:
+the line read at once, a clean or invalid victim): by construction of the RTL, and measured
+in the unit test's streaming phase (every double word loaded, prefetcher on, first beat 8 AXI
+cycles after AR; means over 236 lines, from a trace of the MSHR events):
 
-================================================ ======= ===================================
-step                                             cycles  where
-================================================ ======= ===================================
-allocation at M3 to the line read presented      1       request register loaded at the
-                                                         allocation edge
-read presented to written into the AR FIFO       0       granted and written in the same
-                                                         cycle (no AR register)
-AR FIFO write to the AR handshake at the port    4 to 6  write pointer through two AXI-clock
-                                                         synchronizer flops, then ARVALID
-AR handshake to the last R beat (``lat8``)       22      8 AXI cycles to the first beat,
-                                                         three more beats
-last R beat at the port to its fill event        3 to 4  R FIFO (two core-clock synchronizer
-                                                         flops) and the R register
-fill event of the last beat to its fill write    0       written in its arrival cycle
-fill write to the free pulse                     2       install offered the next cycle, in
-                                                         M2 the cycle after
-free to the next allocation by a prefetch        2       prefetch granted while the install
-                                                         is in M2, allocated at its M3
-================================================ ======= ===================================
+================================================ ======= ======== ============================
+step                                             built   measured where
+================================================ ======= ======== ============================
+allocation (M3, or the prefetcher's direct       1       1        request register loaded at
+allocation) to the line read presented                            the allocation edge
+read presented to the first beat's fill event    --      27.7     bus interface (no AR
+                                                                  register), AR FIFO crossing
+                                                                  (4 to 6), 8 AXI cycles (16),
+                                                                  R FIFO crossing and R
+                                                                  register (3 to 4)
+first beat to the last beat                      6       6        one beat per AXI cycle
+last beat to its fill write                      0       0.34     written in its arrival cycle;
+                                                                  as the line's last beat it
+                                                                  wins its banks
+last fill write to the free pulse                0       0        install at the same edge, in
+                                                                  its own tag-write cycle
+free to the next allocation by a prefetch        1       1.38     the offer sees the free MSHR
+                                                                  in the next cycle
+================================================ ======= ======== ============================
 
-In the core (without the two crossings and the memory) an MSHR spends 5 cycles per line
-(allocation to read, last beat to free, free to allocation), against 14 before these changes
-(6 from allocation to the read handshake through an alias-probe op and the write-back
-buffer check, 1 in the bus interface's AR register, 3 from the last beat to the free, 4 to the
-next demand allocation); with the crossings about 13 of an MSHR's about 38 cycles per line
-are spent outside the memory. Four MSHRs turning over every 38 cycles carry one line per
-9.5 cycles, 84 % of the R channel. The unit test's trace of its streaming phase shows 2 to 3
-cycles from a free pulse to the prefetch allocation of the same MSHR.
+An MSHR thus turns over in about 36.4 cycles per line, of which 3 or so are spent in the
+cache (allocation to read, free to allocation) and the rest between the line read and its
+last beat. Four MSHRs turning over every 36.4 cycles carry one line per 9.1 cycles, 88 % of the
+R channel; the unit test measures 87 % (below). Before these changes a line cost 5 cycles in
+the cache plus the slot: the install was an M2 op (2 cycles from the last fill write to the
+free pulse), a prefetch needed an M2 op granted after the install (2 cycles from the free to
+its allocation at M3), the last beat waited for a free bank or an aged write, and every line
+took two slots from the loads (install and prefetch op), so the slot rather than the MSHRs
+limited the stream (3.26 MSHRs busy, 74 %).
 
 Write-back buffer
 -----------------
@@ -446,13 +537,14 @@ Bound checkers in ``dv/assertions/dcache`` (``wk_dcache_bind.sv``):
 
 * ``wk_dc_mshr_sva``: no two valid MSHRs hold the same line; an allocation takes a free MSHR
   for a line no MSHR holds; a fill beat only for an MSHR that sent its read, each beat once;
-  the line read request holds its payload until accepted; one internal op granted at a time.
-  (The alias probe op is gone: the alias check is part of every M3 compare.)
+  the line read request holds its payload until accepted; at most one eviction or presence
+  probe issued per cycle; an install only of a checked MSHR that is not dropped; a checked MSHR
+  is never dropped.
 * ``wk_dc_wbb_sva``: no two write-back entries hold the same line; a push only into a free
   buffer without a copy of its line; the write-back request holds its payload until accepted;
   a response only for an entry that was sent.
-* ``wk_dc_pf_sva``: a prefetch grant only for an offer, one op in flight, its M3 result
-  exactly two cycles after the grant, no offer while disabled, known control state.
+* ``wk_dc_pf_sva``: the offer is taken only while it stands, no offer while disabled, known
+  control state.
 * ``wk_dcache_sva``: ``dc_lsu_rsp_m3_o.valid`` exactly two cycles after a grant that was not
   killed in M2; the write buffer and a fill write never write the same bank in a cycle; clean
   done only while requested; control outputs never unknown.
@@ -465,12 +557,17 @@ Known limitations
   never sits in its other synonym set. A test of the cache alone can drive ``vidx`` and the
   physical address independently.
 * The page-table walker's probe port (``mmu_dc_probe_*``) is not built; it would take an M2
-  slot like the prefetch op (below the internal ops) and use the same M3 compare.
-* Streaming reads with every double word loaded reach 74 % of the R channel at a first-beat
-  latency of 8 AXI cycles in the unit test, not 80 %: each line costs the access pipeline,
-  besides its eight loads, an install op, a prefetch op and the loads that fill writes preempt
-  (an aged fill write wins its bank), so the slot, not the MSHRs, limits the stream (3.26 MSHRs
-  busy on average). A prefetch can reach the bus only through a tag lookup in the slot.
+  slot (below the internal ops) and use the same M3 compare.
+* A prefetch of a line that is already cached (a stream running into lines it read before)
+  still reads the line from memory: its MSHR is checked only after its read went out, and is
+  then dropped. The old design looked the line up in the slot first and made no read; the
+  direct allocation trades that read for a slot per line. A stream trains only on misses and
+  on first uses of prefetched lines, so it stops within ``PF_DIST`` lines of running into
+  cached data.
+* The streaming figures (below, and ``perf_stream``) are limited at an 8-cycle first-beat
+  latency by the MSHRs' turnaround, about 27 of whose cycles per line are spent between the
+  line read and its first beat (the two clock crossings and the memory), and by the 4 KiB
+  page boundary, at which the prefetcher stops until demand misses the next page's first line.
 * A prefetch reads lines the program has not asked for: it stays in the page of a demand
   access and is cacheable there, but a PMP rule narrower than a page is not checked for it
   (the load-store unit checks every demand access).

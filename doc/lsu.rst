@@ -20,6 +20,14 @@ Translation is Bare (M mode only) until the MMU lands.
 .. contents::
    :local:
 
+Modules: ``wk_lsu`` (top: wiring, D-cache clean sequencing, ROB replay choice);
+``wk_lsu_pipe`` (the AGU pipeline: ``wk_lsu_m1`` M1 choice and offer, ``wk_lsu_m2`` M2 checks,
+SQ search and address write, ``wk_lsu_m3`` M3 outcome and W; each ends in the next stage's
+registers); ``wk_lsu_dtlb`` (the M2 DTLB request); ``wk_lsu_sq_search``; ``wk_lsu_lq``;
+``wk_lsu_sq``; ``wk_lsu_viol`` (store-address search); ``wk_lsu_lwp`` (load-wait predictor);
+``wk_lsu_late`` (late result path); ``wk_lsu_dev`` (device accesses); ``wk_lsu_amo`` (atomic
+sequencer); types in ``wk_lsu_pkg``.
+
 Pipeline and timing
 -------------------
 
@@ -28,12 +36,16 @@ stage   work in the cycle (2.5 ns)
 ======= ===================================================================================
 M1      ``isu_lsu_req_i`` arrives; address add ``rs1`` + sign-extended ``imm`` (64 bits);
         selection of the op of the pipeline (the issued op, else a replay) and of the cache
-        access (below); the cache access is offered to the D-cache
-M2      DTLB lookup of a first pass in the MMU (``wk_lsu_dtlb``, doc/mmu.rst): physical
-        address, miss, page fault or access fault (PMP, Bare upper bits); misaligned
-        check; PMA check (``pma_cacheable``); D-cache tag and data read; SQ search of a load
-        (address compares, age, youngest match, result registered); a store's address
-        written into its SQ entry
+        access (below), from the valid bits alone; the cache access is offered to the
+        D-cache. A branch kill or flush in this cycle is not applied to the offer: it is
+        registered with the op (kill bit of M2)
+M2      an op killed in M1 is dropped, and its cache access with it
+        (``lsu_dc_kill_m2_o``, a register output for that term); DTLB lookup of a first pass
+        in the MMU (``wk_lsu_dtlb``, doc/mmu.rst): physical address, miss, page fault or
+        access fault (PMP, Bare upper bits); misaligned check; PMA check
+        (``pma_cacheable``); D-cache tag and data read; SQ search of a load (address
+        compares, age, youngest match, result registered); a store's address written into
+        its SQ entry
 M3      D-cache tag compare and way select; forwarding multiplexer (select registered at M2),
         byte alignment and sign extension; outcome; ``lsu_isu_load_spec_o``; LQ, SQ and
         atomic-sequencer updates; MSHR allocation in the cache. For a store: the
@@ -80,6 +92,23 @@ The pipeline op is the issued op, or, without one, the chosen atomic, LQ or SQ r
 issued load or store that does not get the cache in M1 (not chosen, or not granted) goes on
 through M2 and M3 without the cache access and is replayed (outcome retry).
 
+Kills and the cache access. The choice above uses the valid bits of the issued op and of the
+candidates, not their kill by ``exu_br_update_i`` or ``rob_flush_i`` in the M1 cycle: those
+arrive late in the cycle (the branch unit's result, the ROB's flush decision) and no longer
+reach ``lsu_dc_req_valid_o``/``lsu_dc_req_o``. The kill of the chosen op in its M1 cycle is
+registered into M2 (the pipeline op's kill bit, and one for a probe replay or an atomic
+access); in M2 it drops the op and raises ``lsu_dc_kill_m2_o``, so the cache sees nothing of
+the access. An op killed in M1 thus costs its slot and nothing else (a replay or an atomic taken
+in that cycle is outside the LQ/SQ's live range, or emptied by the flush, in the same edge). A
+kill that arrives in the access's M2 cycle is applied by the LSU to its own M2 and M3 (no LQ,
+SQ or sequencer update, no response taken) but not to ``lsu_dc_kill_m2_o``: the access
+completes in the cache. That is safe because only these accesses can be killed there: a load,
+a store probe or a probe replay, whose cache effects no program sees (a line fetched and
+installed, the replacement state moved, a prefetcher stream trained; the D-cache section lists
+them); a committed store's drain is never killed; and an atomic's access is made only at the
+ROB head with no flush possible then (the ROB takes no interrupt before an LSU head op, and
+nothing older remains), which ``wk_lsu_sva`` asserts.
+
 Timing at 2.5 ns, measured after synthesis with the project's flow settings on the ASAP7 RVT
 slow corner (OpenSTA, ideal clock, no wires, 500 ps on every port; the run and its limits are
 in the data cache section). Arrival times at the stage registers:
@@ -114,6 +143,31 @@ in the data cache section). Arrival times at the stage registers:
 
 Every stage measured has more than a third of the cycle spare before placement; no split was
 needed.
+
+The M1 cache request and the branch kill. Synthesized alone (edge-application, ``wk_lsu`` as
+its own top), with the project's flow settings (slang front end, Yosys coarse synthesis, the
+flow's ABC mapping on the ASAP7 RVT slow-corner libraries), then OpenSTA after the flow's
+pre-placement buffering, ideal clocks (``clk_i`` and ``clk_lsq_i`` at 2.5 ns), 1 ns of input
+delay on every input and 1 ns of output delay on every output (so an input-to-output path
+has 0.5 ns); run by hand with a scratch configuration, not by a make target:
+
+* before (the kill of the M1 cycle in the choice of the cache access): worst slack -340 ps,
+  ``exu_br_update_i`` through the kill, the selection and the request multiplexer to
+  ``lsu_dc_req_o``; ``lsu_dc_req_valid_o`` -14 ps, ``lsu_dc_kill_m2_o`` -53 ps,
+  ``lsu_mmu_sfence_valid_o`` -50 ps;
+* after (the request unkilled, the kill registered and applied at M2): no path from
+  ``exu_br_update_i`` or ``rob_flush_i`` to ``lsu_dc_req_o``, ``lsu_dc_req_valid_o`` or
+  ``lsu_dc_kill_m2_o``; ``lsu_dc_req_valid_o`` +122 ps, ``lsu_mmu_sfence_valid_o`` +242 ps.
+
+Still failing under these budgets, and not retimed here: ``isu_lsu_req_i`` (its valid bit) to
+``lsu_dc_req_o``, -280 ps after (-186 ps before): the M1 offer is combinational from the issue
+port by the interface (the choice and the 87-bit request multiplexer, most of the delay being
+the buffering of the select's fanout), so it holds only if the issue port arrives earlier than
+1 ns into the cycle; ``lsu_dc_kill_m2_o`` -72 ps from the DTLB response (the M2 exception and
+device terms); ``lsu_isu_wb_o`` -157 ps (a kill at W withholds the bus 3 valid). The worst
+register-to-register slack is +1,187 ps before and +1,260 ps after (measured on the change
+before the pipeline was split into its stage modules; the split netlist gives the same
+port-path figures within 5 ps, its register-to-register paths were not reported).
 
 A check of the unit alone (edge-application, without the cache): Yosys with the slang front end
 and ABC with the flow's speed script on the ASAP7 RVT slow-corner libraries, then OpenSTA with
@@ -175,8 +229,10 @@ port                                 dir   meaning
 
 The device port keeps the ``dc_biu_dev_*`` names of the interface section; the LSU drives it.
 Combinational paths from inputs to outputs: ``exu_br_update_i`` and ``rob_flush_i`` to
-``lsu_isu_wb_o.valid``, ``lsu_rob_complete_o`` valids (a killed op's result is withheld) and
-``lsu_dc_req_valid_o``; ``isu_lsu_req_i`` to ``lsu_dc_req_o``/``lsu_dc_req_valid_o`` (M1 offer);
+``lsu_isu_wb_o.valid`` and the ``lsu_rob_complete_o`` valids (a killed op's result is
+withheld), not to the cache access (``lsu_dc_req_*``, ``lsu_dc_kill_m2_o``) or to
+``lsu_mmu_sfence_valid_o``; ``isu_lsu_req_i`` to ``lsu_dc_req_o``/``lsu_dc_req_valid_o`` (M1
+offer) and to ``lsu_mmu_sfence_valid_o``;
 ``dc_lsu_rsp_m3_i`` and ``dc_lsu_rdata_m3_i`` to ``lsu_isu_load_spec_o``; ``lsu_dc_req_gnt_i``
 to nothing outside the LSU. ``lsu_dis_*``, the wakeup, bus 3 and the completions are registers.
 
@@ -566,7 +622,8 @@ Bound checkers in ``dv/assertions/lsu`` (``wk_lsu_bind.sv``):
   register and a ``load_spec`` hit one cycle later, unless a flush or mispredict intervenes;
   at most one cache-access source taken per cycle; control outputs never unknown; the D-cache
   clean request rises only with no committed store in the SQ and is held until the cache's
-  done; a device request is presented only with no committed store in the SQ.
+  done; a device request is presented only with no committed store in the SQ; no flush comes
+  while an atomic's cache access is in M2 (its kill would not reach the cache).
 * ``wk_lsu_viol_sva`` (store-address search): at most one SQ address write per cycle; a search
   exactly in the cycle after the address write of a store that survived M2 without an
   exception, and never otherwise; no first-pass LQ write in a search cycle; the replay request

@@ -164,8 +164,10 @@ device, I-cache and PTE reads      data from the memory, error flag from the map
                                    wrap order, AxCACHE and AxPROT per requester
 busy flag                          ``dc_pmu_busy_o`` high in every cycle in which the model
                                    has an MSHR or a write-back entry active
-prefetch allocations               each (observed at M3 inside the cache, as the interface
-                                   does not show it) takes the lowest free MSHR of the model
+prefetch allocations               each (the direct allocation, observed inside the cache, as
+                                   the interface does not show it; never beside an M3
+                                   allocation, store write or AMO) takes the lowest free MSHR
+                                   of the model
                                    for a line no MSHR holds; lies within ``PF_DIST`` lines of
                                    a demand line of the same 4 KiB page among the last 64
                                    (so never in a page demand has not touched); has critical
@@ -174,7 +176,11 @@ prefetch allocations               each (observed at M3 inside the cache, as the
                                    last demand allocation, for at most 8 cycles with an MSHR
                                    free); comes at most 3 cycles after the enable fell; is
                                    then an MSHR of the model like any other (its line read,
-                                   beats, data, free and install are checked as above)
+                                   beats, free and install are checked as above); its beats'
+                                   data is checked at its install (a dropped prefetch may have
+                                   read data older than a dirty cached copy); only a prefetch
+                                   MSHR is freed without an error or an install (dropped), and
+                                   one that a hit matched is never installed
 prefetcher off                     no prefetch allocation in a stream run with it off;
                                    at least one in each run with it on (edge)
 occupancy and events               ``dc_csr_occ_o`` equals the model's busy MSHRs in every
@@ -263,18 +269,18 @@ others, 128 for the last):
 =============================================================== ============= ======== ======
 figure                                                          edge          sensor   target
 =============================================================== ============= ======== ======
-``dc_stream_rd_bw_pct`` (one load per line, *L* = 16)           57            14       -
-``dc_stream_misses_in_flight_x100`` / ``_mshr_busy_x100``       285 / 371     -        -
-``dc_stream_lat<L>_rd_bw_pct``, *L* = 0, 2, 4, 6, 8, 12, 32     99, 100, 100, 20 (8)   -
-                                                                90, 80, 67,
-                                                                36
-``dc_stream_lat8_misses_in_flight_x100`` / ``_mshr_busy_x100``  240 / 359     60 / 90  -
+``dc_stream_rd_bw_pct`` (one load per line, *L* = 16)           59            14       -
+``dc_stream_misses_in_flight_x100`` / ``_mshr_busy_x100``       295 / 369     -        -
+``dc_stream_lat<L>_rd_bw_pct``, *L* = 0, 2, 4, 6, 8, 12, 32     100, 100,     20 (8)   -
+                                                                100, 94, 84,
+                                                                69, 37
+``dc_stream_lat8_misses_in_flight_x100`` / ``_mshr_busy_x100``  252 / 356     60 / 90  -
 ``dc_stream_max_lat_80pct`` (longest *L* with 80 %)             8             none     -
 ``dc_stream_dw_rd_bw_pct`` (every double word, off, *L* = 16)   34            -        -
-``dc_stream_pf_lat8_rd_bw_pct`` (every double word, on, *L* 8)  74            19       80
-``dc_stream_pf_lat8_misses_in_flight_x100`` / ``_mshr_busy``    223 / 326     58 / 87  - / 350
-``dc_stream_pf_desc_lat8_rd_bw_pct`` / ``_mshr_busy_x100``      74 / 328      20 / 91  -
-``dc_stream_pf_lat16_rd_bw_pct`` / ``_mshr_busy_x100``          59 / 379      14 / 91  -
+``dc_stream_pf_lat8_rd_bw_pct`` (every double word, on, *L* 8)  87            19       80
+``dc_stream_pf_lat8_misses_in_flight_x100`` / ``_mshr_busy``    278 / 381     58 / 87  - / 350
+``dc_stream_pf_desc_lat8_rd_bw_pct`` / ``_mshr_busy_x100``      87 / 378      20 / 91  -
+``dc_stream_pf_lat16_rd_bw_pct`` / ``_mshr_busy_x100``          61 / 387      14 / 91  -
 ``dc_stream_pf_off_lat8_rd_bw_pct`` (every double word, off)    53            19       -
 ``dc_clean_one_dirty_first_wb_cycles``                          10            10       -
 ``dc_clean_no_dirty_cycles``                                    2             2        -
@@ -288,13 +294,16 @@ one-load-per-line figures were 51 % at *L* = 16 and 69 % at *L* = 8, the longest
 80 % was 4, and every double word at *L* = 16 reached 30 %.
 
 With one load per line the MSHRs are the limit and 80 % is reached up to *L* = 8, the
-latency of the top-level kernel. With every double word loaded and the prefetcher on, the
-access pipeline's slot becomes the limit at *L* = 8: a line needs eight load slots plus an
-install op, a prefetch op, and the loads that an aged fill write preempts (``DC_RETRY``, the
-load is offered again), about 11 to 12 slots per 8 core cycles of R-channel time, so the
-MSHRs are busy only 3.26 on average and the figure is 74 %, below the target; at *L* = 16 the
-MSHRs are busy 3.79 on average and the latency limits the figure (59 %). A clean victim costs
-no slot (it is invalidated at the allocation); a dirty one costs an eviction op.
+latency of the top-level kernel. With every double word loaded and the prefetcher on, a line
+costs the access pipeline its eight loads only (the install writes through the tag RAM's write
+port, the prefetcher allocates directly, a fill write takes free banks, and only a line's last
+beat may preempt a load: 60 loads answered ``DC_RETRY`` over 256 lines in a traced run), so the
+MSHRs are the limit again: 3.81 busy on average, 87 % at *L* = 8 (74 % before these changes,
+when the slot was the limit with 11 to 12 slots per line); at *L* = 16 the latency limits the
+figure (61 %). A clean victim costs no slot (it is invalidated at the allocation); a dirty one
+costs an eviction op. The edge-application figures are those of seed 61 with these changes;
+the sensor-gateway column was not run again (its run of these changes is named in the results
+below).
 
 Planted faults
 --------------

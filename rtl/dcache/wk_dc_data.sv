@@ -4,8 +4,11 @@
 // at once, a line of one way is read in one cycle (eight banks), a fill beat writes two banks.
 // Latency: a read in M2 presents bank_rdata_o in M3 (the RAM holds it until the next read).
 // Arbitration: the M2 read wins over a write unless that write waited in the previous cycle
-// (aged); an aged write preempts the M2 read (rd_preempt_o), except a line read. The write
+// (aged) or completes its line (fill_last_i); such a write preempts the M2 read (rd_preempt_o),
+// except a line read. The write
 // buffer wins over a fill write. wb_go_o / fill_go_o: the write happens at this edge.
+// bank_busy_o: the banks the M2 read and the write buffer want this cycle (from registers), so
+// that the fill write can pick a beat that needs none of them.
 module wk_dc_data #(
     parameter  int unsigned SETS  = wk_dc_pkg::DC_SETS,
     parameter  int unsigned WAYS  = wk_cfg_pkg::DCACHE_WAYS,
@@ -37,7 +40,10 @@ module wk_dc_data #(
     input  logic [ WayW-1:0]       fill_way_i,
     input  logic [      1:0]       fill_beat_i,
     input  logic [    127:0]       fill_data_i,
-    output logic                   fill_go_o
+    input  logic                   fill_last_i,   // the beat completes its line: wins like aged
+    output logic                   fill_go_o,
+    // Banks taken this cycle by the M2 read or the write buffer
+    output logic [Banks-1:0]       bank_busy_o
 );
 
   localparam int unsigned Depth = SETS * WAYS;
@@ -73,13 +79,14 @@ module wk_dc_data #(
     end
   end
 
+  assign bank_busy_o = read_bank | wb_bank;
   assign wb_conflict = |(read_bank & wb_bank);
   assign fill_conflict_rd = |(read_bank & fill_bank);
   assign fill_conflict_wb = |(wb_bank & fill_bank);
 
   assign wb_go_o = wb_valid_i && (!wb_conflict || (wb_aged_q && !rd_line_i));
   assign fill_go_o = fill_valid_i && !(wb_go_o && fill_conflict_wb)
-      && (!fill_conflict_rd || (fill_aged_q && !rd_line_i));
+      && (!fill_conflict_rd || ((fill_aged_q || fill_last_i) && !rd_line_i));
   assign rd_preempt_o = rd_valid_i && !rd_line_i
       && ((wb_go_o && wb_conflict) || (fill_go_o && fill_conflict_rd));
 

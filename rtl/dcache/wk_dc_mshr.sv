@@ -1,13 +1,17 @@
 // wk_dc_mshr: miss status holding registers of the L1 data cache, with their line buffers.
 // Each MSHR: alias eviction (when M3 found the line in the alias set), write-back-buffer copy
-// (when M3 found it there), line read, victim eviction, fill writes of arrived beats,
-// install; ops that need the arrays are requested from the M2 slot arbiter (one op of an MSHR
-// in flight at a time). Allocation and the line match are for the access in M3
-// (combinational from the MSHR state); an allocation that needs neither the alias eviction
-// nor the copy presents its line read from the next cycle. Fill beats (no ready) are captured
-// and reported in their arrival cycle; beats copied from the write-back buffer are reported in
-// later cycles without a bus beat. Line read requests are valid/ready with the payload locked
-// until accepted. An MSHR allocated by a prefetch is marked until a demand access matches it.
+// (when the allocation found it there), line read, victim eviction, fill writes of arrived
+// beats, install; an eviction or presence probe of an MSHR uses the arrays (one op of an MSHR
+// in flight at a time). Allocation: for the access in M3, or for the stream prefetcher
+// directly; a prefetch MSHR is unchecked until a tag read made after its allocation shows its
+// line absent from its set and the alias set (a demand access in M3, or its presence probe),
+// and is dropped (never installed) when that read finds the line or the line is pushed into
+// the write-back buffer. An allocation that needs neither the alias eviction nor the copy
+// presents its line read from the next cycle. Fill beats (no ready) are captured and reported
+// in their arrival cycle; beats copied from the write-back buffer are reported in later cycles
+// without a bus beat. Fill writes pick an arrived beat whose two banks are free this cycle.
+// The install (tag write) goes in a cycle of its own, chosen by the access pipeline. Line read
+// requests are valid/ready with the payload locked until accepted.
 module wk_dc_mshr
   import wk_pkg::*;
   import wk_dc_pkg::*;
@@ -38,10 +42,22 @@ module wk_dc_mshr
     output logic [WAYS-1:0] m3_reserved_o,  // victim ways of MSHRs of m3_set_i
     output logic m3_pf_o,  // the matching MSHR is an unclaimed prefetch
     input logic m3_claim_i,  // a demand access matched it: clear the mark
+    output logic m3_chk_o,  // the matching MSHR's line is known to be absent from the arrays
+    output logic m3_drop_o,  // the matching MSHR is dropped: its line is never installed
+    input logic m3_set_chk_i,  // the M3 access shows the line absent: mark it checked
+    input logic m3_set_drop_i,  // the M3 access found the line in the arrays: drop it
+    // Prefetch allocation: line held by an MSHR, ways reserved in its set
+    input logic [LineAW-1:0] pf_line_i,
+    input logic [SetW-1:0] pf_set_i,
+    output logic pf_match_o,
+    output logic [WAYS-1:0] pf_reserved_o,
     output logic free_o,  // an MSHR is free
     output logic free2_o,  // at least two MSHRs are free
     output logic [IdxW-1:0] free_idx_o,
     input logic alloc_i,  // allocate free_idx_o
+    input logic [LineAW-1:0] alloc_line_i,
+    input logic [SetW-1:0] alloc_set_i,
+    input logic alloc_chk_i,  // the line is known to be absent (demand allocation at M3)
     input logic [5:0] alloc_crit_i,  // paddr[5:0] of the miss
     input logic [WayW-1:0] alloc_way_i,  // victim way
     input logic alloc_vneed_i,  // the victim way holds a line
@@ -50,16 +66,26 @@ module wk_dc_mshr
     input logic [WayW-1:0] alloc_alias_way_i,
     input logic alloc_wbb_i,  // the write-back buffer holds the line: copy it
     input logic alloc_pf_i,  // allocated by a prefetch
-    // Install op (M2 slot)
+    // Install (tag write, valid, free) in a cycle chosen by the access pipeline
     output logic inst_req_o,
-    output logic [IdxW-1:0] inst_idx_o,
     output logic [SetW-1:0] inst_set_o,
     output logic [WayW-1:0] inst_way_o,
     output logic [TAG_W-1:0] inst_tag_o,
-    input logic inst_gnt_i,
-    input logic inst_m2_i,  // the install of inst_m2_idx_i is in M2
-    input logic [IdxW-1:0] inst_m2_idx_i,
-    output logic inst_m2_pf_o,  // that install is of an unclaimed prefetch
+    input logic inst_go_i,  // the install of inst_idx happens at this edge
+    output logic inst_pf_o,  // that install is of an unclaimed prefetch
+    // Presence probe of an unchecked MSHR (tags of its set and alias set)
+    output logic probe_req_o,
+    output logic probe_urgent_o,  // its line has arrived: the probe holds the install
+    output logic [IdxW-1:0] probe_idx_o,
+    output logic [SetW-1:0] probe_set_o,
+    output logic [TAG_W-1:0] probe_tag_o,
+    input logic probe_issue_i,  // the probe of probe_idx_o reads the tags
+    input logic probe_done_i,  // M3 result
+    input logic [IdxW-1:0] probe_done_idx_i,
+    input logic probe_present_i,  // the line is in its set or the alias set
+    // A line pushed into the write-back buffer (eviction or clean read at M3)
+    input logic push_i,
+    input logic [LineAW-1:0] push_line_i,
     // Eviction op (alias copy or victim)
     output logic evict_req_o,
     output logic [IdxW-1:0] evict_idx_o,
@@ -87,7 +113,9 @@ module wk_dc_mshr
     output logic [WayW-1:0] fill_way_o,
     output logic [1:0] fill_beat_o,
     output logic [127:0] fill_data_o,
+    output logic fill_last_o,  // that beat is the last one its checked line waits for
     input logic fill_go_i,
+    input logic [7:0] bank_busy_i,  // banks the M2 read or the write buffer takes
     // Events
     output wk_dc_fill_t fill_evt_o,
     output logic [MSHRS-1:0] mshr_free_o,
@@ -124,6 +152,8 @@ module wk_dc_mshr
   logic        [MSHRS-1:0]                    vneed_q;
   logic        [MSHRS-1:0]                    priv_q;
   logic        [MSHRS-1:0]                    pf_q;
+  logic        [MSHRS-1:0]                    chk_q;
+  logic        [MSHRS-1:0]                    drop_q;
   logic        [MSHRS-1:0]                    inflight_q;
   logic        [MSHRS-1:0][       3:0]        arrived_q;
   logic        [MSHRS-1:0][       3:0]        err_q;
@@ -135,9 +165,13 @@ module wk_dc_mshr
   always_comb begin
     m3_match_o = '0;
     m3_reserved_o = '0;
+    pf_match_o = 1'b0;
+    pf_reserved_o = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
       m3_match_o[m] = valid_q[m] && (line_q[m] == m3_line_i);
       if (valid_q[m] && set_q[m] == m3_set_i) m3_reserved_o[way_q[m]] = 1'b1;
+      if (valid_q[m] && line_q[m] == pf_line_i) pf_match_o = 1'b1;
+      if (valid_q[m] && set_q[m] == pf_set_i) pf_reserved_o[way_q[m]] = 1'b1;
     end
   end
 
@@ -149,6 +183,8 @@ module wk_dc_mshr
   end
 
   assign m3_pf_o = pf_q[m3_match_idx_o];
+  assign m3_chk_o = chk_q[m3_match_idx_o];
+  assign m3_drop_o = drop_q[m3_match_idx_o];
   assign m3_beat_arrived_o = arrived_q[m3_match_idx_o][m3_beat_i];
   assign m3_beat_err_o = err_q[m3_match_idx_o][m3_beat_i];
   assign m3_line_ok_o = (arrived_q[m3_match_idx_o] == 4'hF) && (err_q[m3_match_idx_o] == 4'h0);
@@ -179,29 +215,53 @@ module wk_dc_mshr
   logic [MSHRS-1:0] alias_cand;
   logic [MSHRS-1:0] victim_cand;
   logic [MSHRS-1:0] errfree_cand;
+  logic [MSHRS-1:0] dropfree_cand;
+  logic [MSHRS-1:0] probe_cand;
+  logic [IdxW-1:0] inst_idx;
+  logic [MSHRS-1:0][3:0] written_now;  // the fill write of this edge, by MSHR and beat
 
   for (genvar m = 0; m < MSHRS; m++) begin : g_cand
     logic idle;
+    logic done;  // every beat arrived and reported
     assign idle = valid_q[m] && !inflight_q[m];
-    assign inst_cand[m] = idle && (phase_q[m] == PH_FILL) && (written_q[m] == 4'hF)
-        && (emit_q[m] == 4'h0);
+    assign done = (phase_q[m] == PH_FILL) && (arrived_q[m] == 4'hF) && (emit_q[m] == 4'h0);
+    // the last fill write at this edge lets the install go at the same edge
+    assign inst_cand[m] = idle && (phase_q[m] == PH_FILL) && ((written_q[m] | written_now[m])
+        == 4'hF) && (emit_q[m] == 4'h0) && chk_q[m] && !drop_q[m];
     assign alias_cand[m] = idle && (phase_q[m] == PH_ALIAS);
-    assign victim_cand[m] = idle && vneed_q[m]
+    assign victim_cand[m] = idle && vneed_q[m] && !drop_q[m]
         && ((phase_q[m] == PH_REQ) || (phase_q[m] == PH_FILL)) && (err_q[m] == 4'h0);
-    assign errfree_cand[m] = idle && (phase_q[m] == PH_FILL) && (arrived_q[m] == 4'hF)
-        && (err_q[m] != 4'h0) && (emit_q[m] == 4'h0);
+    assign errfree_cand[m] = idle && done && (err_q[m] != 4'h0);
+    assign dropfree_cand[m] = idle && done && (err_q[m] == 4'h0) && drop_q[m];
+    assign probe_cand[m] = idle && !chk_q[m] && !drop_q[m];
   end
+
+  // Presence probe: the lowest unchecked MSHR; urgent once its line has arrived
+  always_comb begin
+    probe_req_o = 1'b0;
+    probe_idx_o = '0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      if (probe_cand[m-1]) begin
+        probe_req_o = 1'b1;
+        probe_idx_o = IdxW'(m - 1);
+      end
+    end
+  end
+
+  assign probe_urgent_o = probe_req_o && (arrived_q[probe_idx_o] == 4'hF);
+  assign probe_set_o = set_q[probe_idx_o];
+  assign probe_tag_o = line_q[probe_idx_o][LineAW-1-:TAG_W];
 
   always_comb begin
     inst_req_o = 1'b0;
-    inst_idx_o = '0;
+    inst_idx = '0;
     evict_req_o = 1'b0;
     evict_idx_o = '0;
     evict_check_o = 1'b0;
     for (int unsigned m = MSHRS; m > 0; m--) begin
       if (inst_cand[m-1]) begin
         inst_req_o = 1'b1;
-        inst_idx_o = IdxW'(m - 1);
+        inst_idx   = IdxW'(m - 1);
       end
     end
     // alias evictions before victim evictions: they are on the path to the line read
@@ -228,13 +288,13 @@ module wk_dc_mshr
     return r;
   endfunction
 
-  assign inst_set_o   = set_q[inst_idx_o];
-  assign inst_way_o   = way_q[inst_idx_o];
-  assign inst_tag_o   = line_q[inst_idx_o][LineAW-1-:TAG_W];
-  assign inst_m2_pf_o = pf_q[inst_m2_idx_i] && !(m3_claim_i && m3_match_idx_o == inst_m2_idx_i);
-  assign evict_set_o  = evict_check_o ? alias_set(set_q[evict_idx_o]) : set_q[evict_idx_o];
-  assign evict_way_o  = evict_check_o ? alias_way_q[evict_idx_o] : way_q[evict_idx_o];
-  assign evict_tag_o  = line_q[evict_idx_o][LineAW-1-:TAG_W];
+  assign inst_set_o  = set_q[inst_idx];
+  assign inst_way_o  = way_q[inst_idx];
+  assign inst_tag_o  = line_q[inst_idx][LineAW-1-:TAG_W];
+  assign inst_pf_o   = pf_q[inst_idx] && !(m3_claim_i && m3_match_idx_o == inst_idx);
+  assign evict_set_o = evict_check_o ? alias_set(set_q[evict_idx_o]) : set_q[evict_idx_o];
+  assign evict_way_o = evict_check_o ? alias_way_q[evict_idx_o] : way_q[evict_idx_o];
+  assign evict_tag_o = line_q[evict_idx_o][LineAW-1-:TAG_W];
 
   // ---- Write-back-buffer check: the lowest MSHR in PH_WBB, one per cycle
   logic            wbb_chk;
@@ -292,46 +352,131 @@ module wk_dc_mshr
     end
   end
 
-  // ---- Fill writes: the lowest arrived, unwritten beat of an MSHR whose victim is evicted;
-  // when none waits, the bus beat of this cycle is written in its arrival cycle (from the bus
-  // interface's R register), if its MSHR may write and the beat has no error.
+  // ---- Fill writes: one beat per cycle, of an MSHR whose victim is evicted, whose line is not
+  // dropped and has no error beat. The last beat a checked line waits for goes first, whatever
+  // its banks (fill_last_o: it wins them, preempting the M2 read if need be), since its write
+  // lets the line install and its MSHR go; else the first arrived, unwritten beat whose two
+  // banks (words 2j and 2j+1 of the victim way) are free of the M2 read and the write buffer;
+  // else the bus beat of this cycle, written in its arrival cycle, if its banks are free or it
+  // is such a last beat. A beat waits for free banks at most FwForce cycles: then the first
+  // arrived beat is offered whatever its banks, loses once and, aged, wins its banks in the
+  // next cycle (wk_dc_data preempts the M2 read then). A load thus loses its banks to a fill at
+  // most once per line, for its last beat.
+  localparam int unsigned FwForce = 4;
+
   logic            fw_buf;
   logic [IdxW-1:0] fw_buf_idx;
   logic [     1:0] fw_buf_beat;
+  logic            fw_any;  // some arrived beat waits for its write
+  logic [IdxW-1:0] fw_any_idx;
+  logic [     1:0] fw_any_beat;
   logic            fw_bus;
   logic [IdxW-1:0] bus_idx;
   logic            fw_valid;
   logic [IdxW-1:0] fw_idx;
   logic [     1:0] fw_beat;
+  logic [     2:0] fw_wait_q;
+  logic            fw_force;
+
+  function automatic logic beat_busy(logic [7:0] busy, logic [WayW-1:0] way, logic [1:0] beat);
+    logic [2:0] b0;
+    logic [2:0] b1;
+    b0 = {beat, 1'b0} ^ 3'(way);
+    b1 = {beat, 1'b1} ^ 3'(way);
+    return busy[b0] || busy[b1];
+  endfunction
+
+  assign fw_force = (fw_wait_q == 3'(FwForce));
+
+  // A buffered beat that is the last unwritten one of a checked line whose beats have all
+  // arrived (the lowest such MSHR)
+  logic            fw_last;
+  logic [IdxW-1:0] fw_last_idx;
+  logic [     1:0] fw_last_beat;
+  logic            bus_last;  // the bus beat of this cycle completes its checked line
 
   always_comb begin
-    fw_buf      = 1'b0;
-    fw_buf_idx  = '0;
-    fw_buf_beat = '0;
+    fw_last      = 1'b0;
+    fw_last_idx  = '0;
+    fw_last_beat = '0;
     for (int unsigned m = MSHRS; m > 0; m--) begin
       for (int unsigned j = 4; j > 0; j--) begin
         if (valid_q[m-1] && phase_q[m-1] == PH_FILL && !vneed_q[m-1] && err_q[m-1] == 4'h0
-            && arrived_q[m-1][j-1] && !written_q[m-1][j-1]) begin
-          fw_buf      = 1'b1;
-          fw_buf_idx  = IdxW'(m - 1);
-          fw_buf_beat = 2'(j - 1);
+            && !drop_q[m-1] && chk_q[m-1] && arrived_q[m-1] == 4'hF
+            && (written_q[m-1] | (4'(1) << (j - 1))) == 4'hF && !written_q[m-1][j-1]) begin
+          fw_last      = 1'b1;
+          fw_last_idx  = IdxW'(m - 1);
+          fw_last_beat = 2'(j - 1);
         end
       end
     end
   end
 
+  always_comb begin
+    fw_buf      = 1'b0;
+    fw_buf_idx  = '0;
+    fw_buf_beat = '0;
+    fw_any      = 1'b0;
+    fw_any_idx  = '0;
+    fw_any_beat = '0;
+    for (int unsigned m = MSHRS; m > 0; m--) begin
+      for (int unsigned j = 4; j > 0; j--) begin
+        if (valid_q[m-1] && phase_q[m-1] == PH_FILL && !vneed_q[m-1] && err_q[m-1] == 4'h0
+            && !drop_q[m-1] && arrived_q[m-1][j-1] && !written_q[m-1][j-1]) begin
+          fw_any      = 1'b1;
+          fw_any_idx  = IdxW'(m - 1);
+          fw_any_beat = 2'(j - 1);
+          if (!beat_busy(bank_busy_i, way_q[m-1], 2'(j - 1))) begin
+            fw_buf      = 1'b1;
+            fw_buf_idx  = IdxW'(m - 1);
+            fw_buf_beat = 2'(j - 1);
+          end
+        end
+      end
+    end
+    if (fw_force) begin
+      fw_buf      = fw_any;
+      fw_buf_idx  = fw_any_idx;
+      fw_buf_beat = fw_any_beat;
+    end
+    if (fw_last) begin
+      fw_buf      = 1'b1;
+      fw_buf_idx  = fw_last_idx;
+      fw_buf_beat = fw_last_beat;
+    end
+  end
+
   assign bus_idx = IdxW'(biu_dc_rd_beat_i.mshr);
+  assign bus_last = chk_q[bus_idx]
+      && ((arrived_q[bus_idx] | (4'(1) << biu_dc_rd_beat_i.beat)) == 4'hF)
+      && ((written_q[bus_idx] | (4'(1) << biu_dc_rd_beat_i.beat)) == 4'hF);
   assign fw_bus = !fw_buf && biu_dc_rd_valid_i && valid_q[bus_idx] && phase_q[bus_idx] == PH_FILL
-      && !vneed_q[bus_idx] && (err_q[bus_idx] == 4'h0) && !biu_dc_rd_beat_i.err;
+      && !vneed_q[bus_idx] && (err_q[bus_idx] == 4'h0) && !drop_q[bus_idx]
+      && !biu_dc_rd_beat_i.err && (bus_last || !beat_busy(
+      bank_busy_i, way_q[bus_idx], biu_dc_rd_beat_i.beat
+  ));
   assign fw_valid = fw_buf || fw_bus;
   assign fw_idx = fw_buf ? fw_buf_idx : bus_idx;
   assign fw_beat = fw_buf ? fw_buf_beat : biu_dc_rd_beat_i.beat;
 
+  // Cycles an arrived beat has waited without any fill write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fw_wait_q <= '0;
+    else if (!fw_any || fill_go_i) fw_wait_q <= '0;
+    else if (!fw_force) fw_wait_q <= fw_wait_q + 3'd1;
+  end
+
+  always_comb begin
+    written_now = '0;
+    if (fill_go_i) written_now[fw_idx][fw_beat] = 1'b1;
+  end
+
   assign fill_valid_o = fw_valid;
-  assign fill_set_o = set_q[fw_idx];
-  assign fill_way_o = way_q[fw_idx];
-  assign fill_beat_o = fw_beat;
-  assign fill_data_o = fw_buf ? buf_q[fw_buf_idx][fw_buf_beat] : biu_dc_rd_beat_i.data;
+  assign fill_last_o  = fw_buf ? fw_last : bus_last;
+  assign fill_set_o   = set_q[fw_idx];
+  assign fill_way_o   = way_q[fw_idx];
+  assign fill_beat_o  = fw_beat;
+  assign fill_data_o  = fw_buf ? buf_q[fw_buf_idx][fw_buf_beat] : biu_dc_rd_beat_i.data;
 
   // ---- Fill events: the bus beat, else one beat copied from the write-back buffer
   logic            bus_beat;
@@ -369,21 +514,32 @@ module wk_dc_mshr
     logic alloc_here;
     logic inst_free;
     logic err_free;
+    logic drop_free;
     logic beat_here;
     logic wbb_here;
     logic gnt_here;
     logic evict_here;
+    logic probe_here;
+    logic m3_here;
+    logic push_here;
 
     assign alloc_here = alloc_i && (free_idx_o == IdxW'(m));
-    assign inst_free = inst_m2_i && (inst_m2_idx_i == IdxW'(m));
+    assign inst_free = inst_go_i && (inst_idx == IdxW'(m));
     assign err_free = errfree_cand[m];
+    assign drop_free = dropfree_cand[m];
     assign beat_here = bus_beat && (IdxW'(biu_dc_rd_beat_i.mshr) == IdxW'(m));
     assign wbb_here = wbb_chk && (wbb_idx == IdxW'(m));
-    assign gnt_here = (inst_gnt_i && inst_idx_o == IdxW'(m))
-        || (evict_gnt_i && evict_idx_o == IdxW'(m));
-    assign evict_here = evict_done_i && (evict_done_idx_i == IdxW'(m));
+    assign gnt_here = (evict_gnt_i && evict_idx_o == IdxW'(m))
+        || (probe_issue_i && probe_idx_o == IdxW'(m));
+    assign evict_here = (evict_done_i && (evict_done_idx_i == IdxW'(m)))
+        || (probe_done_i && (probe_done_idx_i == IdxW'(m)));
+    assign probe_here = probe_done_i && (probe_done_idx_i == IdxW'(m));
+    assign m3_here = m3_match_o[m];
+    // Only an unchecked MSHR's line can be in the arrays; a push of its line (a dirty copy on
+    // its way to memory) makes the memory data it reads stale.
+    assign push_here = push_i && valid_q[m] && !chk_q[m] && (line_q[m] == push_line_i);
 
-    assign mshr_free_o[m] = valid_q[m] && (inst_free || err_free);
+    assign mshr_free_o[m] = valid_q[m] && (inst_free || err_free || drop_free);
     assign mshr_err_o[m] = valid_q[m] && err_free;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,6 +547,8 @@ module wk_dc_mshr
         valid_q[m] <= 1'b0;
         phase_q[m] <= PH_WBB;
         pf_q[m] <= 1'b0;
+        chk_q[m] <= 1'b0;
+        drop_q[m] <= 1'b0;
         vneed_q[m] <= 1'b0;
         inflight_q[m] <= 1'b0;
         arrived_q[m] <= '0;
@@ -401,6 +559,8 @@ module wk_dc_mshr
         valid_q[m] <= 1'b1;
         phase_q[m] <= alloc_alias_i ? PH_ALIAS : (alloc_wbb_i ? PH_WBB : PH_REQ);
         pf_q[m] <= alloc_pf_i;
+        chk_q[m] <= alloc_chk_i;
+        drop_q[m] <= 1'b0;
         vneed_q[m] <= alloc_vneed_i;
         inflight_q[m] <= 1'b0;
         arrived_q[m] <= '0;
@@ -408,12 +568,18 @@ module wk_dc_mshr
         written_q[m] <= '0;
         emit_q[m] <= '0;
       end else begin
-        if (inst_free || err_free) valid_q[m] <= 1'b0;
+        if (inst_free || err_free || drop_free) valid_q[m] <= 1'b0;
         if (m3_claim_i && m3_match_idx_o == IdxW'(m)) pf_q[m] <= 1'b0;
+        // presence of an unchecked line: the M3 access or the probe decides
+        if ((m3_here && m3_set_drop_i) || (probe_here && probe_present_i) || push_here) begin
+          drop_q[m] <= 1'b1;
+        end else if ((m3_here && m3_set_chk_i) || (probe_here && !probe_present_i)) begin
+          chk_q[m] <= 1'b1;
+        end
         // one op in flight: set at its grant, cleared at its M3 result (an install frees)
         if (gnt_here) inflight_q[m] <= 1'b1;
         else if (evict_here) inflight_q[m] <= 1'b0;
-        if (evict_here && !evict_retry_i) begin
+        if (evict_done_i && (evict_done_idx_i == IdxW'(m)) && !evict_retry_i) begin
           if (phase_q[m] == PH_ALIAS) phase_q[m] <= PH_WBB;
           else vneed_q[m] <= 1'b0;
         end
@@ -436,9 +602,9 @@ module wk_dc_mshr
 
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        line_q[m] <= m3_line_i;
+        line_q[m] <= alloc_line_i;
         crit_q[m] <= alloc_crit_i;
-        set_q[m] <= m3_set_i;
+        set_q[m] <= alloc_set_i;
         way_q[m] <= alloc_way_i;
         priv_q[m] <= alloc_priv_i;
         alias_way_q[m] <= alloc_alias_way_i;

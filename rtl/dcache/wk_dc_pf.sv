@@ -1,15 +1,15 @@
 // wk_dc_pf: stream prefetcher of the L1 data cache. STREAMS entries track sequential line
 // misses within a 4 KiB page: a demand miss that no entry explains allocates one (round
 // robin); a second demand access to the next or the previous line confirms its direction.
-// A confirmed stream offers its next line (ascending or descending) to the M2 slot as a
-// prefetch op while that line is at most DIST lines ahead of the stream's last demand line,
-// inside the page, and the cache reports an MSHR it may take (mshr_ok_i); the op's M3 result
-// (pf_done_i, pf_retry_i without an MSHR) advances the stream or leaves it to offer again.
-// A stream that reached its page end continues when demand misses the first line of the
-// next page (the last of the previous one, descending). One op is in flight at a time.
-// Training: the M3 demand events (dm_*) are registered and applied in the next cycle.
-// Disabled (enable_i low) or during a clean (clean_i), no op is offered and, disabled, every
-// entry is dropped. Requests depend on registered state only.
+// A confirmed stream offers its next line (ascending or descending) to the cache's direct
+// MSHR allocation while that line is at most DIST lines ahead of the stream's last demand
+// line, inside the page, and the cache reports an MSHR it may take (mshr_ok_i); pf_take_i
+// (the line was allocated, or an MSHR holds it already) advances the stream in the same cycle,
+// else the offer stands. A stream that reached its page end continues when demand misses the
+// first line of the next page (the last of the previous one, descending): the prefetcher
+// never crosses a 4 KiB page. Training: the M3 demand events (dm_*) are registered and applied
+// in the next cycle. Disabled (enable_i low) or during a clean (clean_i), nothing is offered
+// and, disabled, every entry is dropped. The offer depends on registered state only.
 module wk_dc_pf
   import wk_pkg::*;
 #(
@@ -32,17 +32,13 @@ module wk_dc_pf
     input  logic [LineAW-1:0] dm_line_i,
     input  logic              dm_syn_i,    // its synonym bit (virtual index)
     input  logic              dm_priv_i,
-    // Prefetch op to the M2 slot (offer, granted by pf_gnt_i) and its M3 result
+    // Line offer to the direct MSHR allocation, taken by pf_take_i
     output logic              pf_req_o,
     output logic [ TAG_W-1:0] pf_tag_o,
     output logic [  SetW-1:0] pf_set_o,
     output logic [       5:0] pf_crit_o,   // critical offset: first beat of the walk
     output logic              pf_priv_o,
-    input  logic              pf_gnt_i,
-    input  logic              pf_done_i,
-    input  logic              pf_retry_i,
-    // Status
-    output logic              busy_o       // a prefetch op is in flight
+    input  logic              pf_take_i
 );
 
   localparam int unsigned PageW = PADDR_W - PAGE_OFF_W;
@@ -148,10 +144,6 @@ module wk_dc_pf
   logic [STREAMS-1:0] cand;
   logic [     SW-1:0] sel;
   logic               sel_valid;
-  logic               op_q;  // an op is in flight (granted, M3 result not yet seen)
-  logic [     SW-1:0] op_idx_q;
-  logic [   PosW-1:0] op_pos_q;
-  logic               op_stale_q;  // its stream was reallocated or moved meanwhile
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_cand
     logic [PosW-1:0] last;
@@ -185,45 +177,15 @@ module wk_dc_pf
     else clean_q <= clean_i;
   end
 
-  assign pf_req_o = enable_i && !clean_q && mshr_ok_i && sel_valid && !op_q;
-  assign pf_tag_o = sel_line[LineAW-1-:TAG_W];
-  assign pf_set_o = sel_vidx[SetW-1:0];
+  assign pf_req_o  = enable_i && !clean_q && mshr_ok_i && sel_valid;
+  assign pf_tag_o  = sel_line[LineAW-1-:TAG_W];
+  assign pf_set_o  = sel_vidx[SetW-1:0];
   assign pf_crit_o = desc_q[sel] ? 6'h30 : 6'h00;
   assign pf_priv_o = priv_q[sel];
-  assign busy_o = op_q;
 
   // The tag and the set index overlap in the line offset by configuration; the rest is unused.
   logic unused_sel;
   assign unused_sel = ^{sel_line, sel_vidx};
-
-  // ---- Op in flight
-  logic op_done_ok;  // the op left M3 and its stream still expects it
-  assign op_done_ok = op_q && pf_done_i && !pf_retry_i && !op_stale_q
-      && (next_q[op_idx_q] == op_pos_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_q <= 1'b0;
-      op_stale_q <= 1'b0;
-    end else if (pf_gnt_i) begin
-      op_q <= 1'b1;
-      op_stale_q <= 1'b0;
-    end else begin
-      if (pf_done_i) op_q <= 1'b0;
-      // a new page for the op's stream: its result no longer belongs to the stream
-      if ((tr_valid_q && tr_hit && tr_idx == op_idx_q && m_cont[op_idx_q])
-          || (tr_alloc && rr_q == op_idx_q)) begin
-        op_stale_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pf_gnt_i) begin
-      op_idx_q <= sel;
-      op_pos_q <= next_q[sel];
-    end
-  end
 
   // ---- Stream updates: training in the cycle after M3, then the op's advance
   function automatic logic [PosW-1:0] step(logic [PosW-1:0] p, logic desc);
@@ -249,7 +211,7 @@ module wk_dc_pf
     logic [PosW-1:0] tr_next;
     assign tr_here = tr_valid_q && tr_hit && (tr_idx == SW'(s)) && !m_same[s];
     assign alloc_here = tr_alloc && (rr_q == SW'(s));
-    assign adv_here = op_done_ok && (op_idx_q == SW'(s));
+    assign adv_here = pf_take_i && (sel == SW'(s));
     assign tr_next = step(tr_pos, m_step[s] ? (tr_pos + PosW'(1) == {1'b0, last_q[s]}) : desc_q[s]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,6 +242,8 @@ module wk_dc_pf
         if (m_step[s] || m_cont[s] || (desc_q[s] ? (next_q[s] >= tr_pos && !next_q[s][OffW])
                                                   : (next_q[s] <= tr_pos))) begin
           next_q[s] <= tr_next;
+        end else if (adv_here) begin
+          next_q[s] <= step(next_q[s], desc_q[s]);
         end
       end else if (adv_here) begin
         next_q[s] <= step(next_q[s], desc_q[s]);

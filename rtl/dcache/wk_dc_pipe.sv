@@ -1,11 +1,13 @@
 // wk_dc_pipe: access pipeline of the L1 data cache: M2 slot arbitration (M1), the M2 array
 // access, the M3 compare (own set and alias set), outcome, allocation and state updates, the
-// M4 AMO stage and the write buffer. One access per cycle; fixed priority install, eviction,
-// clean read, prefetch, LSU (lsu_dc_req_gnt_o from registered state only). An LSU access
-// granted in cycle t has its physical address and kill in t+1 (M2) and its response in t+2
-// (M3); a prefetch likewise, with its address from the prefetcher. Evictions and clean reads
-// wait until no store write or AMO is in M2 to M4 or the write buffer. The write buffer
-// writes one word when its bank is free (wk_dc_data) and then pulses dc_lsu_done_o.
+// M4 AMO stage and the write buffer; beside the slot, the install's tag-write cycle, the
+// presence probe of a prefetch MSHR in an idle M2 cycle, and the stream prefetcher's direct
+// MSHR allocation. One access per cycle; fixed priority eviction, urgent probe, clean read,
+// LSU (lsu_dc_req_gnt_o from registered state only). An LSU access granted in cycle t has its
+// physical address and kill in t+1 (M2) and its response in t+2 (M3). Evictions and clean
+// reads wait until no store write or AMO is in M2 to M4 or the write buffer. An install writes
+// its tag in any cycle whose tag read is not to the same RAM word. The write buffer writes one
+// word when its bank is free (wk_dc_data) and then pulses dc_lsu_done_o.
 module wk_dc_pipe
   import wk_pkg::*;
   import wk_dc_pkg::*;
@@ -36,8 +38,9 @@ module wk_dc_pipe
     output logic                                busy_o,
     // Tag array and state (wk_dc_tag)
     output logic                                tag_req_o,
-    output logic                                tag_we_o,
     output logic        [  SetW-1:0]            tag_set_o,
+    output logic                                tag_we_o,
+    output logic        [  SetW-1:0]            tag_wset_o,
     output logic        [  WayW-1:0]            tag_way_o,
     output logic        [ TAG_W-1:0]            tag_wdata_o,
     input  logic        [  WAYS-1:0][TAG_W-1:0] tag_rdata_i,
@@ -50,6 +53,9 @@ module wk_dc_pipe
     output logic        [  WAYS-1:0]            victim_reserved_o,
     input  logic        [  WayW-1:0]            victim_way_i,
     input  logic                                victim_valid_i,
+    input  logic        [  WayW-1:0]            pf_victim_way_i,
+    input  logic                                pf_victim_valid_i,
+    input  logic                                pf_victim_dirty_i,
     output logic                                valid_set_o,
     output logic        [  SetW-1:0]            valid_set_set_o,
     output logic        [  WayW-1:0]            valid_set_way_o,
@@ -100,10 +106,18 @@ module wk_dc_pipe
     input  logic        [  WAYS-1:0]            m3_reserved_i,
     input  logic                                m3_pf_i,
     output logic                                m3_claim_o,
+    input  logic                                m3_chk_i,
+    input  logic                                m3_drop_i,
+    output logic                                m3_set_chk_o,
+    output logic                                m3_set_drop_o,
+    input  logic                                pf_match_i,
     input  logic                                mshr_free_i,
     input  logic                                mshr_free2_i,
     input  logic        [  IdxW-1:0]            mshr_free_idx_i,
     output logic                                alloc_o,
+    output logic        [LineAW-1:0]            alloc_line_o,
+    output logic        [  SetW-1:0]            alloc_set_o,
+    output logic                                alloc_chk_o,
     output logic        [       5:0]            alloc_crit_o,
     output logic        [  WayW-1:0]            alloc_way_o,
     output logic                                alloc_vneed_o,
@@ -113,14 +127,20 @@ module wk_dc_pipe
     output logic                                alloc_wbb_o,
     output logic                                alloc_pf_o,
     input  logic                                inst_req_i,
-    input  logic        [  IdxW-1:0]            inst_idx_i,
     input  logic        [  SetW-1:0]            inst_set_i,
     input  logic        [  WayW-1:0]            inst_way_i,
     input  logic        [ TAG_W-1:0]            inst_tag_i,
-    output logic                                inst_gnt_o,
-    output logic                                inst_m2_o,
-    output logic        [  IdxW-1:0]            inst_m2_idx_o,
-    input  logic                                inst_m2_pf_i,
+    output logic                                inst_go_o,
+    input  logic                                inst_pf_i,
+    input  logic                                probe_req_i,
+    input  logic                                probe_urgent_i,
+    input  logic        [  IdxW-1:0]            probe_idx_i,
+    input  logic        [  SetW-1:0]            probe_set_i,
+    input  logic        [ TAG_W-1:0]            probe_tag_i,
+    output logic                                probe_issue_o,
+    output logic                                probe_done_o,
+    output logic        [  IdxW-1:0]            probe_done_idx_o,
+    output logic                                probe_present_o,
     input  logic                                evict_req_i,
     input  logic        [  IdxW-1:0]            evict_idx_i,
     input  logic        [  SetW-1:0]            evict_set_i,
@@ -137,15 +157,15 @@ module wk_dc_pipe
     input  logic        [  WayW-1:0]            clean_way_i,
     output logic                                clean_gnt_o,
     output logic                                clean_done_o,
-    // Stream prefetcher (wk_dc_pf): line prefetch op and its M3 result; demand training
+    // Stream prefetcher (wk_dc_pf): line offer, taken by a direct allocation; demand training
     input  logic                                pf_req_i,
     input  logic        [ TAG_W-1:0]            pf_tag_i,
     input  logic        [  SetW-1:0]            pf_set_i,
     input  logic        [       5:0]            pf_crit_i,
     input  logic                                pf_priv_i,
-    output logic                                pf_gnt_o,
-    output logic                                pf_done_o,           // the op left M3 ...
-    output logic                                pf_retry_o,          // ... without a free MSHR
+    input  logic                                pf_wbb_hit_i,        // the write-back buffer has it
+    output logic        [LineAW-1:0]            pf_line_o,
+    output logic                                pf_take_o,           // allocated, or held already
     output logic                                dm_valid_o,          // M3 demand access to a line
     output logic                                dm_new_o,            // ... no MSHR held the line
     output logic        [LineAW-1:0]            dm_line_o,
@@ -164,12 +184,11 @@ module wk_dc_pipe
   localparam int unsigned TagLsb = PADDR_W - TAG_W;
   localparam int unsigned LowW = TagLsb - LINE_OFF_W;  // physical set bits below the tag
 
-  typedef enum logic [2:0] {
-    PO_LSU      = 3'd0,
-    PO_INSTALL  = 3'd1,
-    PO_PREFETCH = 3'd2,
-    PO_EVICT    = 3'd3,
-    PO_CLEAN    = 3'd4
+  typedef enum logic [1:0] {
+    PO_LSU   = 2'd0,
+    PO_PROBE = 2'd1,  // presence probe of an unchecked prefetch MSHR (tags only)
+    PO_EVICT = 2'd2,
+    PO_CLEAN = 2'd3
   } pipe_op_e;
 
   // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
@@ -225,11 +244,11 @@ module wk_dc_pipe
   logic writes_pending;
   logic line_op_busy;
   logic evict_ok;
-  logic gnt_inst;
   logic gnt_evict;
+  logic gnt_probe;
   logic gnt_clean;
-  logic gnt_pf;
   logic gnt_lsu;
+  logic probe_bubble;  // the probe reads the tags in a cycle without an M2 op
 
   assign writes_pending = (m2_valid_q && is_write(
       m2_op_q, m2_req_q.kind
@@ -240,32 +259,24 @@ module wk_dc_pipe
       || (m3_valid_q && (m3_op_q == PO_EVICT || m3_op_q == PO_CLEAN));
   assign evict_ok = !writes_pending && !line_op_busy && wbb_free_i;
 
-  assign gnt_inst = inst_req_i;
-  assign gnt_evict = !gnt_inst && evict_req_i && evict_ok;
-  assign gnt_clean = !gnt_inst && !(evict_req_i && evict_ok) && clean_req_i && evict_ok;
-  assign gnt_pf = !gnt_inst && !(evict_req_i && evict_ok) && !(clean_req_i && evict_ok) && pf_req_i;
-  assign lsu_dc_req_gnt_o = !gnt_inst && !(evict_req_i && evict_ok)
-      && !(clean_req_i && evict_ok) && !pf_req_i;
+  // A probe reads the tags in a cycle without an M2 op, so it takes no slot; one whose line
+  // has arrived (its install waits for it) takes the slot above the LSU if no such cycle came.
+  // (An eviction granted in the same cycle goes first: one op of an MSHR at a time.)
+  assign gnt_evict = evict_req_i && evict_ok;
+  assign probe_bubble = probe_req_i && !m2_valid_q && !gnt_evict;
+  assign gnt_probe = !gnt_evict && probe_urgent_i && !probe_bubble;
+  assign gnt_clean = !gnt_evict && !probe_urgent_i && clean_req_i && evict_ok;
+  assign lsu_dc_req_gnt_o = !(evict_req_i && evict_ok) && !probe_urgent_i
+      && !(clean_req_i && evict_ok);
   assign gnt_lsu = lsu_dc_req_gnt_o && lsu_dc_req_valid_i;
 
-  assign inst_gnt_o = gnt_inst;
   assign evict_gnt_o = gnt_evict;
   assign clean_gnt_o = gnt_clean;
-  assign pf_gnt_o = gnt_pf;
+  assign probe_issue_o = probe_bubble || gnt_probe;
 
   // ---- M2 register
   logic m2_load;
-  logic m2_pf;
-  wk_dc_req_t pf_req;
-  assign m2_load = gnt_inst || gnt_evict || gnt_clean || gnt_pf || gnt_lsu;
-
-  // A prefetch carries its line's critical offset in vidx and its privilege in priv.
-  always_comb begin
-    pf_req = '0;
-    pf_req.kind = DC_LOAD;
-    pf_req.vidx = {pf_set_i, pf_crit_i};
-    pf_req.priv = pf_priv_i;
-  end
+  assign m2_load = gnt_evict || gnt_probe || gnt_clean || gnt_lsu;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,9 +287,8 @@ module wk_dc_pipe
       m2_valid_q  <= m2_load;
       // a store write granted while an older one is refused at M3 is refused too
       m2_squash_q <= gnt_lsu && (lsu_dc_req_i.kind == DC_STWRITE) && m3_stwrite_fail;
-      if (gnt_inst) m2_op_q <= PO_INSTALL;
-      else if (gnt_evict) m2_op_q <= PO_EVICT;
-      else if (gnt_pf) m2_op_q <= PO_PREFETCH;
+      if (gnt_evict) m2_op_q <= PO_EVICT;
+      else if (gnt_probe) m2_op_q <= PO_PROBE;
       else if (gnt_clean) m2_op_q <= PO_CLEAN;
       else m2_op_q <= PO_LSU;
     end
@@ -286,13 +296,13 @@ module wk_dc_pipe
 
   always_ff @(posedge clk_i) begin
     if (m2_load) begin
-      m2_req_q   <= gnt_pf ? pf_req : lsu_dc_req_i;
+      m2_req_q   <= lsu_dc_req_i;
       m2_check_q <= gnt_evict && evict_check_i;
-      if (gnt_inst) begin
-        m2_set_q  <= inst_set_i;
-        m2_way_q  <= inst_way_i;
-        m2_mshr_q <= inst_idx_i;
-        m2_tag_q  <= inst_tag_i;
+      if (gnt_probe) begin
+        m2_set_q  <= probe_set_i;
+        m2_way_q  <= '0;
+        m2_mshr_q <= probe_idx_i;
+        m2_tag_q  <= probe_tag_i;
       end else if (gnt_evict) begin
         m2_set_q  <= evict_set_i;
         m2_way_q  <= evict_way_i;
@@ -303,11 +313,6 @@ module wk_dc_pipe
         m2_way_q  <= clean_way_i;
         m2_mshr_q <= '0;
         m2_tag_q  <= '0;
-      end else if (gnt_pf) begin
-        m2_set_q  <= pf_set_i;
-        m2_way_q  <= '0;
-        m2_mshr_q <= '0;
-        m2_tag_q  <= pf_tag_i;
       end else begin
         m2_set_q  <= lsu_dc_req_i.vidx[DC_VIDX_W-1:LINE_OFF_W];
         m2_way_q  <= '0;
@@ -320,20 +325,15 @@ module wk_dc_pipe
   // ---- M2: array access
   logic m2_lsu;
   logic m2_lsu_reads;
-  logic m2_install;
   logic m2_line;
 
   assign m2_lsu = m2_valid_q && (m2_op_q == PO_LSU);
-  assign m2_pf = m2_valid_q && (m2_op_q == PO_PREFETCH);
   assign m2_lsu_reads = m2_lsu && (m2_req_q.kind != DC_STPROBE);
-  assign m2_install = m2_valid_q && (m2_op_q == PO_INSTALL);
   assign m2_line = m2_valid_q && (m2_op_q == PO_EVICT || m2_op_q == PO_CLEAN);
 
-  assign tag_req_o = m2_valid_q;
-  assign tag_we_o = m2_install;
-  assign tag_set_o = m2_set_q;
-  assign tag_way_o = m2_way_q;
-  assign tag_wdata_o = m2_tag_q;
+  // Tag read of the cycle: the M2 op, else a presence probe in the idle cycle
+  assign tag_req_o = m2_valid_q || probe_bubble;
+  assign tag_set_o = m2_valid_q ? m2_set_q : probe_set_i;
 
   assign rd_valid_o = m2_lsu_reads || m2_line;
   assign rd_line_o = m2_line;
@@ -341,30 +341,38 @@ module wk_dc_pipe
   assign rd_word_o = m2_req_q.vidx[5:3];
   assign rd_way_o = m2_way_q;
 
-  // The install writes the tag, sets valid, makes the way most recent and frees its MSHR, all
-  // at this edge. Its way is invalid, so its dirty bit is already clear. A line that a
-  // prefetch brought and no demand access has used is marked prefetched.
-  assign valid_set_o = m2_install;
-  assign pf_set_o = inst_m2_pf_i;
-  assign valid_set_set_o = m2_set_q;
-  assign valid_set_way_o = m2_way_q;
-  assign touch_b_o = m2_install;
-  assign touch_b_set_o = m2_set_q;
-  assign touch_b_way_o = m2_way_q;
-  assign inst_m2_o = m2_install;
-  assign inst_m2_idx_o = m2_mshr_q;
+  // ---- Install: its own tag-write cycle. It writes the tag, sets valid, makes the way most
+  // recent and frees its MSHR, all at this edge, in any cycle whose tag read is not to the same
+  // RAM word (the set, or with a synonym bit its alias set, which shares the word address):
+  // the read then returns the tag as the valid bits at its M3 say, old or new, without relying
+  // on the RAM's read-during-write behaviour. Its way is invalid, so its dirty bit is already
+  // clear. A line that a prefetch brought and no demand access has used is marked prefetched.
+  logic [SetW-1:0] inst_word_set;
+  logic [SetW-1:0] read_word_set;
+
+  always_comb begin
+    inst_word_set = inst_set_i;
+    read_word_set = tag_set_o;
+    if (SynW > 0) begin
+      inst_word_set[SynBit] = 1'b0;
+      read_word_set[SynBit] = 1'b0;
+    end
+  end
+
+  assign inst_go_o = inst_req_i && !(tag_req_o && (read_word_set == inst_word_set));
+  assign tag_we_o = inst_go_o;
+  assign tag_wset_o = inst_set_i;
+  assign tag_way_o = inst_way_i;
+  assign tag_wdata_o = inst_tag_i;
+  assign valid_set_o = inst_go_o;
+  assign pf_set_o = inst_pf_i;
+  assign valid_set_set_o = inst_set_i;
+  assign valid_set_way_o = inst_way_i;
+  assign touch_b_o = inst_go_o;
+  assign touch_b_set_o = inst_set_i;
+  assign touch_b_way_o = inst_way_i;
 
   // ---- M3 register
-  function automatic wk_paddr_t pf_paddr(logic [TAG_W-1:0] tag, logic [SetW-1:0] set,
-                                         logic [LINE_OFF_W-1:0] off);
-    logic [PADDR_W-1:0] r;
-    r = '0;
-    r[PADDR_W-1:TagLsb] = tag;
-    for (int unsigned i = 0; i < LowW; i++) r[LINE_OFF_W+i] = set[i];
-    r[LINE_OFF_W-1:0] = off;
-    return r;
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m3_valid_q <= 1'b0;
@@ -372,8 +380,8 @@ module wk_dc_pipe
       m3_preempt_q <= 1'b0;
       m3_squash_q <= 1'b0;
     end else begin
-      m3_valid_q <= m2_valid_q && !m2_install && !(m2_lsu && lsu_dc_kill_m2_i);
-      m3_op_q <= m2_op_q;
+      m3_valid_q <= (m2_valid_q && !(m2_lsu && lsu_dc_kill_m2_i)) || probe_bubble;
+      m3_op_q <= probe_bubble ? PO_PROBE : m2_op_q;
       m3_preempt_q <= rd_preempt_i;
       // a store write behind one that is not accepted is not accepted either
       m3_squash_q <= m2_lsu && (m2_req_q.kind == DC_STWRITE) && (m3_stwrite_fail || m2_squash_q);
@@ -388,16 +396,18 @@ module wk_dc_pipe
       m3_mshr_q <= m2_mshr_q;
       m3_check_q <= m2_check_q;
       m3_tag_q <= m2_tag_q;
-      // a prefetch's physical address: its tag, the set bits below the tag, its offset
-      m3_pa_q <= m2_pf ? pf_paddr(
-          m2_tag_q, m2_set_q, m2_req_q.vidx[LINE_OFF_W-1:0]
-      ) : lsu_dc_paddr_m2_i;
+      m3_pa_q <= lsu_dc_paddr_m2_i;
+    end else if (probe_bubble) begin
+      m3_set_q   <= probe_set_i;
+      m3_mshr_q  <= probe_idx_i;
+      m3_check_q <= 1'b0;
+      m3_tag_q   <= probe_tag_i;
     end
   end
 
   // ---- M3: compare and way select
   logic             m3_lsu;
-  logic             m3_pf;
+  logic             m3_probe;
   logic [TAG_W-1:0] cmp_tag;
   logic [ WAYS-1:0] tag_eq;
   logic [ WAYS-1:0] hit_vec;
@@ -410,9 +420,8 @@ module wk_dc_pipe
   logic [     63:0] rdata;
 
   assign m3_lsu = m3_valid_q && (m3_op_q == PO_LSU);
-  assign m3_pf = m3_valid_q && (m3_op_q == PO_PREFETCH);
-  assign cmp_tag = (m3_op_q == PO_LSU || m3_op_q == PO_PREFETCH) ? m3_pa_q[PADDR_W-1:TagLsb]
-                                                                   : m3_tag_q;
+  assign m3_probe = m3_valid_q && (m3_op_q == PO_PROBE);
+  assign cmp_tag = (m3_op_q == PO_LSU) ? m3_pa_q[PADDR_W-1:TagLsb] : m3_tag_q;
   assign word = m3_req_q.vidx[5:3];
   assign st_set_o = m3_set_q;
 
@@ -458,9 +467,15 @@ module wk_dc_pipe
   assign dc_lsu_rdata_m3_o  = rdata;
   assign dc_lsu_fbdata_m3_o = m3_fb_word_i;
 
-  // ---- M3: outcome of an LSU access
+  // ---- M3: outcome of an LSU access. A matching MSHR that a prefetch allocated may still be
+  // unchecked: its line was not yet shown absent from the arrays. This access's tag read shows
+  // it: absent from its set and the alias set, the MSHR becomes checked and serves the access
+  // as any MSHR; found in its set (the access hits there) or in the alias set, the MSHR is
+  // dropped. An access never waits for a dropped MSHR, or for one whose line sits in the alias
+  // set: it is answered DC_RETRY and offered again (the MSHR frees once its beats are in).
   logic                      m3_match;
-  logic                      victim_drop;  // the allocation invalidates its clean victim
+  logic                      m3_match_bad;  // an MSHR holds the line but may not serve it
+  logic                      m3_alloc;
   logic                      accept_ok;
   logic                      alloc;
   logic                      write_hit;
@@ -472,6 +487,7 @@ module wk_dc_pipe
   assign m3_beat_o = m3_pa_q[5:4];
   assign m3_word_o = m3_pa_q[3];
   assign m3_match = |m3_match_i;
+  assign m3_match_bad = m3_match && (m3_drop_i || (!m3_chk_i && alias_hit));
   assign victim_reserved_o = m3_reserved_i;
   assign accept_ok = (!wb_valid_q || wb_go_i) && !m4_valid_q;
 
@@ -484,6 +500,7 @@ module wk_dc_pipe
       DC_LOAD: begin
         if (m3_preempt_q) outcome = DC_RETRY;
         else if (hit) outcome = DC_HIT;
+        else if (m3_match_bad) outcome = DC_RETRY;
         else if (m3_match) begin
           if (!m3_beat_arrived_i) outcome = DC_MISS;
           else if (m3_beat_err_i) outcome = DC_FAULT;
@@ -494,7 +511,9 @@ module wk_dc_pipe
         end else outcome = DC_FULL;
       end
       DC_STPROBE: begin
-        if (hit || (m3_match && m3_line_ok_i)) outcome = DC_HIT;
+        if (hit) outcome = DC_HIT;
+        else if (m3_match_bad) outcome = DC_RETRY;
+        else if (m3_match && m3_line_ok_i) outcome = DC_HIT;
         else if (m3_match) outcome = DC_MISS;
         else if (mshr_free_i) begin
           outcome = DC_MISS;
@@ -508,7 +527,8 @@ module wk_dc_pipe
             outcome   = DC_HIT;
             write_hit = 1'b1;
           end else outcome = DC_RETRY;
-        end else if (m3_match) outcome = DC_MISS;
+        end else if (m3_match_bad) outcome = DC_RETRY;
+        else if (m3_match) outcome = DC_MISS;
         else if (mshr_free_i) begin
           outcome = DC_MISS;
           alloc   = 1'b1;
@@ -518,21 +538,47 @@ module wk_dc_pipe
     if (alloc) rsp_mshr = mshr_free_idx_i;
   end
 
-  // ---- M3: outcome of a prefetch. A line present in its set or its alias set, or held by an
-  // MSHR, needs nothing. Otherwise the prefetch takes a free MSHR, but the last free one only
-  // while no demand miss waits for an MSHR (dm_wait_q): from a demand access answered DC_FULL
-  // until the next demand allocation, or until an MSHR has been free for DmKeep cycles without
-  // one (the refused access went elsewhere: it was flushed, or it matched a line in flight).
-  // Without an MSHR the prefetcher offers the line again.
-  logic pf_alloc;
+  // The tag compare is valid whatever the outcome (a preempted or squashed access read its
+  // tags all the same).
+  assign m3_set_chk_o = m3_lsu && m3_match && !m3_chk_i && !m3_drop_i && !hit && !alias_hit;
+  assign m3_set_drop_o = m3_lsu && m3_match && !m3_chk_i && (hit || alias_hit);
+
+  // ---- M3: result of a presence probe
+  assign probe_done_o = m3_probe;
+  assign probe_done_idx_o = m3_mshr_q;
+  assign probe_present_o = hit || alias_hit;
+
+  // ---- Direct allocation by the stream prefetcher, in the M3 cycle, without a pipeline op.
+  // The offer (registered in wk_dc_pf) is taken when an MSHR already holds its line (the
+  // stream moves on), or when it is allocated: a free MSHR, but the last free one only while
+  // no demand miss waits for an MSHR (dm_wait_q: from a demand access answered DC_FULL until
+  // the next demand allocation, or until an MSHR has been free for DmKeep cycles without one);
+  // and not in a cycle where M3 allocates (one allocation port; the demand wins), evicts or
+  // cleans (the push of a line and its valid clear must precede the allocation's checks), or
+  // holds a store write or AMO (its dirty bit, set at this edge, must be seen by the victim
+  // choice). The MSHR is unchecked: its line read goes out at once, the presence check follows.
+  // A clean valid victim is invalidated at the allocation, as at M3.
   logic pf_mshr_ok;
+  logic pf_block;
+  logic pf_alloc;
+  logic pf_victim_drop;
+  logic m3_victim_drop;
   logic dm_wait_q;
 
+  // The prefetch's line: its tag, then the set bits below the tag
+  if (LowW > 0) begin : g_pf_low
+    assign pf_line_o = {pf_tag_i, pf_set_i[LowW-1:0]};
+  end else begin : g_pf_nolow
+    assign pf_line_o = pf_tag_i;
+  end
   assign pf_mshr_ok = mshr_free_i && (mshr_free2_i || !dm_wait_q);
-  assign pf_alloc   = m3_pf && !hit && !alias_hit && !m3_match && pf_mshr_ok;
-  assign pf_done_o  = m3_pf;
-  assign dm_wait_o  = dm_wait_q;
-  assign pf_retry_o = m3_pf && !hit && !alias_hit && !m3_match && !pf_mshr_ok;
+  assign pf_block = m3_valid_q && ((m3_op_q == PO_EVICT) || (m3_op_q == PO_CLEAN) || is_write(
+      m3_op_q, m3_req_q.kind
+  ));
+  assign m3_alloc = m3_lsu && alloc;
+  assign pf_alloc = pf_req_i && !pf_match_i && pf_mshr_ok && !pf_block && !m3_alloc;
+  assign pf_take_o = pf_req_i && (pf_match_i || pf_alloc);
+  assign dm_wait_o = dm_wait_q;
 
   localparam int unsigned DmKeep = 8;  // the LSU offers a refused access again within it
   logic [3:0] dm_keep_q;  // cycles an MSHR has been free while dm_wait_q
@@ -541,7 +587,7 @@ module wk_dc_pipe
     if (!rst_ni) begin
       dm_wait_q <= 1'b0;
       dm_keep_q <= '0;
-    end else if (m3_lsu && alloc) begin
+    end else if (m3_alloc) begin
       dm_wait_q <= 1'b0;
       dm_keep_q <= '0;
     end else if (m3_lsu && outcome == DC_FULL) begin
@@ -559,26 +605,32 @@ module wk_dc_pipe
 
   assign m3_stwrite_fail = m3_lsu && (m3_req_q.kind == DC_STWRITE) && !write_hit;
 
-  // An allocation knows at M3 whether the alias set holds the line (the MSHR evicts that copy
-  // first) and whether the write-back buffer holds it (the MSHR copies it from there): only
-  // with neither does the MSHR present its line read in the next cycle. No other op can put
-  // the line into the alias set or the write-back buffer while the MSHR holds it: only its
+  // A demand allocation knows at M3 whether the alias set holds the line (the MSHR evicts that
+  // copy first) and whether the write-back buffer holds it (the MSHR copies it from there):
+  // only with neither does the MSHR present its line read in the next cycle. No other op can
+  // put the line into the alias set or the write-back buffer while the MSHR holds it: only its
   // MSHR installs the line, and the alias copy, which is not there, is the only source of a
-  // push of the line.
-  assign alloc_o = (m3_lsu && alloc) || pf_alloc;
-  assign alloc_crit_o = m3_pa_q[5:0];
-  assign alloc_way_o = victim_way_i;
+  // push of the line. A prefetch allocation checks the write-back buffer directly; its alias
+  // check is the presence check above.
+  assign alloc_o = m3_alloc || pf_alloc;
+  assign alloc_line_o = m3_alloc ? m3_line_o : pf_line_o;
+  assign alloc_set_o = m3_alloc ? m3_set_q : pf_set_i;
+  assign alloc_chk_o = m3_alloc;
+  assign alloc_crit_o = m3_alloc ? m3_pa_q[5:0] : pf_crit_i;
+  assign alloc_way_o = m3_alloc ? victim_way_i : pf_victim_way_i;
   // A clean victim is invalidated at the allocation (no accepted write can dirty it later: an
   // accepted write sets the dirty bit at its own M3, before this one, and a write behind this
   // access sees the way invalid at its M3); only a dirty victim needs the eviction op.
-  assign alloc_vneed_o = victim_valid_i && st_dirty_i[victim_way_i];
-  assign victim_drop = alloc_o && victim_valid_i && !st_dirty_i[victim_way_i];
-  assign alloc_priv_o = m3_req_q.priv;
-  assign alloc_alias_o = alias_hit;
+  assign alloc_vneed_o = m3_alloc ? (victim_valid_i && st_dirty_i[victim_way_i])
+                                  : (pf_victim_valid_i && pf_victim_dirty_i);
+  assign m3_victim_drop = m3_alloc && victim_valid_i && !st_dirty_i[victim_way_i];
+  assign pf_victim_drop = pf_alloc && pf_victim_valid_i && !pf_victim_dirty_i;
+  assign alloc_priv_o = m3_alloc ? m3_req_q.priv : pf_priv_i;
+  assign alloc_alias_o = m3_alloc && alias_hit;
   assign alloc_alias_way_o = alias_way;
-  assign alloc_wbb_o = wbb_dup_i;
+  assign alloc_wbb_o = m3_alloc ? wbb_dup_i : pf_wbb_hit_i;
   assign alloc_pf_o = pf_alloc;
-  assign miss_evt_o = m3_lsu && alloc;
+  assign miss_evt_o = m3_alloc;
 
   // Pseudo-LRU: an LSU hit makes its way most recent.
   assign touch_a_o = m3_lsu && hit && (outcome == DC_HIT);
@@ -644,10 +696,12 @@ module wk_dc_pipe
   assign wbb_push_line_o = victim_line;
   assign wbb_push_data_o = line_data;
 
+  // One valid clear per cycle: an eviction, or the clean victim of an allocation (M3 or
+  // prefetch; a prefetch allocation never comes with an M3 eviction or allocation).
   assign valid_clr_o = (m3_evict && line_valid && tag_ok && !(line_dirty && wbb_dup_i))
-      || victim_drop;
-  assign valid_clr_set_o = m3_set_q;
-  assign valid_clr_way_o = m3_evict ? m3_way_q : victim_way_i;
+      || m3_victim_drop || pf_victim_drop;
+  assign valid_clr_set_o = pf_victim_drop ? pf_set_i : m3_set_q;
+  assign valid_clr_way_o = m3_evict ? m3_way_q : (m3_victim_drop ? victim_way_i : pf_victim_way_i);
 
   assign evict_done_o = m3_evict;
   assign evict_done_idx_o = m3_mshr_q;

@@ -1,13 +1,13 @@
 // wk_dc_tag: tag array and the valid, dirty, prefetched and tree pseudo-LRU flops of the L1
 // data cache.
-// Tags: one access per cycle in M2 (read every way of a set, or write one way); read data in
-// M3. With a synonym bit (SYN_W 1) each way's tags sit in two wk_ram_1p banks split by that
-// set-index bit, and a read also returns the other synonym set (the alias set), so the alias
-// check of a miss is made at M3 with the hit check. Valid, dirty, prefetched and pseudo-LRU
-// bits: combinational reads of the current state (the M3 set, its alias set and the clean
-// engine's set), updates at the edge. Victim choice for an allocation at M3: the first
-// invalid way not reserved, else the pseudo-LRU way if not reserved, else the first way not
-// reserved.
+// Tags: wk_ram_1r1w per way (two per way with a synonym bit, split by that set-index bit): the
+// read port serves the M2 lookup (every way of a set, and with SYN_W 1 also the alias set),
+// read data in M3; the write port takes an install in any cycle (the caller keeps an install
+// off the word read in the same cycle). Valid, dirty, prefetched and pseudo-LRU bits:
+// combinational reads of the current state (the M3 set and its alias set, the prefetch
+// allocation's set, the clean engine's set), updates at the edge. Victim choice (for the M3
+// allocation and for the prefetch allocation): the first invalid way not reserved, else the
+// pseudo-LRU way if not reserved, else the first way not reserved.
 module wk_dc_tag #(
     parameter  int unsigned SETS  = wk_dc_pkg::DC_SETS,
     parameter  int unsigned WAYS  = wk_cfg_pkg::DCACHE_WAYS,
@@ -18,50 +18,57 @@ module wk_dc_tag #(
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // Tag RAM access (M2)
+    // Tag read (M2) and tag write (install)
     input  logic                        tag_req_i,
-    input  logic                        tag_we_i,
     input  logic [ SetW-1:0]            tag_set_i,
+    input  logic                        tag_we_i,
+    input  logic [ SetW-1:0]            tag_wset_i,
     input  logic [ WayW-1:0]            tag_way_i,
     input  logic [TAG_W-1:0]            tag_wdata_i,
-    output logic [ WAYS-1:0][TAG_W-1:0] tag_rdata_o,        // M3
-    output logic [ WAYS-1:0][TAG_W-1:0] tag_alias_rdata_o,  // M3: the alias set (SYN_W 1)
+    output logic [ WAYS-1:0][TAG_W-1:0] tag_rdata_o,         // M3
+    output logic [ WAYS-1:0][TAG_W-1:0] tag_alias_rdata_o,   // M3: the alias set (SYN_W 1)
     // State of one set and its alias set (M3)
     input  logic [ SetW-1:0]            rd_set_i,
     output logic [ WAYS-1:0]            rd_valid_o,
     output logic [ WAYS-1:0]            rd_dirty_o,
-    output logic [ WAYS-1:0]            rd_pf_o,            // way holds an unused prefetch
+    output logic [ WAYS-1:0]            rd_pf_o,             // way holds an unused prefetch
     output logic [ WAYS-1:0]            rd_alias_valid_o,
     // Victim for an allocation in rd_set_i
     input  logic [ WAYS-1:0]            victim_reserved_i,
     output logic [ WayW-1:0]            victim_way_o,
-    output logic                        victim_valid_o,     // the victim way holds a line
+    output logic                        victim_valid_o,      // the victim way holds a line
+    // Victim for a prefetch allocation in pfa_set_i
+    input  logic [ SetW-1:0]            pfa_set_i,
+    input  logic [ WAYS-1:0]            pfa_reserved_i,
+    output logic [ WayW-1:0]            pfa_victim_way_o,
+    output logic                        pfa_victim_valid_o,
+    output logic                        pfa_victim_dirty_o,
     // State of the clean engine's set
     input  logic [ SetW-1:0]            clean_set_i,
     output logic [ WAYS-1:0]            clean_dirty_o,
-    output logic [ SETS-1:0]            set_dirty_o,        // per set: some way is dirty
+    output logic [ SETS-1:0]            set_dirty_o,         // per set: some way is dirty
     // Updates (at the edge)
-    input  logic                        valid_set_i,        // install
+    input  logic                        valid_set_i,         // install
     input  logic [ SetW-1:0]            valid_set_set_i,
     input  logic [ WayW-1:0]            valid_set_way_i,
-    input  logic                        valid_clr_i,        // eviction
+    input  logic                        valid_clr_i,         // eviction
     input  logic [ SetW-1:0]            valid_clr_set_i,
     input  logic [ WayW-1:0]            valid_clr_way_i,
-    input  logic                        dirty_set_i,        // accepted store or AMO
+    input  logic                        dirty_set_i,         // accepted store or AMO
     input  logic [ SetW-1:0]            dirty_set_set_i,
     input  logic [ WayW-1:0]            dirty_set_way_i,
-    input  logic                        dirty_clr_i,        // eviction or clean read
+    input  logic                        dirty_clr_i,         // eviction or clean read
     input  logic [ SetW-1:0]            dirty_clr_set_i,
     input  logic [ WayW-1:0]            dirty_clr_way_i,
-    input  logic                        touch_a_i,          // M3 hit: most recent way
+    input  logic                        touch_a_i,           // M3 hit: most recent way
     input  logic [ SetW-1:0]            touch_a_set_i,
     input  logic [ WayW-1:0]            touch_a_way_i,
-    input  logic                        touch_b_i,          // install
+    input  logic                        touch_b_i,           // install
     input  logic [ SetW-1:0]            touch_b_set_i,
     input  logic [ WayW-1:0]            touch_b_way_i,
     // Prefetched bit: set by the install of a prefetched line no demand access has used,
     // cleared by the first demand hit (pf_clr) or the install of any other line
-    input  logic                        pf_set_i,           // with valid_set_i
+    input  logic                        pf_set_i,            // with valid_set_i
     input  logic                        pf_clr_i,
     input  logic [ SetW-1:0]            pf_clr_set_i,
     input  logic [ WayW-1:0]            pf_clr_way_i
@@ -115,20 +122,19 @@ module wk_dc_tag #(
   // ---- Tag RAMs
   if (SYN_W == 0) begin : g_tag_one
     for (genvar w = 0; w < WAYS; w++) begin : g_tag
-      logic req;
       logic we;
-      assign we  = tag_we_i && (tag_way_i == WayW'(w));
-      assign req = tag_req_i && (!tag_we_i || we);
-      wk_ram_1p #(
+      assign we = tag_we_i && (tag_way_i == WayW'(w));
+      wk_ram_1r1w #(
           .WIDTH(TAG_W),
           .DEPTH(SETS)
       ) u_tag (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .req_i  (req),
           .we_i   (we),
-          .addr_i (tag_set_i),
+          .waddr_i(tag_wset_i),
           .wdata_i(tag_wdata_i),
+          .re_i   (tag_req_i),
+          .raddr_i(tag_set_i),
           .rdata_o(tag_rdata_o[w])
       );
     end
@@ -139,38 +145,44 @@ module wk_dc_tag #(
     // bank of its set only. The M2 set's synonym bit, registered, selects at M3.
     localparam int unsigned BankSets = SETS / 2;
     localparam int unsigned BankW = SetW - 1;
-    logic [BankW-1:0]                 bank_addr;
+    logic [BankW-1:0]                 bank_raddr;
+    logic [BankW-1:0]                 bank_waddr;
     logic                             syn_m3_q;
     logic [ WAYS-1:0][1:0][TAG_W-1:0] bank_rdata;
 
     always_comb begin
-      bank_addr = '0;
+      bank_raddr = '0;
+      bank_waddr = '0;
       for (int unsigned i = 0; i < SetW; i++) begin
-        if (i < SynBit) bank_addr[i] = tag_set_i[i];
-        else if (i > SynBit) bank_addr[i-1] = tag_set_i[i];
+        if (i < SynBit) begin
+          bank_raddr[i] = tag_set_i[i];
+          bank_waddr[i] = tag_wset_i[i];
+        end else if (i > SynBit) begin
+          bank_raddr[i-1] = tag_set_i[i];
+          bank_waddr[i-1] = tag_wset_i[i];
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (tag_req_i && !tag_we_i) syn_m3_q <= tag_set_i[SynBit];
+      if (tag_req_i) syn_m3_q <= tag_set_i[SynBit];
     end
 
     for (genvar w = 0; w < WAYS; w++) begin : g_tag
       for (genvar b = 0; b < 2; b++) begin : g_bank
-        logic req;
         logic we;
-        assign we  = tag_we_i && (tag_way_i == WayW'(w)) && (tag_set_i[SynBit] == 1'(b));
-        assign req = tag_req_i && (!tag_we_i || we);
-        wk_ram_1p #(
+        assign we = tag_we_i && (tag_way_i == WayW'(w)) && (tag_wset_i[SynBit] == 1'(b));
+        wk_ram_1r1w #(
             .WIDTH(TAG_W),
             .DEPTH(BankSets)
         ) u_tag (
             .clk_i  (clk_i),
             .rst_ni (rst_ni),
-            .req_i  (req),
             .we_i   (we),
-            .addr_i (bank_addr),
+            .waddr_i(bank_waddr),
             .wdata_i(tag_wdata_i),
+            .re_i   (tag_req_i),
+            .raddr_i(bank_raddr),
             .rdata_o(bank_rdata[w][b])
         );
       end
@@ -240,24 +252,35 @@ module wk_dc_tag #(
     assign set_dirty_o[s] = |dirty_q[s];
   end
 
-  always_comb begin
+  function automatic logic [WayW-1:0] pick_victim(logic [WAYS-1:0] valid, logic [PlruW-1:0] plru,
+                                                  logic [WAYS-1:0] reserved);
     logic [WayW-1:0] lru;
+    logic [WayW-1:0] r;
     logic            found;
-    lru = plru_victim(plru_q[rd_set_i]);
-    victim_way_o = lru;
+    lru = plru_victim(plru);
+    r = lru;
     found = 1'b0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (!found && !rd_valid_o[w] && !victim_reserved_i[w]) begin
-        victim_way_o = WayW'(w);
+      if (!found && !valid[w] && !reserved[w]) begin
+        r = WayW'(w);
         found = 1'b1;
       end
     end
-    if (!found && victim_reserved_i[lru]) begin
+    if (!found && reserved[lru]) begin
       for (int unsigned w = WAYS; w > 0; w--) begin
-        if (!victim_reserved_i[w-1]) victim_way_o = WayW'(w - 1);
+        if (!reserved[w-1]) r = WayW'(w - 1);
       end
     end
-    victim_valid_o = rd_valid_o[victim_way_o];
-  end
+    return r;
+  endfunction
+
+  assign victim_way_o   = pick_victim(rd_valid_o, plru_q[rd_set_i], victim_reserved_i);
+  assign victim_valid_o = rd_valid_o[victim_way_o];
+
+  logic [WAYS-1:0] pfa_valid;
+  assign pfa_valid = valid_q[pfa_set_i];
+  assign pfa_victim_way_o = pick_victim(pfa_valid, plru_q[pfa_set_i], pfa_reserved_i);
+  assign pfa_victim_valid_o = pfa_valid[pfa_victim_way_o];
+  assign pfa_victim_dirty_o = dirty_q[pfa_set_i][pfa_victim_way_o];
 
 endmodule

@@ -25,6 +25,9 @@ module wk_dc_wbb
     input  logic            [LineAW-1:0] look_line_i,
     output logic                         look_hit_o,
     output logic            [LINE_W-1:0] look_data_o,
+    // Presence check of a prefetch allocation's line
+    input  logic            [LineAW-1:0] pf_look_line_i,
+    output logic                         pf_look_hit_o,
     // Write-back to the bus interface
     output logic                         dc_biu_wr_valid_o,
     input  logic                         dc_biu_wr_ready_i,
@@ -62,9 +65,11 @@ module wk_dc_wbb
   always_comb begin
     dup_o = 1'b0;
     look_hit_o = 1'b0;
+    pf_look_hit_o = 1'b0;
     look_data_o = data_q[0];
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (valid_q[e] && line_q[e] == dup_line_i) dup_o = 1'b1;
+      if (valid_q[e] && line_q[e] == pf_look_line_i) pf_look_hit_o = 1'b1;
       if (valid_q[e] && line_q[e] == look_line_i) begin
         look_hit_o  = 1'b1;
         look_data_o = data_q[e];

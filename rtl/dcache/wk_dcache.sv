@@ -86,47 +86,63 @@ module wk_dcache
     $error("wk_dcache: MSHRS must be 1 to min(WAYS, 4)");
   end
 
+  // ---- Write-back buffer signals (the MSHRs watch its pushes)
+  logic                        wbb_free;
+  logic                        wbb_empty;
+  logic                        wbb_push;
+  logic [LineAW-1:0]           wbb_push_line;
+  logic [LINE_W-1:0]           wbb_push_data;
+  logic [LineAW-1:0]           wbb_dup_line;
+  logic                        wbb_dup;
+  logic                        pf_wbb_hit;
+
   // ---- Tag array and state
-  logic                      tag_req;
-  logic                      tag_we;
-  logic [SetW-1:0]           tag_set;
-  logic [WayW-1:0]           tag_way;
-  logic [TagW-1:0]           tag_wdata;
-  logic [WAYS-1:0][TagW-1:0] tag_rdata;
-  logic [WAYS-1:0][TagW-1:0] tag_alias_rdata;
-  logic [SetW-1:0]           st_set;
-  logic [WAYS-1:0]           st_valid;
-  logic [WAYS-1:0]           st_dirty;
-  logic [WAYS-1:0]           st_pf;
-  logic [WAYS-1:0]           st_alias_valid;
-  logic                      pf_set;
-  logic                      pf_clr;
-  logic [SetW-1:0]           pf_clr_set;
-  logic [WayW-1:0]           pf_clr_way;
-  logic [WAYS-1:0]           victim_reserved;
-  logic [WayW-1:0]           victim_way;
-  logic                      victim_valid;
-  logic [SetW-1:0]           clean_set_sel;
-  logic [WAYS-1:0]           clean_dirty;
-  logic [Sets-1:0]           set_dirty;
-  logic                      valid_set;
-  logic [SetW-1:0]           valid_set_set;
-  logic [WayW-1:0]           valid_set_way;
-  logic                      valid_clr;
-  logic [SetW-1:0]           valid_clr_set;
-  logic [WayW-1:0]           valid_clr_way;
-  logic                      dirty_set;
-  logic [SetW-1:0]           dirty_set_set;
-  logic [WayW-1:0]           dirty_set_way;
-  logic                      dirty_clr;
-  logic [SetW-1:0]           dirty_clr_set;
-  logic [WayW-1:0]           dirty_clr_way;
-  logic                      touch_a;
-  logic [SetW-1:0]           touch_a_set;
-  logic [WayW-1:0]           touch_a_way;
-  logic                      touch_b;
-  logic [SetW-1:0]           touch_b_set;
-  logic [WayW-1:0]           touch_b_way;
+  logic                        tag_req;
+  logic [  SetW-1:0]           tag_set;
+  logic                        tag_we;
+  logic [  SetW-1:0]           tag_wset;
+  logic [  WayW-1:0]           tag_way;
+  logic [  TagW-1:0]           tag_wdata;
+  logic [  WAYS-1:0][TagW-1:0] tag_rdata;
+  logic [  WAYS-1:0][TagW-1:0] tag_alias_rdata;
+  logic [  SetW-1:0]           st_set;
+  logic [  WAYS-1:0]           st_valid;
+  logic [  WAYS-1:0]           st_dirty;
+  logic [  WAYS-1:0]           st_pf;
+  logic [  WAYS-1:0]           st_alias_valid;
+  logic                        pf_set;
+  logic                        pf_clr;
+  logic [  SetW-1:0]           pf_clr_set;
+  logic [  WayW-1:0]           pf_clr_way;
+  logic [  WAYS-1:0]           victim_reserved;
+  logic [  WayW-1:0]           victim_way;
+  logic                        victim_valid;
+  logic [  SetW-1:0]           pf_set_idx;
+  logic [  WAYS-1:0]           pf_reserved;
+  logic [  WayW-1:0]           pf_victim_way;
+  logic                        pf_victim_valid;
+  logic                        pf_victim_dirty;
+  logic [  SetW-1:0]           clean_set_sel;
+  logic [  WAYS-1:0]           clean_dirty;
+  logic [  Sets-1:0]           set_dirty;
+  logic                        valid_set;
+  logic [  SetW-1:0]           valid_set_set;
+  logic [  WayW-1:0]           valid_set_way;
+  logic                        valid_clr;
+  logic [  SetW-1:0]           valid_clr_set;
+  logic [  WayW-1:0]           valid_clr_way;
+  logic                        dirty_set;
+  logic [  SetW-1:0]           dirty_set_set;
+  logic [  WayW-1:0]           dirty_set_way;
+  logic                        dirty_clr;
+  logic [  SetW-1:0]           dirty_clr_set;
+  logic [  WayW-1:0]           dirty_clr_way;
+  logic                        touch_a;
+  logic [  SetW-1:0]           touch_a_set;
+  logic [  WayW-1:0]           touch_a_way;
+  logic                        touch_b;
+  logic [  SetW-1:0]           touch_b_set;
+  logic [  WayW-1:0]           touch_b_way;
 
   wk_dc_tag #(
       .SETS (Sets),
@@ -134,48 +150,54 @@ module wk_dcache
       .TAG_W(TagW),
       .SYN_W(SynW)
   ) u_tag (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .tag_req_i        (tag_req),
-      .tag_we_i         (tag_we),
-      .tag_set_i        (tag_set),
-      .tag_way_i        (tag_way),
-      .tag_wdata_i      (tag_wdata),
-      .tag_rdata_o      (tag_rdata),
-      .tag_alias_rdata_o(tag_alias_rdata),
-      .rd_set_i         (st_set),
-      .rd_valid_o       (st_valid),
-      .rd_dirty_o       (st_dirty),
-      .rd_pf_o          (st_pf),
-      .rd_alias_valid_o (st_alias_valid),
-      .victim_reserved_i(victim_reserved),
-      .victim_way_o     (victim_way),
-      .victim_valid_o   (victim_valid),
-      .clean_set_i      (clean_set_sel),
-      .clean_dirty_o    (clean_dirty),
-      .set_dirty_o      (set_dirty),
-      .valid_set_i      (valid_set),
-      .valid_set_set_i  (valid_set_set),
-      .valid_set_way_i  (valid_set_way),
-      .valid_clr_i      (valid_clr),
-      .valid_clr_set_i  (valid_clr_set),
-      .valid_clr_way_i  (valid_clr_way),
-      .dirty_set_i      (dirty_set),
-      .dirty_set_set_i  (dirty_set_set),
-      .dirty_set_way_i  (dirty_set_way),
-      .dirty_clr_i      (dirty_clr),
-      .dirty_clr_set_i  (dirty_clr_set),
-      .dirty_clr_way_i  (dirty_clr_way),
-      .touch_a_i        (touch_a),
-      .touch_a_set_i    (touch_a_set),
-      .touch_a_way_i    (touch_a_way),
-      .touch_b_i        (touch_b),
-      .touch_b_set_i    (touch_b_set),
-      .touch_b_way_i    (touch_b_way),
-      .pf_set_i         (pf_set),
-      .pf_clr_i         (pf_clr),
-      .pf_clr_set_i     (pf_clr_set),
-      .pf_clr_way_i     (pf_clr_way)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tag_req_i         (tag_req),
+      .tag_set_i         (tag_set),
+      .tag_we_i          (tag_we),
+      .tag_wset_i        (tag_wset),
+      .tag_way_i         (tag_way),
+      .tag_wdata_i       (tag_wdata),
+      .tag_rdata_o       (tag_rdata),
+      .tag_alias_rdata_o (tag_alias_rdata),
+      .rd_set_i          (st_set),
+      .rd_valid_o        (st_valid),
+      .rd_dirty_o        (st_dirty),
+      .rd_pf_o           (st_pf),
+      .rd_alias_valid_o  (st_alias_valid),
+      .victim_reserved_i (victim_reserved),
+      .victim_way_o      (victim_way),
+      .victim_valid_o    (victim_valid),
+      .pfa_set_i         (pf_set_idx),
+      .pfa_reserved_i    (pf_reserved),
+      .pfa_victim_way_o  (pf_victim_way),
+      .pfa_victim_valid_o(pf_victim_valid),
+      .pfa_victim_dirty_o(pf_victim_dirty),
+      .clean_set_i       (clean_set_sel),
+      .clean_dirty_o     (clean_dirty),
+      .set_dirty_o       (set_dirty),
+      .valid_set_i       (valid_set),
+      .valid_set_set_i   (valid_set_set),
+      .valid_set_way_i   (valid_set_way),
+      .valid_clr_i       (valid_clr),
+      .valid_clr_set_i   (valid_clr_set),
+      .valid_clr_way_i   (valid_clr_way),
+      .dirty_set_i       (dirty_set),
+      .dirty_set_set_i   (dirty_set_set),
+      .dirty_set_way_i   (dirty_set_way),
+      .dirty_clr_i       (dirty_clr),
+      .dirty_clr_set_i   (dirty_clr_set),
+      .dirty_clr_way_i   (dirty_clr_way),
+      .touch_a_i         (touch_a),
+      .touch_a_set_i     (touch_a_set),
+      .touch_a_way_i     (touch_a_way),
+      .touch_b_i         (touch_b),
+      .touch_b_set_i     (touch_b_set),
+      .touch_b_way_i     (touch_b_way),
+      .pf_set_i          (pf_set),
+      .pf_clr_i          (pf_clr),
+      .pf_clr_set_i      (pf_clr_set),
+      .pf_clr_way_i      (pf_clr_way)
   );
 
   // ---- Data array
@@ -198,6 +220,8 @@ module wk_dcache
   logic [     1:0]       fill_beat;
   logic [   127:0]       fill_data;
   logic                  fill_go;
+  logic                  fill_last;
+  logic [     7:0]       bank_busy;
 
   wk_dc_data #(
       .SETS(Sets),
@@ -223,7 +247,9 @@ module wk_dcache
       .fill_way_i  (fill_way),
       .fill_beat_i (fill_beat),
       .fill_data_i (fill_data),
-      .fill_go_o   (fill_go)
+      .fill_last_i (fill_last),
+      .fill_go_o   (fill_go),
+      .bank_busy_o (bank_busy)
   );
 
   // ---- MSHRs
@@ -240,6 +266,15 @@ module wk_dcache
   logic          [  WAYS-1:0] m3_reserved;
   logic                       m3_pf;
   logic                       m3_claim;
+  logic                       m3_chk;
+  logic                       m3_drop;
+  logic                       m3_set_chk;
+  logic                       m3_set_drop;
+  logic          [LineAW-1:0] pf_line;
+  logic                       pf_match;
+  logic          [LineAW-1:0] alloc_line;
+  logic          [  SetW-1:0] alloc_set;
+  logic                       alloc_chk;
   logic                       mshr_free;
   logic                       mshr_free2;
   logic          [  IdxW-1:0] mshr_free_idx;
@@ -253,14 +288,20 @@ module wk_dcache
   logic                       alloc_wbb;
   logic                       alloc_pf;
   logic                       inst_req;
-  logic          [  IdxW-1:0] inst_idx;
   logic          [  SetW-1:0] inst_set;
   logic          [  WayW-1:0] inst_way;
   logic          [  TagW-1:0] inst_tag;
-  logic                       inst_gnt;
-  logic                       inst_m2;
-  logic          [  IdxW-1:0] inst_m2_idx;
-  logic                       inst_m2_pf;
+  logic                       inst_go;
+  logic                       inst_pf;
+  logic                       probe_req;
+  logic                       probe_urgent;
+  logic          [  IdxW-1:0] probe_idx;
+  logic          [  SetW-1:0] probe_set;
+  logic          [  TagW-1:0] probe_tag;
+  logic                       probe_issue;
+  logic                       probe_done;
+  logic          [  IdxW-1:0] probe_done_idx;
+  logic                       probe_present;
   logic                       evict_req;
   logic          [  IdxW-1:0] evict_idx;
   logic          [  SetW-1:0] evict_set;
@@ -299,10 +340,21 @@ module wk_dcache
       .m3_reserved_o    (m3_reserved),
       .m3_pf_o          (m3_pf),
       .m3_claim_i       (m3_claim),
+      .m3_chk_o         (m3_chk),
+      .m3_drop_o        (m3_drop),
+      .m3_set_chk_i     (m3_set_chk),
+      .m3_set_drop_i    (m3_set_drop),
+      .pf_line_i        (pf_line),
+      .pf_set_i         (pf_set_idx),
+      .pf_match_o       (pf_match),
+      .pf_reserved_o    (pf_reserved),
       .free_o           (mshr_free),
       .free2_o          (mshr_free2),
       .free_idx_o       (mshr_free_idx),
       .alloc_i          (alloc),
+      .alloc_line_i     (alloc_line),
+      .alloc_set_i      (alloc_set),
+      .alloc_chk_i      (alloc_chk),
       .alloc_crit_i     (alloc_crit),
       .alloc_way_i      (alloc_way),
       .alloc_vneed_i    (alloc_vneed),
@@ -312,14 +364,22 @@ module wk_dcache
       .alloc_wbb_i      (alloc_wbb),
       .alloc_pf_i       (alloc_pf),
       .inst_req_o       (inst_req),
-      .inst_idx_o       (inst_idx),
       .inst_set_o       (inst_set),
       .inst_way_o       (inst_way),
       .inst_tag_o       (inst_tag),
-      .inst_gnt_i       (inst_gnt),
-      .inst_m2_i        (inst_m2),
-      .inst_m2_idx_i    (inst_m2_idx),
-      .inst_m2_pf_o     (inst_m2_pf),
+      .inst_go_i        (inst_go),
+      .inst_pf_o        (inst_pf),
+      .probe_req_o      (probe_req),
+      .probe_urgent_o   (probe_urgent),
+      .probe_idx_o      (probe_idx),
+      .probe_set_o      (probe_set),
+      .probe_tag_o      (probe_tag),
+      .probe_issue_i    (probe_issue),
+      .probe_done_i     (probe_done),
+      .probe_done_idx_i (probe_done_idx),
+      .probe_present_i  (probe_present),
+      .push_i           (wbb_push),
+      .push_line_i      (wbb_push_line),
       .evict_req_o      (evict_req),
       .evict_idx_o      (evict_idx),
       .evict_set_o      (evict_set),
@@ -343,7 +403,9 @@ module wk_dcache
       .fill_way_o       (fill_way),
       .fill_beat_o      (fill_beat),
       .fill_data_o      (fill_data),
+      .fill_last_o      (fill_last),
       .fill_go_i        (fill_go),
+      .bank_busy_i      (bank_busy),
       .fill_evt_o       (dc_lsu_fill_o),
       .mshr_free_o      (dc_lsu_mshr_free_o),
       .mshr_err_o       (dc_lsu_mshr_err_o),
@@ -354,13 +416,6 @@ module wk_dcache
   assign dc_lsu_mshr_avail_o = mshr_free;
 
   // ---- Write-back buffer
-  logic              wbb_free;
-  logic              wbb_empty;
-  logic              wbb_push;
-  logic [LineAW-1:0] wbb_push_line;
-  logic [LINE_W-1:0] wbb_push_data;
-  logic [LineAW-1:0] wbb_dup_line;
-  logic              wbb_dup;
 
   wk_dc_wbb #(
       .ENTRIES(WBB)
@@ -377,6 +432,8 @@ module wk_dcache
       .look_line_i      (wbb_look_line),
       .look_hit_o       (wbb_look_hit),
       .look_data_o      (wbb_look_data),
+      .pf_look_line_i   (pf_line),
+      .pf_look_hit_o    (pf_wbb_hit),
       .dc_biu_wr_valid_o(dc_biu_wr_valid_o),
       .dc_biu_wr_ready_i(dc_biu_wr_ready_i),
       .dc_biu_wr_req_o  (dc_biu_wr_req_o),
@@ -415,13 +472,9 @@ module wk_dcache
   // ---- Stream prefetcher
   logic              pf_req;
   logic [  TagW-1:0] pf_tag;
-  logic [  SetW-1:0] pf_set_idx;
   logic [       5:0] pf_crit;
   logic              pf_priv;
-  logic              pf_gnt;
-  logic              pf_done;
-  logic              pf_retry;
-  logic              pf_busy;
+  logic              pf_take;
   logic              pf_mshr_ok;
   logic              dm_valid;
   logic              dm_new;
@@ -430,11 +483,11 @@ module wk_dcache
   logic              dm_priv;
   logic              dm_wait;
 
-  // A prefetch offered now reaches M3 two cycles later: it may count the MSHR that the install
-  // in M2 frees at this edge. The last free MSHR only while no demand miss waits (dm_wait).
+  // A prefetch is allocated in the cycle of its offer: the last free MSHR only while no
+  // demand miss waits (dm_wait). The access pipeline checks the same rule again.
   always_comb begin
     int unsigned nfree;
-    nfree = MSHRS - int'(mshr_occ) + int'(inst_m2);
+    nfree = MSHRS - int'(mshr_occ);
     pf_mshr_ok = (nfree >= 2) || (nfree == 1 && !dm_wait);
   end
 
@@ -459,10 +512,7 @@ module wk_dcache
       .pf_set_o  (pf_set_idx),
       .pf_crit_o (pf_crit),
       .pf_priv_o (pf_priv),
-      .pf_gnt_i  (pf_gnt),
-      .pf_done_i (pf_done),
-      .pf_retry_i(pf_retry),
-      .busy_o    (pf_busy)
+      .pf_take_i (pf_take)
   );
 
   // ---- Access pipeline
@@ -491,8 +541,9 @@ module wk_dcache
       .pf_hit_evt_o      (pf_hit_evt),
       .busy_o            (pipe_busy),
       .tag_req_o         (tag_req),
-      .tag_we_o          (tag_we),
       .tag_set_o         (tag_set),
+      .tag_we_o          (tag_we),
+      .tag_wset_o        (tag_wset),
       .tag_way_o         (tag_way),
       .tag_wdata_o       (tag_wdata),
       .tag_rdata_i       (tag_rdata),
@@ -505,6 +556,9 @@ module wk_dcache
       .victim_reserved_o (victim_reserved),
       .victim_way_i      (victim_way),
       .victim_valid_i    (victim_valid),
+      .pf_victim_way_i   (pf_victim_way),
+      .pf_victim_valid_i (pf_victim_valid),
+      .pf_victim_dirty_i (pf_victim_dirty),
       .valid_set_o       (valid_set),
       .valid_set_set_o   (valid_set_set),
       .valid_set_way_o   (valid_set_way),
@@ -553,10 +607,18 @@ module wk_dcache
       .m3_reserved_i     (m3_reserved),
       .m3_pf_i           (m3_pf),
       .m3_claim_o        (m3_claim),
+      .m3_chk_i          (m3_chk),
+      .m3_drop_i         (m3_drop),
+      .m3_set_chk_o      (m3_set_chk),
+      .m3_set_drop_o     (m3_set_drop),
+      .pf_match_i        (pf_match),
       .mshr_free_i       (mshr_free),
       .mshr_free2_i      (mshr_free2),
       .mshr_free_idx_i   (mshr_free_idx),
       .alloc_o           (alloc),
+      .alloc_line_o      (alloc_line),
+      .alloc_set_o       (alloc_set),
+      .alloc_chk_o       (alloc_chk),
       .alloc_crit_o      (alloc_crit),
       .alloc_way_o       (alloc_way),
       .alloc_vneed_o     (alloc_vneed),
@@ -566,14 +628,20 @@ module wk_dcache
       .alloc_wbb_o       (alloc_wbb),
       .alloc_pf_o        (alloc_pf),
       .inst_req_i        (inst_req),
-      .inst_idx_i        (inst_idx),
       .inst_set_i        (inst_set),
       .inst_way_i        (inst_way),
       .inst_tag_i        (inst_tag),
-      .inst_gnt_o        (inst_gnt),
-      .inst_m2_o         (inst_m2),
-      .inst_m2_idx_o     (inst_m2_idx),
-      .inst_m2_pf_i      (inst_m2_pf),
+      .inst_go_o         (inst_go),
+      .inst_pf_i         (inst_pf),
+      .probe_req_i       (probe_req),
+      .probe_urgent_i    (probe_urgent),
+      .probe_idx_i       (probe_idx),
+      .probe_set_i       (probe_set),
+      .probe_tag_i       (probe_tag),
+      .probe_issue_o     (probe_issue),
+      .probe_done_o      (probe_done),
+      .probe_done_idx_o  (probe_done_idx),
+      .probe_present_o   (probe_present),
       .evict_req_i       (evict_req),
       .evict_idx_i       (evict_idx),
       .evict_set_i       (evict_set),
@@ -594,9 +662,9 @@ module wk_dcache
       .pf_set_i          (pf_set_idx),
       .pf_crit_i         (pf_crit),
       .pf_priv_i         (pf_priv),
-      .pf_gnt_o          (pf_gnt),
-      .pf_done_o         (pf_done),
-      .pf_retry_o        (pf_retry),
+      .pf_wbb_hit_i      (pf_wbb_hit),
+      .pf_line_o         (pf_line),
+      .pf_take_o         (pf_take),
       .dm_valid_o        (dm_valid),
       .dm_new_o          (dm_new),
       .dm_line_o         (dm_line),
@@ -622,6 +690,6 @@ module wk_dcache
 
   assign dc_csr_occ_o  = mshr_occ;
 
-  assign dc_pmu_busy_o = mshr_busy || !wbb_empty || clean_busy || pipe_busy || pf_busy;
+  assign dc_pmu_busy_o = mshr_busy || !wbb_empty || clean_busy || pipe_busy;
 
 endmodule

@@ -102,184 +102,116 @@ module wk_lsu
   end
 
   // ---- Wires between the parts
-  wk_lq_ptr_t                                    lq_head;
-  wk_sq_ptr_t                                    sq_head;
-  logic                                          lq_busy;
+  wk_lq_ptr_t                                   lq_head;
+  wk_sq_ptr_t                                   sq_head;
+  logic                                         lq_busy;
   // ROB replay sources (ordering violation, DTLB miss) and the choice between them
-  logic                                          viol_replay_valid;
-  wk_rob_ptr_t                                   viol_replay_ptr;
-  logic                                          tlb_replay_valid;
-  wk_rob_ptr_t                                   tlb_replay_ptr;
-  logic                                          replay_take_viol;
-  logic                                          sq_busy;
-  logic                                          sq_full;
-  logic                                          sq_empty;
+  logic                                         viol_replay_valid;
+  wk_rob_ptr_t                                  viol_replay_ptr;
+  logic                                         tlb_replay_valid;
+  wk_rob_ptr_t                                  tlb_replay_ptr;
+  logic                                         replay_take_viol;
+  logic                                         sq_busy;
+  logic                                         sq_full;
+  logic                                         sq_empty;
   // Store-address search, load-wait predictor
-  logic         [     LQ_IDX_W-1:0]              m1_lq_idx;
-  wk_lwp_idx_t                                   m1_lwp_idx;
-  logic                                          m1_lwait;
-  logic                                          lq_m3_exec;
-  logic                                          lq_m3_fwd;
-  logic                                          st_srch_valid;
-  logic         [      PADDR_W-1:3]              st_srch_dw;
-  logic         [              7:0]              st_srch_mask;
-  wk_sq_ptr_t                                    st_srch_sq_ptr;
-  logic         [         LQ_N-1:0]              lq_srch_live;
-  logic         [         LQ_N-1:0]              lq_srch_exec;
-  logic         [         LQ_N-1:0]              lq_srch_fwd;
-  wk_sq_ptr_t   [         LQ_N-1:0]              lq_srch_fwd_ptr;
-  wk_sq_ptr_t   [         LQ_N-1:0]              lq_srch_sq_ptr;
-  logic         [         LQ_N-1:0][PADDR_W-1:3] lq_srch_dw;
-  logic         [         LQ_N-1:0][        7:0] lq_srch_mask;
-  wk_br_mask_t  [         LQ_N-1:0]              lq_srch_br_mask;
-  wk_rob_ptr_t  [         LQ_N-1:0]              lq_srch_rob_ptr;
-  wk_lwp_idx_t  [         LQ_N-1:0]              lq_srch_lwp_idx;
-  wk_lwp_idx_t                                   viol_train_idx;
-  logic         [     LQ_IDX_W-1:0]              viol_victim_idx;
-  wk_sq_ptr_t                                    viol_store_ptr;
+  logic            [ LQ_IDX_W-1:0]              m1_lq_idx;
+  wk_lwp_idx_t                                  m1_lwp_idx;
+  logic                                         m1_lwait;
+  wk_lsu_lq_wr_t                                lq_m3;
+  logic                                         st_srch_valid;
+  logic            [  PADDR_W-1:3]              st_srch_dw;
+  logic            [          7:0]              st_srch_mask;
+  wk_sq_ptr_t                                   st_srch_sq_ptr;
+  wk_lsu_lq_srch_t [     LQ_N-1:0]              lq_srch;
+  wk_lwp_idx_t                                  viol_train_idx;
+  logic            [ LQ_IDX_W-1:0]              viol_victim_idx;
+  wk_sq_ptr_t                                   viol_store_ptr;
   // LQ replay
-  logic                                          lq_rp_valid;
-  logic         [     LQ_IDX_W-1:0]              lq_rp_idx;
-  logic                                          lq_rp_take;
-  wk_vaddr_t                                     lq_rp_vaddr;
-  logic         [      PADDR_W-1:0]              lq_rp_paddr;
-  logic         [              1:0]              lq_rp_size;
-  logic                                          lq_rp_zext;
-  logic                                          lq_rp_fp;
-  logic                                          lq_rp_we;
-  wk_preg_t                                      lq_rp_pdst;
-  wk_rob_ptr_t                                   lq_rp_rob_ptr;
-  wk_sq_ptr_t                                    lq_rp_sq_ptr;
-  wk_br_mask_t                                   lq_rp_br_mask;
+  wk_lsu_lq_rp_t                                lq_rp;
+  logic                                         lq_rp_take;
   // LQ M3 write
-  logic                                          lq_m3_we;
-  logic         [     LQ_IDX_W-1:0]              lq_m3_idx;
-  logic                                          lq_m3_first;
-  wk_lq_state_e                                  lq_m3_state;
-  wk_lsu_wait_e                                  lq_m3_wait_kind;
-  wk_sq_ptr_t                                    lq_m3_wait_ptr;
-  logic         [DCACHE_MSHR_W-1:0]              lq_m3_mshr;
-  logic         [      PADDR_W-1:0]              lq_m3_paddr;
-  wk_vaddr_t                                     lq_m3_vaddr;
-  wk_xlen_t                                      lq_m3_data;
   // LQ late path and read port
-  logic                                          lq_lw_valid;
-  logic         [     LQ_IDX_W-1:0]              lq_lw_idx;
-  logic                                          lq_lw_fault;
-  logic                                          lq_lw_take;
-  logic         [     LQ_IDX_W-1:0]              lq_rd_idx;
-  wk_lq_state_e                                  lq_rd_state;
-  wk_vaddr_t                                     lq_rd_vaddr;
-  logic         [              2:0]              lq_rd_off;
-  wk_xlen_t                                      lq_rd_data;
-  logic         [              1:0]              lq_rd_size;
-  logic                                          lq_rd_zext;
-  logic                                          lq_rd_fp;
-  logic                                          lq_rd_we;
-  wk_preg_t                                      lq_rd_pdst;
-  wk_rob_ptr_t                                   lq_rd_rob_ptr;
-  wk_sq_ptr_t                                    lq_rd_sq_ptr;
-  wk_br_mask_t                                   lq_rd_br_mask;
+  logic                                         lq_lw_valid;
+  logic            [ LQ_IDX_W-1:0]              lq_lw_idx;
+  logic                                         lq_lw_fault;
+  logic                                         lq_lw_take;
+  logic            [ LQ_IDX_W-1:0]              lq_rd_idx;
+  wk_lsu_lq_rd_t                                lq_rd;
   // LQ device
-  logic                                          lq_dev_valid;
-  logic         [     LQ_IDX_W-1:0]              lq_dev_idx;
-  logic                                          lq_dev_take;
-  logic         [      PADDR_W-1:0]              lq_dev_paddr;
-  logic         [              1:0]              lq_dev_size;
-  logic                                          lq_dev_rsp;
-  logic         [     LQ_IDX_W-1:0]              lq_dev_rsp_idx;
-  logic                                          lq_dev_rsp_err;
-  wk_xlen_t                                      lq_dev_rsp_data;
+  logic                                         lq_dev_valid;
+  logic            [ LQ_IDX_W-1:0]              lq_dev_idx;
+  logic                                         lq_dev_take;
+  logic            [  PADDR_W-1:0]              lq_dev_paddr;
+  logic            [          1:0]              lq_dev_size;
+  logic                                         lq_dev_rsp;
+  logic            [ LQ_IDX_W-1:0]              lq_dev_rsp_idx;
+  logic                                         lq_dev_rsp_err;
+  wk_xlen_t                                     lq_dev_rsp_data;
   // SQ
-  logic         [         SQ_N-1:0]              sq_addr_valid;
-  logic         [         SQ_N-1:0]              sq_nomatch;
-  logic         [         SQ_N-1:0]              sq_data_valid;
-  logic         [         SQ_N-1:0][PADDR_W-1:3] sq_dw;
-  logic         [         SQ_N-1:0][        7:0] sq_mask;
-  logic         [     SQ_IDX_W-1:0]              sq_fwd_idx;
-  wk_xlen_t                                      sq_fwd_data;
-  logic         [              2:0]              sq_fwd_off;
-  logic         [     SQ_IDX_W-1:0]              sq_rd_idx;
-  wk_xlen_t                                      sq_rd_data;
-  logic                                          sq_rd_data_valid;
-  logic         [     SQ_IDX_W-1:0]              sq_at_idx;
-  wk_xlen_t                                      sq_at_data;
-  logic                                          sq_at_data_valid;
-  logic                                          sq_m2_we;
-  logic         [     SQ_IDX_W-1:0]              sq_m2_idx;
-  wk_vaddr_t                                     sq_m2_vaddr;
-  logic         [      PADDR_W-1:0]              sq_m2_paddr;
-  logic         [              1:0]              sq_m2_size;
-  logic                                          sq_m2_nomatch;
-  logic                                          sq_m2_device;
-  logic                                          sq_m3_we;
-  logic         [     SQ_IDX_W-1:0]              sq_m3_idx;
-  wk_sq_line_e                                   sq_m3_line;
-  logic         [DCACHE_MSHR_W-1:0]              sq_m3_mshr;
-  logic                                          sq_m3_complete;
-  logic                                          sq_pr_valid;
-  logic         [     SQ_IDX_W-1:0]              sq_pr_idx;
-  logic         [    DC_VIDX_W-1:0]              sq_pr_vidx;
-  logic         [      PADDR_W-1:0]              sq_pr_paddr;
-  wk_br_mask_t                                   sq_pr_br_mask;
-  logic                                          sq_pr_take;
-  logic                                          sq_cp_valid;
-  wk_complete_t                                  sq_cp;
-  wk_br_mask_t                                   sq_cp_br_mask;
-  logic                                          sq_cp_take;
-  logic                                          dr_valid;
-  logic         [     SQ_IDX_W-1:0]              dr_idx;
-  logic         [      PADDR_W-1:0]              dr_paddr;
-  logic         [    DC_VIDX_W-1:0]              dr_vidx;
-  logic         [              1:0]              dr_size;
-  logic         [              7:0]              dr_be;
-  wk_xlen_t                                      dr_wdata;
-  logic                                          dr_take;
-  logic                                          dr_inflight;
-  logic                                          dr_rsp;
-  logic         [     SQ_IDX_W-1:0]              dr_rsp_idx;
-  logic                                          sq_dev_valid;
-  logic         [     SQ_IDX_W-1:0]              sq_dev_idx;
-  logic         [      PADDR_W-1:0]              sq_dev_paddr;
-  logic         [              1:0]              sq_dev_size;
-  wk_xlen_t                                      sq_dev_data;
-  logic                                          sq_dev_take;
-  logic                                          sq_dev_rsp;
-  logic                                          sq_dev_rsp_err;
+  logic            [     SQ_N-1:0]              sq_addr_valid;
+  logic            [     SQ_N-1:0]              sq_nomatch;
+  logic            [     SQ_N-1:0]              sq_data_valid;
+  logic            [     SQ_N-1:0][PADDR_W-1:3] sq_dw;
+  logic            [     SQ_N-1:0][        7:0] sq_mask;
+  logic            [ SQ_IDX_W-1:0]              sq_fwd_idx;
+  wk_xlen_t                                     sq_fwd_data;
+  logic            [          2:0]              sq_fwd_off;
+  logic            [ SQ_IDX_W-1:0]              sq_rd_idx;
+  wk_xlen_t                                     sq_rd_data;
+  logic                                         sq_rd_data_valid;
+  logic            [ SQ_IDX_W-1:0]              sq_at_idx;
+  wk_xlen_t                                     sq_at_data;
+  logic                                         sq_at_data_valid;
+  wk_lsu_sq_aw_t                                sq_m2;
+  wk_lsu_sq_lw_t                                sq_m3;
+  logic                                         sq_pr_valid;
+  logic            [ SQ_IDX_W-1:0]              sq_pr_idx;
+  logic            [DC_VIDX_W-1:0]              sq_pr_vidx;
+  logic            [  PADDR_W-1:0]              sq_pr_paddr;
+  wk_br_mask_t                                  sq_pr_br_mask;
+  logic                                         sq_pr_take;
+  logic                                         sq_cp_valid;
+  wk_complete_t                                 sq_cp;
+  wk_br_mask_t                                  sq_cp_br_mask;
+  logic                                         sq_cp_take;
+  wk_lsu_sq_dr_t                                dr;
+  logic                                         dr_take;
+  logic                                         dr_inflight;
+  logic                                         dr_rsp;
+  logic            [ SQ_IDX_W-1:0]              dr_rsp_idx;
+  logic                                         sq_dev_valid;
+  logic            [ SQ_IDX_W-1:0]              sq_dev_idx;
+  logic            [  PADDR_W-1:0]              sq_dev_paddr;
+  logic            [          1:0]              sq_dev_size;
+  wk_xlen_t                                     sq_dev_data;
+  logic                                         sq_dev_take;
+  logic                                         sq_dev_rsp;
+  logic                                         sq_dev_rsp_err;
   // Atomic sequencer
-  logic                                          at_req_valid;
-  wk_dc_req_t                                    at_req;
-  logic         [      PADDR_W-1:0]              at_paddr;
-  logic                                          at_take;
-  logic                                          at_rsp;
-  logic                                          at_cap;
-  wk_op_e                                        at_cap_op;
-  logic         [              1:0]              at_cap_size;
-  wk_vaddr_t                                     at_cap_vaddr;
-  logic         [      PADDR_W-1:0]              at_cap_paddr;
-  wk_rob_ptr_t                                   at_cap_rob_ptr;
-  wk_preg_t                                      at_cap_pdst;
-  logic                                          at_cap_rd_we;
-  logic         [     LQ_IDX_W-1:0]              at_cap_lq_idx;
-  wk_sq_ptr_t                                    at_cap_sq_ptr;
-  logic                                          at_cap_priv;
-  logic                                          at_res_valid;
-  wk_wb_t                                        at_res_wb;
-  wk_complete_t                                  at_res_cpl;
-  logic                                          at_res_take;
-  logic                                          at_lq_done;
-  logic         [     LQ_IDX_W-1:0]              at_lq_done_idx;
-  logic                                          at_sq_done;
-  logic         [     SQ_IDX_W-1:0]              at_sq_done_idx;
-  logic                                          at_busy;
+  logic                                         at_req_valid;
+  wk_dc_req_t                                   at_req;
+  logic            [  PADDR_W-1:0]              at_paddr;
+  logic                                         at_take;
+  logic                                         at_rsp;
+  wk_lsu_at_cap_t                               at_cap;
+  logic                                         at_res_valid;
+  wk_wb_t                                       at_res_wb;
+  wk_complete_t                                 at_res_cpl;
+  logic                                         at_res_take;
+  logic                                         at_lq_done;
+  logic            [ LQ_IDX_W-1:0]              at_lq_done_idx;
+  logic                                         at_sq_done;
+  logic            [ SQ_IDX_W-1:0]              at_sq_done_idx;
+  logic                                         at_busy;
   // Pipeline and late path
-  logic                                          m1_load;
-  logic                                          late_claim;
-  wk_wb_t                                        pipe_wb;
-  wk_wb_t                                        late_wb;
-  logic                                          pipe_busy;
-  logic                                          late_busy;
-  logic                                          dev_busy;
+  logic                                         m1_load;
+  logic                                         late_claim;
+  wk_wb_t                                       pipe_wb;
+  wk_wb_t                                       late_wb;
+  logic                                         pipe_busy;
+  logic                                         late_busy;
+  logic                                         dev_busy;
 
   // ---- Load queue
   wk_lsu_lq #(
@@ -303,33 +235,12 @@ module wk_lsu
       .sq_data_valid_i (sq_data_valid),
       .mshr_avail_i    (dc_lsu_mshr_avail_i),
       .fill_i          (dc_lsu_fill_i),
-      .rp_valid_o      (lq_rp_valid),
-      .rp_idx_o        (lq_rp_idx),
+      .rp_o            (lq_rp),
       .rp_take_i       (lq_rp_take),
-      .m3_we_i         (lq_m3_we),
-      .m3_idx_i        (lq_m3_idx),
-      .m3_first_i      (lq_m3_first),
-      .m3_state_i      (lq_m3_state),
-      .m3_wait_kind_i  (lq_m3_wait_kind),
-      .m3_wait_ptr_i   (lq_m3_wait_ptr),
-      .m3_mshr_i       (lq_m3_mshr),
-      .m3_paddr_i      (lq_m3_paddr),
-      .m3_vaddr_i      (lq_m3_vaddr),
-      .m3_data_i       (lq_m3_data),
-      .m3_exec_i       (lq_m3_exec),
-      .m3_fwd_i        (lq_m3_fwd),
+      .m3_i            (lq_m3),
       .m1_idx_i        (m1_lq_idx),
       .m1_lwp_idx_o    (m1_lwp_idx),
-      .srch_live_o     (lq_srch_live),
-      .srch_exec_o     (lq_srch_exec),
-      .srch_fwd_o      (lq_srch_fwd),
-      .srch_fwd_ptr_o  (lq_srch_fwd_ptr),
-      .srch_sq_ptr_o   (lq_srch_sq_ptr),
-      .srch_dw_o       (lq_srch_dw),
-      .srch_mask_o     (lq_srch_mask),
-      .srch_br_mask_o  (lq_srch_br_mask),
-      .srch_rob_ptr_o  (lq_srch_rob_ptr),
-      .srch_lwp_idx_o  (lq_srch_lwp_idx),
+      .srch_o          (lq_srch),
       .lw_valid_o      (lq_lw_valid),
       .lw_idx_o        (lq_lw_idx),
       .lw_fault_o      (lq_lw_fault),
@@ -348,28 +259,7 @@ module wk_lsu
       .at_done_i       (at_lq_done),
       .at_done_idx_i   (at_lq_done_idx),
       .rd_idx_i        (lq_rd_idx),
-      .rd_state_o      (lq_rd_state),
-      .rd_vaddr_o      (lq_rd_vaddr),
-      .rd_off_o        (lq_rd_off),
-      .rd_data_o       (lq_rd_data),
-      .rd_size_o       (lq_rd_size),
-      .rd_zext_o       (lq_rd_zext),
-      .rd_fp_o         (lq_rd_fp),
-      .rd_we_o         (lq_rd_we),
-      .rd_pdst_o       (lq_rd_pdst),
-      .rd_rob_ptr_o    (lq_rd_rob_ptr),
-      .rd_sq_ptr_o     (lq_rd_sq_ptr),
-      .rd_br_mask_o    (lq_rd_br_mask),
-      .rp_vaddr_o      (lq_rp_vaddr),
-      .rp_paddr_o      (lq_rp_paddr),
-      .rp_size_o       (lq_rp_size),
-      .rp_zext_o       (lq_rp_zext),
-      .rp_fp_o         (lq_rp_fp),
-      .rp_we_o         (lq_rp_we),
-      .rp_pdst_o       (lq_rp_pdst),
-      .rp_rob_ptr_o    (lq_rp_rob_ptr),
-      .rp_sq_ptr_o     (lq_rp_sq_ptr),
-      .rp_br_mask_o    (lq_rp_br_mask)
+      .rd_o            (lq_rd)
   );
 
   // ---- Store queue
@@ -392,18 +282,8 @@ module wk_lsu
       .flush_i         (rob_flush_i),
       .commit_i        (rob_lsu_commit_stores_i),
       .std_i           (isu_lsu_std_i),
-      .m2_we_i         (sq_m2_we),
-      .m2_idx_i        (sq_m2_idx),
-      .m2_vaddr_i      (sq_m2_vaddr),
-      .m2_paddr_i      (sq_m2_paddr),
-      .m2_size_i       (sq_m2_size),
-      .m2_nomatch_i    (sq_m2_nomatch),
-      .m2_device_i     (sq_m2_device),
-      .m3_we_i         (sq_m3_we),
-      .m3_idx_i        (sq_m3_idx),
-      .m3_line_i       (sq_m3_line),
-      .m3_mshr_i       (sq_m3_mshr),
-      .m3_complete_i   (sq_m3_complete),
+      .m2_i            (sq_m2),
+      .m3_i            (sq_m3),
       .addr_valid_o    (sq_addr_valid),
       .nomatch_o       (sq_nomatch),
       .data_valid_o    (sq_data_valid),
@@ -431,13 +311,7 @@ module wk_lsu
       .cp_o            (sq_cp),
       .cp_br_mask_o    (sq_cp_br_mask),
       .cp_take_i       (sq_cp_take),
-      .dr_valid_o      (dr_valid),
-      .dr_idx_o        (dr_idx),
-      .dr_paddr_o      (dr_paddr),
-      .dr_vidx_o       (dr_vidx),
-      .dr_size_o       (dr_size),
-      .dr_be_o         (dr_be),
-      .dr_wdata_o      (dr_wdata),
+      .dr_o            (dr),
       .dr_take_i       (dr_take),
       .dr_inflight_i   (dr_inflight),
       .dr_rsp_i        (dr_rsp),
@@ -471,18 +345,7 @@ module wk_lsu
       .br_i              (exu_br_update_i),
       .flush_i           (rob_flush_i),
       .csr_state_i       (csr_lsu_state_i),
-      .lq_rp_valid_i     (lq_rp_valid),
-      .lq_rp_idx_i       (lq_rp_idx),
-      .lq_rp_vaddr_i     (lq_rp_vaddr),
-      .lq_rp_paddr_i     (lq_rp_paddr),
-      .lq_rp_size_i      (lq_rp_size),
-      .lq_rp_zext_i      (lq_rp_zext),
-      .lq_rp_fp_i        (lq_rp_fp),
-      .lq_rp_we_i        (lq_rp_we),
-      .lq_rp_pdst_i      (lq_rp_pdst),
-      .lq_rp_rob_ptr_i   (lq_rp_rob_ptr),
-      .lq_rp_sq_ptr_i    (lq_rp_sq_ptr),
-      .lq_rp_br_mask_i   (lq_rp_br_mask),
+      .lq_rp_i           (lq_rp),
       .lq_rp_take_o      (lq_rp_take),
       .m1_lq_idx_o       (m1_lq_idx),
       .m1_lwait_i        (m1_lwait),
@@ -493,13 +356,7 @@ module wk_lsu
       .sq_pr_br_mask_i   (sq_pr_br_mask),
       .sq_pr_take_o      (sq_pr_take),
       .sq_full_i         (sq_full),
-      .dr_valid_i        (dr_valid),
-      .dr_idx_i          (dr_idx),
-      .dr_paddr_i        (dr_paddr),
-      .dr_vidx_i         (dr_vidx),
-      .dr_size_i         (dr_size),
-      .dr_be_i           (dr_be),
-      .dr_wdata_i        (dr_wdata),
+      .dr_i              (dr),
       .dr_take_o         (dr_take),
       .dr_inflight_o     (dr_inflight),
       .dr_rsp_o          (dr_rsp),
@@ -537,45 +394,14 @@ module wk_lsu
       .sq_rd_idx_o       (sq_rd_idx),
       .sq_rd_data_i      (sq_rd_data),
       .sq_rd_data_valid_i(sq_rd_data_valid),
-      .sq_m2_we_o        (sq_m2_we),
-      .sq_m2_idx_o       (sq_m2_idx),
-      .sq_m2_vaddr_o     (sq_m2_vaddr),
-      .sq_m2_paddr_o     (sq_m2_paddr),
-      .sq_m2_size_o      (sq_m2_size),
-      .sq_m2_nomatch_o   (sq_m2_nomatch),
-      .sq_m2_device_o    (sq_m2_device),
-      .sq_m3_we_o        (sq_m3_we),
-      .sq_m3_idx_o       (sq_m3_idx),
-      .sq_m3_line_o      (sq_m3_line),
-      .sq_m3_mshr_o      (sq_m3_mshr),
-      .sq_m3_complete_o  (sq_m3_complete),
-      .lq_m3_we_o        (lq_m3_we),
-      .lq_m3_idx_o       (lq_m3_idx),
-      .lq_m3_first_o     (lq_m3_first),
-      .lq_m3_state_o     (lq_m3_state),
-      .lq_m3_wait_kind_o (lq_m3_wait_kind),
-      .lq_m3_wait_ptr_o  (lq_m3_wait_ptr),
-      .lq_m3_mshr_o      (lq_m3_mshr),
-      .lq_m3_paddr_o     (lq_m3_paddr),
-      .lq_m3_vaddr_o     (lq_m3_vaddr),
-      .lq_m3_data_o      (lq_m3_data),
-      .lq_m3_exec_o      (lq_m3_exec),
-      .lq_m3_fwd_o       (lq_m3_fwd),
+      .sq_m2_o           (sq_m2),
+      .sq_m3_o           (sq_m3),
+      .lq_m3_o           (lq_m3),
       .st_srch_valid_o   (st_srch_valid),
       .st_srch_dw_o      (st_srch_dw),
       .st_srch_mask_o    (st_srch_mask),
       .st_srch_sq_ptr_o  (st_srch_sq_ptr),
       .at_cap_o          (at_cap),
-      .at_cap_op_o       (at_cap_op),
-      .at_cap_size_o     (at_cap_size),
-      .at_cap_vaddr_o    (at_cap_vaddr),
-      .at_cap_paddr_o    (at_cap_paddr),
-      .at_cap_rob_ptr_o  (at_cap_rob_ptr),
-      .at_cap_pdst_o     (at_cap_pdst),
-      .at_cap_rd_we_o    (at_cap_rd_we),
-      .at_cap_lq_idx_o   (at_cap_lq_idx),
-      .at_cap_sq_ptr_o   (at_cap_sq_ptr),
-      .at_cap_priv_o     (at_cap_priv),
       .wb_o              (pipe_wb),
       .load_spec_o       (lsu_isu_load_spec_o),
       .complete_o        (lsu_rob_complete_o[0]),
@@ -593,16 +419,7 @@ module wk_lsu
       .lq_fault_i     (lq_lw_fault),
       .lq_take_o      (lq_lw_take),
       .lq_rd_idx_o    (lq_rd_idx),
-      .lq_rd_data_i   (lq_rd_data),
-      .lq_rd_vaddr_i  (lq_rd_vaddr),
-      .lq_rd_off_i    (lq_rd_off),
-      .lq_rd_size_i   (lq_rd_size),
-      .lq_rd_zext_i   (lq_rd_zext),
-      .lq_rd_fp_i     (lq_rd_fp),
-      .lq_rd_we_i     (lq_rd_we),
-      .lq_rd_pdst_i   (lq_rd_pdst),
-      .lq_rd_rob_ptr_i(lq_rd_rob_ptr),
-      .lq_rd_br_mask_i(lq_rd_br_mask),
+      .lq_rd_i        (lq_rd),
       .at_valid_i     (at_res_valid),
       .at_wb_i        (at_res_wb),
       .at_cpl_i       (at_res_cpl),
@@ -664,16 +481,6 @@ module wk_lsu
       .rst_ni            (rst_ni),
       .flush_i           (rob_flush_i),
       .cap_i             (at_cap),
-      .cap_op_i          (at_cap_op),
-      .cap_size_i        (at_cap_size),
-      .cap_vaddr_i       (at_cap_vaddr),
-      .cap_paddr_i       (at_cap_paddr),
-      .cap_rob_ptr_i     (at_cap_rob_ptr),
-      .cap_pdst_i        (at_cap_pdst),
-      .cap_rd_we_i       (at_cap_rd_we),
-      .cap_lq_idx_i      (at_cap_lq_idx),
-      .cap_sq_ptr_i      (at_cap_sq_ptr),
-      .cap_priv_i        (at_cap_priv),
       .rob_head_i        (rob_lsu_head_i),
       .rob_head_valid_i  (rob_lsu_head_valid_i),
       .sq_head_i         (sq_head),
@@ -761,16 +568,7 @@ module wk_lsu
       .st_mask_i     (st_srch_mask),
       .st_sq_ptr_i   (st_srch_sq_ptr),
       .lq_head_idx_i (lq_head.idx),
-      .lq_live_i     (lq_srch_live),
-      .lq_exec_i     (lq_srch_exec),
-      .lq_fwd_i      (lq_srch_fwd),
-      .lq_fwd_ptr_i  (lq_srch_fwd_ptr),
-      .lq_sq_ptr_i   (lq_srch_sq_ptr),
-      .lq_dw_i       (lq_srch_dw),
-      .lq_mask_i     (lq_srch_mask),
-      .lq_br_mask_i  (lq_srch_br_mask),
-      .lq_rob_ptr_i  (lq_srch_rob_ptr),
-      .lq_lwp_idx_i  (lq_srch_lwp_idx),
+      .lq_i          (lq_srch),
       .replay_valid_o(viol_replay_valid),
       .replay_ptr_o  (viol_replay_ptr),
       .train_idx_o   (viol_train_idx),
@@ -809,7 +607,7 @@ module wk_lsu
   logic unused_lq;
   // The search's victim and store are for the bound checker only.
   assign unused_lq = ^{
-    lq_head, lq_rd_state, lq_rd_sq_ptr, sq_dev_idx, viol_victim_idx, viol_store_ptr
+    lq_head, lq_rd.state, lq_rd.sq_ptr, sq_dev_idx, viol_victim_idx, viol_store_ptr
   };
 
 endmodule

@@ -13,58 +13,48 @@ module wk_lsu_amo
 #(
     parameter int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Only the valid bit of the flush is used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wk_flush_t                   flush_i,
+    input  wk_flush_t                     flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Capture at M3
-    input  logic                        cap_i,
-    input  wk_op_e                      cap_op_i,
-    input  logic         [         1:0] cap_size_i,
-    input  wk_vaddr_t                   cap_vaddr_i,
-    input  logic         [ PADDR_W-1:0] cap_paddr_i,
-    input  wk_rob_ptr_t                 cap_rob_ptr_i,
-    input  wk_preg_t                    cap_pdst_i,
-    input  logic                        cap_rd_we_i,
-    input  logic         [LQ_IDX_W-1:0] cap_lq_idx_i,
-    input  wk_sq_ptr_t                  cap_sq_ptr_i,
-    input  logic                        cap_priv_i,
+    input  wk_lsu_at_cap_t                cap_i,
     // Conditions
-    input  wk_rob_ptr_t                 rob_head_i,
-    input  logic                        rob_head_valid_i,
-    input  wk_sq_ptr_t                  sq_head_i,
-    output logic         [SQ_IDX_W-1:0] sq_rd_idx_o,
-    input  wk_xlen_t                    sq_rd_data_i,
-    input  logic                        sq_rd_data_valid_i,
+    input  wk_rob_ptr_t                   rob_head_i,
+    input  logic                          rob_head_valid_i,
+    input  wk_sq_ptr_t                    sq_head_i,
+    output logic           [SQ_IDX_W-1:0] sq_rd_idx_o,
+    input  wk_xlen_t                      sq_rd_data_i,
+    input  logic                          sq_rd_data_valid_i,
     // D-cache access (through the pipeline's cache selection)
-    output logic                        req_valid_o,
-    output wk_dc_req_t                  req_o,
-    output logic         [ PADDR_W-1:0] paddr_o,
-    input  logic                        take_i,
-    input  logic                        rsp_i,
+    output logic                          req_valid_o,
+    output wk_dc_req_t                    req_o,
+    output logic           [ PADDR_W-1:0] paddr_o,
+    input  logic                          take_i,
+    input  logic                          rsp_i,
     // The response is qualified by rsp_i; the done pulse's SQ index is for the SQ.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wk_dc_rsp_t                  dc_rsp_i,
-    input  logic         [        63:0] dc_rdata_i,
-    input  logic         [        63:0] dc_fbdata_i,
-    input  logic         [   MSHRS-1:0] mshr_free_i,
-    input  logic         [   MSHRS-1:0] mshr_err_i,
-    input  logic                        mshr_avail_i,
-    input  wk_dc_done_t                 done_i,
+    input  wk_dc_rsp_t                    dc_rsp_i,
+    input  logic           [        63:0] dc_rdata_i,
+    input  logic           [        63:0] dc_fbdata_i,
+    input  logic           [   MSHRS-1:0] mshr_free_i,
+    input  logic           [   MSHRS-1:0] mshr_err_i,
+    input  logic                          mshr_avail_i,
+    input  wk_dc_done_t                   done_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wk_dc_fill_t                 fill_i,
+    input  wk_dc_fill_t                   fill_i,
     // Result
-    output logic                        res_valid_o,
-    output wk_wb_t                      res_wb_o,
-    output wk_complete_t                res_cpl_o,
-    input  logic                        res_take_i,
-    output logic                        lq_done_o,
-    output logic         [LQ_IDX_W-1:0] lq_done_idx_o,
-    output logic                        sq_done_o,
-    output logic         [SQ_IDX_W-1:0] sq_done_idx_o,
-    output logic                        busy_o
+    output logic                          res_valid_o,
+    output wk_wb_t                        res_wb_o,
+    output wk_complete_t                  res_cpl_o,
+    input  logic                          res_take_i,
+    output logic                          lq_done_o,
+    output logic           [LQ_IDX_W-1:0] lq_done_idx_o,
+    output logic                          sq_done_o,
+    output logic           [SQ_IDX_W-1:0] sq_done_idx_o,
+    output logic                          busy_o
 );
 
   typedef enum logic [2:0] {
@@ -166,7 +156,7 @@ module wk_lsu_amo
     ld_fb = 1'b0;
     ld_beat = 1'b0;
     case (state_q)
-      AT_IDLE:   if (cap_i) state_d = AT_WAIT;
+      AT_IDLE:   if (cap_i.valid) state_d = AT_WAIT;
       AT_WAIT: begin
         if (ready) begin
           if (is_sc && sc_fail) begin
@@ -257,17 +247,17 @@ module wk_lsu_amo
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == AT_IDLE && cap_i) begin
-      op_q <= cap_op_i;
-      size_q <= cap_size_i;
-      vaddr_q <= cap_vaddr_i;
-      paddr_q <= cap_paddr_i;
-      rob_ptr_q <= cap_rob_ptr_i;
-      pdst_q <= cap_pdst_i;
-      rd_we_q <= cap_rd_we_i;
-      lq_idx_q <= cap_lq_idx_i;
-      sq_ptr_q <= cap_sq_ptr_i;
-      priv_q <= cap_priv_i;
+    if (state_q == AT_IDLE && cap_i.valid) begin
+      op_q <= cap_i.op;
+      size_q <= cap_i.size;
+      vaddr_q <= cap_i.vaddr;
+      paddr_q <= cap_i.paddr;
+      rob_ptr_q <= cap_i.rob_ptr;
+      pdst_q <= cap_i.pdst;
+      rd_we_q <= cap_i.rd_we;
+      lq_idx_q <= cap_i.lq_idx;
+      sq_ptr_q <= cap_i.sq_ptr;
+      priv_q <= cap_i.priv;
       exc_q <= 1'b0;
       mem_we_q <= 1'b0;
       wdata_q <= '0;

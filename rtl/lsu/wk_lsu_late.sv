@@ -23,16 +23,7 @@ module wk_lsu_late
     input  logic                         lq_fault_i,
     output logic                         lq_take_o,
     output logic          [LQ_IDX_W-1:0] lq_rd_idx_o,
-    input  wk_xlen_t                     lq_rd_data_i,
-    input  wk_vaddr_t                    lq_rd_vaddr_i,
-    input  logic          [         2:0] lq_rd_off_i,      // byte offset of the access
-    input  logic          [         1:0] lq_rd_size_i,
-    input  logic                         lq_rd_zext_i,
-    input  logic                         lq_rd_fp_i,
-    input  logic                         lq_rd_we_i,
-    input  wk_preg_t                     lq_rd_pdst_i,
-    input  wk_rob_ptr_t                  lq_rd_rob_ptr_i,
-    input  wk_br_mask_t                  lq_rd_br_mask_i,
+    input  wk_lsu_lq_rd_t                lq_rd_i,
     // Atomic sequencer result (final value and completion)
     input  logic                         at_valid_i,
     input  wk_wb_t                       at_wb_i,          // valid: the op writes rd
@@ -69,8 +60,8 @@ module wk_lsu_late
 
   assign lq_rd_idx_o = lq_idx_i;
   assign s_at = at_valid_i && !flush_i.valid;
-  assign s_cand = s_at || (lq_valid_i && !op_killed(lq_rd_br_mask_i, br_kill, flush_i.valid));
-  assign s_data = s_at ? at_wb_i.valid : (!lq_fault_i && lq_rd_we_i);
+  assign s_cand = s_at || (lq_valid_i && !op_killed(lq_rd_i.br_mask, br_kill, flush_i.valid));
+  assign s_data = s_at ? at_wb_i.valid : (!lq_fault_i && lq_rd_i.we);
   assign s_take = s_cand && (!s_data || !m1_load_i || lost_q);
   assign late_claim_o = s_take && s_data && m1_load_i;
   assign at_take_o = s_take && s_at;
@@ -107,15 +98,15 @@ module wk_lsu_late
       p1_at_q <= s_at;
       p1_data_q <= s_data;
       p1_fault_q <= !s_at && lq_fault_i;
-      p1_mask_q <= s_at ? '0 : (lq_rd_br_mask_i & ~br_clr);
-      p1_dw_q <= s_at ? at_wb_i.data : lq_rd_data_i;
-      p1_off_q <= lq_rd_off_i;
-      p1_size_q <= lq_rd_size_i;
-      p1_zext_q <= lq_rd_zext_i;
-      p1_fp_q <= s_at ? at_wb_i.fp : lq_rd_fp_i;
-      p1_pdst_q <= s_at ? at_wb_i.pdst : lq_rd_pdst_i;
-      p1_rob_ptr_q <= lq_rd_rob_ptr_i;
-      p1_vaddr_q <= lq_rd_vaddr_i;
+      p1_mask_q <= s_at ? '0 : (lq_rd_i.br_mask & ~br_clr);
+      p1_dw_q <= s_at ? at_wb_i.data : lq_rd_i.data;
+      p1_off_q <= lq_rd_i.off;
+      p1_size_q <= lq_rd_i.size;
+      p1_zext_q <= lq_rd_i.zext;
+      p1_fp_q <= s_at ? at_wb_i.fp : lq_rd_i.fp;
+      p1_pdst_q <= s_at ? at_wb_i.pdst : lq_rd_i.pdst;
+      p1_rob_ptr_q <= lq_rd_i.rob_ptr;
+      p1_vaddr_q <= lq_rd_i.vaddr;
       p1_at_cpl_q <= at_cpl_i;
     end
   end
@@ -219,5 +210,9 @@ module wk_lsu_late
   end
 
   assign busy_o = p1_valid_q || p2_valid_q || w_valid_q;
+
+  // The state and SQ pointer of the read port are for other users of the entry.
+  logic unused_rd;
+  assign unused_rd = ^{lq_rd_i.state, lq_rd_i.sq_ptr};
 
 endmodule

@@ -42,37 +42,16 @@ module wk_lsu_lq
     input logic [SQ_N-1:0] sq_data_valid_i,
     input logic mshr_avail_i,
     input wk_dc_fill_t fill_i,
-    // Replay into M1
-    output logic rp_valid_o,
-    output logic [IdxW-1:0] rp_idx_o,
+    // Replay into M1: the oldest REPLAY entry and its fields (second read port)
+    output wk_lsu_lq_rp_t rp_o,
     input logic rp_take_i,
     // M3 write (first pass or replay)
-    input logic m3_we_i,
-    input logic [IdxW-1:0] m3_idx_i,
-    input logic m3_first_i,  // also write the address
-    input wk_lq_state_e m3_state_i,
-    input wk_lsu_wait_e m3_wait_kind_i,
-    input wk_sq_ptr_t m3_wait_ptr_i,
-    input logic [DCACHE_MSHR_W-1:0] m3_mshr_i,
-    input logic [PADDR_W-1:0] m3_paddr_i,
-    input wk_vaddr_t m3_vaddr_i,
-    input wk_xlen_t m3_data_i,  // double-word image
-    input logic m3_exec_i,  // the pass took a value
-    input logic m3_fwd_i,  // from the store m3_wait_ptr_i
+    input wk_lsu_lq_wr_t m3_i,
     // Load-wait predictor index of the pipeline op's entry (M1)
     input logic [IdxW-1:0] m1_idx_i,
     output wk_lwp_idx_t m1_lwp_idx_o,
     // Entry fields for the store-address search
-    output logic [ENTRIES-1:0] srch_live_o,
-    output logic [ENTRIES-1:0] srch_exec_o,
-    output logic [ENTRIES-1:0] srch_fwd_o,
-    output wk_sq_ptr_t [ENTRIES-1:0] srch_fwd_ptr_o,
-    output wk_sq_ptr_t [ENTRIES-1:0] srch_sq_ptr_o,
-    output logic [ENTRIES-1:0][PADDR_W-1:3] srch_dw_o,
-    output logic [ENTRIES-1:0][7:0] srch_mask_o,
-    output wk_br_mask_t [ENTRIES-1:0] srch_br_mask_o,
-    output wk_rob_ptr_t [ENTRIES-1:0] srch_rob_ptr_o,
-    output wk_lwp_idx_t [ENTRIES-1:0] srch_lwp_idx_o,
+    output wk_lsu_lq_srch_t [ENTRIES-1:0] srch_o,
     // Late path
     output logic lw_valid_o,
     output logic [IdxW-1:0] lw_idx_o,
@@ -93,31 +72,9 @@ module wk_lsu_lq
     // LR done (atomic sequencer)
     input logic at_done_i,
     input logic [IdxW-1:0] at_done_idx_i,
-    // Entry read port (replay, late path, device), combinational
+    // Entry read port (late path), combinational
     input logic [IdxW-1:0] rd_idx_i,
-    output wk_lq_state_e rd_state_o,
-    output wk_vaddr_t rd_vaddr_o,
-    output logic [2:0] rd_off_o,
-    output wk_xlen_t rd_data_o,
-    output logic [1:0] rd_size_o,
-    output logic rd_zext_o,
-    output logic rd_fp_o,
-    output logic rd_we_o,
-    output wk_preg_t rd_pdst_o,
-    output wk_rob_ptr_t rd_rob_ptr_o,
-    output wk_sq_ptr_t rd_sq_ptr_o,
-    output wk_br_mask_t rd_br_mask_o,
-    // Second read port: the replay candidate's fields
-    output wk_vaddr_t rp_vaddr_o,
-    output logic [PADDR_W-1:0] rp_paddr_o,
-    output logic [1:0] rp_size_o,
-    output logic rp_zext_o,
-    output logic rp_fp_o,
-    output logic rp_we_o,
-    output wk_preg_t rp_pdst_o,
-    output wk_rob_ptr_t rp_rob_ptr_o,
-    output wk_sq_ptr_t rp_sq_ptr_o,
-    output wk_br_mask_t rp_br_mask_o
+    output wk_lsu_lq_rd_t rd_o
 );
 
   if (ENTRIES < 2 || ENTRIES != wk_cfg_pkg::LQ_ENTRIES) begin : g_bad_entries
@@ -223,7 +180,7 @@ module wk_lsu_lq
     end
   end
 
-  assign {rp_valid_o, rp_idx_o} = oldest(rp_cand, head_q.idx);
+  assign {rp_o.valid, rp_o.idx} = oldest(rp_cand, head_q.idx);
   assign {lw_valid_o, lw_idx_o} = oldest(lw_cand, head_q.idx);
   assign lw_fault_o = (state_q[lw_idx_o] == LQ_FAULT);
   assign {dev_valid_o, dev_idx_o} = oldest(dev_cand, head_q.idx);
@@ -235,44 +192,43 @@ module wk_lsu_lq
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      srch_dw_o[e]   = paddr_q[e][PADDR_W-1:3];
-      srch_mask_o[e] = byte_mask(paddr_q[e][2:0], size_q[e]);
+      srch_o[e].live    = live[e];
+      srch_o[e].exec    = exec_q[e];
+      srch_o[e].fwd     = fwd_q[e];
+      srch_o[e].fwd_ptr = wait_ptr_q[e];
+      srch_o[e].sq_ptr  = sq_ptr_q[e];
+      srch_o[e].dw      = paddr_q[e][PADDR_W-1:3];
+      srch_o[e].mask    = byte_mask(paddr_q[e][2:0], size_q[e]);
+      srch_o[e].br_mask = br_mask_q[e];
+      srch_o[e].rob_ptr = rob_ptr_q[e];
+      srch_o[e].lwp_idx = lwp_idx_q[e];
     end
   end
 
-  assign srch_live_o = live;
-  assign srch_exec_o = exec_q;
-  assign srch_fwd_o = fwd_q;
-  assign srch_fwd_ptr_o = wait_ptr_q;
-  assign srch_sq_ptr_o = sq_ptr_q;
-  assign srch_br_mask_o = br_mask_q;
-  assign srch_rob_ptr_o = rob_ptr_q;
-  assign srch_lwp_idx_o = lwp_idx_q;
-
   // ---- Read ports
-  assign rd_state_o = state_q[rd_idx_i];
-  assign rd_vaddr_o = vaddr_q[rd_idx_i];
-  assign rd_off_o = paddr_q[rd_idx_i][2:0];
-  assign rd_data_o = data_q[rd_idx_i];
-  assign rd_size_o = size_q[rd_idx_i];
-  assign rd_zext_o = zext_q[rd_idx_i];
-  assign rd_fp_o = fp_q[rd_idx_i];
-  assign rd_we_o = rd_we_q[rd_idx_i];
-  assign rd_pdst_o = pdst_q[rd_idx_i];
-  assign rd_rob_ptr_o = rob_ptr_q[rd_idx_i];
-  assign rd_sq_ptr_o = sq_ptr_q[rd_idx_i];
-  assign rd_br_mask_o = br_mask_q[rd_idx_i];
+  assign rd_o.state = state_q[rd_idx_i];
+  assign rd_o.vaddr = vaddr_q[rd_idx_i];
+  assign rd_o.off = paddr_q[rd_idx_i][2:0];
+  assign rd_o.data = data_q[rd_idx_i];
+  assign rd_o.size = size_q[rd_idx_i];
+  assign rd_o.zext = zext_q[rd_idx_i];
+  assign rd_o.fp = fp_q[rd_idx_i];
+  assign rd_o.we = rd_we_q[rd_idx_i];
+  assign rd_o.pdst = pdst_q[rd_idx_i];
+  assign rd_o.rob_ptr = rob_ptr_q[rd_idx_i];
+  assign rd_o.sq_ptr = sq_ptr_q[rd_idx_i];
+  assign rd_o.br_mask = br_mask_q[rd_idx_i];
 
-  assign rp_vaddr_o = vaddr_q[rp_idx_o];
-  assign rp_paddr_o = paddr_q[rp_idx_o];
-  assign rp_size_o = size_q[rp_idx_o];
-  assign rp_zext_o = zext_q[rp_idx_o];
-  assign rp_fp_o = fp_q[rp_idx_o];
-  assign rp_we_o = rd_we_q[rp_idx_o];
-  assign rp_pdst_o = pdst_q[rp_idx_o];
-  assign rp_rob_ptr_o = rob_ptr_q[rp_idx_o];
-  assign rp_sq_ptr_o = sq_ptr_q[rp_idx_o];
-  assign rp_br_mask_o = br_mask_q[rp_idx_o];
+  assign rp_o.vaddr = vaddr_q[rp_o.idx];
+  assign rp_o.paddr = paddr_q[rp_o.idx];
+  assign rp_o.size = size_q[rp_o.idx];
+  assign rp_o.zext = zext_q[rp_o.idx];
+  assign rp_o.fp = fp_q[rp_o.idx];
+  assign rp_o.we = rd_we_q[rp_o.idx];
+  assign rp_o.pdst = pdst_q[rp_o.idx];
+  assign rp_o.rob_ptr = rob_ptr_q[rp_o.idx];
+  assign rp_o.sq_ptr = sq_ptr_q[rp_o.idx];
+  assign rp_o.br_mask = br_mask_q[rp_o.idx];
 
   // ---- Per-entry next state
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
@@ -298,11 +254,11 @@ module wk_lsu_lq
       end
     end
 
-    assign m3_here = m3_we_i && (m3_idx_i == IdxW'(e));
+    assign m3_here = m3_i.we && (m3_i.idx == IdxW'(e));
     // the wait of this cycle's M3 write, else the stored one
-    assign mshr_d = m3_here ? m3_mshr_i : mshr_q[e];
-    assign beat_d = m3_here ? m3_paddr_i[5:4] : paddr_q[e][5:4];
-    assign beat_d_hi = m3_here ? m3_paddr_i[3] : paddr_q[e][3];
+    assign mshr_d = m3_here ? m3_i.mshr : mshr_q[e];
+    assign beat_d = m3_here ? m3_i.paddr[5:4] : paddr_q[e][5:4];
+    assign beat_d_hi = m3_here ? m3_i.paddr[3] : paddr_q[e][3];
     assign fill_here = fill_i.valid && (fill_i.mshr == mshr_d) && (fill_i.beat == beat_d);
 
     always_comb begin
@@ -319,14 +275,14 @@ module wk_lsu_lq
       st_d = state_q[e];
       capture_fill = 1'b0;
       if (m3_here) begin
-        st_d = m3_state_i;
-        if (m3_state_i == LQ_WAIT_FILL && fill_here) begin
+        st_d = m3_i.state;
+        if (m3_i.state == LQ_WAIT_FILL && fill_here) begin
           st_d = fill_i.err ? LQ_FAULT : LQ_DATA;
           capture_fill = !fill_i.err;
         end
       end else begin
         case (state_q[e])
-          LQ_REPLAY: if (rp_take_i && rp_idx_o == IdxW'(e)) st_d = LQ_BUSY;
+          LQ_REPLAY: if (rp_take_i && rp_o.idx == IdxW'(e)) st_d = LQ_BUSY;
           LQ_WAIT_ST: if (st_ready) st_d = LQ_REPLAY;
           LQ_WAIT_FILL: begin
             if (fill_here) begin
@@ -359,8 +315,8 @@ module wk_lsu_lq
           exec_q[e] <= 1'b0;
           fwd_q[e]  <= 1'b0;
         end else if (m3_here) begin
-          exec_q[e] <= m3_exec_i;
-          fwd_q[e]  <= m3_fwd_i;
+          exec_q[e] <= m3_i.exec;
+          fwd_q[e]  <= m3_i.fwd;
         end
         if (disp_here) begin
           br_mask_q[e] <= dis_uop_i[disp_slot].br_mask & ~br_clr;
@@ -383,16 +339,16 @@ module wk_lsu_lq
         lwp_idx_q[e] <= lwp_index(dis_uop_i[disp_slot].pc_low);
       end
       if (m3_here) begin
-        wait_kind_q[e] <= m3_wait_kind_i;
-        wait_ptr_q[e] <= m3_wait_ptr_i;
-        mshr_q[e] <= m3_mshr_i;
-        if (m3_first_i) begin
-          vaddr_q[e] <= m3_vaddr_i;
-          paddr_q[e] <= m3_paddr_i;
+        wait_kind_q[e] <= m3_i.wait_kind;
+        wait_ptr_q[e] <= m3_i.wait_ptr;
+        mshr_q[e] <= m3_i.mshr;
+        if (m3_i.first) begin
+          vaddr_q[e] <= m3_i.vaddr;
+          paddr_q[e] <= m3_i.paddr;
         end
       end
       if (capture_fill) data_q[e] <= beat_d_hi ? fill_i.data[127:64] : fill_i.data[63:0];
-      else if (m3_here && m3_state_i == LQ_DATA) data_q[e] <= m3_data_i;
+      else if (m3_here && m3_i.state == LQ_DATA) data_q[e] <= m3_i.data;
       else if (dev_rsp_i && dev_rsp_idx_i == IdxW'(e)) data_q[e] <= dev_rsp_data_i;
     end
   end

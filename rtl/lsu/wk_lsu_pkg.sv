@@ -5,6 +5,7 @@ package wk_lsu_pkg;
 
   import wk_cfg_pkg::*;
   import wk_pkg::*;
+  import wk_dc_pkg::*;
 
   localparam int unsigned LQ_CNT_W = $clog2(LQ_ENTRIES + 1);
   localparam int unsigned SQ_CNT_W = $clog2(SQ_ENTRIES + 1);
@@ -63,6 +64,149 @@ package wk_lsu_pkg;
     wk_lsu_wait_e  wait_kind;
     wk_sq_ptr_t    ptr;        // the store (with its wrap bit, for the LEAVE test)
   } wk_srch_t;
+
+  // Fields of an op in the AGU pipeline (wk_lsu_pipe and its stages)
+  typedef struct packed {
+    wk_op_e      op;
+    logic [1:0]  size;
+    logic        rd_we;
+    logic        rd_fp;
+    wk_preg_t    pdst;
+    wk_br_mask_t br_mask;
+    wk_rob_ptr_t rob_ptr;
+    wk_lq_ptr_t  lq_ptr;
+    wk_sq_ptr_t  sq_ptr;
+    logic        lwait;    // load-wait prediction: wait for older unknown store addresses
+  } wk_lsu_uop_t;
+
+  // Owner of the AGU pipeline's cache access
+  typedef enum logic [2:0] {
+    D_NONE   = 3'd0,
+    D_A      = 3'd1,  // the pipeline op (issued op or LQ replay)
+    D_DRAIN  = 3'd2,
+    D_PROBE  = 3'd3,
+    D_ATOMIC = 3'd4
+  } wk_lsu_dc_owner_e;
+
+  // The resolved checkpoint's bit of a branch update (valid, br_tag: cleared from every mask)
+  // and, on a mispredict, the bit that kills.
+  function automatic wk_br_mask_t br_clear_bit(logic valid, wk_br_tag_t tag);
+    return valid ? (wk_br_mask_t'(1) << tag) : '0;
+  endfunction
+
+  function automatic wk_br_mask_t br_kill_bit(logic valid, logic mispredict, wk_br_tag_t tag);
+    return (valid && mispredict) ? (wk_br_mask_t'(1) << tag) : '0;
+  endfunction
+
+  // ---- Interfaces between the LSU's modules, bundled (doc/lsu.rst gives each field's rule)
+
+  // LQ replay candidate for M1 (oldest REPLAY entry) and its fields
+  typedef struct packed {
+    logic                valid;
+    logic [LQ_IDX_W-1:0] idx;
+    wk_vaddr_t           vaddr;
+    logic [PADDR_W-1:0]  paddr;
+    logic [1:0]          size;
+    logic                zext;
+    logic                fp;
+    logic                we;
+    wk_preg_t            pdst;
+    wk_rob_ptr_t         rob_ptr;
+    wk_sq_ptr_t          sq_ptr;
+    wk_br_mask_t         br_mask;
+  } wk_lsu_lq_rp_t;
+
+  // M3 write of an LQ entry (first pass or replay)
+  typedef struct packed {
+    logic                     we;
+    logic [LQ_IDX_W-1:0]      idx;
+    logic                     first;      // also write the address
+    wk_lq_state_e             state;
+    wk_lsu_wait_e             wait_kind;
+    wk_sq_ptr_t               wait_ptr;
+    logic [DCACHE_MSHR_W-1:0] mshr;
+    logic [PADDR_W-1:0]       paddr;
+    wk_vaddr_t                vaddr;
+    wk_xlen_t                 data;       // double-word image
+    logic                     exec;       // the pass took a value
+    logic                     fwd;        // from the store wait_ptr
+  } wk_lsu_lq_wr_t;
+
+  // LQ entry read port (late path), combinational from its index
+  typedef struct packed {
+    wk_lq_state_e state;
+    wk_vaddr_t    vaddr;
+    logic [2:0]   off;
+    wk_xlen_t     data;
+    logic [1:0]   size;
+    logic         zext;
+    logic         fp;
+    logic         we;
+    wk_preg_t     pdst;
+    wk_rob_ptr_t  rob_ptr;
+    wk_sq_ptr_t   sq_ptr;
+    wk_br_mask_t  br_mask;
+  } wk_lsu_lq_rd_t;
+
+  // LQ entry fields the store-address search reads
+  typedef struct packed {
+    logic               live;
+    logic               exec;
+    logic               fwd;
+    wk_sq_ptr_t         fwd_ptr;
+    wk_sq_ptr_t         sq_ptr;
+    logic [PADDR_W-1:3] dw;
+    logic [7:0]         mask;
+    wk_br_mask_t        br_mask;
+    wk_rob_ptr_t        rob_ptr;
+    wk_lwp_idx_t        lwp_idx;
+  } wk_lsu_lq_srch_t;
+
+  // Drain candidate of the SQ: the next committed store, as a DC_STWRITE
+  typedef struct packed {
+    logic                 valid;
+    logic [SQ_IDX_W-1:0]  idx;
+    logic [PADDR_W-1:0]   paddr;
+    logic [DC_VIDX_W-1:0] vidx;
+    logic [1:0]           size;
+    logic [7:0]           be;
+    wk_xlen_t             wdata;  // in its byte lanes
+  } wk_lsu_sq_dr_t;
+
+  // M2 address write of an SQ entry (first pass of a store, SC or AMO)
+  typedef struct packed {
+    logic                we;
+    logic [SQ_IDX_W-1:0] idx;
+    wk_vaddr_t           vaddr;
+    logic [PADDR_W-1:0]  paddr;
+    logic [1:0]          size;
+    logic                nomatch;  // never forwards or blocks (exception, atomic)
+    logic                device;
+  } wk_lsu_sq_aw_t;
+
+  // M3 line-state write of an SQ entry (store probe outcome)
+  typedef struct packed {
+    logic                     we;
+    logic [SQ_IDX_W-1:0]      idx;
+    wk_sq_line_e              line;
+    logic [DCACHE_MSHR_W-1:0] mshr;
+    logic                     complete;  // the store completes on port 0 at W
+  } wk_lsu_sq_lw_t;
+
+  // Capture of an LR, SC or AMO by the atomic sequencer at M3
+  typedef struct packed {
+    logic                valid;
+    wk_op_e              op;
+    logic [1:0]          size;
+    wk_vaddr_t           vaddr;
+    logic [PADDR_W-1:0]  paddr;
+    wk_rob_ptr_t         rob_ptr;
+    wk_preg_t            pdst;
+    logic                rd_we;
+    logic [LQ_IDX_W-1:0] lq_idx;
+    wk_sq_ptr_t          sq_ptr;
+    logic                priv;
+  } wk_lsu_at_cap_t;
 
   // Source of the op in the pipeline
   typedef enum logic [1:0] {

@@ -43,19 +43,9 @@ module wk_lsu_sq
     // Store data
     input wk_std_t std_i,
     // M2 address write (first pass)
-    input logic m2_we_i,
-    input logic [IdxW-1:0] m2_idx_i,
-    input wk_vaddr_t m2_vaddr_i,
-    input logic [PADDR_W-1:0] m2_paddr_i,
-    input logic [1:0] m2_size_i,
-    input logic m2_nomatch_i,
-    input logic m2_device_i,
+    input wk_lsu_sq_aw_t m2_i,
     // M3 line state (first pass or probe replay)
-    input logic m3_we_i,
-    input logic [IdxW-1:0] m3_idx_i,
-    input wk_sq_line_e m3_line_i,
-    input logic [DCACHE_MSHR_W-1:0] m3_mshr_i,
-    input logic m3_complete_i,  // completed on port 0
+    input wk_lsu_sq_lw_t m3_i,
     // Search arrays and read ports
     output logic [ENTRIES-1:0] addr_valid_o,
     output logic [ENTRIES-1:0] nomatch_o,
@@ -88,13 +78,7 @@ module wk_lsu_sq
     output wk_br_mask_t cp_br_mask_o,
     input logic cp_take_i,
     // Drain to the cache
-    output logic dr_valid_o,
-    output logic [IdxW-1:0] dr_idx_o,
-    output logic [PADDR_W-1:0] dr_paddr_o,
-    output logic [DC_VIDX_W-1:0] dr_vidx_o,
-    output logic [1:0] dr_size_o,
-    output logic [7:0] dr_be_o,
-    output wk_xlen_t dr_wdata_o,  // in its byte lanes
+    output wk_lsu_sq_dr_t dr_o,
     input logic dr_take_i,
     input logic dr_inflight_i,  // a drain offer in M2 or M3
     input logic dr_rsp_i,  // M3 response of a drain
@@ -203,14 +187,14 @@ module wk_lsu_sq
   assign dr_entry = (drain_q != commit_q);
   assign dr_skip = dr_entry && (device_q[drain_q.idx] || atomic_q[drain_q.idx])
       && written_q[drain_q.idx];
-  assign dr_valid_o = dr_entry && !dr_skip && !device_q[drain_q.idx] && !atomic_q[drain_q.idx]
+  assign dr_o.valid = dr_entry && !dr_skip && !device_q[drain_q.idx] && !atomic_q[drain_q.idx]
       && !accepted_q[drain_q.idx] && (dwait_q == DW_NONE);
-  assign dr_idx_o = drain_q.idx;
-  assign dr_paddr_o = paddr_q[drain_q.idx];
-  assign dr_vidx_o = vaddr_q[drain_q.idx][DC_VIDX_W-1:0];
-  assign dr_size_o = size_q[drain_q.idx];
-  assign dr_be_o = byte_mask(paddr_q[drain_q.idx][2:0], size_q[drain_q.idx]);
-  assign dr_wdata_o = data_q[drain_q.idx] << {paddr_q[drain_q.idx][2:0], 3'b000};
+  assign dr_o.idx = drain_q.idx;
+  assign dr_o.paddr = paddr_q[drain_q.idx];
+  assign dr_o.vidx = vaddr_q[drain_q.idx][DC_VIDX_W-1:0];
+  assign dr_o.size = size_q[drain_q.idx];
+  assign dr_o.be = byte_mask(paddr_q[drain_q.idx][2:0], size_q[drain_q.idx]);
+  assign dr_o.wdata = data_q[drain_q.idx] << {paddr_q[drain_q.idx][2:0], 3'b000};
 
   assign dr_fail = dr_rsp_i && (dr_rsp_outcome_i != DC_HIT);
 
@@ -228,7 +212,7 @@ module wk_lsu_sq
   always_comb begin
     dr_failed.idx = dr_rsp_idx_i;
     dr_failed.wrap = (dr_rsp_idx_i >= head_q.idx) ? head_q.wrap : ~head_q.wrap;
-    dr_next = (dr_skip || dr_drop || (dr_valid_o && dr_take_i)) ? sq_ptr_add(drain_q, 1) : drain_q;
+    dr_next = (dr_skip || dr_drop || (dr_o.valid && dr_take_i)) ? sq_ptr_add(drain_q, 1) : drain_q;
     dr_rewind = dr_fail && sq_older(dr_failed, dr_next);
     dr_target = dr_rewind || (dr_fail && dr_failed == drain_q);
     drain_d = dr_rewind ? dr_failed : dr_next;
@@ -416,14 +400,14 @@ module wk_lsu_sq
       end
     end
 
-    assign m2_here  = m2_we_i && (m2_idx_i == IdxW'(e));
-    assign m3_here  = m3_we_i && (m3_idx_i == IdxW'(e));
+    assign m2_here  = m2_i.we && (m2_i.idx == IdxW'(e));
+    assign m3_here  = m3_i.we && (m3_i.idx == IdxW'(e));
     assign std_here = std_ok && live[e] && (std_i.sq_ptr.idx == IdxW'(e));
 
     // Line state: the M3 write, then the MSHR events of the same cycle
     always_comb begin
-      line_d = m3_here ? m3_line_i : line_q[e];
-      mshr_d = m3_here ? m3_mshr_i : mshr_q[e];
+      line_d = m3_here ? m3_i.line : line_q[e];
+      mshr_d = m3_here ? m3_i.mshr : mshr_q[e];
       if (line_d == SL_WAIT && mshr_free_i[mshr_d]) begin
         line_d = mshr_err_i[mshr_d] ? SL_ERR : SL_OK;
       end else if (line_d == SL_WAIT_AVAIL && mshr_avail_i) begin
@@ -466,13 +450,13 @@ module wk_lsu_sq
       end else begin
         if (m2_here) begin
           addr_valid_q[e] <= 1'b1;
-          nomatch_q[e] <= m2_nomatch_i;
-          device_q[e] <= m2_device_i;
+          nomatch_q[e] <= m2_i.nomatch;
+          device_q[e] <= m2_i.device;
         end
         if (std_here) data_valid_q[e] <= 1'b1;
         line_q[e] <= line_d;
         mshr_q[e] <= mshr_d;
-        if ((m3_here && m3_complete_i) || (cp_take_i && cp_idx == IdxW'(e))) completed_q[e] <= 1'b1;
+        if ((m3_here && m3_i.complete) || (cp_take_i && cp_idx == IdxW'(e))) completed_q[e] <= 1'b1;
         if (dr_rsp_i && dr_rsp_idx_i == IdxW'(e) && dr_rsp_outcome_i == DC_HIT) begin
           accepted_q[e] <= 1'b1;
         end
@@ -499,9 +483,9 @@ module wk_lsu_sq
     always_ff @(posedge clk_i) begin
       if (disp_here) rob_ptr_q[e] <= dis_uop_i[disp_slot].rob_ptr;
       if (m2_here) begin
-        vaddr_q[e] <= m2_vaddr_i;
-        paddr_q[e] <= m2_paddr_i;
-        size_q[e]  <= m2_size_i;
+        vaddr_q[e] <= m2_i.vaddr;
+        paddr_q[e] <= m2_i.paddr;
+        size_q[e]  <= m2_i.size;
       end
       if (std_here) data_q[e] <= std_i.data;
     end

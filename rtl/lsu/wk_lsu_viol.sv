@@ -13,37 +13,28 @@ module wk_lsu_viol
     parameter int unsigned ENTRIES = wk_cfg_pkg::LQ_ENTRIES,
     localparam int unsigned IdxW = LQ_IDX_W
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Recovery: only the kill fields are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wk_br_update_t                            br_i,
-    input  wk_flush_t                                flush_i,
+    input  wk_br_update_t                 br_i,
+    input  wk_flush_t                     flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // The searching store (M3)
-    input  logic                                     st_valid_i,
-    input  logic          [PADDR_W-1:3]              st_dw_i,
-    input  logic          [        7:0]              st_mask_i,
-    input  wk_sq_ptr_t                               st_sq_ptr_i,
+    input  logic                          st_valid_i,
+    input  logic            [PADDR_W-1:3] st_dw_i,
+    input  logic            [        7:0] st_mask_i,
+    input  wk_sq_ptr_t                    st_sq_ptr_i,
     // LQ entries (registers)
-    input  logic          [   IdxW-1:0]              lq_head_idx_i,
-    input  logic          [ENTRIES-1:0]              lq_live_i,
-    input  logic          [ENTRIES-1:0]              lq_exec_i,
-    input  logic          [ENTRIES-1:0]              lq_fwd_i,
-    input  wk_sq_ptr_t    [ENTRIES-1:0]              lq_fwd_ptr_i,
-    input  wk_sq_ptr_t    [ENTRIES-1:0]              lq_sq_ptr_i,
-    input  logic          [ENTRIES-1:0][PADDR_W-1:3] lq_dw_i,
-    input  logic          [ENTRIES-1:0][        7:0] lq_mask_i,
-    input  wk_br_mask_t   [ENTRIES-1:0]              lq_br_mask_i,
-    input  wk_rob_ptr_t   [ENTRIES-1:0]              lq_rob_ptr_i,
-    input  wk_lwp_idx_t   [ENTRIES-1:0]              lq_lwp_idx_i,
+    input  logic            [   IdxW-1:0] lq_head_idx_i,
+    input  wk_lsu_lq_srch_t [ENTRIES-1:0] lq_i,
     // Replay request to the ROB and predictor training (registers)
-    output logic                                     replay_valid_o,
-    output wk_rob_ptr_t                              replay_ptr_o,
-    output wk_lwp_idx_t                              train_idx_o,
+    output logic                          replay_valid_o,
+    output wk_rob_ptr_t                   replay_ptr_o,
+    output wk_lwp_idx_t                   train_idx_o,
     // The request's victim and store, for the checker
-    output logic          [   IdxW-1:0]              victim_idx_o,
-    output wk_sq_ptr_t                               store_ptr_o
+    output logic            [   IdxW-1:0] victim_idx_o,
+    output wk_sq_ptr_t                    store_ptr_o
 );
 
   if (ENTRIES < 2 || ENTRIES != wk_cfg_pkg::LQ_ENTRIES) begin : g_bad_entries
@@ -59,10 +50,10 @@ module wk_lsu_viol
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      hit[e] = st_valid_i && lq_live_i[e] && lq_exec_i[e] && sq_older(st_sq_ptr_i, lq_sq_ptr_i[e])
-          && (lq_dw_i[e] == st_dw_i) && ((lq_mask_i[e] & st_mask_i) != 8'h00) &&
-          !(lq_fwd_i[e] && sq_older(st_sq_ptr_i, lq_fwd_ptr_i[e])) &&
-          ((lq_br_mask_i[e] & br_kill) == '0);
+      hit[e] = st_valid_i && lq_i[e].live && lq_i[e].exec && sq_older(st_sq_ptr_i, lq_i[e].sq_ptr)
+          && (lq_i[e].dw == st_dw_i) && ((lq_i[e].mask & st_mask_i) != 8'h00) &&
+          !(lq_i[e].fwd && sq_older(st_sq_ptr_i, lq_i[e].fwd_ptr)) &&
+          ((lq_i[e].br_mask & br_kill) == '0);
     end
   end
 
@@ -101,8 +92,8 @@ module wk_lsu_viol
 
   always_ff @(posedge clk_i) begin
     if (found) begin
-      req_rob_ptr_q <= lq_rob_ptr_i[victim];
-      req_lwp_idx_q <= lq_lwp_idx_i[victim];
+      req_rob_ptr_q <= lq_i[victim].rob_ptr;
+      req_lwp_idx_q <= lq_i[victim].lwp_idx;
       req_victim_q  <= victim;
       req_store_q   <= st_sq_ptr_i;
     end

@@ -1,7 +1,8 @@
 // wk_dc_mshr_sva: checker bound into wk_dc_mshr. No two valid MSHRs hold the same line; an
 // allocation takes a free MSHR for a line no MSHR holds; a fill beat arrives only for an MSHR
 // whose read was sent, once per beat; the line read request holds its payload until accepted;
-// at most one op of an MSHR is in flight.
+// at most one op of an MSHR is in flight; one eviction or presence probe issued per cycle; an
+// install only of a checked, not dropped MSHR; a checked MSHR is never dropped.
 module wk_dc_mshr_sva
   import wk_pkg::*;
 #(
@@ -17,14 +18,17 @@ module wk_dc_mshr_sva
     input logic             [ MSHRS-1:0][       2:0] phase_q,
     input logic                                      alloc_i,
     input logic             [  IdxW-1:0]             free_idx_o,
-    input logic             [LineAW-1:0]             m3_line_i,
-    input logic             [ MSHRS-1:0]             m3_match_o,
+    input logic             [LineAW-1:0]             alloc_line_i,
+    input logic             [ MSHRS-1:0]             chk_q,
+    input logic             [ MSHRS-1:0]             drop_q,
     input logic                                      dc_biu_rd_valid_o,
     input logic                                      dc_biu_rd_ready_i,
     input wk_line_rd_req_t                           dc_biu_rd_req_o,
     input logic                                      biu_dc_rd_valid_i,
     input wk_line_rd_beat_t                          biu_dc_rd_beat_i,
-    input logic                                      inst_gnt_i,
+    input logic                                      inst_go_i,
+    input logic             [  IdxW-1:0]             inst_idx,
+    input logic                                      probe_issue_i,
     input logic                                      evict_gnt_i
 );
 
@@ -39,9 +43,25 @@ module wk_dc_mshr_sva
     end
   end
 
+  logic [MSHRS-1:0] alloc_match;
+  for (genvar m = 0; m < MSHRS; m++) begin : g_am
+    assign alloc_match[m] = valid_q[m] && (line_q[m] == alloc_line_i);
+  end
+
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_i |-> !valid_q[free_idx_o] && (m3_match_o == '0));
+      alloc_i |-> !valid_q[free_idx_o] && (alloc_match == '0));
+
+  a_inst_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_go_i |-> valid_q[inst_idx] && chk_q[inst_idx] && !drop_q[inst_idx]);
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_cd
+    a_checked_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[m] && chk_q[m] |-> !drop_q[m])
+    else $error("MSHR %0d checked and dropped", m);
+  end
 
   a_beat_sent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -64,9 +84,6 @@ module wk_dc_mshr_sva
   ));
 
   a_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({inst_gnt_i, evict_gnt_i}));
-
-  logic unused;
-  assign unused = ^m3_line_i;
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({probe_issue_i, evict_gnt_i}));
 
 endmodule

@@ -28,14 +28,17 @@ bind wk_dc_mshr wk_dc_mshr_sva #(
     .phase_q          (phase_q),
     .alloc_i          (alloc_i),
     .free_idx_o       (free_idx_o),
-    .m3_line_i        (m3_line_i),
-    .m3_match_o       (m3_match_o),
+    .alloc_line_i     (alloc_line_i),
+    .chk_q            (chk_q),
+    .drop_q           (drop_q),
     .dc_biu_rd_valid_o(dc_biu_rd_valid_o),
     .dc_biu_rd_ready_i(dc_biu_rd_ready_i),
     .dc_biu_rd_req_o  (dc_biu_rd_req_o),
     .biu_dc_rd_valid_i(biu_dc_rd_valid_i),
     .biu_dc_rd_beat_i (biu_dc_rd_beat_i),
-    .inst_gnt_i       (inst_gnt_i),
+    .inst_go_i        (inst_go_i),
+    .inst_idx         (inst_idx),
+    .probe_issue_i    (probe_issue_i),
     .evict_gnt_i      (evict_gnt_i)
 );
 
@@ -64,8 +67,6 @@ bind wk_dc_pf wk_dc_pf_sva #(
     .rst_ni   (rst_ni),
     .enable_i (enable_i),
     .pf_req_o (pf_req_o),
-    .pf_gnt_i (pf_gnt_i),
-    .pf_done_i(pf_done_i),
-    .op_q     (op_q),
+    .pf_take_i(pf_take_i),
     .v_q      (v_q)
 );

@@ -20,7 +20,8 @@ bind wk_lsu wk_lsu_sva u_wk_lsu_sva (
     .at_take            (at_take),
     .lsu_dc_clean_req_o (lsu_dc_clean_req_o),
     .dc_lsu_clean_done_i(dc_lsu_clean_done_i),
-    .lsu_rob_sq_empty_o (lsu_rob_sq_empty_o)
+    .lsu_rob_sq_empty_o (lsu_rob_sq_empty_o),
+    .at_dc_m2           (u_pipe.m2d_owner == 3'd4)
 );
 
 bind wk_lsu_lq wk_lsu_lq_sva #(
@@ -74,24 +75,15 @@ bind wk_lsu wk_lsu_viol_sva #(
     .rst_ni         (rst_ni),
     .exu_br_update_i(exu_br_update_i),
     .rob_flush_i    (rob_flush_i),
-    .sq_m2_we       (sq_m2_we),
-    .sq_m2_idx      (sq_m2_idx),
+    .sq_m2_we       (sq_m2.we),
+    .sq_m2_idx      (sq_m2.idx),
     .st_srch_valid  (st_srch_valid),
     .st_srch_dw     (st_srch_dw),
     .st_srch_mask   (st_srch_mask),
     .st_srch_sq_ptr (st_srch_sq_ptr),
-    .lq_m3_we       (lq_m3_we),
-    .lq_m3_first    (lq_m3_first),
+    .lq_m3          (lq_m3),
     .lq_head        (lq_head),
-    .lq_live        (lq_srch_live),
-    .lq_exec        (lq_srch_exec),
-    .lq_fwd         (lq_srch_fwd),
-    .lq_fwd_ptr     (lq_srch_fwd_ptr),
-    .lq_sq_ptr      (lq_srch_sq_ptr),
-    .lq_dw          (lq_srch_dw),
-    .lq_mask        (lq_srch_mask),
-    .lq_br_mask     (lq_srch_br_mask),
-    .lq_rob_ptr     (lq_srch_rob_ptr),
+    .lq_srch        (lq_srch),
     .sq_commit      (u_sq.commit_q),
     .replay_valid   (viol_replay_valid),
     .replay_ptr     (viol_replay_ptr),

@@ -4,7 +4,8 @@
 // later, unless a flush or mispredict intervenes; the D-cache offer is one-hot in its sources;
 // a D-cache clean starts only once the SQ holds no committed store, and stays requested until
 // the cache reports it done; a device access is presented only with no committed store left in
-// the SQ (every older store has been written: device accesses come after every older store).
+// the SQ (every older store has been written: device accesses come after every older store);
+// no flush meets an atomic's cache access in M2 (its kill does not reach the cache there).
 module wk_lsu_sva
   import wk_pkg::*;
 (
@@ -26,7 +27,8 @@ module wk_lsu_sva
     input logic                at_take,
     input logic                lsu_dc_clean_req_o,
     input logic                dc_lsu_clean_done_i,
-    input logic                lsu_rob_sq_empty_o
+    input logic                lsu_rob_sq_empty_o,
+    input logic                at_dc_m2
 );
 
   logic kill;
@@ -101,6 +103,10 @@ module wk_lsu_sva
       lsu_dc_clean_req_o
   ) |-> lsu_rob_sq_empty_o)
   else $error("D-cache clean requested with committed stores in the SQ");
+
+  a_atomic_unflushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_dc_m2 |-> !rob_flush_i.valid)
+  else $error("flush while an atomic's cache access is in M2");
 
   a_clean_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

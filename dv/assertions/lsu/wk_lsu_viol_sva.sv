@@ -11,38 +11,29 @@ module wk_lsu_viol_sva
 #(
     parameter int unsigned ENTRIES = 16
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input wk_br_update_t                             exu_br_update_i,
-    input wk_flush_t                                 rob_flush_i,
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input wk_br_update_t                  exu_br_update_i,
+    input wk_flush_t                      rob_flush_i,
     // Store address write (M2) and search (M3)
-    input logic                                      sq_m2_we,
-    input logic          [SQ_IDX_W-1:0]              sq_m2_idx,
-    input logic                                      st_srch_valid,
-    input logic          [ PADDR_W-1:3]              st_srch_dw,
-    input logic          [         7:0]              st_srch_mask,
-    input wk_sq_ptr_t                                st_srch_sq_ptr,
+    input logic                           sq_m2_we,
+    input logic            [SQ_IDX_W-1:0] sq_m2_idx,
+    input logic                           st_srch_valid,
+    input logic            [ PADDR_W-1:3] st_srch_dw,
+    input logic            [         7:0] st_srch_mask,
+    input wk_sq_ptr_t                     st_srch_sq_ptr,
     // LQ M3 write
-    input logic                                      lq_m3_we,
-    input logic                                      lq_m3_first,
+    input wk_lsu_lq_wr_t                  lq_m3,
     // LQ fields
-    input wk_lq_ptr_t                                lq_head,
-    input logic          [ ENTRIES-1:0]              lq_live,
-    input logic          [ ENTRIES-1:0]              lq_exec,
-    input logic          [ ENTRIES-1:0]              lq_fwd,
-    input wk_sq_ptr_t    [ ENTRIES-1:0]              lq_fwd_ptr,
-    input wk_sq_ptr_t    [ ENTRIES-1:0]              lq_sq_ptr,
-    input logic          [ ENTRIES-1:0][PADDR_W-1:3] lq_dw,
-    input logic          [ ENTRIES-1:0][        7:0] lq_mask,
-    input wk_br_mask_t   [ ENTRIES-1:0]              lq_br_mask,
-    input wk_rob_ptr_t   [ ENTRIES-1:0]              lq_rob_ptr,
+    input wk_lq_ptr_t                     lq_head,
+    input wk_lsu_lq_srch_t [ ENTRIES-1:0] lq_srch,
     // SQ commit pointer
-    input wk_sq_ptr_t                                sq_commit,
+    input wk_sq_ptr_t                     sq_commit,
     // Request
-    input logic                                      replay_valid,
-    input wk_rob_ptr_t                               replay_ptr,
-    input logic          [LQ_IDX_W-1:0]              victim_idx,
-    input wk_sq_ptr_t                                store_ptr
+    input logic                           replay_valid,
+    input wk_rob_ptr_t                    replay_ptr,
+    input logic            [LQ_IDX_W-1:0] victim_idx,
+    input wk_sq_ptr_t                     store_ptr
 );
 
   a_search_after_write :
@@ -55,7 +46,7 @@ module wk_lsu_viol_sva
 
   a_no_load_in_search :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      st_srch_valid |-> !(lq_m3_we && lq_m3_first))
+      st_srch_valid |-> !(lq_m3.we && lq_m3.first))
   else $error("first-pass LQ write in the cycle of a store-address search");
 
   a_req_after_search :
@@ -68,9 +59,9 @@ module wk_lsu_viol_sva
 
   a_req_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid |-> lq_live[victim_idx] && lq_exec[victim_idx]
-          && (replay_ptr == lq_rob_ptr[victim_idx]) && sq_older(
-      store_ptr, lq_sq_ptr[victim_idx]
+      replay_valid |-> lq_srch[victim_idx].live && lq_srch[victim_idx].exec
+          && (replay_ptr == lq_srch[victim_idx].rob_ptr) && sq_older(
+      store_ptr, lq_srch[victim_idx].sq_ptr
   ))
   else $error("replay request for an entry that is not an executed younger load");
 
@@ -96,10 +87,11 @@ module wk_lsu_viol_sva
       int unsigned e;
       e = int'(lq_head.idx) + k;
       if (e >= ENTRIES) e = e - ENTRIES;
-      cond[e] = st_srch_valid && lq_live[e] && lq_exec[e] && sq_older(st_srch_sq_ptr, lq_sq_ptr[e])
-          && (lq_dw[e] == st_srch_dw) && ((lq_mask[e] & st_srch_mask) != '0) &&
-          !(lq_fwd[e] && sq_older(st_srch_sq_ptr, lq_fwd_ptr[e])) &&
-          ((lq_br_mask[e] & br_kill) == '0);
+      cond[e] = st_srch_valid && lq_srch[e].live && lq_srch[e].exec &&
+          sq_older(st_srch_sq_ptr, lq_srch[e].sq_ptr) && (lq_srch[e].dw == st_srch_dw) &&
+          ((lq_srch[e].mask & st_srch_mask) != '0) &&
+          !(lq_srch[e].fwd && sq_older(st_srch_sq_ptr, lq_srch[e].fwd_ptr)) &&
+          ((lq_srch[e].br_mask & br_kill) == '0);
     end
     for (int k = ENTRIES - 1; k >= 0; k--) begin
       int unsigned e;

@@ -472,10 +472,12 @@ module tb_dcache;
     obs.pf_en = dc_pf_en;
     obs.pf_alloc = u_dcache.alloc && u_dcache.alloc_pf;
     obs.pf_idx = DCACHE_MSHR_W'(u_dcache.mshr_free_idx);
-    obs.pf_pa = u_dcache.u_pipe.m3_pa_q;
-    obs.pf_vidx = {u_dcache.u_pipe.m3_set_q, u_dcache.u_pipe.m3_pa_q[LINE_OFF_W-1:0]};
-    obs.pf_priv = u_dcache.u_pipe.m3_req_q.priv;
-    obs.pf_kept = u_dcache.u_pipe.pf_retry_o;
+    obs.pf_pa = {u_dcache.pf_line, u_dcache.pf_crit};
+    obs.pf_vidx = {u_dcache.pf_set_idx, u_dcache.pf_crit};
+    obs.pf_priv = u_dcache.pf_priv;
+    obs.pf_kept = u_dcache.u_pf.sel_valid && u_dcache.csr_dc_pf_en_i && !u_dcache.pf_mshr_ok;
+    obs.inst_valid = u_dcache.inst_go;
+    obs.inst_idx = DCACHE_MSHR_W'(u_dcache.u_mshr.inst_idx);
     obs.occ = dc_occ;
   end
 

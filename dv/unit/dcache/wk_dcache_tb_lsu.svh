@@ -139,6 +139,14 @@ class wk_dcache_tb_lsu;
   localparam int unsigned PfHist = 64;
   localparam int unsigned PfOffSlack = 3;  // ops already in M2 or M3 at the disable
   bit pf_mshr[MSHRS];
+  // A prefetch MSHR is unchecked until a tag read shows its line absent; one whose line was
+  // seen in the arrays (a hit while it held the line) must be dropped, never installed. Its fill
+  // beats may carry stale memory data while the line sits dirty in the cache: their data is
+  // checked at its install.
+  bit pf_must_drop[MSHRS];
+  longint unsigned pf_alloc_cycle[MSHRS];
+  bit pf_stale[MSHRS];
+  longint unsigned n_pf_dropped = 0;
   bit dm_wait = 0;
   localparam int unsigned DmKeep = 8;
   int unsigned dm_keep = 0;
@@ -207,7 +215,11 @@ class wk_dcache_tb_lsu;
     m2_kill = 0;
     m3_killed = 0;
     for (int m = 0; m < MSHRS; m++) mshr_active[m] = 0;
-    for (int m = 0; m < MSHRS; m++) pf_mshr[m] = 0;
+    for (int m = 0; m < MSHRS; m++) begin
+      pf_mshr[m] = 0;
+      pf_must_drop[m] = 0;
+      pf_stale[m] = 0;
+    end
     dm_wait = 0;
     dm_keep = 0;
     dm_hist.delete();
@@ -363,9 +375,14 @@ class wk_dcache_tb_lsu;
         ((mshr_seen[own] == 4'hF && mshr_errs[own] == 0) || mshr_reads[own] == 0)) begin
       return;
     end
-    if (own >= 0 && mshr_set[own] == s && !own_freed_now) begin
+    if (own >= 0 && mshr_set[own] == s && !own_freed_now && !pf_mshr[own]) begin
       fail($sformatf("DC_HIT while MSHR %0d fetches the line: %s", own, op.describe()));
       return;
+    end
+    // A prefetch MSHR may hold a line that is in the cache: a hit that matches it drops it (one
+    // allocated in this very cycle is not matched yet; its presence probe decides).
+    if (own >= 0 && pf_mshr[own] && !own_freed_now && pf_alloc_cycle[own] != cycle) begin
+      pf_must_drop[own] = 1;
     end
     if (own_freed_now) return;
     if (!resident_set.exists(l)) begin
@@ -381,8 +398,9 @@ class wk_dcache_tb_lsu;
     end
   endfunction
 
-  // The prefetch allocation of this cycle (the prefetch op in M3, so no LSU access is there),
-  // the occupancy count and the enable. Uses the model's state at the start of the cycle.
+  // The prefetch allocation of this cycle (direct, never with an M3 allocation, eviction,
+  // clean read, store write or AMO), the occupancy count and the enable. Uses the model's state
+  // at the start of the cycle.
   local function void pf_process(tb_dc_obs_t o);
     int unsigned busy = 0;
     int unsigned nfree;
@@ -404,7 +422,13 @@ class wk_dcache_tb_lsu;
     if (o.pf_kept && dm_wait && nfree == 1) n_pf_kept_last++;
     pf_off_cycles = o.pf_en ? 0 : pf_off_cycles + 1;
     if (!o.pf_alloc) return;
-    if (m3_op != null && !m3_killed) fail("prefetch allocation with an LSU access in M3");
+    if (m3_op != null && !m3_killed && o.rsp.valid && (m3_op.kind == wk_dcache_tb_op::K_STORE ||
+        m3_op.kind == wk_dcache_tb_op::K_AMO || (o.rsp.outcome == DC_MISS &&
+        own_mshr(
+            m3_op.line()
+        ) < 0))) begin
+      fail($sformatf("prefetch allocation beside the M3 access %s", m3_op.describe()));
+    end
     m = int'(o.pf_idx);
     l = 64'(o.pf_pa) >> LINE_OFF_W;
     if (pf_off_cycles > PfOffSlack) fail("prefetch allocation with the prefetcher disabled");
@@ -443,6 +467,9 @@ class wk_dcache_tb_lsu;
       mshr_reads[m] = 0;
       mshr_bus_beats[m] = 0;
       pf_mshr[m] = 1;
+      pf_must_drop[m] = 0;
+      pf_stale[m] = 0;
+      pf_alloc_cycle[m] = cycle;
     end
     n_pf_alloc++;
   endfunction
@@ -561,6 +588,13 @@ class wk_dcache_tb_lsu;
               (o.fill.valid && int'(o.fill.mshr) == own && int'(o.fill.beat) == b && !o.fill.err);
           beat_bad = (mshr_seen[own][b] && mshr_errs[own][b]) ||
               (o.fill.valid && int'(o.fill.mshr) == own && int'(o.fill.beat) == b && o.fill.err);
+          if (pf_must_drop[own])
+            fail($sformatf(
+                 "%s on MSHR %0d, whose line is in the cache: %s",
+                 o.rsp.outcome.name(),
+                 own,
+                 op.describe()
+                 ));
           if (o.rsp.outcome == DC_FILLBUF) begin
             n_fillbuf++;
             if (!beat_ok)
@@ -585,6 +619,9 @@ class wk_dcache_tb_lsu;
             if (m != own)
               fail($sformatf(
                    "DC_MISS names MSHR %0d, MSHR %0d holds the line: %s", m, own, op.describe()));
+            if (pf_must_drop[own])
+              fail($sformatf(
+                   "DC_MISS on MSHR %0d, whose line is in the cache: %s", own, op.describe()));
           end else begin
             if (mshr_active[m]) begin
               fail($sformatf(
@@ -597,6 +634,8 @@ class wk_dcache_tb_lsu;
               fail($sformatf("DC_MISS allocates MSHR %0d, lowest free is %0d", m, lowest_free()));
             end
             mshr_active[m] = 1;
+            pf_must_drop[m] = 0;
+            pf_stale[m] = 0;
             mshr_line[m] = op.line();
             mshr_set[m] = set_of(op.vidx);
             mshr_crit[m] = op.pa;
@@ -696,7 +735,9 @@ class wk_dcache_tb_lsu;
     err = map.beat_err(a);
     if (o.fill.err != err)
       fail($sformatf("fill beat %h err %0d, expected %0d", a, o.fill.err, err));
-    if (!o.fill.err && o.fill.data !== ref_done.read_beat(a)) begin
+    if (!o.fill.err && o.fill.data !== ref_done.read_beat(a) && pf_mshr[m]) begin
+      pf_stale[m] = 1;
+    end else if (!o.fill.err && o.fill.data !== ref_done.read_beat(a)) begin
       fail($sformatf("fill beat %h data %h, reference %h", a, o.fill.data, ref_done.read_beat(a)));
     end
     if (o.fill.err) n_fill_err_beats++;
@@ -726,7 +767,19 @@ class wk_dcache_tb_lsu;
              "MSHR %0d freed with error flag %0d, beat errors %b", m, o.mshr_err[m], mshr_errs[m]));
       end
       if (o.mshr_err[m]) n_free_errs++;
-      else resident_set[mshr_line[m]] = mshr_set[m];
+      else if (o.inst_valid && int'(o.inst_idx) == m) begin
+        resident_set[mshr_line[m]] = mshr_set[m];
+        if (pf_must_drop[m]) begin
+          fail($sformatf(
+               "MSHR %0d installs line %h, which a hit found in the cache", m, mshr_line[m]));
+        end
+        if (pf_stale[m])
+          fail($sformatf("MSHR %0d installs stale data of line %h", m, mshr_line[m]));
+      end else if (!pf_mshr[m]) begin
+        fail($sformatf("demand MSHR %0d freed without an error or an install", m));
+      end else begin
+        n_pf_dropped++;
+      end
       if (mshr_reads[m] == 0) n_wbb_served++;
       foreach (window[i]) begin
         if (window[i].done() || window[i].wait_mshr != m) continue;
@@ -1127,7 +1180,9 @@ class wk_dcache_tb_lsu;
     $display("[dcache tb]   writes right behind an AMO");
     $display("[dcache tb] prefetch: %0d allocations (%0d descending, %0d at a page end), %0d",
              n_pf_alloc, n_pf_desc, n_pf_page_end, n_pf_hit_evt);
-    $display("[dcache tb]   used by demand, %0d refused the last MSHR to a waiting demand miss",
+    $display("[dcache tb]   used by demand, %0d refused the last MSHR to a waiting demand miss,",
              n_pf_kept_last);
+    $display("[dcache tb]   %0d dropped (the line was in the cache or on its way to memory)",
+             n_pf_dropped);
   endfunction
 endclass

@@ -98,7 +98,9 @@ package wk_dcache_tb_pkg;
     wk_paddr_t                pf_pa;
     logic [VIDX_W-1:0]        pf_vidx;
     logic                     pf_priv;
-    logic                     pf_kept;       // a prefetch left M3 without an MSHR
+    logic                     pf_kept;       // a prefetch offer held back by the MSHR rule
+    logic                     inst_valid;    // an MSHR installs its line at this edge
+    logic [DCACHE_MSHR_W-1:0] inst_idx;
     wk_evt_count_t            occ;
   } tb_dc_obs_t;
 

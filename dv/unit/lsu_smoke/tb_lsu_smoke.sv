@@ -300,11 +300,11 @@ module tb_lsu_smoke;
       cov_fill_err <= 0;
       cov_full_held <= 0;
     end else begin
-      if (u_lsu.lq_m3_we && u_lsu.u_pipe.m3a_srch_q.kind == wk_lsu_pkg::SRCH_FWD
-          && u_lsu.u_pipe.m3a_is_ld)
+      if (u_lsu.lq_m3.we && u_lsu.u_pipe.m3a_srch.kind == wk_lsu_pkg::SRCH_FWD
+          && u_lsu.u_pipe.u_m3.m3a_is_ld)
         cov_fwd <= cov_fwd + 1;
-      if (u_lsu.lq_m3_we && u_lsu.lq_m3_state == LQ_WAIT_ST) begin
-        case (u_lsu.lq_m3_wait_kind)
+      if (u_lsu.lq_m3.we && u_lsu.lq_m3.state == LQ_WAIT_ST) begin
+        case (u_lsu.lq_m3.wait_kind)
           WAIT_ADDR: cov_wait_addr <= cov_wait_addr + 1;
           WAIT_DATA: cov_wait_data <= cov_wait_data + 1;
           default:   cov_wait_leave <= cov_wait_leave + 1;
@@ -376,7 +376,7 @@ module tb_lsu_smoke;
   // Debug trace of the drain, on request
   always @(posedge clk) begin
     if ($test$plusargs("trace_drain") && rst_n) begin
-      if (u_lsu.dr_take) $display("%0t drain offer taken sq %0d", $time, u_lsu.dr_idx);
+      if (u_lsu.dr_take) $display("%0t drain offer taken sq %0d", $time, u_lsu.dr.idx);
       if (u_lsu.dr_rsp)
         $display(
             "%0t drain rsp sq %0d outcome %0d", $time, u_lsu.dr_rsp_idx, dc_lsu_rsp_m3.outcome
@@ -401,19 +401,19 @@ module tb_lsu_smoke;
             "%0t late take lq %0d rob %0d state %0d mask %b",
             $time,
             u_lsu.lq_lw_idx,
-            u_lsu.lq_rd_rob_ptr,
-            u_lsu.lq_rd_state,
-            u_lsu.lq_rd_br_mask
+            u_lsu.lq_rd.rob_ptr,
+            u_lsu.lq_rd.state,
+            u_lsu.lq_rd.br_mask
         );
       if (u_lsu.at_res_take)
         $display("%0t late take atomic rob %0d", $time, u_lsu.at_res_cpl.rob_ptr);
-      if (u_lsu.lq_m3_we)
+      if (u_lsu.lq_m3.we)
         $display(
             "%0t lq m3 write lq %0d state %0d first %0d",
             $time,
-            u_lsu.lq_m3_idx,
-            u_lsu.lq_m3_state,
-            u_lsu.lq_m3_first
+            u_lsu.lq_m3.idx,
+            u_lsu.lq_m3.state,
+            u_lsu.lq_m3.first
         );
       if (isu_lsu_req.valid)
         $display(

@@ -1,0 +1,311 @@
+// wk_lsu_m1: M1 of the load-store unit's AGU pipeline: address add, the choice of the pipeline
+// op (the issued op, else an LQ replay) and of the cache access (drain when the SQ is full, else
+// the issued load or store, else atomic, drain, LQ replay, SQ probe replay), its offer to the
+// D-cache, the sfence.vma operands, and the M2 registers. The choice uses valid bits only: a
+// kill in this cycle is registered with the op (m2a_k1_o, m2d_k1_o) and applied in M2.
+// Latency: the M2 registers are loaded at the edge that ends M1.
+module wk_lsu_m1
+  import wk_pkg::*;
+  import wk_lsu_pkg::*;
+  import wk_dc_pkg::*;
+  import wk_mmu_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Issue, recovery (kill and mask fields only), CSR state (privilege only)
+    input  wk_exec_req_t                     isu_lsu_req_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wk_br_update_t                    br_i,
+    input  wk_flush_t                        flush_i,
+    input  wk_csr_state_t                    csr_state_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // LQ replay candidate
+    input  wk_lsu_lq_rp_t                    lq_rp_i,
+    output logic                             lq_rp_take_o,
+    // Load-wait predictor: the pipeline op's LQ entry and its wait bit
+    output logic             [ LQ_IDX_W-1:0] m1_lq_idx_o,
+    input  logic                             m1_lwait_i,
+    // SQ probe replay candidate
+    input  logic                             sq_pr_valid_i,
+    input  logic             [ SQ_IDX_W-1:0] sq_pr_idx_i,
+    input  logic             [DC_VIDX_W-1:0] sq_pr_vidx_i,
+    input  logic             [  PADDR_W-1:0] sq_pr_paddr_i,
+    input  wk_br_mask_t                      sq_pr_br_mask_i,
+    output logic                             sq_pr_take_o,
+    // Drain candidate
+    input  logic                             sq_full_i,
+    input  wk_lsu_sq_dr_t                    dr_i,
+    output logic                             dr_take_o,
+    // Atomic sequencer access
+    input  logic                             at_req_valid_i,
+    input  wk_dc_req_t                       at_req_i,
+    input  logic             [  PADDR_W-1:0] at_paddr_i,
+    output logic                             at_take_o,
+    // Late path: bus slot of the issued load in M1
+    output logic                             m1_load_o,
+    input  logic                             late_claim_i,
+    // sfence.vma operands to the MMU
+    output logic                             sfence_valid_o,
+    output wk_sfence_t                       sfence_o,
+    // D-cache offer
+    output logic                             lsu_dc_req_valid_o,
+    output wk_dc_req_t                       lsu_dc_req_o,
+    input  logic                             lsu_dc_req_gnt_i,
+    // M2 registers
+    output logic                             m2a_valid_o,
+    output logic                             m2a_k1_o,            // killed in M1
+    output logic                             m2a_first_o,
+    output logic                             m2a_has_dc_o,
+    output logic                             m2a_bus_lost_o,
+    output wk_lsu_uop_t                      m2a_uop_o,
+    output wk_vaddr_t                        m2a_va_o,
+    output logic             [  PADDR_W-1:0] m2a_pa_o,            // LQ replay: its address
+    output wk_lsu_dc_owner_e                 m2d_owner_o,
+    output logic                             m2d_k1_o,            // killed in M1
+    output logic             [ SQ_IDX_W-1:0] m2d_idx_o,
+    output logic             [  PADDR_W-1:0] m2d_pa_o,
+    output wk_br_mask_t                      m2d_mask_o
+);
+
+  wk_br_mask_t br_clr;
+  wk_br_mask_t br_kill;
+  assign br_clr  = br_clear_bit(br_i.valid, br_i.br_tag);
+  assign br_kill = br_kill_bit(br_i.valid, br_i.mispredict, br_i.br_tag);
+
+  // The M1 cache access is chosen and offered from the valid bits alone: a branch kill or a
+  // flush in this cycle (late inputs) does not reach the offer. The kill of the chosen op is
+  // registered instead (m2a_k1_q, m2d_k1_q) and drops the access at M2 (lsu_dc_kill_m2_o), so
+  // the cache sees none of it; a killed op only costs its slot.
+  wk_exec_uop_t     iu;
+  logic             isu_valid;
+  logic             isu_alive;
+  logic             isu_ld;
+  logic             isu_st;
+  logic             isu_mem;
+  wk_vaddr_t        isu_va;
+  wk_lsu_dc_owner_e d_sel;
+  logic             d_a_lq;  // the cache access goes to an LQ replay
+  logic             gnt;
+  logic             priv;
+  logic             a_kill_m1;  // the pipeline op is killed in its M1 cycle
+  logic             d_kill_m1;  // the chosen probe replay or atomic access is killed in M1
+
+  assign iu = isu_lsu_req_i.uop;
+  assign isu_valid = isu_lsu_req_i.valid;
+  assign isu_alive = isu_valid && !op_killed(iu.br_mask, br_kill, flush_i.valid);
+  assign isu_ld = (iu.op == OP_LOAD) || (iu.op == OP_LOADU);
+  assign isu_st = (iu.op == OP_STORE);
+  assign isu_mem = isu_valid && (isu_ld || isu_st);
+  assign isu_va = isu_lsu_req_i.rs1 + {{32{iu.imm[31]}}, iu.imm};
+  assign m1_load_o = isu_alive && isu_ld && iu.rd_we;
+  assign priv = (csr_state_i.ld_st_priv != PRIV_U);
+
+  // The choice in two levels: from registered candidates only, what the access would be with
+  // an issued op that needs none (sel_busy) and without an issued op (sel_idle); then the
+  // issue port's valid and op pick between those and the issued access. The late issue port
+  // thus drives only the last multiplexer of the request.
+  wk_lsu_dc_owner_e sel_busy;
+  wk_lsu_dc_owner_e sel_idle;
+  wk_dc_req_t       req_isu;
+  wk_dc_req_t       req_busy;
+  wk_dc_req_t       req_idle;
+  logic             drain_first;  // the SQ is full and a committed store waits
+
+  assign drain_first = sq_full_i && dr_i.valid;
+
+  // An issued LR, SC, AMO or sfence.vma needs no cache access but writes the LQ or SQ at M3; a
+  // probe replay would share the SQ M3 write port with it, so none is chosen then.
+  always_comb begin
+    sel_busy = D_NONE;
+    if (at_req_valid_i) sel_busy = D_ATOMIC;
+    else if (dr_i.valid) sel_busy = D_DRAIN;
+    sel_idle = sel_busy;
+    if (!at_req_valid_i && !dr_i.valid) begin
+      if (lq_rp_i.valid) sel_idle = D_A;
+      else if (sq_pr_valid_i) sel_idle = D_PROBE;
+    end
+  end
+
+  always_comb begin
+    if (drain_first) d_sel = D_DRAIN;
+    else if (isu_mem) d_sel = D_A;
+    else if (isu_valid) d_sel = sel_busy;
+    else d_sel = sel_idle;
+    d_a_lq = !drain_first && !isu_valid && (sel_idle == D_A);
+  end
+
+  assign a_kill_m1 = isu_valid ? !isu_alive : op_killed(lq_rp_i.br_mask, br_kill, flush_i.valid);
+  assign d_kill_m1 = ((d_sel == D_PROBE) && op_killed(
+      sq_pr_br_mask_i, br_kill, flush_i.valid
+  )) || ((d_sel == D_ATOMIC) && flush_i.valid);
+
+  // The request of each candidate
+  wk_dc_req_t req_dr;
+  wk_dc_req_t req_lq;
+  wk_dc_req_t req_pr;
+
+  always_comb begin
+    req_dr = '0;
+    req_dr.priv = priv;
+    req_dr.kind = DC_STWRITE;
+    req_dr.vidx = dr_i.vidx;
+    req_dr.size = dr_i.size;
+    req_dr.be = dr_i.be;
+    req_dr.wdata = dr_i.wdata;
+    req_dr.sq_idx = dr_i.idx;
+    req_lq = '0;
+    req_lq.priv = priv;
+    req_lq.kind = DC_LOAD;
+    req_lq.vidx = lq_rp_i.vaddr[DC_VIDX_W-1:0];
+    req_lq.size = lq_rp_i.size;
+    req_pr = '0;
+    req_pr.priv = priv;
+    req_pr.kind = DC_STPROBE;
+    req_pr.vidx = sq_pr_vidx_i;
+    req_isu = '0;
+    req_isu.priv = priv;
+    req_isu.kind = isu_st ? DC_STPROBE : DC_LOAD;
+    req_isu.vidx = isu_va[DC_VIDX_W-1:0];
+    req_isu.size = iu.mem_size;
+  end
+
+  always_comb begin
+    req_busy = '0;
+    req_idle = '0;
+    if (drain_first || sel_busy == D_DRAIN) req_busy = req_dr;
+    else if (sel_busy == D_ATOMIC) req_busy = at_req_i;
+    case (drain_first ? D_DRAIN : sel_idle)
+      D_A:      req_idle = req_lq;
+      D_DRAIN:  req_idle = req_dr;
+      D_PROBE:  req_idle = req_pr;
+      D_ATOMIC: req_idle = at_req_i;
+      default:  ;
+    endcase
+  end
+
+  assign lsu_dc_req_o = (isu_mem && !drain_first) ? req_isu : (isu_valid ? req_busy : req_idle);
+
+  assign lsu_dc_req_valid_o = (d_sel != D_NONE);
+  assign gnt = lsu_dc_req_valid_o && lsu_dc_req_gnt_i;
+  assign lq_rp_take_o = gnt && d_a_lq;
+  assign sq_pr_take_o = gnt && (d_sel == D_PROBE);
+  assign dr_take_o = gnt && (d_sel == D_DRAIN);
+  assign at_take_o = gnt && (d_sel == D_ATOMIC);
+
+  // The LQ entry whose predictor bit the pipeline op takes (an issued non-load ignores it)
+  assign m1_lq_idx_o = isu_valid ? iu.lq_ptr.idx : lq_rp_i.idx;
+
+  // sfence.vma operands to the MMU: rs1 (VA), rs2 (ASID) and the x0 flags of the decoder. No
+  // kill term: an sfence.vma is serializing (no older branch can kill it), and the MMU takes no
+  // operands in a flush cycle.
+  assign sfence_valid_o = isu_valid && (iu.op == OP_SFENCE);
+  always_comb begin
+    sfence_o.all_va   = iu.imm[0];
+    sfence_o.all_asid = iu.imm[1];
+    sfence_o.vpn      = isu_lsu_req_i.rs1[SV39_VA_W-1:PAGE_OFF_W];
+    sfence_o.asid     = isu_lsu_req_i.rs2[ASID_W-1:0];
+  end
+
+  // Pipeline op of M1
+  logic        a_valid_m1;
+  logic        a_first_m1;
+  wk_lsu_uop_t a_uop_m1;
+  wk_vaddr_t   a_va_m1;
+
+  assign a_valid_m1 = isu_valid || lq_rp_take_o;
+  assign a_first_m1 = isu_valid;
+
+  always_comb begin
+    if (isu_valid) begin
+      a_uop_m1.op = iu.op;
+      a_uop_m1.size = iu.mem_size;
+      a_uop_m1.rd_we = iu.rd_we;
+      a_uop_m1.rd_fp = iu.rd_fp;
+      a_uop_m1.pdst = iu.pdst;
+      a_uop_m1.br_mask = (iu.br_mask & ~br_clr);
+      a_uop_m1.rob_ptr = iu.rob_ptr;
+      a_uop_m1.lq_ptr = iu.lq_ptr;
+      a_uop_m1.sq_ptr = iu.sq_ptr;
+      a_uop_m1.lwait = m1_lwait_i;
+      a_va_m1 = isu_va;
+    end else begin
+      a_uop_m1.op = lq_rp_i.zext ? OP_LOADU : OP_LOAD;
+      a_uop_m1.size = lq_rp_i.size;
+      a_uop_m1.rd_we = lq_rp_i.we;
+      a_uop_m1.rd_fp = lq_rp_i.fp;
+      a_uop_m1.pdst = lq_rp_i.pdst;
+      a_uop_m1.br_mask = (lq_rp_i.br_mask & ~br_clr);
+      a_uop_m1.rob_ptr = lq_rp_i.rob_ptr;
+      a_uop_m1.lq_ptr = '{wrap: 1'b0, idx: lq_rp_i.idx};
+      a_uop_m1.sq_ptr = lq_rp_i.sq_ptr;
+      a_uop_m1.lwait = m1_lwait_i;
+      a_va_m1 = lq_rp_i.vaddr;
+    end
+  end
+
+
+  logic                            m2a_valid_q;
+  logic                            m2a_k1_q;  // killed in M1: dropped here
+  logic                            m2a_first_q;
+  logic                            m2a_has_dc_q;
+  logic                            m2a_bus_lost_q;
+  wk_lsu_uop_t                     m2a_uop_q;
+  wk_vaddr_t                       m2a_va_q;
+  logic             [ PADDR_W-1:0] m2a_pa_q;  // LQ replay: the stored address
+  wk_lsu_dc_owner_e                m2d_owner_q;
+  logic                            m2d_k1_q;  // the probe replay or atomic access was killed in M1
+  logic             [SQ_IDX_W-1:0] m2d_idx_q;
+  logic             [ PADDR_W-1:0] m2d_pa_q;
+  wk_br_mask_t                     m2d_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2a_valid_q <= 1'b0;
+      m2a_k1_q <= 1'b0;
+      m2d_owner_q <= D_NONE;
+      m2d_k1_q <= 1'b0;
+    end else begin
+      m2a_valid_q <= a_valid_m1;
+      m2a_k1_q <= a_valid_m1 && a_kill_m1;
+      m2d_owner_q <= gnt ? d_sel : D_NONE;
+      m2d_k1_q <= gnt && d_kill_m1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_valid_m1) begin
+      m2a_first_q <= a_first_m1;
+      m2a_has_dc_q <= gnt && (d_sel == D_A);
+      m2a_bus_lost_q <= late_claim_i;
+      m2a_uop_q <= a_uop_m1;
+      m2a_va_q <= a_va_m1;
+      m2a_pa_q <= lq_rp_i.paddr;
+    end
+    if (gnt) begin
+      m2d_idx_q <= (d_sel == D_DRAIN) ? dr_i.idx : sq_pr_idx_i;
+      m2d_pa_q <= (d_sel == D_DRAIN) ? dr_i.paddr : (d_sel == D_PROBE) ? sq_pr_paddr_i : at_paddr_i;
+      m2d_mask_q <= (d_sel == D_PROBE) ? (sq_pr_br_mask_i & ~br_clr) : '0;
+    end
+  end
+
+  assign m2a_valid_o = m2a_valid_q;
+  assign m2a_k1_o = m2a_k1_q;
+  assign m2a_first_o = m2a_first_q;
+  assign m2a_has_dc_o = m2a_has_dc_q;
+  assign m2a_bus_lost_o = m2a_bus_lost_q;
+  assign m2a_uop_o = m2a_uop_q;
+  assign m2a_va_o = m2a_va_q;
+  assign m2a_pa_o = m2a_pa_q;
+  assign m2d_owner_o = m2d_owner_q;
+  assign m2d_k1_o = m2d_k1_q;
+  assign m2d_idx_o = m2d_idx_q;
+  assign m2d_pa_o = m2d_pa_q;
+  assign m2d_mask_o = m2d_mask_q;
+
+  logic unused_rs;
+  assign unused_rs = ^{isu_lsu_req_i.rs2, isu_lsu_req_i.rs3, iu.fu, iu.word, iu.mem_aq,
+                       iu.mem_rl, iu.csr_imm, iu.csr_write, iu.fcvt_unsigned, iu.fp_dbl, iu.rm,
+                       iu.rs2_used, iu.br_alloc, iu.br_tag, iu.ftq_idx, iu.pc_off, iu.is_rvc,
+                       iu.pred_taken, iu.br_type};
+
+endmodule

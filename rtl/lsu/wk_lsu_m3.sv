@@ -1,0 +1,370 @@
+// wk_lsu_m3: M3 and W of the load-store unit's AGU pipeline. M3: outcome from the SQ search
+// and the cache response, forwarding (select registered at M2) and alignment, the load
+// speculation report, the LQ, SQ and atomic-sequencer updates, the store's LQ search request,
+// the drain's and the sequencer's cache responses. W: registered result bus 3 and completion
+// port 0, and the replay request of a DTLB miss; a result is withheld in a cycle that kills
+// its op. Latency: an issued load hit is on bus 3 one cycle after its M3.
+module wk_lsu_m3
+  import wk_pkg::*;
+  import wk_lsu_pkg::*;
+  import wk_dc_pkg::*;
+  import wk_mmu_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Recovery (kill and mask fields only) and CSR state (privilege only)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wk_br_update_t                   br_i,
+    input  wk_flush_t                       flush_i,
+    input  wk_csr_state_t                   csr_state_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // M3 registers
+    input  logic                            m3a_valid_i,
+    input  logic                            m3a_first_i,
+    input  logic                            m3a_has_dc_i,
+    input  logic                            m3a_bus_lost_i,
+    input  wk_lsu_uop_t                     m3a_uop_i,
+    input  wk_vaddr_t                       m3a_va_i,
+    input  logic             [ PADDR_W-1:0] m3a_pa_i,
+    input  logic                            m3a_exc_i,
+    input  logic                            m3a_replay_i,
+    input  wk_exc_cause_e                   m3a_cause_i,
+    input  logic                            m3a_device_i,
+    input  wk_srch_t                        m3a_srch_i,
+    input  wk_lsu_dc_owner_e                m3d_owner_i,
+    input  logic             [SQ_IDX_W-1:0] m3d_idx_i,
+    input  wk_br_mask_t                     m3d_mask_i,
+    // D-cache response
+    input  wk_dc_rsp_t                      dc_lsu_rsp_m3_i,
+    input  logic             [        63:0] dc_lsu_rdata_m3_i,
+    input  logic             [        63:0] dc_lsu_fbdata_m3_i,
+    // Drain and atomic sequencer responses
+    output logic                            dr_rsp_o,
+    output logic             [SQ_IDX_W-1:0] dr_rsp_idx_o,
+    output logic                            at_rsp_o,
+    // SQ reads and M3 write
+    output logic             [SQ_IDX_W-1:0] sq_fwd_idx_o,
+    input  wk_xlen_t                        sq_fwd_data_i,
+    input  logic             [         2:0] sq_fwd_off_i,
+    output logic             [SQ_IDX_W-1:0] sq_rd_idx_o,
+    input  wk_xlen_t                        sq_rd_data_i,
+    input  logic                            sq_rd_data_valid_i,
+    output wk_lsu_sq_lw_t                   sq_m3_o,
+    // LQ M3 write
+    output wk_lsu_lq_wr_t                   lq_m3_o,
+    // Store-address search of the LQ by the store in M3
+    output logic                            st_srch_valid_o,
+    output logic             [ PADDR_W-1:3] st_srch_dw_o,
+    output logic             [         7:0] st_srch_mask_o,
+    output wk_sq_ptr_t                      st_srch_sq_ptr_o,
+    // Atomic sequencer: capture of an LR, SC or AMO
+    output wk_lsu_at_cap_t                  at_cap_o,
+    // Issue-queue feedback, completion port 0, DTLB-miss replay (W)
+    output wk_wb_t                          wb_o,
+    output wk_load_spec_t                   load_spec_o,
+    output wk_complete_t                    complete_o,
+    output logic                            tlb_replay_valid_o,
+    output wk_rob_ptr_t                     tlb_replay_ptr_o,
+    output logic                            busy_o               // a W register is valid
+);
+
+  wk_br_mask_t br_clr;
+  wk_br_mask_t br_kill;
+  assign br_clr  = br_clear_bit(br_i.valid, br_i.br_tag);
+  assign br_kill = br_kill_bit(br_i.valid, br_i.mispredict, br_i.br_tag);
+
+  logic priv;
+  assign priv = (csr_state_i.ld_st_priv != PRIV_U);
+
+  // Response routing
+  logic     a_dc;
+  logic     m3a_alive;
+  logic     m3a_is_ld;
+  logic     m3a_is_st;
+  logic     m3a_is_atomic;
+  wk_xlen_t fwd_dw;
+  wk_xlen_t hit_dw;
+  wk_xlen_t ld_value;
+  logic     probe_alive;
+
+  assign a_dc = m3a_has_dc_i && (m3d_owner_i == D_A) && dc_lsu_rsp_m3_i.valid;
+  assign m3a_alive = m3a_valid_i && !op_killed(m3a_uop_i.br_mask, br_kill, flush_i.valid);
+  assign m3a_is_ld = (m3a_uop_i.op == OP_LOAD) || (m3a_uop_i.op == OP_LOADU);
+  assign m3a_is_st = (m3a_uop_i.op == OP_STORE);
+  assign m3a_is_atomic = (m3a_uop_i.op == OP_LR) || (m3a_uop_i.op == OP_SC) || is_amo_op(
+      m3a_uop_i.op
+  );
+
+  assign dr_rsp_o = (m3d_owner_i == D_DRAIN) && dc_lsu_rsp_m3_i.valid;
+  assign dr_rsp_idx_o = m3d_idx_i;
+  assign at_rsp_o = (m3d_owner_i == D_ATOMIC) && dc_lsu_rsp_m3_i.valid;
+  assign probe_alive = (m3d_owner_i == D_PROBE) && dc_lsu_rsp_m3_i.valid && !op_killed(
+      m3d_mask_i, br_kill, flush_i.valid
+  );
+
+  // Forwarded double word: the store's bytes moved to their lanes. The select was decided in M2.
+  assign sq_fwd_idx_o = m3a_srch_i.ptr.idx;
+  assign fwd_dw = sq_fwd_data_i << {sq_fwd_off_i, 3'b000};
+  assign hit_dw = (m3a_srch_i.kind == SRCH_FWD) ? fwd_dw : dc_lsu_rdata_m3_i;
+  assign ld_value = load_extract(
+      hit_dw, m3a_pa_i[2:0], m3a_uop_i.size, m3a_uop_i.op == OP_LOADU, m3a_uop_i.rd_fp
+  );
+
+  // Store data for a store completing in M3
+  assign sq_rd_idx_o = m3a_uop_i.sq_ptr.idx;
+
+  // ---- Outcome
+  logic          w_load;  // value on bus 3 at W
+  logic          w_cpl;  // completion on port 0 at W
+  logic          w_exc;
+  wk_exc_cause_e w_cause;
+  logic          w_mem_we;
+  wk_xlen_t      w_wdata;
+  wk_xlen_t      w_data;
+
+  always_comb begin
+    w_load = 1'b0;
+    w_cpl = 1'b0;
+    w_exc = 1'b0;
+    w_cause = m3a_cause_i;
+    w_mem_we = 1'b0;
+    w_wdata = '0;
+    w_data = ld_value;
+    lq_m3_o.we = 1'b0;
+    lq_m3_o.state = LQ_REPLAY;
+    lq_m3_o.data = hit_dw;
+    lq_m3_o.exec = 1'b0;
+    lq_m3_o.fwd = 1'b0;
+    lq_m3_o.idx = m3a_uop_i.lq_ptr.idx;
+    lq_m3_o.first = m3a_first_i;
+    lq_m3_o.wait_kind = m3a_srch_i.wait_kind;
+    lq_m3_o.wait_ptr = m3a_srch_i.ptr;
+    lq_m3_o.mshr = dc_lsu_rsp_m3_i.mshr;
+    lq_m3_o.paddr = m3a_pa_i;
+    lq_m3_o.vaddr = m3a_va_i;
+    sq_m3_o.we = 1'b0;
+    sq_m3_o.line = SL_RETRY;
+    sq_m3_o.complete = 1'b0;
+    at_cap_o.valid = 1'b0;
+    sq_m3_o.idx = probe_alive ? m3d_idx_i : m3a_uop_i.sq_ptr.idx;
+    sq_m3_o.mshr = dc_lsu_rsp_m3_i.mshr;
+    at_cap_o.op = m3a_uop_i.op;
+    at_cap_o.size = m3a_uop_i.size;
+    at_cap_o.vaddr = m3a_va_i;
+    at_cap_o.paddr = m3a_pa_i;
+    at_cap_o.rob_ptr = m3a_uop_i.rob_ptr;
+    at_cap_o.pdst = m3a_uop_i.pdst;
+    at_cap_o.rd_we = m3a_uop_i.rd_we;
+    at_cap_o.lq_idx = m3a_uop_i.lq_ptr.idx;
+    at_cap_o.sq_ptr = m3a_uop_i.sq_ptr;
+    at_cap_o.priv = priv;
+
+    if (m3a_alive && m3a_is_ld) begin
+      lq_m3_o.we = 1'b1;
+      if (m3a_exc_i) begin
+        w_cpl = 1'b1;
+        w_exc = 1'b1;
+        lq_m3_o.state = LQ_DONE;
+      end else if (m3a_replay_i) begin
+        // DTLB miss: the op stays incomplete and the W stage asks the ROB for a replay.
+        lq_m3_o.state = LQ_DONE;
+      end else if (m3a_device_i) begin
+        lq_m3_o.state = LQ_DEV_WAIT;
+      end else if (m3a_srch_i.kind == SRCH_WAIT) begin
+        lq_m3_o.state = LQ_WAIT_ST;
+      end else if (m3a_srch_i.kind == SRCH_FWD || (a_dc && dc_lsu_rsp_m3_i.outcome == DC_HIT)) begin
+        lq_m3_o.exec = 1'b1;
+        lq_m3_o.fwd  = (m3a_srch_i.kind == SRCH_FWD);
+        if (m3a_first_i && !m3a_bus_lost_i) begin
+          w_load = m3a_uop_i.rd_we;
+          w_cpl = 1'b1;
+          lq_m3_o.state = LQ_DONE;
+        end else begin
+          lq_m3_o.state = LQ_DATA;
+        end
+      end else if (!a_dc) begin
+        lq_m3_o.state = LQ_REPLAY;
+      end else begin
+        case (dc_lsu_rsp_m3_i.outcome)
+          DC_FILLBUF: begin
+            lq_m3_o.state = LQ_DATA;
+            lq_m3_o.data  = dc_lsu_fbdata_m3_i;
+            lq_m3_o.exec  = 1'b1;
+          end
+          DC_MISS: begin
+            lq_m3_o.state = LQ_WAIT_FILL;
+            lq_m3_o.exec  = 1'b1;
+          end
+          DC_FULL: lq_m3_o.state = LQ_WAIT_MSHR;
+          DC_FAULT: begin
+            w_cpl = 1'b1;
+            w_exc = 1'b1;
+            w_cause = EXC_LOAD_ACCESS;
+            lq_m3_o.state = LQ_DONE;
+          end
+          default: lq_m3_o.state = LQ_REPLAY;
+        endcase
+      end
+    end
+
+    if (m3a_alive && m3a_first_i && m3a_is_st) begin
+      sq_m3_o.we = 1'b1;
+      w_mem_we = 1'b1;
+      w_wdata = size_mask(sq_rd_data_i, m3a_uop_i.size);
+      if (m3a_exc_i) begin
+        w_cpl = 1'b1;
+        w_exc = 1'b1;
+        w_mem_we = 1'b0;
+        sq_m3_o.line = SL_OK;
+        sq_m3_o.complete = 1'b1;
+      end else if (m3a_replay_i) begin
+        w_mem_we = 1'b0;
+        sq_m3_o.line = SL_OK;
+        sq_m3_o.complete = 1'b1;
+      end else if (m3a_device_i) begin
+        sq_m3_o.line = SL_OK;
+      end else if (!a_dc) begin
+        sq_m3_o.line = SL_RETRY;
+      end else begin
+        case (dc_lsu_rsp_m3_i.outcome)
+          DC_HIT: begin
+            sq_m3_o.line = SL_OK;
+            if (sq_rd_data_valid_i) begin
+              w_cpl = 1'b1;
+              sq_m3_o.complete = 1'b1;
+            end
+          end
+          DC_MISS: sq_m3_o.line = SL_WAIT;
+          DC_FULL: sq_m3_o.line = SL_WAIT_AVAIL;
+          default: sq_m3_o.line = SL_RETRY;
+        endcase
+      end
+    end
+
+    if (m3a_alive && m3a_first_i && m3a_is_atomic) begin
+      if (m3a_uop_i.op == OP_LR) begin
+        lq_m3_o.we = 1'b1;
+        lq_m3_o.state = (m3a_exc_i || m3a_replay_i) ? LQ_DONE : LQ_ATOM;
+      end else begin
+        sq_m3_o.we = 1'b1;
+        sq_m3_o.line = SL_OK;
+        sq_m3_o.complete = m3a_exc_i || m3a_replay_i;
+      end
+      if (m3a_exc_i) begin
+        w_cpl = 1'b1;
+        w_exc = 1'b1;
+      end else if (!m3a_replay_i) begin
+        at_cap_o.valid = 1'b1;
+      end
+    end
+
+    if (m3a_alive && m3a_first_i && (m3a_uop_i.op == OP_SFENCE)) w_cpl = 1'b1;
+
+    // A probe replay shares the SQ M3 write port: it never meets a first-pass store, SC or AMO
+    // in M3 (an issued op in M1 excludes a probe replay there).
+    if (probe_alive) begin
+      sq_m3_o.we = 1'b1;
+      sq_m3_o.complete = 1'b0;
+      case (dc_lsu_rsp_m3_i.outcome)
+        DC_HIT:  sq_m3_o.line = SL_OK;
+        DC_MISS: sq_m3_o.line = SL_WAIT;
+        DC_FULL: sq_m3_o.line = SL_WAIT_AVAIL;
+        default: sq_m3_o.line = SL_RETRY;
+      endcase
+    end
+  end
+
+
+
+  // Store-address search: a first-pass store that survived M2 without an exception, in its M3
+  // cycle (its address was written into the SQ at the end of M2). A kill in this cycle stops
+  // it (late term).
+  assign st_srch_valid_o = m3a_alive && m3a_first_i && m3a_is_st && !m3a_exc_i;
+  assign st_srch_dw_o = m3a_pa_i[PADDR_W-1:3];
+  assign st_srch_mask_o = byte_mask(m3a_pa_i[2:0], m3a_uop_i.size);
+  assign st_srch_sq_ptr_o = m3a_uop_i.sq_ptr;
+
+
+  // Load speculation: every issued load with a destination that reached M3
+  assign load_spec_o.valid = m3a_valid_i && m3a_first_i && m3a_is_ld && m3a_uop_i.rd_we;
+  assign load_spec_o.hit = w_load;
+  assign load_spec_o.fp = m3a_uop_i.rd_fp;
+  assign load_spec_o.pdst = m3a_uop_i.pdst;
+
+  logic         w_load_q;
+  logic         w_cpl_q;
+  wk_br_mask_t  w_mask_q;
+  wk_wb_t       wb_q;
+  wk_complete_t cpl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_load_q <= 1'b0;
+      w_cpl_q  <= 1'b0;
+    end else begin
+      w_load_q <= w_load && m3a_alive;
+      w_cpl_q  <= w_cpl && m3a_alive;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m3a_alive && (w_load || w_cpl)) begin
+      w_mask_q <= (m3a_uop_i.br_mask & ~br_clr);
+      wb_q.valid <= 1'b1;
+      wb_q.fp <= m3a_uop_i.rd_fp;
+      wb_q.pdst <= m3a_uop_i.pdst;
+      wb_q.data <= w_data;
+      cpl_q.valid <= 1'b1;
+      cpl_q.rob_ptr <= m3a_uop_i.rob_ptr;
+      cpl_q.exc_valid <= w_exc;
+      cpl_q.exc_cause <= w_cause;
+      cpl_q.tval <= m3a_va_i;
+      cpl_q.data <= (m3a_is_ld && !w_exc) ? w_data : '0;
+      cpl_q.mem_valid <= (m3a_uop_i.op != OP_SFENCE);
+      cpl_q.mem_we <= w_mem_we;
+      cpl_q.mem_addr <= m3a_va_i;
+      cpl_q.mem_wdata <= w_wdata;
+      cpl_q.fflags <= '0;
+    end
+  end
+
+  logic w_killed;
+  assign w_killed = op_killed(w_mask_q, br_kill, flush_i.valid);
+
+  // Replay request of a DTLB miss, registered like a completion and killed with its op
+  logic        w_replay_q;
+  wk_rob_ptr_t w_replay_ptr_q;
+  wk_br_mask_t w_replay_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_replay_q <= 1'b0;
+    end else begin
+      w_replay_q <= m3a_alive && m3a_first_i && m3a_replay_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m3a_alive && m3a_replay_i) begin
+      w_replay_ptr_q  <= m3a_uop_i.rob_ptr;
+      w_replay_mask_q <= (m3a_uop_i.br_mask & ~br_clr);
+    end
+  end
+
+  assign tlb_replay_valid_o = w_replay_q && !op_killed(w_replay_mask_q, br_kill, flush_i.valid);
+  assign tlb_replay_ptr_o   = w_replay_ptr_q;
+
+  always_comb begin
+    wb_o = wb_q;
+    wb_o.valid = w_load_q && !w_killed;
+    complete_o = cpl_q;
+    complete_o.valid = w_cpl_q && !w_killed;
+  end
+
+
+  assign busy_o = w_load_q || w_cpl_q || w_replay_q;
+
+  logic unused_uop;
+  assign unused_uop = ^{m3a_uop_i.lq_ptr.wrap, m3a_uop_i.lwait};
+
+endmodule
