@@ -457,6 +457,35 @@ its allocation at M3), the last beat waited for a free bank or an aged write, an
 took two slots from the loads (install and prefetch op), so the slot rather than the MSHRs
 limited the stream (3.26 MSHRs busy, 74 %).
 
+Streaming-read figure
+~~~~~~~~~~~~~~~~~~~~~
+
+Requirement: four misses in flight at 80 % of the AXI read bandwidth. Top level:
+``make test-top_edge_perf_stream`` (``perf_stream``: every double word of 128 KiB read in
+order, first beat 8 AXI cycles after AR, AXI clock at half the core clock) and
+``make test-top_edge_perf_stream_fast`` (the same with an always-ready slave); unit test:
+``make test-dcache`` (``dc_stream_pf_lat8_*``).
+
+Where the slot went before these changes (``perf_stream``, a scratch slot monitor bound into
+the cache's pipeline and the LSU's M1 for one run, counts over the whole program, 2,048
+lines): per line 8.2 loads issued, 1.0 install op and 1.0 prefetch op in the slot, 1.9 LSU
+offers refused for them, 1.05 loads preempted by an aged fill write (``DC_RETRY``), and 2.5 LQ
+replays in all (the refused and preempted loads offered again); 13.3 cycles per line, 60.1 %
+of the R channel, 2.56 read MSHRs busy on average (``EVT_DC_MSHR_OCC``). The fast run: 61.5 %,
+1.88 busy.
+
+Measured since (``perf_stream``, on the design of this section before the last beat's bank
+priority was added; the complete design was not run at the top level, its testbench build
+exceeded the check's one-hour limit on the loaded machine): 10.21 cycles per line, 78.3 %
+(target 80 %: missed), 3.65 MSHRs busy (target 3.5: met); the fast run 76.9 % and 2.83 busy
+(both missed). Unit test with the complete design: 87 % and 3.81 busy at the same latency;
+per line the eight loads, 0.23 loads preempted by a last beat, and 0.47 presence probes, all
+in free cycles of the slot. At the top level the 4 KiB page boundary costs the stream about
+one line latency per page (an estimate from the rule, not traced: the prefetcher stops at
+the page end and restarts when demand misses the next page's first line), and with a fast memory the MSHRs turn over so quickly that
+the mean busy count is below 3.5 at any bandwidth the one load port can consume (Little's law:
+3.5 busy at a hold of about 29 cycles needs a line every 8.3 cycles, 96 % of the R channel).
+
 Write-back buffer
 -----------------
 
