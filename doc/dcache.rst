@@ -478,14 +478,14 @@ Measured since (``perf_stream``, on the design of this section before the last b
 priority was added; the complete design was not run at the top level, its testbench build
 exceeded the check's one-hour limit on the loaded machine): 10.21 cycles per line, 78.3 %
 (target 80 %: missed), 3.65 MSHRs busy (target 3.5: met); the fast run 76.9 % and 2.83 busy
-(both missed). Unit test with the complete design: 87 % and 3.81 busy at the same latency;
-per line the eight loads, 0.23 loads preempted by a last beat (offered again), and 0.47
-presence probes, each in a free cycle of the slot. At the top level the 4 KiB page boundary
-costs the stream about one line latency per page (an estimate from the rule, not traced: the prefetcher stops at
-the page end and restarts when demand misses the next page's first line), and with a fast
-memory the MSHRs turn over so quickly that the mean busy count is below 3.5 at any bandwidth
-the one load port can consume (Little's law: 3.5 busy at a hold of about 29 cycles needs a
-line every 8.3 cycles, 96 % of the R channel).
+(both missed). Unit test with the complete design: 87 % and 3.81 busy at the same latency; per
+line the eight loads, 0.23 loads preempted by a last beat (offered again), and 0.47 presence
+probes, each in a free cycle of the slot. At the top level the 4 KiB page boundary costs the
+stream about one line latency per page (an estimate from the rule, not traced: the prefetcher
+stops at the page end and restarts when demand misses the next page's first line), and with a
+fast memory the MSHRs turn over so quickly that the mean busy count is below 3.5 at any
+bandwidth the one load port can consume (Little's law: 3.5 busy at a hold of about 29 cycles
+needs a line every 8.3 cycles, 96 % of the R channel).
 
 Write-back buffer
 -----------------
