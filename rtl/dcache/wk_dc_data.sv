@@ -79,7 +79,14 @@ module wk_dc_data #(
     end
   end
 
-  assign bank_busy_o = read_bank | wb_bank;
+  // The banks the M2 read and the write buffer take, from their own inputs only (the fill write
+  // that the MSHRs choose from them comes back in fill_*: no term of the fill may enter here).
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_busy_o[b] = (rd_valid_i && (rd_line_i || (((3'(b) ^ rd_word_i) >> WayW) == 3'd0)))
+          || (wb_valid_i && (3'(b) == (wb_word_i ^ 3'(wb_way_i))));
+    end
+  end
   assign wb_conflict = |(read_bank & wb_bank);
   assign fill_conflict_rd = |(read_bank & fill_bank);
   assign fill_conflict_wb = |(wb_bank & fill_bank);
