@@ -58,8 +58,7 @@ module wk_dc_mshr_sva
 
   for (genvar m = 0; m < MSHRS; m++) begin : g_cd
     a_checked_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[m] && chk_q[m] |-> !drop_q[m])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[m] && chk_q[m] |-> !drop_q[m])
     else $error("MSHR %0d checked and dropped", m);
   end
 
