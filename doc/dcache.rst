@@ -109,15 +109,15 @@ granted only when no store write or AMO is in M2, M3, M4 or the write buffer (th
 include every accepted write), when no other eviction or clean read is in M2 or M3, and when
 the write-back buffer has a free entry.
 
-Install cycle. An MSHR whose four beats are written (the last one may be written at the same
-edge) and reported, and whose line is checked (a prefetch's, see below), installs at an edge of
-its own: tag write through the write port, valid set, prefetched bit, way made most recent,
-MSHR freed (free pulse), all at that edge. It waits while the tag read of the cycle (the M2
-op or a presence probe) is to the same RAM word: its set, or with a synonym bit its alias set,
-which shares the word address. So the read returns the tag that the valid bits say at its M3
-(old tag and invalid way, or, one cycle later, new tag and valid way), without relying on the
-RAM's read-during-write behaviour. An access in M3 during the install cycle read the old tags:
-the way is still invalid for it and the MSHR still matches, as before the install.
+Install cycle. An MSHR whose four beats are written and reported, and whose line is checked (a
+prefetch's, see below), installs at an edge of its own: tag write through the write port, valid
+set, prefetched bit, way made most recent, MSHR freed (free pulse), all at that edge. It waits
+while the tag read of the cycle (the M2 op or a presence probe) is to the same RAM word: its
+set, or with a synonym bit its alias set, which shares the word address. So the read returns the
+tag that the valid bits say at its M3 (old tag and invalid way, or, one cycle later, new tag and
+valid way), without relying on the RAM's read-during-write behaviour. An access in M3 during the
+install cycle read the old tags: the way is still invalid for it and the MSHR still matches, as
+before the install.
 
 Bank arbitration (M2): the M2 access reads its banks (a load, store write or AMO: the four
 words *k* of the set; an eviction or clean read: the eight words of one way; a store probe, a
@@ -313,13 +313,13 @@ use the M2 slot:
 6. **Fill writes**: each beat is written into the victim way (two banks) once the victim is
    evicted, no beat of the line had an error and the line is not dropped; one beat per cycle
    over all MSHRs, chosen by the banks it needs (bank arbitration above).
-7. **Install** when all four beats are written (the last one possibly at the same edge) and
-   reported, and the line is checked: in its own cycle (install cycle above) it writes the
-   tag, sets valid, sets the prefetched bit if a prefetch allocated the MSHR and no demand
-   access has matched it, makes the way most recent, and frees the MSHR (free pulse) at that
-   edge (the way was invalid, so its dirty bit is clear). A line with an error beat, or a
-   dropped line, is never installed: the MSHR is freed (free pulse, with error for an error
-   beat) once all four beats have arrived and been reported and no op of it is in flight.
+7. **Install** when all four beats are written and reported, and the line is checked: in its own
+   cycle (install cycle above) it writes the tag, sets valid, sets the prefetched bit if a
+   prefetch allocated the MSHR and no demand access has matched it, makes the way most recent,
+   and frees the MSHR (free pulse) at that edge (the way was invalid, so its dirty bit is
+   clear). A line with an error beat, or a dropped line, is never installed: the MSHR is freed
+   (free pulse, with error for an error beat) once all four beats have arrived and been reported
+   and no op of it is in flight.
 
 The alias eviction precedes the write-back buffer copy, and only an MSHR for a line installs
 that line, so the copy sees every dirty copy: a fill never reads stale data from memory.
@@ -441,21 +441,24 @@ first beat to the last beat                      6       6        one beat per A
 last beat to its fill write                      0       0.34     written in its arrival cycle;
                                                                   as the line's last beat it
                                                                   wins its banks
-last fill write to the free pulse                0       0        install at the same edge, in
+last fill write to the free pulse                1       0 (a)    install in the next cycle, in
                                                                   its own tag-write cycle
 free to the next allocation by a prefetch        1       1.38     the offer sees the free MSHR
                                                                   in the next cycle
 ================================================ ======= ======== ============================
 
-An MSHR thus turns over in about 36.4 cycles per line, of which 3 or so are spent in the
-cache (allocation to read, free to allocation) and the rest between the line read and its
-last beat. Four MSHRs turning over every 36.4 cycles carry one line per 9.1 cycles, 88 % of the
-R channel; the unit test measures 87 % (below). Before these changes a line cost 5 cycles in
-the cache plus the slot: the install was an M2 op (2 cycles from the last fill write to the
-free pulse), a prefetch needed an M2 op granted after the install (2 cycles from the free to
-its allocation at M3), the last beat waited for a free bank or an aged write, and every line
-took two slots from the loads (install and prefetch op), so the slot rather than the MSHRs
-limited the stream (3.26 MSHRs busy, 74 %).
+(a) The traced run installed at the edge of the last fill write; a synthesis of ``wk_dcache``
+alone then showed that path (bank arbitration, install, state flops, free pulse) 21 ps too long
+and the free pulse late at the port, so the install now waits for the next cycle: one cycle more
+per line than traced. An MSHR thus turns over in about 36.4 (traced) to 37.4 cycles per line, of
+which 3 or so are spent in the cache (allocation to read, free to allocation) and the rest
+between the line read and its last beat. Four MSHRs turning over every 36.4 cycles carry one
+line per 9.1 cycles, 88 % of the R channel; the unit test measures 87 % (below). Before these
+changes a line cost 5 cycles in the cache plus the slot: the install was an M2 op (2 cycles from
+the last fill write to the free pulse), a prefetch needed an M2 op granted after the install (2
+cycles from the free to its allocation at M3), the last beat waited for a free bank or an aged
+write, and every line took two slots from the loads (install and prefetch op), so the slot
+rather than the MSHRs limited the stream (3.26 MSHRs busy, 74 %).
 
 Streaming-read figure
 ~~~~~~~~~~~~~~~~~~~~~

@@ -217,17 +217,17 @@ module wk_dc_mshr
   logic [MSHRS-1:0] errfree_cand;
   logic [MSHRS-1:0] dropfree_cand;
   logic [MSHRS-1:0] probe_cand;
-  logic [IdxW-1:0] inst_idx;
-  logic [MSHRS-1:0][3:0] written_now;  // the fill write of this edge, by MSHR and beat
+  logic [ IdxW-1:0] inst_idx;
 
   for (genvar m = 0; m < MSHRS; m++) begin : g_cand
     logic idle;
     logic done;  // every beat arrived and reported
     assign idle = valid_q[m] && !inflight_q[m];
     assign done = (phase_q[m] == PH_FILL) && (arrived_q[m] == 4'hF) && (emit_q[m] == 4'h0);
-    // the last fill write at this edge lets the install go at the same edge
-    assign inst_cand[m] = idle && (phase_q[m] == PH_FILL) && ((written_q[m] | written_now[m])
-        == 4'hF) && (emit_q[m] == 4'h0) && chk_q[m] && !drop_q[m];
+    // (not at the edge of the last fill write: the bank arbitration's go would then reach the
+    // tag write, the state flops and the free pulse in one cycle)
+    assign inst_cand[m] = idle && (phase_q[m] == PH_FILL) && (written_q[m] == 4'hF)
+        && (emit_q[m] == 4'h0) && chk_q[m] && !drop_q[m];
     assign alias_cand[m] = idle && (phase_q[m] == PH_ALIAS);
     assign victim_cand[m] = idle && vneed_q[m] && !drop_q[m]
         && ((phase_q[m] == PH_REQ) || (phase_q[m] == PH_FILL)) && (err_q[m] == 4'h0);
@@ -464,11 +464,6 @@ module wk_dc_mshr
     if (!rst_ni) fw_wait_q <= '0;
     else if (!fw_any || fill_go_i) fw_wait_q <= '0;
     else if (!fw_force) fw_wait_q <= fw_wait_q + 3'd1;
-  end
-
-  always_comb begin
-    written_now = '0;
-    if (fill_go_i) written_now[fw_idx][fw_beat] = 1'b1;
   end
 
   assign fill_valid_o = fw_valid;
