@@ -2,7 +2,7 @@
 // statement stands at file level, so compiling this file with the design is enough.
 
 bind wk_dc_pipe wk_dc_walk_sva #(
-    .WALK_BOUND(MSHRS + 4)
+    .WALK_BOUND(MSHRS + MSHRS / 2 + 2)
 ) u_wk_dc_walk_sva (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -11,7 +11,6 @@ bind wk_dc_pipe wk_dc_walk_sva #(
     .walk_ready_o    (walk_ready_o),
     .walk_rsp_o      (walk_rsp_o),
     .lsu_dc_req_gnt_o(lsu_dc_req_gnt_o),
-    .pf_gnt_o        (pf_gnt_o),
     .dc_lsu_done_o   (dc_lsu_done_o),
     .wb_valid_q      (wb_valid_q),
     .wb_walk_q       (wb_walk_q)

@@ -478,10 +478,12 @@ module tb_dcache;
     obs.pf_en = dc_pf_en;
     obs.pf_alloc = u_dcache.alloc && u_dcache.alloc_pf;
     obs.pf_idx = DCACHE_MSHR_W'(u_dcache.mshr_free_idx);
-    obs.pf_pa = u_dcache.u_pipe.m3_pa_q;
-    obs.pf_vidx = {u_dcache.u_pipe.m3_set_q, u_dcache.u_pipe.m3_pa_q[LINE_OFF_W-1:0]};
-    obs.pf_priv = u_dcache.u_pipe.m3_req_q.priv;
-    obs.pf_kept = u_dcache.u_pipe.pf_retry_o;
+    obs.pf_pa = {u_dcache.pf_line, u_dcache.pf_crit};
+    obs.pf_vidx = {u_dcache.pf_set_idx, u_dcache.pf_crit};
+    obs.pf_priv = u_dcache.pf_priv;
+    obs.pf_kept = u_dcache.u_pf.sel_valid && u_dcache.csr_dc_pf_en_i && !u_dcache.pf_mshr_ok;
+    obs.inst_valid = u_dcache.inst_go;
+    obs.inst_idx = DCACHE_MSHR_W'(u_dcache.u_mshr.inst_idx);
     obs.occ = dc_occ;
   end
 
@@ -699,10 +701,13 @@ module tb_dcache;
   // answers after lat AXI cycles: loads of stride bytes from fresh lines, the window as deep as
   // the load queue, offered oldest first every cycle, no other requester. Returns the R channel
   // use by the D-cache in percent and the mean line reads in flight x100 (AXI port), and the
-  // mean busy MSHRs x100 (the cache's answers).
+  // mean busy MSHRs x100 (the cache's answers). A sparse stream (window, offer) offers fewer
+  // loads at a time and in fewer cycles.
   task automatic stream(int unsigned lat, longint signed stride, int unsigned lines, bit pf,
                         output int unsigned bw_pct, output int unsigned open_x100,
-                        output int unsigned occ_x100, output int unsigned occ_max);
+                        output int unsigned occ_x100, output int unsigned occ_max,
+                        input int unsigned window = wk_cfg_pkg::LQ_ENTRIES,
+                        input int unsigned offer = 100);
     longint unsigned axi_span;
     longint unsigned pf_before;
     longint unsigned abs_stride;
@@ -719,8 +724,8 @@ module tb_dcache;
     dev.enable = 0;
     side.enable = 0;
     core_cycles(50);
-    lsu.window_max = wk_cfg_pkg::LQ_ENTRIES;
-    lsu.offer_pct = 100;
+    lsu.window_max = window;
+    lsu.offer_pct = offer;
     lsu.oldest_pct = 100;
     lsu.kill_pct = 0;
     stim.stream_mode = 1;
@@ -775,6 +780,7 @@ module tb_dcache;
     int unsigned occ;
     int unsigned occ_max;
     int lat_80 = -1;
+    longint unsigned pf_used_before;
     // The requirement's streaming read: every line missed.
     stream(StreamLatFigure, 64, 512, 0, bw, open, occ, occ_max);
     $display("FIGURE dc_stream_rd_bw_pct %0d", bw);
@@ -808,6 +814,13 @@ module tb_dcache;
     $display("FIGURE dc_stream_pf_lat%0d_mshr_busy_x100 %0d", StreamLatFigure, occ);
     stream(StreamLatPf, 8, 128, 0, bw, open, occ, occ_max);
     $display("FIGURE dc_stream_pf_off_lat%0d_rd_bw_pct %0d", StreamLatPf, bw);
+    // A sparse stream (one load per line, one at a time, offered in 3 % of the cycles): an MSHR
+    // is free between its demand misses, so the prefetcher allocates the next lines and demand
+    // uses them, with a single MSHR as well (a dense stream keeps a demand miss waiting for it).
+    pf_used_before = lsu.n_pf_hit_evt;
+    stream(StreamLatPf, 64, 64, 1, bw, open, occ, occ_max, 1, 3);
+    $display("FIGURE dc_stream_sparse_pf_used %0d", lsu.n_pf_hit_evt - pf_used_before);
+    if (lsu.n_pf_hit_evt == pf_used_before) lsu.fail("sparse stream: no prefetched line used");
     $display("FIGURE dc_clean_one_dirty_first_wb_cycles %0d", fig_clean_first_wb);
     $display("FIGURE dc_clean_no_dirty_cycles %0d", fig_clean_empty);
   endtask
