@@ -416,7 +416,11 @@ Stream prefetcher
 
 ``wk_dc_pf`` tracks ``PF_STREAMS`` streams of sequential lines inside one 4 KiB page each and
 fills free MSHRs ahead of demand. It is enabled by ``wkctrl.STREAM_PREFETCH``
-(``csr_dc_pf_en_i``, reset on); disabled, it offers nothing and drops every stream.
+(``csr_dc_pf_en_i``, reset on); disabled, it offers nothing and drops every stream. During a
+clean it offers nothing and drops every stream as well, so the quiesce that asked for the
+clean finds no offer once the clean is done (no demand access trains it before the core
+stops), and a standing offer counts in ``dc_pmu_busy_o`` (it may allocate an MSHR at the very
+edge where the power controller would see the cache quiet).
 
 Training. Each M3 demand access (a load or store probe not answered ``DC_RETRY``) that
 missed the cache, or hit a line still marked prefetched, is registered and applied in the
@@ -639,8 +643,8 @@ port                            dir   meaning
                                       ``EVT_DC_PF_ISSUE``, ``EVT_DC_PF_HIT``,
                                       ``EVT_DC_MSHR_OCC``
 ``dc_csr_occ_o``                out   busy read MSHRs (count of ``EVT_DC_MSHR_OCC``)
-``dc_pmu_busy_o``               out   an MSHR, write-back entry, clean or prefetch op is
-                                      active
+``dc_pmu_busy_o``               out   an MSHR, write-back entry, clean, pipeline op or
+                                      prefetch offer is active
 =============================== ===== ===================================================
 
 The request, response and event types are in ``wk_dc_pkg`` (``rtl/dcache/wk_dc_pkg.sv``).

@@ -9,7 +9,7 @@
 // first line of the next page (the last of the previous one, descending): the prefetcher
 // never crosses a 4 KiB page. Training: the M3 demand events (dm_*) are registered and applied
 // in the next cycle. Disabled (enable_i low) or during a clean (clean_i), nothing is offered
-// and, disabled, every entry is dropped. The offer depends on registered state only.
+// and every entry is dropped. The offer depends on registered state only.
 module wk_dc_pf
   import wk_pkg::*;
 #(
@@ -196,7 +196,9 @@ module wk_dc_pf
     if (!rst_ni) begin
       v_q  <= '0;
       rr_q <= '0;
-    end else if (!enable_i) begin
+    end else if (!enable_i || clean_q) begin
+      // A clean drops every stream: the quiesce that asked for it must find no offer left
+      // once the clean is done (no demand trains the prefetcher again before it stops).
       v_q <= '0;
     end else if (tr_alloc) begin
       v_q[rr_q] <= 1'b1;

@@ -705,6 +705,8 @@ module wk_dcache
   // waits for is then installed, or in memory.
   assign dc_mmu_walk_wake_o = (dc_lsu_mshr_free_o != '0) || biu_dc_wr_valid_i;
 
-  assign dc_pmu_busy_o = mshr_busy || !wbb_empty || clean_busy || pipe_busy;
+  // A standing prefetch offer counts as busy: it may allocate an MSHR at the edge where the
+  // power controller would otherwise see the cache quiet and stop.
+  assign dc_pmu_busy_o = mshr_busy || !wbb_empty || clean_busy || pipe_busy || pf_req;
 
 endmodule
