@@ -1,8 +1,8 @@
 // wk_dc_walk_sva: checker of the page-table walker port of the L1 data cache, bound into
-// wk_dc_pipe. A walker op offered is taken within WALK_BOUND cycles (only the install, eviction
-// and clean-read ops come before it); the prefetcher and the LSU are never granted while a
-// walker op is offered; a walker has at most one op in flight and gets a result only for it;
-// a walker's A/D write never pulses the LSU's store-done.
+// wk_dc_pipe. A walker op offered is taken within WALK_BOUND cycles (only the eviction, urgent
+// presence probe and clean-read ops come before it); the LSU is never granted while a walker op
+// is offered; a walker has at most one op in flight and gets a result only for it; a walker's
+// A/D write never pulses the LSU's store-done.
 module wk_dc_walk_sva
   import wk_pkg::*;
   import wk_dc_pkg::*;
@@ -16,7 +16,6 @@ module wk_dc_walk_sva
     input logic                    walk_ready_o,
     input wk_dcw_rsp_t [DCW_N-1:0] walk_rsp_o,
     input logic                    lsu_dc_req_gnt_o,
-    input logic                    pf_gnt_o,
     input wk_dc_done_t             dc_lsu_done_o,
     input logic                    wb_valid_q,
     input logic                    wb_walk_q
@@ -34,8 +33,7 @@ module wk_dc_walk_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_valid_i |-> (wait_q < 8'(WALK_BOUND)));
   a_walk_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_valid_i |-> !lsu_dc_req_gnt_o && !pf_gnt_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid_i |-> !lsu_dc_req_gnt_o);
   a_done_lsu :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dc_lsu_done_o.valid |-> wb_valid_q && !wb_walk_q);
