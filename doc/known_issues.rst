@@ -17,13 +17,13 @@ difference, kept in the suite.
 ================================= =============================================================
 check                             reason
 ================================= =============================================================
-top_edge_perf_stream              Streaming read with an 8-cycle first-beat AXI latency: 60.1 %
-                                  of the AXI read bandwidth and 2.56 read MSHRs busy on average
-                                  (targets at least 80 % and 3.5). Per line the LSU's M2 slot
-                                  carries the eight loads, the fill install op, the prefetch op,
-                                  refused offers and LQ replays (about 13 slots a line where the
-                                  bus moves one in eight cycles).
-top_edge_perf_stream_fast         The same kernel with an always-ready slave: 61.5 % and 1.88
+top_edge_perf_stream              Streaming read with an 8-cycle first-beat AXI latency: 76.1 %
+                                  of the AXI read bandwidth (target at least 80 %), 3.56 read
+                                  MSHRs busy on average (target 3.5, met). Installs and
+                                  prefetches no longer take the LSU's M2 slot; what is left
+                                  per line is the eight loads, presence probes of prefetched
+                                  lines and replays; not traced further.
+top_edge_perf_stream_fast         The same kernel with an always-ready slave: 74.8 % and 2.65
                                   MSHRs busy (targets 80 % and 3.5). With a fast memory an MSHR
                                   is held about 29 cycles, so 3.5 busy MSHRs would need a line
                                   every 8.3 cycles (96 % of the bus) from one load port.
@@ -54,11 +54,12 @@ Requirement figures not met or not measured
 =================================== ===========================================================
 figure                              status
 =================================== ===========================================================
-streaming read: four misses in      Missed: 60.1 % of the AXI read bandwidth and 2.56 read MSHRs
-flight at 80 % of AXI read          busy at an 8-cycle first-beat latency
-bandwidth                           (``make test-top_edge_perf_stream``); 61.5 % and 1.88 with an
-                                    always-ready slave (``perf_stream_fast``). Sensor-gateway,
-                                    one MSHR: 22.1 % and 33.2 % (printed).
+streaming read: four misses in      Missed after two attempts: 76.1 % of the AXI read bandwidth
+flight at 80 % of AXI read          with 3.56 read MSHRs busy at an 8-cycle first-beat latency
+bandwidth                           (``make test-top_edge_perf_stream``; 60.1 % and 2.56 before
+                                    this landing); 74.8 % and 2.65 with an always-ready slave
+                                    (``perf_stream_fast``). Sensor-gateway, one MSHR: 23.4 %
+                                    (printed).
 timing at 2.5 ns and 5 ns           Not measured on the whole core. ``make synth`` now completes
                                     the synthesis of edge-application (hierarchical, ABC area
                                     script: 1,515,865 cells, 108 RAM macros, 77 minutes, 5.2 GB
@@ -116,9 +117,12 @@ FPU                                 The FMA pipeline has 6 stages (the architect
                                     point is 4 to 5), argued per stage in ``doc/fpu.rst``;
                                     divide and square root have a fixed latency (19 single, 34
                                     double cycles), no early finish for special operands.
-LSU file sizes                      ``wk_lsu_pipe.sv`` (about 750 lines) and ``wk_lsu.sv``
-                                    (about 800, mostly wiring) are past the coding standard's
-                                    600 lines and are not split.
+LSU and D-cache file sizes          ``wk_dc_pipe.sv`` (968 lines), ``wk_dcache.sv`` (712) and
+                                    ``wk_lsu.sv`` (617, mostly wiring) are past the coding
+                                    standard's 600 lines and are not split.
+walker wait bound                   The D-cache's bound on a walker op's wait (MSHRS + MSHRS/2
+                                    + 2 cycles, asserted) assumes no MSHR becomes urgent during
+                                    the wait; argued in ``dcache.rst``, not proven.
 LR/SC after a trap                  An SC at the reserved address after a trap succeeds, as in
                                     the co-simulation's Spike; standalone ``spike
                                     --log-commits`` fails it (both are allowed). No program
@@ -173,6 +177,4 @@ TAGE-class tags                     The TAGE and indirect tags, like the L2-BTB 
 netlist size                        ``wk_rob_entries`` (303,894 cells) and the integer register
                                     file (177,321 cells) are multi-ported flop arrays, 31 % of
                                     the 1.5 million cells of ``make synth``.
-D-cache file sizes                  ``wk_dc_pipe.sv`` and ``wk_dcache.sv`` are past the coding
-                                    standard's 600 lines and are not split.
 =================================== ===========================================================

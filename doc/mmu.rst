@@ -498,6 +498,6 @@ through the Spike co-simulation (Spike with ``_svadu``), with the bound checkers
 standalone Spike ``--log-commits`` cross-check of the edge-application retire logs of those
 programs; ``test-spike_programs``; the unit tests ``test-mmu_pmp``, ``test-mmu_tlb``,
 ``test-csr``, ``test-dcache``, ``test-dcache_sensor``, ``test-ifu_fetch`` and
-``test-lsu_smoke_edge``; lint and the Yosys elaboration of both configurations. Not run:
+the LSU bring-up test of the time (since replaced by ``test-lsu_<cfg>``); lint and the Yosys elaboration of both configurations. Not run:
 synthesis and timing (the path estimates above are not measured), the rest of the top-level
 suite, the MMU unit testbench of translation (not written).

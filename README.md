@@ -114,8 +114,8 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | mispredicts with the TAGE-class predictor / without | <= 0.5 | 0.245 | 0.243 | `test-top_<cfg>_perf_tage` |
 | interpreter-loop indirect jumps predicted right | >= 90 % | 99.4 % | 36.9 % | `test-top_<cfg>_perf_indirect` |
 | load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
-| streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 60.1 % (missed) | 22.1 % | `test-top_<cfg>_perf_stream` |
-| read MSHRs busy during that stream (occupancy event) | >= 3.5 | 2.56 (missed) | 0.94 | `test-top_<cfg>_perf_stream` |
+| streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 76.1 % (missed) | 23.4 % | `test-top_<cfg>_perf_stream` |
+| read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.56 | 0.97 | `test-top_<cfg>_perf_stream` |
 | fetch after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 6 | 7 | `test-top_<cfg>_pm_wfi_wake` |
 | FMA latency / throughput (unit) | pipelined | 6 cycles / 1.000 per cycle | same | `test-fpu`, `test-fpu_sensor` |
 | integer issues per cycle, independent ops (unit) | 3 | 3.000 | 2.000 (two-wide dispatch) | `test-iq`, `test-iq_sensor` |
