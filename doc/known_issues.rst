@@ -120,6 +120,13 @@ FPU                                 The FMA pipeline has 6 stages (the architect
 LSU and D-cache file sizes          ``wk_dc_pipe.sv`` (968 lines), ``wk_dcache.sv`` (712) and
                                     ``wk_lsu.sv`` (617, mostly wiring) are past the coding
                                     standard's 600 lines and are not split.
+LSU timed alone                     With 1 ns on every port (an input-to-output path gets 0.5
+                                    ns), before the merge with the walker port: the issue port
+                                    to the M1 cache request -280 ps (the offer is combinational
+                                    from the issue port), the DTLB response to
+                                    ``lsu_dc_kill_m2_o`` -72 ps, ``lsu_isu_wb_o`` -157 ps; the
+                                    branch-kill path (-340 ps) is gone. Not timed with the
+                                    neighbours' budgets.
 walker wait bound                   The D-cache's bound on a walker op's wait (MSHRS + MSHRS/2
                                     + 2 cycles, asserted) assumes no MSHR becomes urgent during
                                     the wait; argued in ``dcache.rst``, not proven.
