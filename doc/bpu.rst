@@ -151,10 +151,11 @@ table         index                          tag
 ============= ============================== ========================================
 L1-BTB        ``fold_S1W(S)``, S1W = log2    ``{S[63:5+S1W], S[4:1]}`` (63 - S1W bits):
               (L1 sets)                      a full tag, the set recovers the rest
-L2-BTB        ``fold_S2W(S)``, S2W = log2    partial tag ``S[5+S2W +: PTAG_W] ^ S[4:1]``
-              (L2 sets), S2W >= 4            (the start parcel in the low four bits:
-                                             blocks of one 16 KiB window whose folds
-                                             meet in a set keep different tags)
+L2-BTB        ``fold_S2W(S)``, S2W = log2    partial tag ``S[5+S2W +: PTAG_W] ^``
+              (L2 sets), S2W >= 4            ``(S[4:1] << (PTAG_W - 4))`` (the start
+                                             parcel in the four high bits: no two
+                                             blocks of one aligned 2^(1+S2W+PTAG_W)-
+                                             byte window alias)
 Bimodal       ``fold_BW(S)``, BW = log2      none
               (BIMODAL_ENTRIES), BW >= 4
 TAGE table    ``fold_IW(S) ^ hfold(ghist,``  ``S[5+IW +: TW] ^ hfold(ghist, L_t, TW)``

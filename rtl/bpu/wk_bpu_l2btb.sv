@@ -96,13 +96,18 @@ module wk_bpu_l2btb
   endfunction
 
   // Partial tag: the PTAG_W bits above the set index, with the start parcel PC[4:1] XORed into
-  // its low bits. The set index folds PC[4:1] into PC[8:5], so two blocks of one 16 KiB window
-  // with the same fold (0x..4a0 and 0x..482) share a set; the start parcel in the tag keeps them
-  // apart, as the L1-BTB's full tag does.
+  // its four high bits. The set index folds PC[4:1] into PC[8:5], so two blocks with the same
+  // tag bits and the same fold (0x..4a0 and 0x..482) share a set; the start parcel in the tag
+  // keeps them apart, as the L1-BTB's full tag does. In the high bits the parcel only meets
+  // tag bits that are equal for every block of one aligned window of 2^(5+SetW+PTAG_W-4) bytes
+  // (32 KiB sensor-gateway, 256 KiB edge-application), so no two blocks of such a window alias;
+  // XORed into the low bits it met PC[5+SetW+:4], which differ between blocks 2^(5+SetW) bytes
+  // apart, and two blocks whose parcels differ as those bits do aliased.
   // Only the tag and start-parcel bits of the PC are used.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ptag_t ptag_of(wk_vaddr_t pc);
-    return pc[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W] ^ ptag_t'(pc[FETCH_BLOCK_OFF_W-1:1]);
+    return pc[FETCH_BLOCK_OFF_W+SetW+:L2BTB_PTAG_W] ^
+        (ptag_t'(pc[FETCH_BLOCK_OFF_W-1:1]) << (L2BTB_PTAG_W - FETCH_OFF_W));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -117,9 +117,10 @@ package wk_bpu_tb_pkg;
     return r;
   endfunction
 
-  // L2-BTB partial tag: the PTAG_W bits above the set index XOR the start parcel PC[4:1].
+  // L2-BTB partial tag: the PTAG_W bits above the set index XOR the start parcel PC[4:1] in
+  // their four high bits.
   function automatic logic [PtagW-1:0] tb_ptag(logic [63:0] pc);
-    return PtagW'(pc >> (5 + L2SetW)) ^ PtagW'((pc >> 1) & 64'hf);
+    return PtagW'(pc >> (5 + L2SetW)) ^ PtagW'(((pc >> 1) & 64'hf) << (PtagW - 4));
   endfunction
 
   // Start of the next 32-byte region (fall-through of a block).
