@@ -175,12 +175,15 @@ indirect target predictor           Two tables (path histories of 16 and 32 bits
                                     that misses the L1-BTB has no way hint, so an old L2-BTB
                                     copy of a changed branch stays until it is replaced; a
                                     prefetch in flight may still install the old kind once.
-L2-BTB figure on sensor-gateway     Reads 3.107 bubbles per L2-BTB hit after this landing's
-                                    merges (3.000 on edge-application, 3.000 on sensor-gateway
-                                    with the measurement fix alone); printed only, not traced.
-TAGE-class tags                     The TAGE and indirect tags, like the L2-BTB partial tag
-                                    before the start parcel was added to it, take no bits of
-                                    the block's start parcel, though the index folds it.
+Fletcher IPC on sensor-gateway      1.078 after the streaming D-cache landed (1.723 before;
+                                    2.792 on edge-application, unchanged; printed only, the
+                                    target is edge-application's). Not traced; the likely
+                                    cause is the one-MSHR cache, where a prefetch of a line
+                                    already cached holds the only MSHR for a memory read
+                                    before its presence check drops it.
+TAGE-class tags                     The TAGE and indirect tags take no bits of the block's
+                                    start parcel, though the index folds it (the L2-BTB partial
+                                    tag now carries it in its high bits).
 netlist size                        ``wk_rob_entries`` (303,894 cells) and the integer register
                                     file (177,321 cells) are multi-ported flop arrays, 31 % of
                                     the 1.5 million cells of ``make synth``.

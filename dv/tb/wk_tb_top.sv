@@ -308,8 +308,11 @@ module wk_tb_top;
       TestError: reason = "scoreboard configuration error";
       default: ;
     endcase
-    // Drain: no new AXI requests; every accepted one must be answered.
+    // Drain: no new AXI requests; every accepted one must be answered. The agent's ready and
+    // idle outputs are registered: a request accepted in the first cycle of the drain (ready
+    // was already high) shows in idle_o two edges later, so idle is read from the third edge.
     drain = 1'b1;
+    repeat (3) @(posedge clk_axi);
     n = 0;
     while (!axi_idle && n < DrainTimeout) begin
       @(posedge clk_axi);

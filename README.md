@@ -105,12 +105,12 @@ only). Unit figures are the unit test's `FIGURE` lines.
 
 | figure | target | edge-application | sensor-gateway | make target |
 |---|---|---|---|---|
-| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.723 | `test-top_<cfg>_perf_fletcher` |
+| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.078 | `test-top_<cfg>_perf_fletcher` |
 | cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.993 | `test-top_<cfg>_perf_branch` |
 | predictions per cycle on L1-BTB taken hits (unit) | 1 | 1.00 | 1.00 | `test-bpu`, `test-bpu_sensor` |
-| bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.000 | 3.107 | `test-top_<cfg>_perf_l2btb` |
+| bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.000 | 3.000 | `test-top_<cfg>_perf_l2btb` |
 | bubbles per L2-BTB hit (unit) | <= 3 | 3 | 3 | `test-bpu`, `test-bpu_sensor` |
-| L1-BTB demand misses removed by the prefetcher | >= 25 % | 52 % | 27 % | `test-top_<cfg>_perf_region` |
+| L1-BTB demand misses removed by the prefetcher | >= 25 % | 52 % | 24 % | `test-top_<cfg>_perf_region` |
 | mispredicts with the TAGE-class predictor / without | <= 0.5 | 0.245 | 0.243 | `test-top_<cfg>_perf_tage` |
 | interpreter-loop indirect jumps predicted right | >= 90 % | 99.4 % | 36.9 % | `test-top_<cfg>_perf_indirect` |
 | load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
