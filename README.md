@@ -60,7 +60,8 @@ make lint test elab
 from Debian, Spike from PyPI into a virtual environment in the build folder), runs that
 command and prints `N passed, N failed`. One check: `make test-<name>`, `make lint-slang-edge`,
 `make elab-sensor`; all results: `make summary`. Outside CI, `make synth` runs the OpenROAD
-flow's synthesis of edge-application and OpenSTA before placement (`FLOW_HOME` set;
+flow's synthesis of edge-application and OpenSTA before placement, and
+`make synth-unit UNIT=<module>` times one unit with its neighbours' budgets (`FLOW_HOME` set;
 `doc/synthesis.rst`).
 
 ## What works now
@@ -84,8 +85,9 @@ flow's synthesis of edge-application and OpenSTA before placement (`FLOW_HOME` s
   and successor sets; a committed store whose drain refill fails is dropped and reported;
   the write-back D-cache with four MSHRs, a stream prefetcher and a write-back buffer.
 - MMU: Sv39 ITLB and DTLB, shared L2 TLB, two walkers with a walk cache and merging, PMP on
-  fetch, load, store, AMO and walk, selective sfence.vma, and a generation count that drops a
-  walk across satp writes and fences, PTE reads through the D-cache (AXI on a miss), and
+  fetch, load, store, AMO and walk, sfence.vma (selective in the MMU; in the core each one
+  acts as `sfence.vma x0, x0`, see the known issues), a generation count that drops a walk
+  across satp writes and fences, PTE reads through the D-cache (AXI on a miss), and
   hardware A/D update (Svadu, `menvcfg.ADUE`) compared with Spike run with `_svadu`.
 - Power: every unit on a gated clock from `wk_pmu`; the FPU, prefetcher, walker and LQ/SQ
   gates open only while their unit has work; WFI light idle gates the whole core and wakes in
@@ -106,7 +108,7 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | figure | target | edge-application | sensor-gateway | make target |
 |---|---|---|---|---|
 | IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.078 | `test-top_<cfg>_perf_fletcher` |
-| cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.993 | `test-top_<cfg>_perf_branch` |
+| cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.996 | `test-top_<cfg>_perf_branch` |
 | predictions per cycle on L1-BTB taken hits (unit) | 1 | 1.00 | 1.00 | `test-bpu`, `test-bpu_sensor` |
 | bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.000 | 3.000 | `test-top_<cfg>_perf_l2btb` |
 | bubbles per L2-BTB hit (unit) | <= 3 | 3 | 3 | `test-bpu`, `test-bpu_sensor` |
