@@ -48,8 +48,8 @@ module wk_lsu_late
   // kills.
   wk_br_mask_t br_clr;
   wk_br_mask_t br_kill;
-  assign br_clr  = br_i.valid ? (wk_br_mask_t'(1) << br_i.br_tag) : '0;
-  assign br_kill = br_i.mispredict ? br_clr : '0;
+  assign br_clr  = br_clear_bit(br_i.valid, br_i.br_tag);
+  assign br_kill = br_kill_bit(br_i.valid, br_i.mispredict, br_i.br_tag);
 
   // ---- S
   logic lost_q;

@@ -95,7 +95,7 @@ module wk_lsu_lq
 
   // The resolved checkpoint's bit, cleared from every mask (also from a mask dispatched now)
   wk_br_mask_t br_clr;
-  assign br_clr = br_i.valid ? (wk_br_mask_t'(1) << br_i.br_tag) : '0;
+  assign br_clr = br_clear_bit(br_i.valid, br_i.br_tag);
 
   always_comb begin
     n_alloc = 0;

@@ -42,7 +42,7 @@ module wk_lsu_viol
   end
 
   wk_br_mask_t br_kill;
-  assign br_kill = (br_i.valid && br_i.mispredict) ? (wk_br_mask_t'(1) << br_i.br_tag) : '0;
+  assign br_kill = br_kill_bit(br_i.valid, br_i.mispredict, br_i.br_tag);
 
   // Per entry: the violation condition. The address and age compares use registers only; the
   // mispredict kill enters the last AND term.
