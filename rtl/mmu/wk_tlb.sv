@@ -333,9 +333,7 @@ module wk_tlb
   // the same entry at the answer: only this TLB's own answer or an sfence.vma (which drops the
   // miss by the generation advance) writes the entries meanwhile.
   assign fill_idx = mrep_q ? mrep_idx_q : victim_idx;
-  always_comb begin
-    for (int unsigned e = 0; e < ENTRIES; e++) fill_sel[e] = (fill_idx == IdxW'(e));
-  end
+  assign fill_sel = mrep_q ? (ENTRIES'(1) << mrep_idx_q) : victim;
 
   wk_tlb_plru #(
       .ENTRIES(ENTRIES)
