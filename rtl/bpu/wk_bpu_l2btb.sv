@@ -100,9 +100,7 @@ module wk_bpu_l2btb
   // tag bits and the same fold (0x..4a0 and 0x..482) share a set; the start parcel in the tag
   // keeps them apart, as the L1-BTB's full tag does. In the high bits the parcel only meets
   // tag bits that are equal for every block of one aligned window of 2^(5+SetW+PTAG_W-4) bytes
-  // (32 KiB sensor-gateway, 256 KiB edge-application), so no two blocks of such a window alias;
-  // XORed into the low bits it met PC[5+SetW+:4], which differ between blocks 2^(5+SetW) bytes
-  // apart, and two blocks whose parcels differ as those bits do aliased.
+  // (32 KiB sensor-gateway, 256 KiB edge-application), so no two blocks of such a window alias.
   // Only the tag and start-parcel bits of the PC are used.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ptag_t ptag_of(wk_vaddr_t pc);
