@@ -291,18 +291,33 @@ Each checker is a module with concurrent assertions bound into every instance of
   whole cycles only).
 - ``wk_sync``: the output equals the input of ``STAGES`` edges before, outside reset.
 - ``wk_rst_sync``: ``rst_no`` is low whenever ``rst_ni`` is low and rises only after two edges
-  with ``rst_ni`` high (functional mode).
+  with ``rst_ni`` high (functional mode); once a reset has been seen its two flops hold 00, 01
+  or 11.
 - ``wk_cdc_fifo``: each Gray pointer changes by at most one bit per edge of its clock; the
   occupancy each side sees stays within 0 to ``DEPTH`` (no write when full, no read when empty);
   ``rd_valid_o`` and ``rd_data_o`` stable until taken; no ``wr_ready_o`` and no ``rd_valid_o``
-  in reset.
+  in reset; once both sides have seen a reset: a reset input resets both sides, the Gray copies
+  match the binary pointers, each pointer moves by at most one per edge, the total occupancy
+  stays within ``DEPTH``, each synchronizer stage holds a pointer no newer than the stage
+  before it, and a tracked word (the first written while none is tracked) stays in its slot
+  and is read out in order and unchanged.
 - ``wk_fifo``: count within 0 to ``DEPTH``, count changes by push minus pop, flags agree with the
-  count, output stable until taken unless flushed.
+  count, output stable until taken unless flushed; the pointers stay below ``DEPTH`` and the
+  write pointer is the read pointer plus the count; a tracked word (the first pushed while none
+  is tracked) stays in its slot and comes out in order and unchanged.
 - Arbiters: grant one-hot or zero, a subset of the requests, non-zero when any request is set;
-  fixed priority gives the lowest index.
-- Encoders: ``wk_onehot_to_bin`` input one-hot or zero; ``wk_prio_enc`` valid equals any request
-  and the indexed bit is set; ``wk_find_first_n`` selects one-hot or zero, disjoint, subsets of
-  the request, in index order.
+  fixed priority gives the lowest index (also as the expression ``req & (~req + 1)``); the
+  round-robin grant is the first request at or above the pointer, the pointer mask is well
+  formed and moves just above the grant on accept only, and no request waits through N
+  accepted grants to others.
+- Encoders: ``wk_onehot_to_bin`` input one-hot or zero, and then the output is the index of the
+  set bit; ``wk_prio_enc`` valid equals any request and the index is that of the lowest set bit
+  (0 when none); ``wk_find_first_n`` selects one-hot or zero, disjoint, subsets of the request,
+  in index order, each equal to the (k+1)-th lowest set bit.
+
+The same properties, with the inductive invariants they need, are proved by SymbiYosys for the
+configurations the core instantiates (``make formal``, ``doc/testplan.rst``, Formal proofs);
+the checkers hold their concurrent twins.
 
 Unit tests
 ----------

@@ -48,7 +48,8 @@ bind wk_rst_sync wk_rst_sync_sva u_wk_rst_sync_sva (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .test_mode_i(test_mode_i),
-    .rst_no     (rst_no)
+    .rst_no     (rst_no),
+    .sync_q     (sync_q)
 );
 
 bind wk_cdc_fifo wk_cdc_fifo_sva #(
@@ -56,19 +57,26 @@ bind wk_cdc_fifo wk_cdc_fifo_sva #(
     .DEPTH(DEPTH)
 ) u_wk_cdc_fifo_sva (
     .wr_clk_i     (wr_clk_i),
+    .wr_rst_ni    (wr_rst_ni),
+    .wr_valid_i   (wr_valid_i),
+    .wr_data_i    (wr_data_i),
     .wr_side_rst_n(wr_side_rst_n),
     .wr_ready_o   (wr_ready_o),
     .wr_ptr_q     (wr_ptr_q),
     .wr_gray_q    (wr_gray_q),
     .wr_rd_gray   (wr_rd_gray),
     .rd_clk_i     (rd_clk_i),
+    .rd_rst_ni    (rd_rst_ni),
     .rd_side_rst_n(rd_side_rst_n),
     .rd_valid_o   (rd_valid_o),
     .rd_ready_i   (rd_ready_i),
     .rd_data_o    (rd_data_o),
     .rd_ptr_q     (rd_ptr_q),
     .rd_gray_q    (rd_gray_q),
-    .rd_wr_gray   (rd_wr_gray)
+    .rd_wr_gray   (rd_wr_gray),
+    .mem_q        (mem_q),
+    .wr_sync_q    (u_rd_ptr_sync.sync_q),
+    .rd_sync_q    (u_wr_ptr_sync.sync_q)
 );
 
 bind wk_fifo wk_fifo_sva #(
@@ -80,12 +88,16 @@ bind wk_fifo wk_fifo_sva #(
     .flush_i    (flush_i),
     .in_valid_i (in_valid_i),
     .in_ready_o (in_ready_o),
+    .in_data_i  (in_data_i),
     .out_valid_o(out_valid_o),
     .out_ready_i(out_ready_i),
     .out_data_o (out_data_o),
     .count_o    (count_o),
     .empty_o    (empty_o),
-    .full_o     (full_o)
+    .full_o     (full_o),
+    .wr_ptr_q   (wr_ptr_q),
+    .rd_ptr_q   (rd_ptr_q),
+    .mem_q      (mem_q)
 );
 
 bind wk_arb_rr wk_arb_rr_sva #(
@@ -95,7 +107,8 @@ bind wk_arb_rr wk_arb_rr_sva #(
     .rst_ni  (rst_ni),
     .req_i   (req_i),
     .accept_i(accept_i),
-    .gnt_o   (gnt_o)
+    .gnt_o   (gnt_o),
+    .mask_q  (mask_q)
 );
 
 bind wk_arb_fixed wk_arb_fixed_sva #(
@@ -105,7 +118,12 @@ bind wk_arb_fixed wk_arb_fixed_sva #(
     .gnt_o(gnt_o)
 );
 
-bind wk_onehot_to_bin wk_onehot_to_bin_sva #(.N(N)) u_wk_onehot_to_bin_sva (.onehot_i(onehot_i));
+bind wk_onehot_to_bin wk_onehot_to_bin_sva #(
+    .N(N)
+) u_wk_onehot_to_bin_sva (
+    .onehot_i(onehot_i),
+    .bin_o   (bin_o)
+);
 
 bind wk_prio_enc wk_prio_enc_sva #(
     .N(N)
