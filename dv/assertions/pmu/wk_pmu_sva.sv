@@ -2,12 +2,17 @@
 // the free-running core clock. Light idle and the stopped state close every gate; the
 // Q-Channel answers follow the LPI rules; QACCEPTn falls only with the core drained, cleaned
 // and quiet; the clean request is held until done; a wake in light idle opens the gates at
-// once; QACTIVE rises for an enabled interrupt line whatever the state.
+// once; QACTIVE rises for an enabled interrupt line whatever the state. The sequencer's state
+// register holds one of its states, QACCEPTn is low exactly in STOPPED and EXIT, QDENY high
+// exactly in DENY and DENY_WAIT, and the synchronized request stays low from STOP to QUIET.
+// The Q-Channel rules, the clean hold and these state links are the concurrent twins of the
+// SymbiYosys harness's properties of wk_pmu_seq (dv/formal/pmu_seq, same names after the
+// prefix).
 module wk_pmu_sva (
     input logic       clk_i,
     input logic       rst_ni,
-    input logic       idle_q,       // sequencer in light idle
-    input logic       stopped_q,    // sequencer in the stopped state
+    input logic       idle_q,            // sequencer in light idle
+    input logic       stopped_q,         // sequencer in the stopped state
     input logic       main_en,
     input logic       fpu_en,
     input logic       pf_en,
@@ -24,7 +29,13 @@ module wk_pmu_sva (
     input logic       mem_quiet,
     input logic       biu_idle,
     input logic       dclean_req,
-    input logic       dclean_done
+    input logic       dclean_done,
+    // Sequencer state
+    input logic       state_legal,       // the state register holds one of the states
+    input logic       accept_state,      // STOPPED or EXIT
+    input logic       deny_state,        // DENY or DENY_WAIT
+    input logic       stop_clean_state,  // STOP or CLEAN
+    input logic       quiet_state        // QUIET
 );
 
   default clocking cb @(posedge clk_i);
@@ -64,6 +75,18 @@ module wk_pmu_sva (
   a_deny_fall :
   assert property ($fell(qdeny_o) |-> $past(qreq_n_sync))
   else $error("wk_pmu: QDENY fell before the request rose");
+  a_state_legal :
+  assert property (state_legal)
+  else $error("wk_pmu: sequencer state outside its states");
+  a_accept_state :
+  assert property (!qaccept_no == accept_state)
+  else $error("wk_pmu: QACCEPTn low outside STOPPED and EXIT, or high in them");
+  a_deny_state :
+  assert property (qdeny_o == deny_state)
+  else $error("wk_pmu: QDENY high outside DENY and DENY_WAIT, or low in them");
+  a_req_held :
+  assert property (stop_clean_state || quiet_state |-> !qreq_n_sync)
+  else $error("wk_pmu: the request rose before it was answered");
   a_stopped_bus_idle :
   assert property (stopped_q |-> biu_idle)
   else $error("wk_pmu: stopped with an AXI transaction outstanding");
