@@ -1,6 +1,7 @@
 # Wicklow-CPU build, lint and test driver. Run from the repository root.
 #
 #   make lint test elab    the CI checks (.ci/run adds -k and -j), then: make summary
+#   make formal            SymbiYosys proofs of small control blocks (dv/formal/formal.mk)
 #   make test-<name>       one registered test (likewise lint-verilator-edge, elab-sensor, ...)
 #   make summary           every check's result, last line "N passed, N failed"
 #   make synth             synthesis and pre-placement timing of edge-application (outside CI;
@@ -61,13 +62,15 @@ TOP_TESTS :=
 include $(sort $(shell find dv -name test.mk))
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
+include dv/formal/formal.mk
+
 SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(CONFIGS))
 LINT_SLANG := $(addprefix lint-slang-,$(CONFIGS))
 LINT_CHECKS := $(LINT_VERILATOR) $(LINT_SLANG) lint-format
 ELAB_CHECKS := $(addprefix elab-,$(CONFIGS))
-ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS)
+ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS) $(FORMAL_CHECKS)
 
 .PHONY: lint test elab summary clean $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix test-,$(TESTS))
 

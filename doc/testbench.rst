@@ -314,6 +314,46 @@ These run without the core and must pass:
   ``wk_retire_t`` and ``COMMIT_W``, fed by the reference core with 0 to COMMIT_W records per
   cycle.
 
+Formal harnesses
+----------------
+
+The SymbiYosys proofs (``make formal``; what each proves is in ``doc/testplan.rst``, Formal
+proofs) live in ``dv/formal``, one folder per proved block:
+
+=============================== ==============================================================
+file                            contents
+=============================== ==============================================================
+``wk_<block>.sby``              tasks (one per proved configuration, parameters passed to
+                                ``read_slang -G``), mode, depth, engine, and the file list;
+                                paths start at the repository root
+``wk_<block>_formal.sv``        the harness: immediate assertions and assumptions (the only
+                                form Yosys proves), the reference expressions, trackers and
+                                inductive invariants; no copy of the RTL
+``wk_<block>_formal_bind.sv``   binds the harness into the proved module, so it reads the
+                                module's ports and internal state (synchronizer stages of
+                                ``wk_cdc_fifo`` through the hierarchy)
+=============================== ==============================================================
+
+Shared files: ``wk_formal_free.sv`` gives free values (``$anyseq``, ``$anyconst``) and the first
+step (``$initstate``); Yosys's SystemVerilog frontend has none of them, so this one module is
+read by Yosys's own Verilog frontend with ``-formal`` and instantiated by the harnesses.
+``wk_sby.sh`` runs the tasks of one file, each in ``$(BUILD_DIR)/formal-<block>/<task>``
+(sby's log ``logfile.txt``, a counterexample as ``engine_0/trace*.vcd``), and requires sby's
+exit status and its result line (``pass`` or, for a planted bug, ``fail``). ``formal.mk``
+registers each block as ``formal-<block>``, the planted-bug check ``formal-fifo_mutant``, the
+target ``formal`` and ``FORMAL_CHECKS`` (part of ``make summary``).
+
+Conventions: the first step is in reset and the reset may fall again at any step; properties
+over an edge are guarded by a flop that is low from a reset until the next edge, as in the
+checkers; with free clocks (``wk_cdc_fifo``, ``multiclock on``) each edge property is checked
+at every step against values the harness samples at that clock's edges, so that the induction
+does not depend on how often a clock ticks. Every property ``f_<name>`` has its concurrent twin
+``a_<name>`` in the checker that the unit test binds (``dv/assertions/common``,
+``dv/assertions/pmu``), so Verilator runs the same property in simulation.
+
+One proof by hand: ``sby -f -d build/formal-fifo/depth4_w93 dv/formal/fifo/wk_fifo.sby
+depth4_w93`` from the repository root.
+
 Running
 -------
 

@@ -622,6 +622,145 @@ remainder (div, sqrt). Two further planted changes (the lowest shifted-out bit o
 a subnormal quotient and of a conversion to integer) proved equivalent: that bit is always
 zero by construction.
 
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/formal.mk``) runs one check ``formal-<block>`` per proved block
+through ``dv/run_check.sh``, so each writes its ``.pass`` or ``.fail`` and ``make summary``
+counts it. A block's check runs every task of ``dv/formal/<block>/wk_<block>.sby``, one task per
+configuration, and passes only if, for every task, sby exits 0, its log ends
+``DONE (PASS, rc=0)`` and, in ``mode prove``, says ``successful proof by k-induction``. A
+failed, undecided (``UNKNOWN``), timed-out or crashed task fails the check; so does a missing
+tool. Every proof below is an unbounded proof by k-induction (``mode prove``: a base case and
+an induction step of the given depth); none is only a bounded check. The harness is bound into
+the proved instance and reads its internal state for the invariants that make the properties
+inductive (``doc/testbench.rst``, Formal harnesses). Configurations are those the core
+instantiates (both configurations' parameters, read from the elaborated design), plus the sizes
+the unit tests use.
+
+===================== ================================ ============== ===== ========
+check                 configurations (tasks)           engine         depth time (s)
+===================== ================================ ============== ===== ========
+formal-fifo           DEPTH 4 with WIDTH 93 and 90     smtbmc yices   8     32
+                      (core), DEPTH 3 and 1 (unit
+                      test)
+formal-arb_rr         N 2, 4, 5 (core), 3, 8           smtbmc yices   4     16
+formal-arb_fixed      N 1 to 6, 8, 10, 12, 16, 20, 32, smtbmc yices   1     34
+                      128
+formal-prio_enc       N 1 to 5, 16, 32, 128            smtbmc yices   1     28
+formal-onehot_to_bin  N 1 to 5, 8, 16, 32, 128         smtbmc yices   1     22
+formal-find_first_n   (N, K) (8, 3), (12, 3), (20, 3), smtbmc yices   1     22
+                      (4, 2), (6, 2), (10, 2) (core),
+                      (1, 1), (5, 5)
+formal-cdc_fifo       DEPTH 8 with WIDTH 135 and 145,  smtbmc         6     21
+                      DEPTH 4 with WIDTH 6 and 85      bitwuzla,
+                      (core)                           multiclock
+formal-pmu_seq        no parameter                     smtbmc yices   4     3
+===================== ================================ ============== ===== ========
+
+Times are the sum over a check's tasks in ``make -j2 formal`` on a shared, loaded machine
+(1 min 44 s for all nine checks, the planted-bug check included).
+
+The combinational cells (``wk_arb_fixed``, ``wk_prio_enc``, ``wk_onehot_to_bin``,
+``wk_find_first_n``) have no state: depth 1 covers every input, so each proof is an
+equivalence with the specification's expression written in the harness (lowest set bit as
+``req & (~req + 1)``, loops over the bits for the index and the K lowest set bits).
+
+What each harness proves, as pairs of the sby property (``f_<name>`` in
+``dv/formal/<block>/wk_<block>_formal.sv``) and its concurrent twin (``a_<name>`` in the bound
+checker that the Verilator unit test compiles; Yosys takes only immediate assertions, so every
+property is written twice):
+
+``wk_fifo`` (twins in ``wk_fifo_sva``, run by ``test-common_fifo``)
+  ``count_range`` (count within 0 to ``DEPTH``), ``empty``, ``full`` (flags agree with the
+  count), ``in_ready`` (``!full_o || out_ready_i``: no push accepted when full unless an entry
+  leaves), ``count_step`` (push minus pop), ``flush_empties``, ``out_held`` (output stable until
+  taken unless flushed), ``trk_order`` (a tracked word comes out in order and unchanged), and
+  the inductive invariants ``ptr_range``, ``ptr_count`` (write pointer is the read pointer plus
+  the count), ``full_ptrs``, ``trk_inside`` (the tracked word is among the entries),
+  ``trk_stored`` (its slot holds it). The harness picks the tracked word with a free input at
+  any push; the twin tracks the first word pushed while none is tracked.
+
+``wk_arb_rr`` (twins in ``wk_arb_rr_sva``, run by ``test-common_arb``)
+  ``gnt_onehot``, ``gnt_requested``, ``gnt_when_req``, ``gnt_rr`` (the grant is the first
+  request at or above the pointer, wrapping), ``ptr_hold`` (no move without accept or without
+  a request), ``ptr_move`` (on accept the pointer moves just above the grant), ``wait_bound``
+  (a request that stays high sees at most N-1 accepted grants to others before its own), and
+  the invariants ``mask_form`` (the pointer mask is well formed) and ``wait_gap`` (the wait so
+  far plus the pointer's distance to the request stays below N). The harness watches one
+  requester chosen freely for the whole trace; the twin watches every requester. A bounded
+  check of the same harness with the bound set to N-2 fails, so N-1 is reached.
+
+``wk_arb_fixed`` (twins in ``wk_arb_fixed_sva``, run by ``test-common_arb``)
+  ``gnt_onehot``, ``gnt_when_req``, ``gnt_lowest``, ``gnt_spec`` (fixed priority order: the
+  grant equals the lowest set bit).
+
+``wk_prio_enc`` (``wk_prio_enc_sva``, ``test-common_enc``)
+  ``valid``, ``idx_spec`` (index of the lowest set bit, 0 when none).
+
+``wk_onehot_to_bin`` (``wk_onehot_to_bin_sva``, ``test-common_enc``)
+  assumption ``input_onehot`` (the caller's obligation; the twin asserts it at every caller),
+  ``bin_spec`` (index of the set bit, 0 for zero).
+
+``wk_find_first_n`` (``wk_find_first_n_sva``, ``test-common_enc``)
+  ``gnt_spec`` (select k is the (k+1)-th lowest set bit), ``count`` (``valid_o[k]`` when more
+  than k bits are set).
+
+``wk_cdc_fifo`` (twins in ``wk_cdc_fifo_sva`` and ``wk_rst_sync_sva``, ``test-common_cdc_fifo``)
+  Two free clocks (sby ``multiclock on``: every ratio and phase, including edges together),
+  free reset inputs in functional mode. ``wr_gray_one_bit``, ``rd_gray_one_bit`` (each Gray
+  pointer changes by at most one bit per edge of its clock, with the invariants
+  ``wr_ptr_step``, ``rd_ptr_step``), ``wr_occupancy``, ``rd_occupancy``, ``occupancy`` (no
+  overflow and no underflow as each side sees it and overall), ``wr_not_ready_in_reset``,
+  ``rd_not_valid_in_reset``, ``rst_both`` (a reset input resets both sides), ``rd_held``,
+  ``trk_order`` (a tracked word is read out in order and unchanged), and the invariants
+  ``wr_gray``, ``rd_gray`` (Gray copies match the binary pointers), ``wr_sync_order``,
+  ``rd_sync_order`` (each synchronizer stage holds a pointer no newer than the stage before
+  it), ``trk_inside``, ``trk_stored``, and ``wr_rst_sync_form``, ``rd_rst_sync_form`` (the reset
+  synchronizers hold 00, 01 or 11; twin ``a_sync_form`` in ``wk_rst_sync_sva``, also run by
+  ``test-common_clk``). The proof checks its invariants at every step, the twins at the edges
+  of the named clock.
+
+``wk_pmu_seq`` (twins in ``wk_pmu_sva``, run by ``test-pmu`` and ``test-pmu_sensor``)
+  Assumed (the controller's side of the AMBA Low Power Interface Specification, Q-Channel):
+  the synchronized QREQn falls only while QACCEPTn is high and QDENY low, and rises only while
+  QACCEPTn is low or QDENY high; the Q-Channel agent's checker holds the testbench's controller
+  to these rules. Proved: ``accept_deny`` (QACCEPTn low and QDENY high never together),
+  ``accept_fall`` (QACCEPTn falls only with the request low and the core drained and quiet),
+  ``accept_rise`` (only after the request rose), ``deny_rise`` (only with the request low),
+  ``deny_fall`` (only after the request rose), ``clean_held`` (the D-cache clean request is
+  held until done), ``stopped_accepting``, and the invariants ``state_legal``,
+  ``accept_state`` (QACCEPTn is low exactly in STOPPED and EXIT), ``deny_state`` (QDENY is high
+  exactly in DENY and DENY_WAIT), ``req_held`` (the request stays low from STOP to QUIET).
+
+Deliberate test bug: ``formal-fifo_mutant`` copies ``wk_fifo`` into the build folder with both
+pointers wrapping one slot early (``DEPTH - 2`` for ``DEPTH - 1``, so a full FIFO overwrites
+its oldest entry), runs the same harness on that copy in the core's configuration and passes
+only if sby reports a failed assertion (``DONE (FAIL``); it fails if the edit did not apply.
+The planted bug exists only in that copy. The harnesses were also probed by hand with bounded
+checks that must fail (the tracked word of both FIFOs leaves, QACCEPTn falls and QDENY rises,
+the round-robin wait reaches N-1), so no proof passes for want of a reachable case; these
+probes are not in the Makefile.
+
+Not proved, and limits:
+
+- The proofs take the synthesis view of the RTL: a synchronizer flop takes the value present
+  at its edge. Metastability (a stage resolving to the old or the new value) is not modelled;
+  the proofs show only the condition that makes it harmless (one Gray bit changes per edge).
+- ``wk_cdc_fifo`` in scan mode (``test_mode_i`` high) and glitching reset inputs are not
+  covered; reset inputs change only between steps.
+- Only safety properties: no liveness (an entry written is eventually readable, ``wr_ready_o``
+  returns after a reset, a request is eventually granted when accepts keep coming); the unit
+  tests measure those.
+- Parameters other than those listed are not proved.
+- Not proved at all: the RAM wrappers, ``wk_clock_gate``, ``wk_sync`` and ``wk_rst_sync`` on
+  their own (only inside ``wk_cdc_fifo``), the checker's ``a_gnt_kept`` of ``wk_arb_rr`` (it
+  follows from ``gnt_rr`` and ``ptr_hold`` but has no sby twin), the other checkers of
+  ``wk_pmu_sva`` (gates, QACTIVE), and the credit-like counters of other units (the bus
+  interface's outstanding requests, the L1-BTB prefetch queue).
+- The combinational cells' twins are deferred immediate assertions (``assert final``): the
+  cells have no clock to sample on.
+
 Testbench self-tests
 --------------------
 
