@@ -324,8 +324,9 @@ proofs) live in ``dv/formal``, one folder per proved block:
 file                            contents
 =============================== ==============================================================
 ``wk_<block>.sby``              tasks (one per proved configuration, parameters passed to
-                                ``read_slang -G``), mode, depth, engine, and the file list;
-                                paths start at the repository root
+                                ``read_slang -G``, and one tagged ``cover`` for the
+                                reachability of the harness's cover statements), mode, depth,
+                                engine, and the file list; paths start at the repository root
 ``wk_<block>_formal.sv``        the harness: immediate assertions and assumptions (the only
                                 form Yosys proves), the reference expressions, trackers and
                                 inductive invariants; no copy of the RTL

@@ -629,7 +629,8 @@ Formal proofs
 through ``dv/run_check.sh``, so each writes its ``.pass`` or ``.fail`` and ``make summary``
 counts it. A block's check runs every task of ``dv/formal/<block>/wk_<block>.sby``, one task per
 configuration, and passes only if, for every task, sby exits 0, its log ends
-``DONE (PASS, rc=0)`` and, in ``mode prove``, says ``successful proof by k-induction``. A
+``DONE (PASS, rc=0)`` and, in ``mode prove``, says ``successful proof by k-induction`` (a
+``cover`` task: names every cover statement reached and none unreached). A
 failed, undecided (``UNKNOWN``), timed-out or crashed task fails the check; so does a missing
 tool. Every proof below is an unbounded proof by k-induction (``mode prove``: a base case and
 an induction step of the given depth); none is only a bounded check. The harness is bound into
@@ -641,25 +642,26 @@ the unit tests use.
 ===================== ================================ ============== ===== ========
 check                 configurations (tasks)           engine         depth time (s)
 ===================== ================================ ============== ===== ========
-formal-fifo           DEPTH 4 with WIDTH 93 and 90     smtbmc yices   8     32
+formal-fifo           DEPTH 4 with WIDTH 93 and 90     smtbmc yices   8     78
                       (core), DEPTH 3 and 1 (unit
                       test)
-formal-arb_rr         N 2, 4, 5 (core), 3, 8           smtbmc yices   4     16
-formal-arb_fixed      N 1 to 6, 8, 10, 12, 16, 20, 32, smtbmc yices   1     34
+formal-arb_rr         N 2, 4, 5 (core), 3, 8           smtbmc yices   4     30
+formal-arb_fixed      N 1 to 6, 8, 10, 12, 16, 20, 32, smtbmc yices   1     61
                       128
-formal-prio_enc       N 1 to 5, 16, 32, 128            smtbmc yices   1     28
-formal-onehot_to_bin  N 1 to 5, 8, 16, 32, 128         smtbmc yices   1     22
-formal-find_first_n   (N, K) (8, 3), (12, 3), (20, 3), smtbmc yices   1     22
+formal-prio_enc       N 1 to 5, 16, 32, 128            smtbmc yices   1     43
+formal-onehot_to_bin  N 1 to 5, 8, 16, 32, 128         smtbmc yices   1     37
+formal-find_first_n   (N, K) (8, 3), (12, 3), (20, 3), smtbmc yices   1     43
                       (4, 2), (6, 2), (10, 2) (core),
                       (1, 1), (5, 5)
-formal-cdc_fifo       DEPTH 8 with WIDTH 135 and 145,  smtbmc         6     21
+formal-cdc_fifo       DEPTH 8 with WIDTH 135 and 145,  smtbmc         6     76
                       DEPTH 4 with WIDTH 6 and 85      bitwuzla,
                       (core)                           multiclock
-formal-pmu_seq        no parameter                     smtbmc yices   4     3
+formal-pmu_seq        no parameter                     smtbmc yices   4     6
 ===================== ================================ ============== ===== ========
 
-Times are the sum over a check's tasks in ``make -j2 formal`` on a shared, loaded machine
-(1 min 44 s for all nine checks, the planted-bug check included).
+Times are the sum over a check's tasks, its cover task included, in ``make -j2 formal`` on a
+shared machine at a load average of about 30 on 8 processors (3 min 31 s for all nine checks,
+the planted-bug check included).
 
 The combinational cells (``wk_arb_fixed``, ``wk_prio_enc``, ``wk_onehot_to_bin``,
 ``wk_find_first_n``) have no state: depth 1 covers every input, so each proof is an
@@ -688,8 +690,7 @@ property is written twice):
   (a request that stays high sees at most N-1 accepted grants to others before its own), and
   the invariants ``mask_form`` (the pointer mask is well formed) and ``wait_gap`` (the wait so
   far plus the pointer's distance to the request stays below N). The harness watches one
-  requester chosen freely for the whole trace; the twin watches every requester. A bounded
-  check of the same harness with the bound set to N-2 fails, so N-1 is reached.
+  requester chosen freely for the whole trace; the twin watches every requester.
 
 ``wk_arb_fixed`` (twins in ``wk_arb_fixed_sva``, run by ``test-common_arb``)
   ``gnt_onehot``, ``gnt_when_req``, ``gnt_lowest``, ``gnt_spec`` (fixed priority order: the
@@ -737,10 +738,19 @@ Deliberate test bug: ``formal-fifo_mutant`` copies ``wk_fifo`` into the build fo
 pointers wrapping one slot early (``DEPTH - 2`` for ``DEPTH - 1``, so a full FIFO overwrites
 its oldest entry), runs the same harness on that copy in the core's configuration and passes
 only if sby reports a failed assertion (``DONE (FAIL``); it fails if the edit did not apply.
-The planted bug exists only in that copy. The harnesses were also probed by hand with bounded
-checks that must fail (the tracked word of both FIFOs leaves, QACCEPTn falls and QDENY rises,
-the round-robin wait reaches N-1), so no proof passes for want of a reachable case; these
-probes are not in the Makefile.
+The planted bug exists only in that copy.
+
+So that no proof passes for want of a reachable case, each sequential block's file also has a
+task tagged ``cover`` (sby ``mode cover``, in the core's configuration) that must reach every
+cover statement of the harness, or the check fails: ``wk_fifo`` (DEPTH 4, WIDTH 93, depth 16)
+push and pop when full, a word tracked behind three others, the tracked word leaving a full
+FIFO; ``wk_arb_rr`` (N 5, depth 16) the watched request granted after N-1 accepted grants to
+others; ``wk_cdc_fifo`` (DEPTH 8, WIDTH 135, depth 40) DEPTH entries inside, the tracked word
+read out, a write while the read side is still leaving reset; ``wk_pmu_seq`` (depth 16) the
+stopped state, a denial, QACCEPTn rising after a stop. The cover statements are reachability
+checks of the harness, not properties of the design, and have no SVA twin. A bounded check of
+the round-robin harness with ``wait_bound`` set to N-2 fails, so the bound N-1 is exact (run by
+hand, not in the Makefile).
 
 Not proved, and limits:
 

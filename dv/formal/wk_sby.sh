@@ -2,9 +2,12 @@
 # Runs the tasks of one SymbiYosys file and requires each to end as expected.
 # Usage: dv/formal/wk_sby.sh pass|fail SBY_FILE WORK_DIR [TASK...]
 # Run from the repository root. With no TASK, every task of the file's [tasks] section runs (a
-# file without that section is one task). Each task works in WORK_DIR/<task>.
-#   pass: sby exits 0 and its log ends "DONE (PASS, rc=0)"; in mode prove the log also says
-#         "successful proof by k-induction" (a bounded check is never taken for a proof).
+# file without that section is one task). Each task works in WORK_DIR/<task>. A task tagged
+# "cover" in [tasks] runs sby's mode cover (reachability of the harness's cover statements);
+# the others run mode prove.
+#   pass: sby exits 0 and its log ends "DONE (PASS, rc=0)"; a proof's log also says
+#         "successful proof by k-induction" (a bounded check is never taken for a proof), a
+#         cover task's log names at least one reached cover statement and no unreached one.
 #   fail: sby exits non-zero, its log says "DONE (FAIL" and names a failed assertion (an error,
 #         a time-out or an undecided result is not the expected failure).
 # Exits non-zero if any task does not end as expected, after running all of them.
@@ -29,7 +32,10 @@ if [ ${#tasks[@]} -eq 0 ]; then
   tasks=("")
 fi
 prove=0
-grep -Eq '^mode[[:space:]]+prove' "$sby_file" && prove=1
+grep -Eq '^(~cover:[[:space:]]*)?mode[[:space:]]+prove' "$sby_file" && prove=1
+cover_tasks=" $(awk '/^\[/ { in_tasks = ($0 == "[tasks]"); next }
+  in_tasks && $1 !~ /^#/ { for (i = 1; i <= NF; i++) if ($i == "cover") print $1 }' \
+  "$sby_file" | tr '\n' ' ')"
 mkdir -p "$work"
 bad=0
 for task in "${tasks[@]}"; do
@@ -45,7 +51,17 @@ for task in "${tasks[@]}"; do
     bad=1
     continue
   fi
-  if [ "$expect" = pass ]; then
+  if [ "$expect" = pass ] && [ -n "$task" ] && [[ $cover_tasks == *" $task "* ]]; then
+    if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log" \
+       && grep -q 'reached cover statement' "$log" && ! grep -q 'nreached cover' "$log"; then
+      echo "wk_sby: $name: PASS (every cover statement reached) in ${secs} s"
+      grep 'reached cover statement' "$log" | sed 's/.*summary: *//'
+    else
+      echo "wk_sby: $name: COVER NOT REACHED (sby exit status $status) in ${secs} s"
+      grep -E 'DONE|nreached|ERROR|UNKNOWN|TIMEOUT' "$log"
+      bad=1
+    fi
+  elif [ "$expect" = pass ]; then
     if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log" \
        && { [ $prove -eq 0 ] || grep -q 'successful proof by k-induction' "$log"; }; then
       echo "wk_sby: $name: PASS (proved) in ${secs} s"

@@ -1,16 +1,20 @@
 # wk_arb_rr: k-induction proof of the harness wk_arb_rr_formal for every N the core
 # instantiates (2 and 5 in edge-application, 2 and 4 in sensor-gateway) and the unit test's 3
 # and 8. Run from the repository root (the [files] paths start there).
+# The task tagged cover checks that the harness's cover statement is reachable (mode cover).
 [tasks]
 n2
 n3
 n4
 n5
 n8
+cover_n5 cover
 
 [options]
-mode prove
-depth 4
+~cover: mode prove
+~cover: depth 4
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc yices
@@ -21,6 +25,7 @@ n2: read_slang -G N=2 -f wk_arb_rr.f
 n3: read_slang -G N=3 -f wk_arb_rr.f
 n4: read_slang -G N=4 -f wk_arb_rr.f
 n5: read_slang -G N=5 -f wk_arb_rr.f
+cover_n5: read_slang -G N=5 -f wk_arb_rr.f
 n8: read_slang -G N=8 -f wk_arb_rr.f
 prep -top wk_arb_rr
 

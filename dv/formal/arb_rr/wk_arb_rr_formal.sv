@@ -117,6 +117,12 @@ module wk_arb_rr_formal #(
     f_wait_bound : assert (wait_q < N);
   end
 
+  // Reachability (mode cover only; the proof ignores it): the watched request granted after N-1
+  // accepted grants to others.
+  always_comb begin
+    c_wait_max : cover (wait_q == N - 1 && accept_i && gnt_o[watch]);
+  end
+
   // Properties over the last edge, when it was out of reset.
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && $past(rst_ni)) begin

@@ -2,15 +2,19 @@
 # (multiclock: each step is any change of either clock, so every ratio and phase is covered),
 # for every configuration the core instantiates: DEPTH 8 with WIDTH 135 and 145, DEPTH 4 with
 # WIDTH 6 and 85. Run from the repository root (the [files] paths start there).
+# The task tagged cover checks that the harness's cover statements are reachable (mode cover).
 [tasks]
 depth8_w135
 depth8_w145
 depth4_w6
 depth4_w85
+cover_depth8_w135 cover
 
 [options]
-mode prove
-depth 6
+~cover: mode prove
+~cover: depth 6
+cover: mode cover
+cover: depth 40
 multiclock on
 
 [engines]
@@ -19,6 +23,7 @@ smtbmc bitwuzla
 [script]
 read_verilog -sv -formal wk_formal_free.sv
 depth8_w135: read_slang -G WIDTH=135 -G DEPTH=8 -f wk_cdc_fifo.f
+cover_depth8_w135: read_slang -G WIDTH=135 -G DEPTH=8 -f wk_cdc_fifo.f
 depth8_w145: read_slang -G WIDTH=145 -G DEPTH=8 -f wk_cdc_fifo.f
 depth4_w6: read_slang -G WIDTH=6 -G DEPTH=4 -f wk_cdc_fifo.f
 depth4_w85: read_slang -G WIDTH=85 -G DEPTH=4 -f wk_cdc_fifo.f

@@ -150,6 +150,14 @@ module wk_cdc_fifo_formal #(
     assert (!trk_live || !rd_valid_o || rd_ptr_q != trk_ptr_q || rd_data_o == trk_data_q);
   end
 
+  // Reachability (mode cover only; the proof ignores them): DEPTH entries in the FIFO, the
+  // tracked word read out, a write while the read side is still leaving reset.
+  always_comb begin
+    c_full : cover (32'(ptr_t'(wr_ptr_q - rd_ptr_q)) == DEPTH);
+    c_trk_delivered : cover (trk_live && rd_pop && rd_ptr_q == trk_ptr_q);
+    c_write_in_rd_reset : cover (wr_push && !rd_side_rst_n);
+  end
+
   // Edge properties, kept inductive with free clocks: each side samples its Gray pointer and
   // its read output at its own edges, and the step since its last edge is checked at every step
   // while no reset came since that edge (live_q).

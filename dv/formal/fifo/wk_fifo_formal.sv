@@ -109,6 +109,14 @@ module wk_fifo_formal #(
     f_trk_order : assert (!trk_q || trk_pos_q != '0 || (out_valid_o && out_data_o == trk_data_q));
   end
 
+  // Reachability (mode cover only; the proof ignores them): push and pop when full, a word
+  // tracked behind DEPTH-1 others, the tracked word leaving a full FIFO.
+  always_comb begin
+    c_push_pop_full : cover (full_o && push && pop);
+    c_trk_deep : cover (trk_q && 32'(trk_pos_q) == DEPTH - 1);
+    c_trk_leaves_full : cover (trk_q && trk_pos_q == '0 && pop && full_o);
+  end
+
   // Properties over the last edge, when it was out of reset.
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && $past(rst_ni)) begin

@@ -1,8 +1,15 @@
 # wk_pmu_seq: k-induction proof of the harness wk_pmu_seq_formal (the sequencer has no
 # parameter). Run from the repository root (the [files] paths start there).
+# The task cover checks that the harness's cover statements are reachable (mode cover).
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 4
+~cover: mode prove
+~cover: depth 4
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc yices

@@ -64,6 +64,19 @@ module wk_pmu_seq_formal (
     f_req_held : assert (!(stop_clean_state || quiet_state) || !qreq_n_i);
   end
 
+  // Reachability (mode cover only; the proof ignores them): the stopped state, a denial, and
+  // QACCEPTn rising again after a stop.
+  always_comb begin
+    c_stopped : cover (stopped_state);
+    c_denied : cover (qdeny_o);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (live) begin
+      c_accept_rise : cover (!$past(qaccept_no) && qaccept_no);
+    end
+  end
+
   // Properties over the last edge, when it was out of reset.
   always_ff @(posedge clk_i) begin
     if (live) begin
