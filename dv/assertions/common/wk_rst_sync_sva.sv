@@ -28,8 +28,7 @@ module wk_rst_sync_sva (
 
   // A reset has been low since time zero (random initial state is not a synchronizer state).
   bit reset_seen = 1'b0;
-  always @(negedge rst_ni) reset_seen <= 1'b1;
-  always @(posedge clk_i) if (!rst_ni) reset_seen <= 1'b1;
+  always @(posedge clk_i or negedge rst_ni) if (!rst_ni) reset_seen <= 1'b1;
 
   a_sync_form :
   assert property (@(posedge clk_i) reset_seen |-> sync_q != 2'b10);
