@@ -26,7 +26,10 @@ bind wk_btbpf wk_btbpf_sva #(
 bind wk_btbpf_pfq wk_btbpf_pfq_sva #(
     .PFQ_ENTRIES(PFQ_ENTRIES),
     .COUNT_W    (CountW),
-    .CTAG_W     (wk_btbpf_pkg::CTAG_W)
+    .CTAG_W     (wk_btbpf_pkg::CTAG_W),
+    .PC_W       (wk_pkg::VADDR_W),
+    .CHAIN_W    (CHAIN_W),
+    .NCAND      (NCAND)
 ) u_wk_btbpf_pfq_sva (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -36,7 +39,20 @@ bind wk_btbpf_pfq wk_btbpf_pfq_sva #(
     .pop_i       (pop_i),
     .head_valid_o(head_valid_o),
     .entry_valid (entry_valid),
-    .ctag_q      (ctag_q)
+    .ctag_q      (ctag_q),
+    .cand_pc_i   (cand_pc_i),
+    .cand_ctag_i (cand_ctag_i),
+    .cand_chain_i(cand_chain_i),
+    .cand_write_o(cand_write_o),
+    .head_pc_o   (head_pc_o),
+    .head_ctag_o (head_ctag_o),
+    .head_chain_o(head_chain_o),
+    .do_pop      (do_pop),
+    .rd_ptr_q    (rd_ptr_q),
+    .wr_ptr_q    (wr_ptr_q),
+    .pos         (pos),
+    .pc_q        (pc_q),
+    .chain_q     (chain_q)
 );
 
 bind wk_btbpf_pfb wk_btbpf_pfb_sva #(
