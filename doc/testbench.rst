@@ -350,7 +350,8 @@ checkers; with free clocks (``wk_cdc_fifo``, ``multiclock on``) each edge proper
 at every step against values the harness samples at that clock's edges, so that the induction
 does not depend on how often a clock ticks. Every property ``f_<name>`` has its concurrent twin
 ``a_<name>`` in the checker that the unit test binds (``dv/assertions/common``,
-``dv/assertions/pmu``), so Verilator runs the same property in simulation.
+``dv/assertions/pmu``, ``dv/assertions/btbpf``), so Verilator runs the same property in
+simulation.
 
 One proof by hand: ``sby -f -d build/formal-fifo/depth4_w93 dv/formal/fifo/wk_fifo.sby
 depth4_w93`` from the repository root.

@@ -657,6 +657,10 @@ formal-cdc_fifo       DEPTH 8 with WIDTH 135 and 145,  smtbmc         6     76
                       DEPTH 4 with WIDTH 6 and 85      bitwuzla,
                       (core)                           multiclock
 formal-pmu_seq        no parameter                     smtbmc yices   4     6
+formal-btbpf_pfq      PFQ_ENTRIES 8, chain tag 3 bits  smtbmc         4     44
+                      (edge), PFQ_ENTRIES 4, chain     bitwuzla
+                      tag 2 bits (sensor); 3
+                      candidates per cycle
 ===================== ================================ ============== ===== ========
 
 Times are the sum over a check's tasks, its cover task included, in ``make -j2 formal`` on a
@@ -734,6 +738,17 @@ property is written twice):
   ``accept_state`` (QACCEPTn is low exactly in STOPPED and EXIT), ``deny_state`` (QDENY is high
   exactly in DENY and DENY_WAIT), ``req_held`` (the request stays low from STOP to QUIET).
 
+``wk_btbpf_pfq`` (twins in ``wk_btbpf_pfq_sva``, run by ``test-btbpf`` and ``test-btbpf_sensor``)
+  The L1-BTB prefetch queue, a credit-like count with up to three writes and one read per
+  cycle and no back-pressure: ``count_bound`` (count within the queue), ``no_overflow`` (count
+  plus writes within the queue: writes take free entries only), ``valid_count`` (the valid
+  entries are the count), ``no_duplicate`` (no two valid entries hold the same compressed tag),
+  ``count_step`` (writes minus pop), ``trk_order`` (a tracked entry reaches the head in order
+  with its PC, compressed tag and chain tag unchanged), and the invariants ``ptr_count`` (write
+  pointer is the read pointer plus the count), ``trk_inside``, ``trk_stored``. The harness
+  tracks one candidate index chosen freely for the trace, taken at a write picked by a free
+  input; the twin tracks the lowest candidate written while none is tracked.
+
 Deliberate test bug: ``formal-fifo_mutant`` copies ``wk_fifo`` into the build folder with both
 pointers wrapping one slot early (``DEPTH - 2`` for ``DEPTH - 1``, so a full FIFO overwrites
 its oldest entry), runs the same harness on that copy in the core's configuration and passes
@@ -747,7 +762,9 @@ push and pop when full, a word tracked behind three others, the tracked word lea
 FIFO; ``wk_arb_rr`` (N 5, depth 16) the watched request granted after N-1 accepted grants to
 others; ``wk_cdc_fifo`` (DEPTH 8, WIDTH 135, depth 40) DEPTH entries inside, the tracked word
 read out, a write while the read side is still leaving reset; ``wk_pmu_seq`` (depth 16) the
-stopped state, a denial, QACCEPTn rising after a stop. The cover statements are reachability
+stopped state, a denial, QACCEPTn rising after a stop; ``wk_btbpf_pfq`` (edge, depth 16) a
+full queue, three writes in one cycle, the tracked entry leaving a full queue. The cover
+statements are reachability
 checks of the harness, not properties of the design, and have no SVA twin. A bounded check of
 the round-robin harness with ``wait_bound`` set to N-2 fails, so the bound N-1 is exact (run by
 hand, not in the Makefile).
@@ -766,8 +783,9 @@ Not proved, and limits:
 - Not proved at all: the RAM wrappers, ``wk_clock_gate``, ``wk_sync`` and ``wk_rst_sync`` on
   their own (only inside ``wk_cdc_fifo``), the checker's ``a_gnt_kept`` of ``wk_arb_rr`` (it
   follows from ``gnt_rr`` and ``ptr_hold`` but has no sby twin), the other checkers of
-  ``wk_pmu_sva`` (gates, QACTIVE), and the credit-like counters of other units (the bus
-  interface's outstanding requests, the L1-BTB prefetch queue).
+  ``wk_pmu_sva`` (gates, QACTIVE), ``a_pop_valid`` of ``wk_btbpf_pfq_sva`` (the caller's
+  obligation; the queue ignores a pop when empty), and the bus interface's outstanding-request
+  tracking.
 - The combinational cells' twins are deferred immediate assertions (``assert final``): the
   cells have no clock to sample on.
 

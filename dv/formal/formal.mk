@@ -1,6 +1,6 @@
-# Formal proofs with SymbiYosys of common cells and of the power controller's sequencer
-# (doc/testplan.rst, Formal proofs; harnesses in dv/formal/<block>, their concurrent twins in
-# dv/assertions/common and dv/assertions/pmu). Included by the Makefile.
+# Formal proofs with SymbiYosys of common cells, the power controller's sequencer and the L1-BTB
+# prefetch queue (doc/testplan.rst, Formal proofs; harnesses in dv/formal/<block>, their
+# concurrent twins in dv/assertions/common, pmu and btbpf). Included by the Makefile.
 #
 #   make formal               every proof, then the summary of FORMAL_CHECKS
 #   make formal-<block>       one block: every task (configuration) of dv/formal/<block>/*.sby
@@ -10,7 +10,8 @@
 # dv/formal/wk_sby.sh runs the tasks and requires sby's exit status 0 and its PASS line, and in
 # mode prove the k-induction proof line; each task works in $(BUILD_DIR)/formal-<block>/<task>.
 
-FORMAL_BLOCKS := fifo arb_rr arb_fixed prio_enc onehot_to_bin find_first_n cdc_fifo pmu_seq
+FORMAL_BLOCKS := fifo arb_rr arb_fixed prio_enc onehot_to_bin find_first_n cdc_fifo pmu_seq \
+                 btbpf_pfq
 FORMAL_PROOFS := $(addprefix formal-,$(FORMAL_BLOCKS))
 FORMAL_CHECKS := $(FORMAL_PROOFS) formal-fifo_mutant
 
