@@ -642,29 +642,29 @@ the unit tests use.
 ===================== ================================ ============== ===== ========
 check                 configurations (tasks)           engine         depth time (s)
 ===================== ================================ ============== ===== ========
-formal-fifo           DEPTH 4 with WIDTH 93 and 90     smtbmc yices   8     78
+formal-fifo           DEPTH 4 with WIDTH 93 and 90     smtbmc yices   8     41
                       (core), DEPTH 3 and 1 (unit
                       test)
-formal-arb_rr         N 2, 4, 5 (core), 3, 8           smtbmc yices   4     30
-formal-arb_fixed      N 1 to 6, 8, 10, 12, 16, 20, 32, smtbmc yices   1     61
+formal-arb_rr         N 2, 4, 5 (core), 3, 8           smtbmc yices   4     17
+formal-arb_fixed      N 1 to 6, 8, 10, 12, 16, 20, 32, smtbmc yices   1     30
                       128
-formal-prio_enc       N 1 to 5, 16, 32, 128            smtbmc yices   1     43
-formal-onehot_to_bin  N 1 to 5, 8, 16, 32, 128         smtbmc yices   1     37
-formal-find_first_n   (N, K) (8, 3), (12, 3), (20, 3), smtbmc yices   1     43
+formal-prio_enc       N 1 to 5, 16, 32, 128            smtbmc yices   1     21
+formal-onehot_to_bin  N 1 to 5, 8, 16, 32, 128         smtbmc yices   1     22
+formal-find_first_n   (N, K) (8, 3), (12, 3), (20, 3), smtbmc yices   1     22
                       (4, 2), (6, 2), (10, 2) (core),
                       (1, 1), (5, 5)
-formal-cdc_fifo       DEPTH 8 with WIDTH 135 and 145,  smtbmc         6     76
+formal-cdc_fifo       DEPTH 8 with WIDTH 135 and 145,  smtbmc         6     45
                       DEPTH 4 with WIDTH 6 and 85      bitwuzla,
                       (core)                           multiclock
-formal-pmu_seq        no parameter                     smtbmc yices   4     6
-formal-btbpf_pfq      PFQ_ENTRIES 8, chain tag 3 bits  smtbmc         4     44
+formal-pmu_seq        no parameter                     smtbmc yices   4     5
+formal-btbpf_pfq      PFQ_ENTRIES 8, chain tag 3 bits  smtbmc         4     25
                       (edge), PFQ_ENTRIES 4, chain     bitwuzla
                       tag 2 bits (sensor); 3
                       candidates per cycle
 ===================== ================================ ============== ===== ========
 
 Times are the sum over a check's tasks, its cover task included, in ``make -j2 formal`` on a
-shared machine at a load average of about 30 on 8 processors (3 min 31 s for all nine checks,
+shared machine at a load average of about 28 on 8 processors (2 min 3 s for all ten checks,
 the planted-bug check included).
 
 The combinational cells (``wk_arb_fixed``, ``wk_prio_enc``, ``wk_onehot_to_bin``,
@@ -764,10 +764,11 @@ others; ``wk_cdc_fifo`` (DEPTH 8, WIDTH 135, depth 40) DEPTH entries inside, the
 read out, a write while the read side is still leaving reset; ``wk_pmu_seq`` (depth 16) the
 stopped state, a denial, QACCEPTn rising after a stop; ``wk_btbpf_pfq`` (edge, depth 16) a
 full queue, three writes in one cycle, the tracked entry leaving a full queue. The cover
-statements are reachability
-checks of the harness, not properties of the design, and have no SVA twin. A bounded check of
-the round-robin harness with ``wait_bound`` set to N-2 fails, so the bound N-1 is exact (run by
-hand, not in the Makefile).
+statements are reachability checks of the harness, not properties of the design, and have no
+SVA twin. Run by hand, not in the Makefile: a bounded check of the round-robin harness with
+``wait_bound`` set to N-2 fails (so the bound N-1 is exact), and planted bugs in copies of
+``wk_arb_fixed`` (bit 0 never granted), ``wk_onehot_to_bin`` (index 3 drops its bits) and
+``wk_btbpf_pfq`` (one write more than the free entries) each make their proof fail.
 
 Not proved, and limits:
 
@@ -788,6 +789,12 @@ Not proved, and limits:
   tracking.
 - The combinational cells' twins are deferred immediate assertions (``assert final``): the
   cells have no clock to sample on.
+
+What ran for these proofs: ``make -j2 formal`` (10 passed, 0 failed) and the unit tests that
+run the twins, ``test-common_fifo``, ``test-common_arb``, ``test-common_enc``,
+``test-common_cdc_fifo``, ``test-common_clk``, ``test-pmu``, ``test-pmu_sensor``,
+``test-btbpf`` and ``test-btbpf_sensor`` (all pass), and ``lint-format``. No top-level test
+was run with the extended checkers.
 
 Testbench self-tests
 --------------------
