@@ -793,8 +793,10 @@ Not proved, and limits:
 What ran for these proofs: ``make -j2 formal`` (10 passed, 0 failed) and the unit tests that
 run the twins, ``test-common_fifo``, ``test-common_arb``, ``test-common_enc``,
 ``test-common_cdc_fifo``, ``test-common_clk``, ``test-pmu``, ``test-pmu_sensor``,
-``test-btbpf`` and ``test-btbpf_sensor`` (all pass), and ``lint-format``. No top-level test
-was run with the extended checkers.
+``test-btbpf`` and ``test-btbpf_sensor`` (all pass), ``lint-format``, and two top-level tests
+with every extended checker bound into the edge-application core, ``test-top_edge_qch_reset_a``
+and ``test-top_edge_perf_region`` (both pass). No other top-level test and no sensor-gateway
+top-level test was run with them.
 
 Testbench self-tests
 --------------------
