@@ -622,6 +622,182 @@ remainder (div, sqrt). Two further planted changes (the lowest shifted-out bit o
 a subnormal quotient and of a conversion to integer) proved equivalent: that bit is always
 zero by construction.
 
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/formal.mk``) runs one check ``formal-<block>`` per proved block
+through ``dv/run_check.sh``, so each writes its ``.pass`` or ``.fail`` and ``make summary``
+counts it. A block's check runs every task of ``dv/formal/<block>/wk_<block>.sby``, one task per
+configuration, and passes only if, for every task, sby exits 0, its log ends
+``DONE (PASS, rc=0)`` and, in ``mode prove``, says ``successful proof by k-induction`` (a
+``cover`` task: names every cover statement reached and none unreached). A
+failed, undecided (``UNKNOWN``), timed-out or crashed task fails the check; so does a missing
+tool. Every proof below is an unbounded proof by k-induction (``mode prove``: a base case and
+an induction step of the given depth); none is only a bounded check. The harness is bound into
+the proved instance and reads its internal state for the invariants that make the properties
+inductive (``doc/testbench.rst``, Formal harnesses). Configurations are those the core
+instantiates (both configurations' parameters, read from the elaborated design), plus the sizes
+the unit tests use.
+
+===================== ================================ ============== ===== ========
+check                 configurations (tasks)           engine         depth time (s)
+===================== ================================ ============== ===== ========
+formal-fifo           DEPTH 4 with WIDTH 93 and 90     smtbmc yices   8     41
+                      (core), DEPTH 3 and 1 (unit
+                      test)
+formal-arb_rr         N 2, 4, 5 (core), 3, 8           smtbmc yices   4     17
+formal-arb_fixed      N 1 to 6, 8, 10, 12, 16, 20, 32, smtbmc yices   1     30
+                      128
+formal-prio_enc       N 1 to 5, 16, 32, 128            smtbmc yices   1     21
+formal-onehot_to_bin  N 1 to 5, 8, 16, 32, 128         smtbmc yices   1     22
+formal-find_first_n   (N, K) (8, 3), (12, 3), (20, 3), smtbmc yices   1     22
+                      (4, 2), (6, 2), (10, 2) (core),
+                      (1, 1), (5, 5)
+formal-cdc_fifo       DEPTH 8 with WIDTH 135 and 145,  smtbmc         6     45
+                      DEPTH 4 with WIDTH 6 and 85      bitwuzla,
+                      (core)                           multiclock
+formal-pmu_seq        no parameter                     smtbmc yices   4     5
+formal-btbpf_pfq      PFQ_ENTRIES 8, chain tag 3 bits  smtbmc         4     25
+                      (edge), PFQ_ENTRIES 4, chain     bitwuzla
+                      tag 2 bits (sensor); 3
+                      candidates per cycle
+===================== ================================ ============== ===== ========
+
+Times are the sum over a check's tasks, its cover task included, in ``make -j2 formal`` on a
+shared machine at a load average of about 28 on 8 processors (2 min 3 s for all ten checks,
+the planted-bug check included).
+
+The combinational cells (``wk_arb_fixed``, ``wk_prio_enc``, ``wk_onehot_to_bin``,
+``wk_find_first_n``) have no state: depth 1 covers every input, so each proof is an
+equivalence with the specification's expression written in the harness (lowest set bit as
+``req & (~req + 1)``, loops over the bits for the index and the K lowest set bits).
+
+What each harness proves, as pairs of the sby property (``f_<name>`` in
+``dv/formal/<block>/wk_<block>_formal.sv``) and its concurrent twin (``a_<name>`` in the bound
+checker that the Verilator unit test compiles; Yosys takes only immediate assertions, so every
+property is written twice):
+
+``wk_fifo`` (twins in ``wk_fifo_sva``, run by ``test-common_fifo``)
+  ``count_range`` (count within 0 to ``DEPTH``), ``empty``, ``full`` (flags agree with the
+  count), ``in_ready`` (``!full_o || out_ready_i``: no push accepted when full unless an entry
+  leaves), ``count_step`` (push minus pop), ``flush_empties``, ``out_held`` (output stable until
+  taken unless flushed), ``trk_order`` (a tracked word comes out in order and unchanged), and
+  the inductive invariants ``ptr_range``, ``ptr_count`` (write pointer is the read pointer plus
+  the count), ``full_ptrs``, ``trk_inside`` (the tracked word is among the entries),
+  ``trk_stored`` (its slot holds it). The harness picks the tracked word with a free input at
+  any push; the twin tracks the first word pushed while none is tracked.
+
+``wk_arb_rr`` (twins in ``wk_arb_rr_sva``, run by ``test-common_arb``)
+  ``gnt_onehot``, ``gnt_requested``, ``gnt_when_req``, ``gnt_rr`` (the grant is the first
+  request at or above the pointer, wrapping), ``ptr_hold`` (no move without accept or without
+  a request), ``ptr_move`` (on accept the pointer moves just above the grant), ``wait_bound``
+  (a request that stays high sees at most N-1 accepted grants to others before its own), and
+  the invariants ``mask_form`` (the pointer mask is well formed) and ``wait_gap`` (the wait so
+  far plus the pointer's distance to the request stays below N). The harness watches one
+  requester chosen freely for the whole trace; the twin watches every requester.
+
+``wk_arb_fixed`` (twins in ``wk_arb_fixed_sva``, run by ``test-common_arb``)
+  ``gnt_onehot``, ``gnt_when_req``, ``gnt_lowest``, ``gnt_spec`` (fixed priority order: the
+  grant equals the lowest set bit).
+
+``wk_prio_enc`` (``wk_prio_enc_sva``, ``test-common_enc``)
+  ``valid``, ``idx_spec`` (index of the lowest set bit, 0 when none).
+
+``wk_onehot_to_bin`` (``wk_onehot_to_bin_sva``, ``test-common_enc``)
+  assumption ``input_onehot`` (the caller's obligation; the twin asserts it at every caller),
+  ``bin_spec`` (index of the set bit, 0 for zero).
+
+``wk_find_first_n`` (``wk_find_first_n_sva``, ``test-common_enc``)
+  ``gnt_spec`` (select k is the (k+1)-th lowest set bit), ``count`` (``valid_o[k]`` when more
+  than k bits are set).
+
+``wk_cdc_fifo`` (twins in ``wk_cdc_fifo_sva`` and ``wk_rst_sync_sva``, ``test-common_cdc_fifo``)
+  Two free clocks (sby ``multiclock on``: every ratio and phase, including edges together),
+  free reset inputs in functional mode. ``wr_gray_one_bit``, ``rd_gray_one_bit`` (each Gray
+  pointer changes by at most one bit per edge of its clock, with the invariants
+  ``wr_ptr_step``, ``rd_ptr_step``), ``wr_occupancy``, ``rd_occupancy``, ``occupancy`` (no
+  overflow and no underflow as each side sees it and overall), ``wr_not_ready_in_reset``,
+  ``rd_not_valid_in_reset``, ``rst_both`` (a reset input resets both sides), ``rd_held``,
+  ``trk_order`` (a tracked word is read out in order and unchanged), and the invariants
+  ``wr_gray``, ``rd_gray`` (Gray copies match the binary pointers), ``wr_sync_order``,
+  ``rd_sync_order`` (each synchronizer stage holds a pointer no newer than the stage before
+  it), ``trk_inside``, ``trk_stored``, and ``wr_rst_sync_form``, ``rd_rst_sync_form`` (the reset
+  synchronizers hold 00, 01 or 11; twin ``a_sync_form`` in ``wk_rst_sync_sva``, also run by
+  ``test-common_clk``). The proof checks its invariants at every step, the twins at the edges
+  of the named clock.
+
+``wk_pmu_seq`` (twins in ``wk_pmu_sva``, run by ``test-pmu`` and ``test-pmu_sensor``)
+  Assumed (the controller's side of the AMBA Low Power Interface Specification, Q-Channel):
+  the synchronized QREQn falls only while QACCEPTn is high and QDENY low, and rises only while
+  QACCEPTn is low or QDENY high; the Q-Channel agent's checker holds the testbench's controller
+  to these rules. Proved: ``accept_deny`` (QACCEPTn low and QDENY high never together),
+  ``accept_fall`` (QACCEPTn falls only with the request low and the core drained and quiet),
+  ``accept_rise`` (only after the request rose), ``deny_rise`` (only with the request low),
+  ``deny_fall`` (only after the request rose), ``clean_held`` (the D-cache clean request is
+  held until done), ``stopped_accepting``, and the invariants ``state_legal``,
+  ``accept_state`` (QACCEPTn is low exactly in STOPPED and EXIT), ``deny_state`` (QDENY is high
+  exactly in DENY and DENY_WAIT), ``req_held`` (the request stays low from STOP to QUIET).
+
+``wk_btbpf_pfq`` (twins in ``wk_btbpf_pfq_sva``, run by ``test-btbpf`` and ``test-btbpf_sensor``)
+  The L1-BTB prefetch queue, a credit-like count with up to three writes and one read per
+  cycle and no back-pressure: ``count_bound`` (count within the queue), ``no_overflow`` (count
+  plus writes within the queue: writes take free entries only), ``valid_count`` (the valid
+  entries are the count), ``no_duplicate`` (no two valid entries hold the same compressed tag),
+  ``count_step`` (writes minus pop), ``trk_order`` (a tracked entry reaches the head in order
+  with its PC, compressed tag and chain tag unchanged), and the invariants ``ptr_count`` (write
+  pointer is the read pointer plus the count), ``trk_inside``, ``trk_stored``. The harness
+  tracks one candidate index chosen freely for the trace, taken at a write picked by a free
+  input; the twin tracks the lowest candidate written while none is tracked.
+
+Deliberate test bug: ``formal-fifo_mutant`` copies ``wk_fifo`` into the build folder with both
+pointers wrapping one slot early (``DEPTH - 2`` for ``DEPTH - 1``, so a full FIFO overwrites
+its oldest entry), runs the same harness on that copy in the core's configuration and passes
+only if sby reports a failed assertion (``DONE (FAIL``); it fails if the edit did not apply.
+The planted bug exists only in that copy.
+
+So that no proof passes for want of a reachable case, each sequential block's file also has a
+task tagged ``cover`` (sby ``mode cover``, in the core's configuration) that must reach every
+cover statement of the harness, or the check fails: ``wk_fifo`` (DEPTH 4, WIDTH 93, depth 16)
+push and pop when full, a word tracked behind three others, the tracked word leaving a full
+FIFO; ``wk_arb_rr`` (N 5, depth 16) the watched request granted after N-1 accepted grants to
+others; ``wk_cdc_fifo`` (DEPTH 8, WIDTH 135, depth 40) DEPTH entries inside, the tracked word
+read out, a write while the read side is still leaving reset; ``wk_pmu_seq`` (depth 16) the
+stopped state, a denial, QACCEPTn rising after a stop; ``wk_btbpf_pfq`` (edge, depth 16) a
+full queue, three writes in one cycle, the tracked entry leaving a full queue. The cover
+statements are reachability checks of the harness, not properties of the design, and have no
+SVA twin. Run by hand, not in the Makefile: a bounded check of the round-robin harness with
+``wait_bound`` set to N-2 fails (so the bound N-1 is exact), and planted bugs in copies of
+``wk_arb_fixed`` (bit 0 never granted), ``wk_onehot_to_bin`` (index 3 drops its bits) and
+``wk_btbpf_pfq`` (one write more than the free entries) each make their proof fail.
+
+Not proved, and limits:
+
+- The proofs take the synthesis view of the RTL: a synchronizer flop takes the value present
+  at its edge. Metastability (a stage resolving to the old or the new value) is not modelled;
+  the proofs show only the condition that makes it harmless (one Gray bit changes per edge).
+- ``wk_cdc_fifo`` in scan mode (``test_mode_i`` high) and glitching reset inputs are not
+  covered; reset inputs change only between steps.
+- Only safety properties: no liveness (an entry written is eventually readable, ``wr_ready_o``
+  returns after a reset, a request is eventually granted when accepts keep coming); the unit
+  tests measure those.
+- Parameters other than those listed are not proved.
+- Not proved at all: the RAM wrappers, ``wk_clock_gate``, ``wk_sync`` and ``wk_rst_sync`` on
+  their own (only inside ``wk_cdc_fifo``), the checker's ``a_gnt_kept`` of ``wk_arb_rr`` (it
+  follows from ``gnt_rr`` and ``ptr_hold`` but has no sby twin), the other checkers of
+  ``wk_pmu_sva`` (gates, QACTIVE), ``a_pop_valid`` of ``wk_btbpf_pfq_sva`` (the caller's
+  obligation; the queue ignores a pop when empty), and the bus interface's outstanding-request
+  tracking.
+- The combinational cells' twins are deferred immediate assertions (``assert final``): the
+  cells have no clock to sample on.
+
+What ran for these proofs: ``make -j2 formal`` (10 passed, 0 failed) and the unit tests that
+run the twins, ``test-common_fifo``, ``test-common_arb``, ``test-common_enc``,
+``test-common_cdc_fifo``, ``test-common_clk``, ``test-pmu``, ``test-pmu_sensor``,
+``test-btbpf`` and ``test-btbpf_sensor`` (all pass), ``lint-format``, and two top-level tests
+with every extended checker bound into the edge-application core, ``test-top_edge_qch_reset_a``
+and ``test-top_edge_perf_region`` (both pass). No other top-level test and no sensor-gateway
+top-level test was run with them.
+
 Testbench self-tests
 --------------------
 
