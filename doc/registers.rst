@@ -64,7 +64,7 @@ address    name             access meaning
                                    is set
 0x105      ``stvec``        SRW    as ``mtvec``
 0x106      ``scounteren``   SRW    [31:0] all writable (CY, TM, IR, HPM3 to HPM31)
-0x10A      ``senvcfg``      SRW    FIOM [0] writable, the rest zero
+0x10A      ``senvcfg``      SRW    reads zero, writes ignored (FIOM [0] read-only 0)
 0x140      ``sscratch``     SRW    64 bits
 0x141      ``sepc``         SRW    [63:1], bit 0 reads zero
 0x142      ``scause``       SRW    64 bits as written (interrupt bit 63, code)
@@ -80,6 +80,11 @@ ROB head until the D-cache is clean (the walkers read memory), then commits; a c
 ASID or PPN advances the MMU's generation (walks in flight install nothing) but flushes no TLB
 entry (entries carry their ASID); software executes ``sfence.vma`` after changing page tables,
 as the privileged specification requires (``mmu.rst``).
+
+``senvcfg.FIOM`` and ``menvcfg.FIOM`` are WARL and read-only 0 here: a fence's I/O sets then
+order only I/O accesses, as without the bit. The co-simulation's Spike (``spike`` 0.0.5.dev20)
+keeps both at 0 (a write of 1 reads back 0; of ``menvcfg`` only ADUE is writable), so the two
+agree on every value a program can read.
 
 Machine level
 -------------
@@ -101,10 +106,10 @@ address    name                access meaning
 0x305      ``mtvec``           MRW    BASE [63:2], MODE [0] (0 direct, 1 vectored); bit 1
                                       reads zero
 0x306      ``mcounteren``      MRW    [31:0] all writable
-0x30A      ``menvcfg``         MRW    FIOM [0] and ADUE [61] writable, the rest zero. ADUE
-                                      resets to 0 (as Spike's with Svadu): A and D clear in a
-                                      leaf are page faults (Svade); ADUE 1: the walkers set
-                                      them (Svadu, doc/mmu.rst)
+0x30A      ``menvcfg``         MRW    ADUE [61] writable, the rest zero (FIOM [0] read-only
+                                      0). ADUE resets to 0 (as Spike's with Svadu): A and D
+                                      clear in a leaf are page faults (Svade); ADUE 1: the
+                                      walkers set them (Svadu, doc/mmu.rst)
 0x320      ``mcountinhibit``   MRW    CY [0], IR [2], HPM3 to HPM31 [31:3] writable; [1] zero
 0x323-33F  ``mhpmevent3``      MRW    event number, see `Performance events`_
            to ``31``
@@ -335,7 +340,6 @@ Where the specification leaves a choice, the CSR file follows the reference mode
 
 * ``misa`` is read-only (the reference model lets software clear M, A, C, F and D);
 * ``satp.ASID`` has 16 bits (the architecture's MMU has ASIDs);
-* ``menvcfg.FIOM`` and ``senvcfg.FIOM`` are writable;
 * ``mhpmevent3`` upward hold event numbers and the counters count;
 * ``marchid`` is 0;
 * the software ``SEIP`` bit alone takes part in a ``CSRRS``/``CSRRC`` of ``mip``;

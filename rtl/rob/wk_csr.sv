@@ -139,9 +139,7 @@ module wk_csr
   logic                            satp_sv39_q;
   logic     [                15:0] satp_asid_q;
   logic     [                43:0] satp_ppn_q;
-  logic                            menvcfg_fiom_q;
   logic                            menvcfg_adue_q;
-  logic                            senvcfg_fiom_q;
   logic     [                31:0] mcounteren_q;
   logic     [                31:0] scounteren_q;
   logic     [        WKCTRL_W-1:0] wkctrl_q;
@@ -257,7 +255,8 @@ module wk_csr
       12'(CSR_SIE):          main_data = 64'(mie_q & mideleg_q);
       12'(CSR_STVEC):        main_data = stvec_q;
       12'(CSR_SCOUNTEREN):   main_data = 64'(scounteren_q);
-      12'(CSR_SENVCFG):      main_data = 64'(senvcfg_fiom_q);
+      // FIOM of senvcfg and menvcfg is read-only 0 (WARL), as in the co-simulation's Spike.
+      12'(CSR_SENVCFG):      main_data = '0;
       12'(CSR_SSCRATCH):     main_data = sscratch_q;
       12'(CSR_SEPC):         main_data = sepc_q;
       12'(CSR_SCAUSE):       main_data = scause_q;
@@ -276,7 +275,7 @@ module wk_csr
       12'(CSR_MIE):          main_data = 64'(mie_q);
       12'(CSR_MTVEC):        main_data = mtvec_q;
       12'(CSR_MCOUNTEREN):   main_data = 64'(mcounteren_q);
-      12'(CSR_MENVCFG):      main_data = {2'b00, menvcfg_adue_q, 60'd0, menvcfg_fiom_q};
+      12'(CSR_MENVCFG):      main_data = {2'b00, menvcfg_adue_q, 61'd0};
       12'(CSR_MSCRATCH):     main_data = mscratch_q;
       12'(CSR_MEPC):         main_data = mepc_q;
       12'(CSR_MCAUSE):       main_data = mcause_q;
@@ -533,9 +532,7 @@ module wk_csr
       stvec_q        <= '0;
       mscratch_q     <= '0;
       sscratch_q     <= '0;
-      menvcfg_fiom_q <= 1'b0;
       menvcfg_adue_q <= 1'b0;
-      senvcfg_fiom_q <= 1'b0;
       mcounteren_q   <= '0;
       scounteren_q   <= '0;
       wkctrl_q       <= '1;
@@ -550,11 +547,7 @@ module wk_csr
       if (we_of(wr_en, hw_addr_q, CSR_STVEC)) stvec_q <= {w[63:2], 1'b0, w[0]};
       if (we_of(wr_en, hw_addr_q, CSR_MSCRATCH)) mscratch_q <= w;
       if (we_of(wr_en, hw_addr_q, CSR_SSCRATCH)) sscratch_q <= w;
-      if (we_of(wr_en, hw_addr_q, CSR_MENVCFG)) begin
-        menvcfg_fiom_q <= w[0];
-        menvcfg_adue_q <= w[MenvcfgAdue];
-      end
-      if (we_of(wr_en, hw_addr_q, CSR_SENVCFG)) senvcfg_fiom_q <= w[0];
+      if (we_of(wr_en, hw_addr_q, CSR_MENVCFG)) menvcfg_adue_q <= w[MenvcfgAdue];
       if (we_of(wr_en, hw_addr_q, CSR_MCOUNTEREN)) mcounteren_q <= w[31:0];
       if (we_of(wr_en, hw_addr_q, CSR_SCOUNTEREN)) scounteren_q <= w[31:0];
       if (we_of(wr_en, hw_addr_q, CSR_WKCTRL)) wkctrl_q <= w[WKCTRL_W-1:0];

@@ -263,11 +263,9 @@ class wk_csr_ref_model;
       12'h340: mscratch = w;
       12'h140: sscratch = w;
       12'h180: if (w[63:60] == 4'd0 || w[63:60] == 4'd8) satp = w;
-      12'h30A: begin
-        menvcfg_fiom = w[0];
-        menvcfg_adue = w[61];
-      end
-      12'h10A: senvcfg_fiom = w[0];
+      // FIOM of menvcfg and senvcfg is read-only 0 (WARL); ADUE is the only writable bit.
+      12'h30A: menvcfg_adue = w[61];
+      12'h10A: ;
       12'h306: mcounteren = w[31:0];
       12'h106: scounteren = w[31:0];
       12'h320: mcountinhibit = w[31:0] & ~32'd2;
