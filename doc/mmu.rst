@@ -204,7 +204,10 @@ UCHK   PMP check of an 8-byte write of the PTE with S privilege (a failure is an
 UREQ   the A/D update is offered to the D-cache (``DCW_AD``: the PTE as read, and
        whether D is set too)
 URSP   written: the answer is the new PTE; changed (the PTE is no longer the value read):
-       the walk starts again at its start level; retry: UREQ; wait: WAIT
+       the walk starts again at its start level; retry: UREQ; wait: WAIT; fault (the line
+       fill the update waited for returned SLVERR or DECERR, nothing was written): an
+       access fault of the original access (fetch, load, or store/AMO), answered as a
+       failing PTE read is, and nothing is installed
 ANS    the answer is offered to the TLBs for one cycle (none from a stale walk), then IDLE
 ====== =================================================================================
 

@@ -90,7 +90,7 @@ package wk_dc_pkg;
     DCW_RETRY   = 3'd3,  // not performed (bank preempted, write buffer busy): offer again
     DCW_WAIT    = 3'd4,  // an MSHR or write-back entry holds the line, or (update) the line is
                          // fetched or no MSHR is free: offer again after dc_mmu_walk_wake_o
-    DCW_FAULT   = 3'd5,  // read: the fill-buffer beat of the line arrived with a bus error
+    DCW_FAULT   = 3'd5,  // read: its fill-buffer beat had a bus error; update: its fill failed
     DCW_DONE    = 3'd6,  // update: written into the data bank; data is the new PTE
     DCW_CHANGED = 3'd7   // update: the PTE differs from pte, nothing written; data is its value
   } wk_dcw_out_e;

@@ -6,9 +6,10 @@
 // with the other synonym set, or after the cache's wake-up). A pointer goes down one level; a
 // leaf that needs A (or D for the oldest store) under menvcfg.ADUE, and whose permissions allow the
 // access, is updated: UCHK checks PMP write permission, UREQ offers the atomic update, URSP
-// takes its result (written: answer; changed: walk again from the start). ANS offers the answer
-// for one cycle unless the walk is stale. A level-1 pointer is offered to the walk cache when it
-// is read. Requests that merge add their requester bit to the mask while the walk is running.
+// takes its result (written: answer; changed: walk again from the start; its line fill failed:
+// access fault). ANS offers the answer for one cycle unless the walk is stale. A level-1
+// pointer is offered to the walk cache when it is read. Requests that merge add their requester
+// bit to the mask while the walk is running.
 module wk_mmu_ptw
   import wk_pkg::*;
   import wk_mmu_pkg::*;
@@ -291,6 +292,14 @@ module wk_mmu_ptw
             end
             DCW_CHANGED: state_d = stale ? ST_ANS : ST_CHK;
             DCW_WAIT: state_d = stale ? ST_ANS : (dc_wake_i ? ST_UREQ : ST_WAIT);
+            // The line fill the update waited for failed (SLVERR or DECERR), nothing was
+            // written: an access fault of the access that missed, as a failing PTE read.
+            DCW_FAULT: begin
+              state_d    = ST_ANS;
+              ans_load   = 1'b1;
+              ans_fault  = 1'b1;
+              ans_access = 1'b1;
+            end
             default: state_d = stale ? ST_ANS : ST_UREQ;  // DCW_RETRY
           endcase
         end

@@ -29,6 +29,7 @@ bind wk_mmu_ptw wk_mmu_ptw_sva u_wk_mmu_ptw_sva (
     .rd_ready_i (rd_ready_i),
     .rsp_valid_i(rsp_valid_i),
     .ans_valid_o(ans_valid_o),
+    .ans_o      (ans_o),
     .wc_fill_o  (wc_fill_o),
     .stale      (stale),
     .busy_o     (busy_o),
