@@ -158,9 +158,15 @@ The L2 TLB is filled with every leaf a walker answers (one per cycle; when two w
 in one cycle the lowest-numbered one fills, the other leaf is not kept). A 2 MiB or 1 GiB leaf
 is stored at the set of the 4 KiB page that was walked; it then matches any address of its range
 that indexes that set, and another page of the range that misses walks again (a walk-cache hit
-or two PTE reads). Any ``sfence.vma`` invalidates the whole L2 TLB: its tags are in RAM, so a
-selective invalidation would need a scan of the sets, and invalidating more than the fence
-requires is allowed.
+or two PTE reads). ``sfence.vma`` and the L2 TLB: the tags and ASIDs are in RAM and only the
+valid bits and a superpage bit per entry (set by the fill with a 2 MiB or 1 GiB leaf) are in
+flops, so the fence acts on those in its commit cycle, without reading the RAM. With rs1 = x0
+(either rs2) every entry is invalidated. With rs1 = VA (either rs2) every way of the VA's set
+VPN[SetW-1:0] is invalidated, since a 4 KiB entry that maps the VA can only lie there, and every
+superpage entry, since one that covers the VA lies at the set of whichever of its pages was
+walked. Both invalidate more than the fence selects (other ASIDs, other pages of the set, global
+entries for an ASID fence), which the privileged specification allows; selecting by ASID would
+need the ASIDs in flops (16 bits per entry) or a scan of the sets.
 
 Answer: a leaf is written into every TLB the walk serves (the PLRU victim, an invalid entry
 first; for a miss that was a hit needing A or D, the entry that hit); a fault sets the TLB's
@@ -285,7 +291,8 @@ ROB pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that 
   every non-global entry of that ASID that maps VA;
 * invalidates the walk-cache entries by the same rule (VA compared on VPN[26:9]; walk-cache
   entries carry no G bit, so an ASID fence also flushes pointers of global tables, which is
-  allowed) and every L2 TLB entry (see L2 TLB and walker allocation);
+  allowed) and the L2 TLB entries by the rule given in `Misses`_ (the whole L2 TLB for
+  rs1 = x0; the VA's set and every superpage entry for rs1 = VA);
 * advances the generation.
 
 A write of ``satp`` waits at the ROB head for the same drain (so an address-space switch without a

@@ -378,7 +378,8 @@ module wk_mmu
       .s1_inval_i  (s1_inval),
       .fill_i      (l2_fill),
       .fill_entry_i(l2_fill_entry),
-      .flush_i     (sf_commit)
+      .sf_valid_i  (sf_commit),
+      .sf_i        (sf_apply)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -1,15 +1,17 @@
 // wk_mmu_l2tlb: the L2 TLB (doc/mmu.rst), WAYS-way set-associative, one wk_ram_1p per way
-// holding wk_tlb_entry_t, valid bits in flops. The set index is VPN[SetW-1:0] of the 4 KiB page
-// that missed, for every page size: a 2 MiB or 1 GiB leaf is stored at the set of the page that
-// was walked and matches any page of its range through its size. Lookup: the set is read in the
-// request cycle (lk_valid_i) with its valid bits, the ways are compared in the next (s1_*);
-// data and valid bits stay as read while no other read is made (a flush drops the compare in
-// the caller). Fill: a write of the victim way (the first invalid, else a round-robin way)
-// takes the port; the caller makes no lookup in that cycle. flush_i invalidates every entry
-// (any sfence.vma: the tags are in RAM, so a selective flush would need a scan, and flushing
-// more is allowed). s1_inval_i invalidates the first matching way of the compare (an entry
+// holding wk_tlb_entry_t, valid bits and superpage bits in flops. The set index is
+// VPN[SetW-1:0] of the 4 KiB page that missed, for every page size: a 2 MiB or 1 GiB leaf is
+// stored at the set of the page that was walked and matches any page of its range through its
+// size. Lookup: the set is read in the request cycle (lk_valid_i) with its valid bits, the ways
+// are compared in the next (s1_*); data and valid bits stay as read while no other read is made
+// (a flush drops the compare in the caller). Fill: a write of the victim way (the first invalid,
+// else a round-robin way) takes the port; the caller makes no lookup in that cycle.
+// sfence.vma (sf_valid_i): rs1 = x0 invalidates every entry; rs1 = VA invalidates every way of
+// the VA's set (where any 4 KiB entry of the VA lies) and every superpage entry (which may lie
+// in any set), without a read: the tags are in RAM, and invalidating more than the fence
+// selects is allowed. s1_inval_i invalidates the first matching way of the compare (an entry
 // that needs A or D set, which the walk then replaces). Writes take effect at the end of the
-// cycle, a flush winning over a fill and an invalidation.
+// cycle; a fence cycle has no fill (walks answer nothing in a generation-advance cycle).
 module wk_mmu_l2tlb
   import wk_pkg::*;
   import wk_mmu_pkg::*;
@@ -32,8 +34,9 @@ module wk_mmu_l2tlb
     // Fill
     input  logic          fill_i,
     input  wk_tlb_entry_t fill_entry_i,
-    // Invalidation
-    input  logic          flush_i
+    // sfence.vma
+    input  logic          sf_valid_i,
+    input  wk_sfence_t    sf_i
 );
 
   if (WAYS < 1 || WAYS > 8 || (1 << $clog2(WAYS)) != WAYS) begin : g_bad_ways
@@ -47,6 +50,7 @@ module wk_mmu_l2tlb
   localparam int unsigned EntW = $bits(wk_tlb_entry_t);
 
   logic          [Sets-1:0][WAYS-1:0] valid_q;
+  logic          [Sets-1:0][WAYS-1:0] super_q;  // the entry is a 2 MiB or 1 GiB leaf
   logic          [WayW-1:0]           rr_q;
   wk_tlb_entry_t [WAYS-1:0]           rdata;
   logic          [SetW-1:0]           fill_set;
@@ -83,12 +87,22 @@ module wk_mmu_l2tlb
 
   assign s1_set = s1_vpn_i[SetW-1:0];
 
+  // The set of a by-address fence's VA
+  logic [SetW-1:0] sf_set;
+  logic            fill_super;
+
+  assign sf_set = sf_i.vpn[SetW-1:0];
+  assign fill_super = (fill_entry_i.size != PG_4K);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       rr_q    <= '0;
-    end else if (flush_i) begin
-      valid_q <= '0;
+    end else if (sf_valid_i) begin
+      for (int unsigned s = 0; s < Sets; s++) begin
+        if (sf_i.all_va || (sf_set == SetW'(s))) valid_q[s] <= '0;
+        else valid_q[s] <= valid_q[s] & ~super_q[s];
+      end
     end else begin
       for (int unsigned s = 0; s < Sets; s++) begin
         logic [WAYS-1:0] v;
@@ -98,6 +112,15 @@ module wk_mmu_l2tlb
         valid_q[s] <= v;
       end
       if (fill_i) rr_q <= rr_q + WayW'(1);
+    end
+  end
+
+  // Superpage bits: written with the way a fill takes (datapath of the valid bits).
+  always_ff @(posedge clk_i) begin
+    if (fill_i) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (fill_way[w]) super_q[fill_set][w] <= fill_super;
+      end
     end
   end
 
@@ -132,5 +155,10 @@ module wk_mmu_l2tlb
   // The set index is the low VPN bits; the tag compare uses the whole VPN of s1.
   logic unused_lk_vpn;
   assign unused_lk_vpn = ^lk_vpn_i[VPN_W-1:SetW];
+
+  // The entries' ASIDs are in RAM: a fence's ASID selects nothing here (every form flushes at
+  // least what it selects).
+  logic unused_sf;
+  assign unused_sf = ^{sf_i.all_asid, sf_i.asid, sf_i.vpn[VPN_W-1:SetW]};
 
 endmodule
