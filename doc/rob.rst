@@ -248,7 +248,10 @@ An interrupt is not taken before an ``FU_LSU`` op, complete or not, because devi
 AMOs are performed at the head and cannot be performed twice; nor while the head state machine
 is outside ``RUN`` (a ``fence.i`` clean in progress, a ``fence`` drain). A CSR op that has
 executed but not committed can be interrupted: its held write is dropped by the flush and its
-read has no side effect.
+read has no side effect. The same rule keeps the D-bit update exact (doc/mmu.rst, A and D
+bits): a store, SC or AMO walks to set D only as the head in ``RUN``, and no interrupt comes
+between that walk and its commit. Its DTLB-miss replay flushes back to the op itself, which is
+then the first op dispatched and again the head; the interrupt waits until it has committed.
 
 Conditions and actions of the head ops (the op commits alone, with its commit record):
 

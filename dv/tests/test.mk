@@ -44,7 +44,7 @@ WK_DIRECTED := isa_alu isa_word isa_ldst isa_muldiv isa_rvc isa_amo br_patterns 
                trap_sync trap_deleg lsu_forward axi_err fencei_smc dev_access irq_tbdev irq_wfi \
                trap_fetch trap_illegal trap_tvm trap_xret trap_mem trap_edge csr_rules \
                fence_order irq_prio irq_wfi_tw irq_storm lsu_fwd_fault $(WK_MMU_PROGS) csr_custom \
-               isa_fp_arith isa_fp_misc fp_state
+               isa_fp_arith isa_fp_misc fp_state mmu_dirty_irq
 WK_PERF := perf_fletcher perf_branch perf_ptrchase perf_l2btb perf_stream
 WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 rand_csr_1 \
              rand_mix_1 rand_mix_2 rand_alias_1 rand_fp_1 rand_fp_2 rand_lsq_1 rand_lsq_2 \
@@ -54,7 +54,8 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM)
 # core of the scoreboard self-tests deliberately perturbs, values of the bus-error status that
 # only the core produces (the store-drain error), or the testbench's Q-Channel and interrupt
 # agents and wake monitor (the power-controller programs).
-WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny
+WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
+               mmu_sfence_sel
 # Prediction-unit programs (doc/testplan.rst): figures of the L1-BTB prefetcher, the TAGE-class
 # and the indirect target predictor, measured with the control register wkctrl and the event
 # counters. Each is built twice: <prog>_judged (-DWK_JUDGE) fails below its target and runs on
