@@ -257,11 +257,27 @@ allocates the line like an AMO (a miss fetches it, an alias copy is evicted firs
 PTE at M3, compares it at M4 with the value the walk read, and only if it is the same valid leaf
 writes it back with A (and D) set through its write buffer, one op on the line; the walker is
 told "written" when the word reaches its bank, so every later access sees the new PTE. If the
-PTE changed meanwhile (a store of this hart), nothing is written and the walk starts again. As
-the privileged specification requires, A may be set for a speculative access (a walk from a
-load or fetch on a wrong path), but D is set only for the oldest op: a store, SC or AMO whose
-page needs D walks only when it is the ROB head (it is replayed until then), and an answer
-without D for a younger store installs the leaf with D clear.
+PTE changed meanwhile (a store of this hart), nothing is written and the walk starts again. If
+the line fill the update waited for returned SLVERR or DECERR, nothing is written and the cache
+answers ``DCW_FAULT``: the walk ends with the access fault of the original access, as for a
+failing PTE read. As the privileged specification requires, A may be set for a speculative
+access (a walk from a load or fetch on a wrong path), but D is set only for the oldest op: a
+store, SC or AMO whose page needs D walks only when it is the ROB head in ``RUN``
+(``lsu_mmu_dtlb_oldest_i``; it is replayed until then), and an answer without D for a younger
+store installs the leaf with D clear.
+
+The D update is exact: once such a walk is requested, the op performs before anything younger
+and before any interrupt. No interrupt is taken before an ``FU_LSU`` head (doc/rob.rst), and
+the op's DTLB-miss replay flushes back to the op itself, which is dispatched first and is the
+head again; it misses and replays until the walk has answered, then hits and performs. An
+``sfence.vma`` or ``satp`` write (the only generation advances) is serializing and younger, so
+such a walk never becomes stale. What remains is allowed and matches the co-simulation's Spike,
+which also sets D in its walk before the access: a store whose physical address PMP then
+refuses (an access fault after D is set; the privileged specification checks PMP on the
+access, after the translation), and an SC that fails (whether a failed SC sets D is
+unspecified). ``mmu_dirty_irq`` stresses this: timer interrupts while S-mode stores, byte
+stores and AMOs hit pages with D clear, each handler comparing the D bits with the stores that
+retired.
 
 Spike with ``_svadu`` behaves the same way for every retired access (its walk sets A, and D
 for a store, before the access; its ``menvcfg.ADUE`` resets to 0 and is the only writable bit
@@ -279,7 +295,12 @@ sfence.vma, satp and the generation rule
 (``lsu_mmu_sfence_*``: VA[38:12] of rs1, rs2[15:0] and whether rs1 and rs2 are x0). The MMU
 keeps the operands of one fence (cleared by a flush); a second fence before the first commits
 turns the kept operands into a full flush (rs1 = rs2 = x0), which flushes at least what either
-fence needs. At the ROB head the fence waits until the committed stores have drained from the
+fence needs. The ROB's commit pulse comes in the cycle after the commit (its ``PRE`` state), one
+cycle before the fence's refetch flush, so the committed fence applies its own operands; the
+flush then clears them. A flush that kills a fence before it commits (its own trap: an
+``sfence.vma`` is serializing, so no older op can flush it) clears them with no pulse.
+``mmu_sfence_sel`` checks through the TLB miss counters that each form invalidates exactly the
+entries it selects in the ITLB and the DTLB. At the ROB head the fence waits until the committed stores have drained from the
 store queue into the D-cache (``lsu_rob_sq_empty_i``, as for ``fence``), which the walkers read:
 every page-table store older than the fence is seen by the walks after it, the ordering the
 privileged specification gives ``sfence.vma``. No D-cache clean is needed. Then it commits, the
@@ -499,6 +520,11 @@ Not built
   never holds the line, so every PTE read goes to its AXI agent: the D-cache path of PTE reads
   (hit, MSHR line buffer, write-back buffer wait) and the A/D update (``csr_mmu_adue_i`` held
   at 0) are covered only by the top-level programs.
+* An A/D update whose line fill fails (``DCW_FAULT`` in URSP) is reached by no test: the
+  testbench's error windows fail the walk's own PTE read first, and an error injected on one
+  line of normal memory (the device's ``RDERR_LINE``) is not known to the co-simulation's
+  Spike, which would not fault. The walker's answer is checked by the bound checker
+  (``a_dc_ad_fault``) only when it happens.
 
 What was run for the D-cache walker path, the A/D update and the exact fetch PMP: the nine
 ``mmu_*`` programs (``mmu_ad``, ``mmu_ptstore`` and ``mmu_pmp_fetch`` among them) and
@@ -511,3 +537,13 @@ programs; ``test-spike_programs``; the unit tests ``test-mmu_pmp``, ``test-mmu_t
 the LSU bring-up test of the time (since replaced by ``test-lsu_<cfg>``); lint and the Yosys elaboration of both configurations. Not run:
 synthesis and timing (the path estimates above are not measured), the rest of the top-level
 suite, the MMU unit testbench of translation (not written).
+
+What was run for selective ``sfence.vma`` in the L2 TLB, the exact D bit, the failing A/D fill
+and read-only FIOM: ``mmu_sfence_sel`` and ``mmu_dirty_irq`` (new), the nine other ``mmu_*``
+programs, ``rand_mmu_1`` to ``rand_mmu_3``, ``axi_err``, ``trap_mem`` and the five ``irq_*``
+programs on edge-application through the Spike co-simulation with the bound checkers on, and
+the standalone Spike ``--log-commits`` cross-check of the edge-application retire logs of the
+``mmu_*``, ``rand_mmu_*``, ``axi_err`` and ``trap_mem`` programs that are in it;
+``mmu_dirty_irq`` on the reference core of the scoreboard self-test; the unit tests
+``test-mmu_pmp``, ``test-mmu_tlb``, ``test-mmu_edge``, ``test-mmu_sensor`` and ``test-csr``;
+lint and the Yosys elaboration of both configurations.
