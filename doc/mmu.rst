@@ -300,8 +300,10 @@ cycle before the fence's refetch flush, so the committed fence applies its own o
 flush then clears them. A flush that kills a fence before it commits (its own trap: an
 ``sfence.vma`` is serializing, so no older op can flush it) clears them with no pulse.
 ``mmu_sfence_sel`` checks through the TLB miss counters that each form invalidates exactly the
-entries it selects in the ITLB and the DTLB. At the ROB head the fence waits until the committed stores have drained from the
-store queue into the D-cache (``lsu_rob_sq_empty_i``, as for ``fence``), which the walkers read:
+entries it selects in the ITLB and the DTLB.
+
+At the ROB head the fence waits until the committed stores have drained from the store queue
+into the D-cache (``lsu_rob_sq_empty_i``, as for ``fence``), which the walkers read:
 every page-table store older than the fence is seen by the walks after it, the ordering the
 privileged specification gives ``sfence.vma``. No D-cache clean is needed. Then it commits, the
 ROB pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycle the MMU:
@@ -539,7 +541,7 @@ synthesis and timing (the path estimates above are not measured), the rest of th
 suite, the MMU unit testbench of translation (not written).
 
 What was run for selective ``sfence.vma`` in the L2 TLB, the exact D bit, the failing A/D fill
-and read-only FIOM: ``mmu_sfence_sel`` and ``mmu_dirty_irq`` (new), the nine other ``mmu_*``
+and read-only FIOM: ``mmu_sfence_sel`` and ``mmu_dirty_irq``, the nine other ``mmu_*``
 programs, ``rand_mmu_1`` to ``rand_mmu_3``, ``axi_err``, ``trap_mem`` and the five ``irq_*``
 programs on edge-application through the Spike co-simulation with the bound checkers on, and
 the standalone Spike ``--log-commits`` cross-check of the edge-application retire logs of the
