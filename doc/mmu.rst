@@ -543,9 +543,11 @@ suite, the MMU unit testbench of translation (not written).
 What was run for selective ``sfence.vma`` in the L2 TLB, the exact D bit, the failing A/D fill
 and read-only FIOM: ``mmu_sfence_sel`` and ``mmu_dirty_irq``, the nine other ``mmu_*``
 programs, ``rand_mmu_1`` to ``rand_mmu_3``, ``axi_err``, ``trap_mem`` and the five ``irq_*``
-programs on edge-application through the Spike co-simulation with the bound checkers on, and
-the standalone Spike ``--log-commits`` cross-check of the edge-application retire logs of the
-``mmu_*``, ``rand_mmu_*``, ``axi_err`` and ``trap_mem`` programs that are in it;
+programs on both configurations through the Spike co-simulation with the bound checkers on,
+and ``csr_rules`` and ``csr_access`` on both, ``csr_custom`` and ``csr_counters`` on
+edge-application; the standalone Spike ``--log-commits`` cross-check of the retire logs of
+both configurations of the ``mmu_*`` programs other than the two new ones, ``rand_mmu_*``,
+``axi_err`` and ``trap_mem``;
 ``mmu_dirty_irq`` on the reference core of the scoreboard self-test; the unit tests
 ``test-mmu_pmp``, ``test-mmu_tlb``, ``test-mmu_edge``, ``test-mmu_sensor`` and ``test-csr``;
 lint and the Yosys elaboration of both configurations.
