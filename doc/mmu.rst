@@ -546,8 +546,10 @@ programs, ``rand_mmu_1`` to ``rand_mmu_3``, ``axi_err``, ``trap_mem`` and the fi
 programs on both configurations through the Spike co-simulation with the bound checkers on,
 and ``csr_rules`` and ``csr_access`` on both, ``csr_custom`` and ``csr_counters`` on
 edge-application; the standalone Spike ``--log-commits`` cross-check of the retire logs of
-both configurations of the ``mmu_*`` programs other than the two new ones, ``rand_mmu_*``,
-``axi_err`` and ``trap_mem``;
-``mmu_dirty_irq`` on the reference core of the scoreboard self-test; the unit tests
-``test-mmu_pmp``, ``test-mmu_tlb``, ``test-mmu_edge``, ``test-mmu_sensor`` and ``test-csr``;
-lint and the Yosys elaboration of both configurations.
+both configurations of the other ``mmu_*`` programs (``mmu_sfence_sel`` reads event
+counters, ``mmu_dirty_irq`` the testbench device), ``rand_mmu_*``, ``axi_err`` and
+``trap_mem``; ``mmu_dirty_irq`` on the reference core of the scoreboard self-test; the unit
+tests ``test-mmu_pmp``, ``test-mmu_tlb``, ``test-mmu_edge``, ``test-mmu_sensor`` and
+``test-csr``; lint and the Yosys elaboration of both configurations. Not run: synthesis and
+timing of the L2 TLB's fence logic (a set decode and an AND with the superpage bits per valid
+bit, not measured), the rest of the top-level suite, the scoreboard self-tests as a whole.
