@@ -158,9 +158,15 @@ The L2 TLB is filled with every leaf a walker answers (one per cycle; when two w
 in one cycle the lowest-numbered one fills, the other leaf is not kept). A 2 MiB or 1 GiB leaf
 is stored at the set of the 4 KiB page that was walked; it then matches any address of its range
 that indexes that set, and another page of the range that misses walks again (a walk-cache hit
-or two PTE reads). Any ``sfence.vma`` invalidates the whole L2 TLB: its tags are in RAM, so a
-selective invalidation would need a scan of the sets, and invalidating more than the fence
-requires is allowed.
+or two PTE reads). ``sfence.vma`` and the L2 TLB: the tags and ASIDs are in RAM and only the
+valid bits and a superpage bit per entry (set by the fill with a 2 MiB or 1 GiB leaf) are in
+flops, so the fence acts on those in its commit cycle, without reading the RAM. With rs1 = x0
+(either rs2) every entry is invalidated. With rs1 = VA (either rs2) every way of the VA's set
+VPN[SetW-1:0] is invalidated, since a 4 KiB entry that maps the VA can only lie there, and every
+superpage entry, since one that covers the VA lies at the set of whichever of its pages was
+walked. Both invalidate more than the fence selects (other ASIDs, other pages of the set, global
+entries for an ASID fence), which the privileged specification allows; selecting by ASID would
+need the ASIDs in flops (16 bits per entry) or a scan of the sets.
 
 Answer: a leaf is written into every TLB the walk serves (the PLRU victim, an invalid entry
 first; for a miss that was a hit needing A or D, the entry that hit); a fault sets the TLB's
@@ -204,7 +210,10 @@ UCHK   PMP check of an 8-byte write of the PTE with S privilege (a failure is an
 UREQ   the A/D update is offered to the D-cache (``DCW_AD``: the PTE as read, and
        whether D is set too)
 URSP   written: the answer is the new PTE; changed (the PTE is no longer the value read):
-       the walk starts again at its start level; retry: UREQ; wait: WAIT
+       the walk starts again at its start level; retry: UREQ; wait: WAIT; fault (the line
+       fill the update waited for returned SLVERR or DECERR, nothing was written): an
+       access fault of the original access (fetch, load, or store/AMO), answered as a
+       failing PTE read is, and nothing is installed
 ANS    the answer is offered to the TLBs for one cycle (none from a stale walk), then IDLE
 ====== =================================================================================
 
@@ -248,11 +257,27 @@ allocates the line like an AMO (a miss fetches it, an alias copy is evicted firs
 PTE at M3, compares it at M4 with the value the walk read, and only if it is the same valid leaf
 writes it back with A (and D) set through its write buffer, one op on the line; the walker is
 told "written" when the word reaches its bank, so every later access sees the new PTE. If the
-PTE changed meanwhile (a store of this hart), nothing is written and the walk starts again. As
-the privileged specification requires, A may be set for a speculative access (a walk from a
-load or fetch on a wrong path), but D is set only for the oldest op: a store, SC or AMO whose
-page needs D walks only when it is the ROB head (it is replayed until then), and an answer
-without D for a younger store installs the leaf with D clear.
+PTE changed meanwhile (a store of this hart), nothing is written and the walk starts again. If
+the line fill the update waited for returned SLVERR or DECERR, nothing is written and the cache
+answers ``DCW_FAULT``: the walk ends with the access fault of the original access, as for a
+failing PTE read. As the privileged specification requires, A may be set for a speculative
+access (a walk from a load or fetch on a wrong path), but D is set only for the oldest op: a
+store, SC or AMO whose page needs D walks only when it is the ROB head in ``RUN``
+(``lsu_mmu_dtlb_oldest_i``; it is replayed until then), and an answer without D for a younger
+store installs the leaf with D clear.
+
+The D update is exact: once such a walk is requested, the op performs before anything younger
+and before any interrupt. No interrupt is taken before an ``FU_LSU`` head (doc/rob.rst), and
+the op's DTLB-miss replay flushes back to the op itself, which is dispatched first and is the
+head again; it misses and replays until the walk has answered, then hits and performs. An
+``sfence.vma`` or ``satp`` write (the only generation advances) is serializing and younger, so
+such a walk never becomes stale. What remains is allowed and matches the co-simulation's Spike,
+which also sets D in its walk before the access: a store whose physical address PMP then
+refuses (an access fault after D is set; the privileged specification checks PMP on the
+access, after the translation), and an SC that fails (whether a failed SC sets D is
+unspecified). ``mmu_dirty_irq`` stresses this: timer interrupts while S-mode stores, byte
+stores and AMOs hit pages with D clear, each handler comparing the D bits with the stores that
+retired.
 
 Spike with ``_svadu`` behaves the same way for every retired access (its walk sets A, and D
 for a store, before the access; its ``menvcfg.ADUE`` resets to 0 and is the only writable bit
@@ -270,8 +295,15 @@ sfence.vma, satp and the generation rule
 (``lsu_mmu_sfence_*``: VA[38:12] of rs1, rs2[15:0] and whether rs1 and rs2 are x0). The MMU
 keeps the operands of one fence (cleared by a flush); a second fence before the first commits
 turns the kept operands into a full flush (rs1 = rs2 = x0), which flushes at least what either
-fence needs. At the ROB head the fence waits until the committed stores have drained from the
-store queue into the D-cache (``lsu_rob_sq_empty_i``, as for ``fence``), which the walkers read:
+fence needs. The ROB's commit pulse comes in the cycle after the commit (its ``PRE`` state), one
+cycle before the fence's refetch flush, so the committed fence applies its own operands; the
+flush then clears them. A flush that kills a fence before it commits (its own trap: an
+``sfence.vma`` is serializing, so no older op can flush it) clears them with no pulse.
+``mmu_sfence_sel`` checks through the TLB miss counters that each form invalidates exactly the
+entries it selects in the ITLB and the DTLB.
+
+At the ROB head the fence waits until the committed stores have drained from the store queue
+into the D-cache (``lsu_rob_sq_empty_i``, as for ``fence``), which the walkers read:
 every page-table store older than the fence is seen by the walks after it, the ordering the
 privileged specification gives ``sfence.vma``. No D-cache clean is needed. Then it commits, the
 ROB pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that cycle the MMU:
@@ -282,7 +314,8 @@ ROB pulses ``rob_mmu_sfence_o``, and the next instruction is refetched. In that 
   every non-global entry of that ASID that maps VA;
 * invalidates the walk-cache entries by the same rule (VA compared on VPN[26:9]; walk-cache
   entries carry no G bit, so an ASID fence also flushes pointers of global tables, which is
-  allowed) and every L2 TLB entry (see L2 TLB and walker allocation);
+  allowed) and the L2 TLB entries by the rule given in `Misses`_ (the whole L2 TLB for
+  rs1 = x0; the VA's set and every superpage entry for rs1 = VA);
 * advances the generation.
 
 A write of ``satp`` waits at the ROB head for the same drain (so an address-space switch without a
@@ -489,6 +522,11 @@ Not built
   never holds the line, so every PTE read goes to its AXI agent: the D-cache path of PTE reads
   (hit, MSHR line buffer, write-back buffer wait) and the A/D update (``csr_mmu_adue_i`` held
   at 0) are covered only by the top-level programs.
+* An A/D update whose line fill fails (``DCW_FAULT`` in URSP) is reached by no test: the
+  testbench's error windows fail the walk's own PTE read first, and an error injected on one
+  line of normal memory (the device's ``RDERR_LINE``) is not known to the co-simulation's
+  Spike, which would not fault. The walker's answer is checked by the bound checker
+  (``a_dc_ad_fault``) only when it happens.
 
 What was run for the D-cache walker path, the A/D update and the exact fetch PMP: the nine
 ``mmu_*`` programs (``mmu_ad``, ``mmu_ptstore`` and ``mmu_pmp_fetch`` among them) and
@@ -501,3 +539,17 @@ programs; ``test-spike_programs``; the unit tests ``test-mmu_pmp``, ``test-mmu_t
 the LSU bring-up test of the time (since replaced by ``test-lsu_<cfg>``); lint and the Yosys elaboration of both configurations. Not run:
 synthesis and timing (the path estimates above are not measured), the rest of the top-level
 suite, the MMU unit testbench of translation (not written).
+
+What was run for selective ``sfence.vma`` in the L2 TLB, the exact D bit, the failing A/D fill
+and read-only FIOM: ``mmu_sfence_sel`` and ``mmu_dirty_irq``, the nine other ``mmu_*``
+programs, ``rand_mmu_1`` to ``rand_mmu_3``, ``axi_err``, ``trap_mem`` and the five ``irq_*``
+programs on both configurations through the Spike co-simulation with the bound checkers on,
+and ``csr_rules`` and ``csr_access`` on both, ``csr_custom`` and ``csr_counters`` on
+edge-application; the standalone Spike ``--log-commits`` cross-check of the retire logs of
+both configurations of the other ``mmu_*`` programs (``mmu_sfence_sel`` reads event
+counters, ``mmu_dirty_irq`` the testbench device), ``rand_mmu_*``, ``axi_err`` and
+``trap_mem``; ``mmu_dirty_irq`` on the reference core of the scoreboard self-test; the unit
+tests ``test-mmu_pmp``, ``test-mmu_tlb``, ``test-mmu_edge``, ``test-mmu_sensor`` and
+``test-csr``; lint and the Yosys elaboration of both configurations. Not run: synthesis and
+timing of the L2 TLB's fence logic (a set decode and an AND with the superpage bits per valid
+bit, not measured), the rest of the top-level suite, the scoreboard self-tests as a whole.
