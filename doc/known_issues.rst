@@ -88,7 +88,9 @@ where                               weakness
 =================================== ===========================================================
 DTLB miss                           A DTLB miss replays the op from the ROB (a full flush from
                                     that op) and replays again if the walk has not answered.
-L2 TLB                              Any ``sfence.vma`` flushes the whole L2 TLB (tags in RAM);
+L2 TLB                              An ``sfence.vma`` with rs1 = x0 flushes the whole L2 TLB,
+                                    one with rs1 = VA the VA's set and every superpage entry
+                                    (the ASIDs are in RAM, so no form selects by ASID);
                                     superpages are stored once per 4 KiB page walked.
 store dropped on a drain error      A committed store whose drain refill fails is dropped
                                     (imprecise, ``wkbuserr.DRAIN``); loads that had forwarded
@@ -152,23 +154,10 @@ AXI checkers                        The top-level AXI agent has no per-beat erro
 testbench build time                A top-level testbench build takes over 30 minutes on a
                                     heavily loaded machine (the checks' default time limit,
                                     ``CHECK_TIMEOUT``); on an idle machine it takes about 10.
-A/D update on a failing line fill   An A/D update whose line fill returns a bus error is
-                                    offered again by the walker without end (a hang); the
-                                    testbench's error windows fail the walk's own PTE read
-                                    first, so no test reaches it.
-D bit and interrupts                The D-bit update of the ROB-head store is performed even if
-                                    an interrupt then flushes the store; the store runs again
-                                    after the handler (D was set one store early).
 A bit on a wrong path               A may be set by a wrong-path load or fetch (allowed by the
                                     privileged specification); a program that reads that PTE
                                     would differ from the co-simulation's Spike. No program
                                     does.
-menvcfg.FIOM                        The core lets software write ``menvcfg.FIOM``; the
-                                    co-simulation's Spike keeps it 0. No program writes it.
-selective sfence.vma                The refetch flush of a committing ``sfence.vma`` clears the
-                                    MMU's captured operands one cycle before the commit pulse,
-                                    so every ``sfence.vma`` acts as ``sfence.vma x0, x0``
-                                    (correct, but flushes more than asked).
 indirect target predictor           Two tables (path histories of 16 and 32 bits); the
                                     sensor-gateway configuration (2 x 16 entries) predicts 369
                                     of 1000 interpreter-loop dispatches (printed). A correction

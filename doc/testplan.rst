@@ -134,6 +134,12 @@ PMP boundary inside a fetch      ``mmu_pmp_fetch``                             t
 access: instructions before it                                                 access
 run, the first with a parcel in
 it faults (also straddling)
+selectivity of each              ``mmu_sfence_sel`` (core only: it counts      -
+``sfence.vma`` form (address,    TLB misses with the event counters)
+ASID, both, all; global pages
+kept)
+D set only for stores that       ``mmu_dirty_irq`` (timer interrupts; the      -
+perform, under interrupts        handler reads the PTEs)
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per
