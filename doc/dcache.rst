@@ -48,6 +48,37 @@ reads the tags of its set and of the other synonym set (the *alias set*) in M2, 
 that finds its line in the alias set at M3 evicts that copy before it fetches the line (alias
 check), so a physical line is cached at most once.
 
+Modules
+~~~~~~~
+
+One module per file in ``rtl/dcache`` (file list ``rtl/dcache/wk_dcache.f``, in dependency
+order):
+
+=================== ==========================================================================
+module              function
+=================== ==========================================================================
+``wk_dc_pkg``       interface types (LSU, walker port, fill events), pipeline op kinds, geometry
+``wk_dcache``       top: the arrays, MSHRs, write-back buffer, clean engine, prefetcher and
+                    access pipeline wired together; the wake-up and busy outputs
+``wk_dc_tag``       tag RAMs (per way, by synonym bit), valid, dirty, prefetched and
+                    pseudo-LRU flops, victim choice of M3 and of the prefetch allocation
+``wk_dc_data``      eight data banks, bank arbitration of the M2 read, write buffer and fill
+                    write
+``wk_dc_pipe``      access pipeline: M3 compare (own and alias set), way select, LSU outcome,
+                    allocation (demand and prefetch), prefetch training, evictions and clean
+                    reads at M3, dirty and pseudo-LRU updates, store merge
+``wk_dc_slot``      M1 slot arbitration, M2 register and array reads, install cycle, presence
+                    probe and check in idle cycles, M3 register
+``wk_dc_walk``      walker ops at M3 (outcomes), fill-failed records, results per walker
+``wk_dc_wbuf``      M4 (AMO ALU, A/D compare) and the write buffer, store-done pulse
+``wk_dc_amo``       AMO ALU
+``wk_dc_mshr``      MSHRs: lookup, allocation, steps, line reads, beats, fill events, frees
+``wk_dc_fillsel``   choice of the fill write of the cycle over every MSHR's beats
+``wk_dc_wbb``       write-back buffer
+``wk_dc_clean``     clean engine
+``wk_dc_pf``        stream prefetcher (stream table, offer)
+=================== ==========================================================================
+
 Arrays
 ~~~~~~
 
@@ -97,7 +128,8 @@ write buffer one entry (set, way, word, 64-bit word): written into its bank in t
 install      its own cycle, beside the slot: tag write (write port), valid, pseudo-LRU, MSHR
              free, in any cycle whose tag read is not to the same RAM word
 prefetch     the stream prefetcher's MSHR allocation, beside the slot, in the cycle of its
-             offer (stream prefetcher section)
+             offer; with one MSHR, at the M3 of a presence check of the offered line, whose
+             tag read takes a cycle without an M2 op (stream prefetcher section)
 ============ ==============================================================================
 
 Slot arbitration (M1, fixed priority): eviction, urgent presence probe, clean read, walker
@@ -114,8 +146,9 @@ the write-back buffer has a free entry.
 
 Install cycle. An MSHR whose four beats are written and reported, and whose line is checked (a
 prefetch's, see below), installs at an edge of its own: tag write through the write port, valid
-set, prefetched bit, way made most recent, MSHR freed (free pulse), all at that edge. It waits
-while the tag read of the cycle (the M2 op or a presence probe) is to the same RAM word: its
+set, prefetched bit, way made most recent (not for a line marked prefetched: see step 7), MSHR
+freed (free pulse), all at that edge. It waits while the tag read of the cycle (the M2 op, a
+presence probe or a prefetch's presence check) is to the same RAM word: its
 set, or with a synonym bit its alias set, which shares the word address. So the read returns the
 tag that the valid bits say at its M3 (old tag and invalid way, or, one cycle later, new tag and
 valid way), without relying on the RAM's read-during-write behaviour. An access in M3 during the
@@ -325,6 +358,22 @@ buffer writes its bank (no ``dc_lsu_done_o`` pulse); different, nothing is writt
 ``DCW_CHANGED`` with the word comes at M4. The compare is a 64-bit equality on M4 registers,
 next to the AMO ALU, which is longer.
 
+A fill that fails. The MSHR of an update's line may free with a bus error (SLVERR or DECERR on
+a beat): nothing is installed, and an update offered again would only allocate the same failing
+fill. So the cache keeps a *fill-failed record* per walker ID (``wk_dc_walk``): an update
+answered ``DCW_WAIT`` because it allocated an MSHR, or because an MSHR that may serve it holds
+its line (a demand load's or a prefetch's fill counts the same), records that MSHR and the line
+(*pending*); an update of the recorded line answered ``DCW_RETRY`` keeps it. When that MSHR frees,
+the record becomes *failed* if the free pulse carries the error, else it is dropped. The
+walker's next update of the recorded line with a failed record is answered ``DCW_FAULT`` at M3
+(no allocation, nothing written, the record dropped), and the walker raises the access fault of
+the original access (doc/mmu.rst, A and D bits). Any other op of that walker (a PTE read, or an
+update of another line) drops the record, so it never answers a later, unrelated update: every
+walk starts with a PTE read (doc/mmu.rst, walker states), and a walk that is abandoned while it
+waits (a generation change) leaves a record that the next walk's first read drops. The record
+is three registers per walker (state, MSHR index, line address); its line compare is on the M3
+line, in parallel with the MSHR compare.
+
 The wake-up is every MSHR free and every write-back response: an op told to wait offers again
 after the next one (a wake-up in the cycle of the outcome counts), so it never waits for an
 event that has passed.
@@ -396,9 +445,16 @@ use the M2 slot:
    over all MSHRs, chosen by the banks it needs (bank arbitration above).
 7. **Install** when all four beats are written and reported, and the line is checked: in its own
    cycle (install cycle above) it writes the tag, sets valid, sets the prefetched bit if a
-   prefetch allocated the MSHR and no demand access has matched it, makes the way most recent,
-   and frees the MSHR (free pulse) at that edge (the way was invalid, so its dirty bit is
-   clear). A line with an error beat, or a dropped line, is never installed: the MSHR is freed
+   prefetch allocated the MSHR and no demand access has matched it, makes the way most recent
+   unless it sets the prefetched bit, and frees the MSHR (free pulse) at that edge (the way was
+   invalid, so its dirty bit is clear). A line marked prefetched is left where the pseudo-LRU
+   bits point (its way was their victim, or an invalid way): an unused prefetch is the next
+   victim of its set, and its first demand hit makes it most recent. A prefetch that runs past
+   the end of a loop's data (a stream stops only ``PF_DIST`` lines after its last demand line)
+   thus does not push the loop's own lines out: with the data as large as the cache
+   (sensor-gateway's Fletcher program, 4 KiB in 4 KiB), a line made most recent there made each
+   later miss of its set evict a line the loop still needed, and the loop missed on every line
+   of every pass (see the stream prefetcher's figures). A line with an error beat, or a dropped line, is never installed: the MSHR is freed
    (free pulse, with error for an error beat) once all four beats have arrived and been reported
    and no op of it is in flight.
 
@@ -450,8 +506,24 @@ bit, set at that edge, must be seen by the victim choice). The line read is pres
 next cycle, as for a demand miss. So a stream keeps its MSHRs busy whatever the load stream does
 in the slot, and a prefetch never costs a load its slot.
 
-Presence check. A prefetch MSHR is allocated *unchecked*: its line was not looked up in the
-arrays. It may be there (a stream that runs into cached lines), in its set or in the alias set,
+Check first, with one MSHR (``MSHRS`` = 1, sensor-gateway). A prefetch of a line that is already
+cached would hold the only MSHR for a whole memory read (tens of cycles) before its presence
+check drops it, and every demand miss meanwhile waits (``DC_FULL``): a resident loop whose
+streams run into its own lines lost a third of its throughput that way. So with one MSHR the
+offer is looked up before it allocates: in a cycle without an M2 op (no slot taken, after a
+presence probe of an MSHR), while the offer stands, no MSHR holds the line and the MSHR may be
+taken, the tags of the offered line's set and alias set are read (op ``DCOP_PFCHK``); at its M3
+in the next cycle, which holds no other op, the line found in either set makes the offer taken
+without an allocation (the stream moves on), and the line absent allocates the MSHR for it,
+*checked* (no presence probe follows), if the offer is still the same line, no MSHR holds it
+and the MSHR may still be taken; else the offer stands and is looked up again. The line cannot
+appear between the tag read and that edge: only an MSHR of the line installs it, and an MSHR
+holding it makes the offer taken without an allocation. The check costs a prefetch two cycles
+of latency and a free cycle of the slot; with several MSHRs the direct allocation stands,
+whose wasted read of a cached line costs one MSHR of several and no demand miss waits for it.
+
+Presence check. With several MSHRs a prefetch MSHR is allocated *unchecked*: its line was not
+looked up in the arrays. It may be there (a stream that runs into cached lines), in its set or in the alias set,
 so it is checked by a tag read made after the allocation:
 
 * a demand access in M3 that matches the MSHR: its own tag compare shows the line absent from
@@ -500,6 +572,24 @@ allocation crosses M3 in one place: it is enabled only without an M3 allocation,
 allocation's enable (the end of the M3 tag path) selects between the two allocations' fields
 at the MSHRs' inputs, two gate levels after it; the rest (the MSHR compare of the offered
 line, the victim of its set, the write-back-buffer compare) starts from registers.
+
+Sensor-gateway Fletcher figure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make CFG=sensor test-top_sensor_perf_fletcher`` (Fletcher-64 over a 4 KiB buffer, four timed
+passes; sensor-gateway: 4 KiB 2-way, one MSHR) printed IPC 1.078 with the direct prefetch
+allocation (1.723 before it). A scratch monitor bound into ``wk_dcache`` for one run (not part
+of the project) counted over the whole program (53,935 cycles): 707 prefetch allocations, of
+which 601 installed and 106 were dropped by their presence probe (the line was cached), 171
+demand allocations, 532 LSU answers ``DC_FULL``, and the only MSHR held by a prefetch in 37,631
+cycles (70 %). The buffer did not stay resident: the streams ran ``PF_DIST`` lines past its end
+into lines the program never reads, each installed as most recent, and from then on every miss
+of a set evicted a buffer line the pass still needed, so each pass missed on nearly all its 64
+lines and the one MSHR, mostly held by prefetches, set the pace. Two changes address it: a line
+marked prefetched is installed without becoming most recent (Miss handling, step 7), and with
+one MSHR a prefetch looks its line up before it allocates (stream prefetcher, check first), so
+a prefetch of a cached line no longer holds the MSHR for a memory read. The figure after them
+is in the project's measured results (the same make target).
 
 MSHR occupancy
 --------------
@@ -685,16 +775,12 @@ Known limitations
   translation exists: in Bare mode the virtual index bit equals the physical one, so a line
   never sits in its other synonym set. A test of the cache alone can drive ``vidx`` and the
   physical address independently.
-* A walker's A/D update whose line fill fails (a bus error on the PTE's line after the walk
-  read the PTE without error) is offered again after the free pulse and allocates again; with
-  a line whose fills always fail it keeps retrying (the error windows of the testbench fail
-  the walk's own read first).
-* A prefetch of a line that is already cached (a stream running into lines it read before)
-  still reads the line from memory: its MSHR is checked only after its read went out, and is
-  then dropped. The old design looked the line up in the slot first and made no read; the
-  direct allocation trades that read for a slot per line. A stream trains only on misses and
-  on first uses of prefetched lines, so it stops within ``PF_DIST`` lines of running into
-  cached data.
+* With several MSHRs (edge-application), a prefetch of a line that is already cached (a
+  stream running into lines it read before) still reads the line from memory: its MSHR is
+  checked only after its read went out, and is then dropped. A stream trains only on misses
+  and on first uses of prefetched lines, so it stops within ``PF_DIST`` lines of running into
+  cached data. With one MSHR (sensor-gateway) the line is looked up first and no such read is
+  made (stream prefetcher section).
 * The streaming figures (below, and ``perf_stream``) are limited at an 8-cycle first-beat
   latency by the MSHRs' turnaround, about 27 of whose cycles per line are spent between the
   line read and its first beat (the two clock crossings and the memory), and by the 4 KiB

@@ -136,11 +136,15 @@ rtl/lsu/wk_lsu_amo.sv
 rtl/lsu/wk_lsu.sv
 rtl/dcache/wk_dc_tag.sv
 rtl/dcache/wk_dc_data.sv
+rtl/dcache/wk_dc_fillsel.sv
 rtl/dcache/wk_dc_mshr.sv
 rtl/dcache/wk_dc_pf.sv
 rtl/dcache/wk_dc_wbb.sv
 rtl/dcache/wk_dc_clean.sv
 rtl/dcache/wk_dc_amo.sv
+rtl/dcache/wk_dc_slot.sv
+rtl/dcache/wk_dc_walk.sv
+rtl/dcache/wk_dc_wbuf.sv
 rtl/dcache/wk_dc_pipe.sv
 rtl/dcache/wk_dcache.sv
 

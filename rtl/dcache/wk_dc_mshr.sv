@@ -9,7 +9,8 @@
 // the write-back buffer. An allocation that needs neither the alias eviction nor the copy
 // presents its line read from the next cycle. Fill beats (no ready) are captured and reported
 // in their arrival cycle; beats copied from the write-back buffer are reported in later cycles
-// without a bus beat. Fill writes pick an arrived beat whose two banks are free this cycle.
+// without a bus beat. Fill writes pick an arrived beat whose two banks are free this cycle
+// (wk_dc_fillsel).
 // The install (tag write) goes in a cycle of its own, chosen by the access pipeline. Line read
 // requests are valid/ready with the payload locked until accepted.
 module wk_dc_mshr
@@ -352,126 +353,48 @@ module wk_dc_mshr
     end
   end
 
-  // ---- Fill writes: one beat per cycle, of an MSHR whose victim is evicted, whose line is not
-  // dropped and has no error beat. The last beat a checked line waits for goes first, whatever
-  // its banks (fill_last_o: it wins them, preempting the M2 read if need be), since its write
-  // lets the line install and its MSHR go; else the first arrived, unwritten beat whose two
-  // banks (words 2j and 2j+1 of the victim way) are free of the M2 read and the write buffer;
-  // else the bus beat of this cycle, written in its arrival cycle, if its banks are free or it
-  // is such a last beat. A beat waits for free banks at most FwForce cycles: then the first
-  // arrived beat is offered whatever its banks, loses once and, aged, wins its banks in the
-  // next cycle (wk_dc_data preempts the M2 read then). A load thus loses its banks to a fill at
-  // most once per line, for its last beat.
-  localparam int unsigned FwForce = 4;
+  // ---- Fill writes: one beat per cycle (wk_dc_fillsel), of an MSHR whose victim is evicted,
+  // whose line is not dropped and has no error beat
+  logic [MSHRS-1:0] can_write;
+  logic             fw_valid;
+  logic             fw_buf;
+  logic [ IdxW-1:0] fw_idx;
+  logic [      1:0] fw_beat;
 
-  logic            fw_buf;
-  logic [IdxW-1:0] fw_buf_idx;
-  logic [     1:0] fw_buf_beat;
-  logic            fw_any;  // some arrived beat waits for its write
-  logic [IdxW-1:0] fw_any_idx;
-  logic [     1:0] fw_any_beat;
-  logic            fw_bus;
-  logic [IdxW-1:0] bus_idx;
-  logic            fw_valid;
-  logic [IdxW-1:0] fw_idx;
-  logic [     1:0] fw_beat;
-  logic [     2:0] fw_wait_q;
-  logic            fw_force;
-
-  function automatic logic beat_busy(logic [7:0] busy, logic [WayW-1:0] way, logic [1:0] beat);
-    logic [2:0] b0;
-    logic [2:0] b1;
-    b0 = {beat, 1'b0} ^ 3'(way);
-    b1 = {beat, 1'b1} ^ 3'(way);
-    return busy[b0] || busy[b1];
-  endfunction
-
-  assign fw_force = (fw_wait_q == 3'(FwForce));
-
-  // A buffered beat that is the last unwritten one of a checked line whose beats have all
-  // arrived (the lowest such MSHR)
-  logic            fw_last;
-  logic [IdxW-1:0] fw_last_idx;
-  logic [     1:0] fw_last_beat;
-  logic            bus_last;  // the bus beat of this cycle completes its checked line
-
-  always_comb begin
-    fw_last      = 1'b0;
-    fw_last_idx  = '0;
-    fw_last_beat = '0;
-    for (int unsigned m = MSHRS; m > 0; m--) begin
-      for (int unsigned j = 4; j > 0; j--) begin
-        if (valid_q[m-1] && phase_q[m-1] == PH_FILL && !vneed_q[m-1] && err_q[m-1] == 4'h0
-            && !drop_q[m-1] && chk_q[m-1] && arrived_q[m-1] == 4'hF
-            && (written_q[m-1] | (4'(1) << (j - 1))) == 4'hF && !written_q[m-1][j-1]) begin
-          fw_last      = 1'b1;
-          fw_last_idx  = IdxW'(m - 1);
-          fw_last_beat = 2'(j - 1);
-        end
-      end
-    end
+  for (genvar m = 0; m < MSHRS; m++) begin : g_can_write
+    assign can_write[m] = valid_q[m] && phase_q[m] == PH_FILL && !vneed_q[m] && err_q[m] == 4'h0
+        && !drop_q[m];
   end
 
-  always_comb begin
-    fw_buf      = 1'b0;
-    fw_buf_idx  = '0;
-    fw_buf_beat = '0;
-    fw_any      = 1'b0;
-    fw_any_idx  = '0;
-    fw_any_beat = '0;
-    for (int unsigned m = MSHRS; m > 0; m--) begin
-      for (int unsigned j = 4; j > 0; j--) begin
-        if (valid_q[m-1] && phase_q[m-1] == PH_FILL && !vneed_q[m-1] && err_q[m-1] == 4'h0
-            && !drop_q[m-1] && arrived_q[m-1][j-1] && !written_q[m-1][j-1]) begin
-          fw_any      = 1'b1;
-          fw_any_idx  = IdxW'(m - 1);
-          fw_any_beat = 2'(j - 1);
-          if (!beat_busy(bank_busy_i, way_q[m-1], 2'(j - 1))) begin
-            fw_buf      = 1'b1;
-            fw_buf_idx  = IdxW'(m - 1);
-            fw_buf_beat = 2'(j - 1);
-          end
-        end
-      end
-    end
-    if (fw_force) begin
-      fw_buf      = fw_any;
-      fw_buf_idx  = fw_any_idx;
-      fw_buf_beat = fw_any_beat;
-    end
-    if (fw_last) begin
-      fw_buf      = 1'b1;
-      fw_buf_idx  = fw_last_idx;
-      fw_buf_beat = fw_last_beat;
-    end
-  end
-
-  assign bus_idx = IdxW'(biu_dc_rd_beat_i.mshr);
-  assign bus_last = chk_q[bus_idx]
-      && ((arrived_q[bus_idx] | (4'(1) << biu_dc_rd_beat_i.beat)) == 4'hF)
-      && ((written_q[bus_idx] | (4'(1) << biu_dc_rd_beat_i.beat)) == 4'hF);
-  assign fw_bus = !fw_buf && biu_dc_rd_valid_i && valid_q[bus_idx] && phase_q[bus_idx] == PH_FILL
-      && !vneed_q[bus_idx] && (err_q[bus_idx] == 4'h0) && !drop_q[bus_idx]
-      && !biu_dc_rd_beat_i.err && (bus_last || !beat_busy(
-      bank_busy_i, way_q[bus_idx], biu_dc_rd_beat_i.beat
-  ));
-  assign fw_valid = fw_buf || fw_bus;
-  assign fw_idx = fw_buf ? fw_buf_idx : bus_idx;
-  assign fw_beat = fw_buf ? fw_buf_beat : biu_dc_rd_beat_i.beat;
-
-  // Cycles an arrived beat has waited without any fill write
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fw_wait_q <= '0;
-    else if (!fw_any || fill_go_i) fw_wait_q <= '0;
-    else if (!fw_force) fw_wait_q <= fw_wait_q + 3'd1;
-  end
+  wk_dc_fillsel #(
+      .MSHRS(MSHRS),
+      .WAYS (WAYS)
+  ) u_fillsel (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .can_write_i(can_write),
+      .chk_i      (chk_q),
+      .arrived_i  (arrived_q),
+      .written_i  (written_q),
+      .way_i      (way_q),
+      .bus_valid_i(biu_dc_rd_valid_i),
+      .bus_idx_i  (IdxW'(biu_dc_rd_beat_i.mshr)),
+      .bus_beat_i (biu_dc_rd_beat_i.beat),
+      .bus_err_i  (biu_dc_rd_beat_i.err),
+      .bank_busy_i(bank_busy_i),
+      .fill_go_i  (fill_go_i),
+      .valid_o    (fw_valid),
+      .buf_o      (fw_buf),
+      .idx_o      (fw_idx),
+      .beat_o     (fw_beat),
+      .last_o     (fill_last_o)
+  );
 
   assign fill_valid_o = fw_valid;
-  assign fill_last_o  = fw_buf ? fw_last : bus_last;
   assign fill_set_o   = set_q[fw_idx];
   assign fill_way_o   = way_q[fw_idx];
   assign fill_beat_o  = fw_beat;
-  assign fill_data_o  = fw_buf ? buf_q[fw_buf_idx][fw_buf_beat] : biu_dc_rd_beat_i.data;
+  assign fill_data_o  = fw_buf ? buf_q[fw_idx][fw_beat] : biu_dc_rd_beat_i.data;
 
   // ---- Fill events: the bus beat, else one beat copied from the write-back buffer
   logic            bus_beat;

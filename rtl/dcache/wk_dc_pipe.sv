@@ -1,15 +1,15 @@
-// wk_dc_pipe: access pipeline of the L1 data cache: M2 slot arbitration (M1), the M2 array
-// access, the M3 compare (own set and alias set), outcome, allocation and state updates, the
-// M4 AMO stage and the write buffer; beside the slot, the install's tag-write cycle, the
-// presence probe of a prefetch MSHR in an idle M2 cycle, and the stream prefetcher's direct
-// MSHR allocation. One access per cycle; fixed priority eviction, urgent probe, clean read,
-// walker op, LSU (walk_ready_o and lsu_dc_req_gnt_o from registered state only). An LSU access
-// granted in cycle t has its physical address and kill in t+1 (M2) and its response in t+2
-// (M3); a walker op likewise, physically addressed, with its result on walk_rsp_o. Evictions
-// and clean reads wait until no store write or AMO is in M2 to M4 or the write buffer. An
-// install writes its tag in any cycle whose tag read is not to the same RAM word. The write
-// buffer writes one word when its bank is free (wk_dc_data) and then pulses dc_lsu_done_o (a
-// walker's A/D word answers on walk_rsp_o instead).
+// wk_dc_pipe: access pipeline of the L1 data cache. wk_dc_slot arbitrates the M2 slot (M1:
+// eviction, urgent probe, clean read, walker op, LSU; walk_ready_o and lsu_dc_req_gnt_o from
+// registered state only), registers M2, reads the arrays, schedules the install's tag-write
+// cycle and registers M3. Here, at M3: the tag compare (own set and alias set), way select,
+// outcome of an LSU access, MSHR allocation (demand, or the stream prefetcher's, direct or with
+// one MSHR after a presence check of its line), prefetch training, evictions and clean reads,
+// valid, dirty, prefetched and pseudo-LRU updates and the store merge; wk_dc_walk decides the
+// walker ops and answers them, wk_dc_wbuf holds M4 (AMO ALU, A/D compare) and the write buffer.
+// One access per cycle: an LSU access granted in cycle t has its physical address and kill in
+// t+1 (M2) and its response in t+2 (M3); a walker op likewise, physically addressed, with its
+// result on walk_rsp_o. The write buffer writes one word when its bank is free (wk_dc_data)
+// and then pulses dc_lsu_done_o (a walker's A/D word answers on walk_rsp_o instead).
 module wk_dc_pipe
   import wk_pkg::*;
   import wk_dc_pkg::*;
@@ -121,6 +121,8 @@ module wk_dc_pipe
     input  logic                                mshr_free_i,
     input  logic                                mshr_free2_i,
     input  logic        [  IdxW-1:0]            mshr_free_idx_i,
+    input  logic        [ MSHRS-1:0]            mshr_freed_i,        // MSHR free pulses
+    input  logic        [ MSHRS-1:0]            mshr_err_i,          // ... with a fill error
     output logic                                alloc_o,
     output logic        [LineAW-1:0]            alloc_line_o,
     output logic        [  SetW-1:0]            alloc_set_o,
@@ -191,283 +193,127 @@ module wk_dc_pipe
   localparam int unsigned TagLsb = PADDR_W - TAG_W;
   localparam int unsigned LowW = TagLsb - LINE_OFF_W;  // physical set bits below the tag
 
-  typedef enum logic [2:0] {
-    PO_LSU   = 3'd0,
-    PO_PROBE = 3'd1,  // presence probe of an unchecked prefetch MSHR (tags only)
-    PO_EVICT = 3'd2,
-    PO_CLEAN = 3'd3,
-    PO_WALK  = 3'd4   // PTE read or A/D update of a page-table walker
-  } pipe_op_e;
 
   // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
   localparam int unsigned SynW = (SetW + LINE_OFF_W > PAGE_OFF_W) ? 1 : 0;
   localparam int unsigned SynBit = (SynW > 0) ? (PAGE_OFF_W - LINE_OFF_W) : 0;
+  // A prefetch looks its line up before it allocates only with one MSHR (see pfchk_bubble)
+  localparam bit PfCheckFirst = (MSHRS == 1);
 
-  // ---- M1: slot arbitration
-  logic m2_valid_q;
-  pipe_op_e m2_op_q;
-  wk_dc_req_t m2_req_q;
-  logic [SetW-1:0] m2_set_q;
-  logic [WayW-1:0] m2_way_q;
-  logic [IdxW-1:0] m2_mshr_q;
-  logic m2_check_q;
-  logic [TAG_W-1:0] m2_tag_q;
-  logic m2_squash_q;
-  logic [DCW_ID_W-1:0] m2_walk_id_q;
-  logic m2_walk_d_q;
+  // ---- M1 slot arbitration, M2, install cycle and M3 register (wk_dc_slot)
+  logic                      m2_valid;
+  logic                      m3_valid_q;
+  wk_dc_op_e                 m3_op_q;
+  wk_dc_req_t                m3_req_q;
+  logic       [    SetW-1:0] m3_set_q;
+  logic       [    WayW-1:0] m3_way_q;
+  logic       [    IdxW-1:0] m3_mshr_q;
+  logic                      m3_check_q;
+  logic       [   TAG_W-1:0] m3_tag_q;
+  wk_paddr_t                 m3_pa_q;
+  logic                      m3_preempt_q;
+  logic                      m3_squash_q;
+  logic       [DCW_ID_W-1:0] m3_walk_id_q;
+  logic                      m3_walk_d_q;
+  logic                      m3_stwrite_fail;  // a store write in M3 is not accepted
+  logic                      pf_mshr_ok;  // a prefetch may take a free MSHR
 
-  logic m3_valid_q;
-  pipe_op_e m3_op_q;
-  wk_dc_req_t m3_req_q;
-  logic [SetW-1:0] m3_set_q;
-  logic [WayW-1:0] m3_way_q;
-  logic [IdxW-1:0] m3_mshr_q;
-  logic m3_check_q;
-  logic [TAG_W-1:0] m3_tag_q;
-  wk_paddr_t m3_pa_q;
-  logic m3_preempt_q;
-  logic m3_squash_q;
-  logic [DCW_ID_W-1:0] m3_walk_id_q;
-  logic m3_walk_d_q;
+  // M4 and write buffer (wk_dc_wbuf)
+  logic                      m4_valid;
+  logic                      m4_changed;
+  logic       [DCW_ID_W-1:0] m4_walk_id;
+  wk_xlen_t                  m4_old;
+  logic                      wb_walk_done;
+  logic       [DCW_ID_W-1:0] wb_walk_id;
 
-  logic m4_valid_q;
-  logic [SetW-1:0] m4_set_q;
-  logic [WayW-1:0] m4_way_q;
-  logic [2:0] m4_word_q;
-  wk_xlen_t m4_old_q;
-  wk_xlen_t m4_operand_q;
-  wk_op_e m4_op_q;
-  logic m4_wordop_q;
-  logic m4_hi_q;
-  logic m4_walk_q;  // an A/D update of a walker: compare and set instead of the AMO ALU
-  logic [DCW_ID_W-1:0] m4_walk_id_q;
-  logic m4_walk_d_q;
 
-  logic wb_valid_q;
-  logic [SetW-1:0] wb_set_q;
-  logic [WayW-1:0] wb_way_q;
-  logic [2:0] wb_word_q;
-  logic [63:0] wb_data_q;
-  logic wb_atomic_q;
-  logic [SQ_IDX_W-1:0] wb_sq_idx_q;
-  logic wb_walk_q;  // the word is a walker's A/D update: no done pulse to the LSU
-  logic [DCW_ID_W-1:0] wb_walk_id_q;
-
-  function automatic logic is_write(pipe_op_e op, wk_dc_kind_e kind);
-    return ((op == PO_LSU) && ((kind == DC_STWRITE) || (kind == DC_AMO)))
-        || ((op == PO_WALK) && (kind == DC_AMO));
+  function automatic logic is_write(wk_dc_op_e op, wk_dc_kind_e kind);
+    return ((op == DCOP_LSU) && ((kind == DC_STWRITE) || (kind == DC_AMO)))
+        || ((op == DCOP_WALK) && (kind == DC_AMO));
   endfunction
 
-  logic m3_stwrite_fail;  // a store write in M3 is not accepted
-  logic writes_pending;
-  logic line_op_busy;
-  logic evict_ok;
-  logic gnt_evict;
-  logic gnt_probe;
-  logic gnt_clean;
-  logic gnt_walk;
-  logic gnt_lsu;
-  logic probe_bubble;  // the probe reads the tags in a cycle without an M2 op
-
-  assign writes_pending = (m2_valid_q && is_write(
-      m2_op_q, m2_req_q.kind
-  )) || (m3_valid_q && is_write(
-      m3_op_q, m3_req_q.kind
-  )) || m4_valid_q || wb_valid_q;
-  assign line_op_busy = (m2_valid_q && (m2_op_q == PO_EVICT || m2_op_q == PO_CLEAN))
-      || (m3_valid_q && (m3_op_q == PO_EVICT || m3_op_q == PO_CLEAN));
-  assign evict_ok = !writes_pending && !line_op_busy && wbb_free_i;
-
-  // A probe reads the tags in a cycle without an M2 op, so it takes no slot; one whose line
-  // has arrived (its install waits for it) takes the slot above the LSU if no such cycle came.
-  // (An eviction granted in the same cycle goes first: one op of an MSHR at a time.)
-  assign gnt_evict = evict_req_i && evict_ok;
-  assign probe_bubble = probe_req_i && !m2_valid_q && !gnt_evict;
-  assign gnt_probe = !gnt_evict && probe_urgent_i && !probe_bubble;
-  assign gnt_clean = !gnt_evict && !probe_urgent_i && clean_req_i && evict_ok;
-  // A walker op comes after the internal ops and before the LSU (doc/dcache.rst, Walker port:
-  // a walker has one op in flight, so the two walkers take at most two slots in three).
-  assign walk_ready_o = !(evict_req_i && evict_ok) && !probe_urgent_i && !(clean_req_i && evict_ok);
-  assign gnt_walk = walk_ready_o && walk_valid_i;
-  assign lsu_dc_req_gnt_o = walk_ready_o && !walk_valid_i;
-  assign gnt_lsu = lsu_dc_req_gnt_o && lsu_dc_req_valid_i;
-
-  assign evict_gnt_o = gnt_evict;
-  assign clean_gnt_o = gnt_clean;
-  assign probe_issue_o = probe_bubble || gnt_probe;
-
-  // ---- M2 register
-  logic m2_load;
-  assign m2_load = gnt_evict || gnt_probe || gnt_clean || gnt_walk || gnt_lsu;
-
-  // A walker op: its set from the physical address with the requested synonym bit, its tag and
-  // offset from the physical address (rebuilt at M3), an 8-byte access.
-  wk_dc_req_t            walk_dreq;
-  logic       [SetW-1:0] walk_set;
-
-  always_comb begin
-    walk_set = walk_req_i.paddr[LINE_OFF_W+:SetW];
-    if (SynW > 0) walk_set[SynBit] = walk_req_i.syn;
-    walk_dreq       = '0;
-    walk_dreq.kind  = (walk_req_i.kind == DCW_AD) ? DC_AMO : DC_LOAD;
-    walk_dreq.vidx  = {walk_set, walk_req_i.paddr[LINE_OFF_W-1:0]};
-    walk_dreq.size  = 2'd3;
-    walk_dreq.wdata = walk_req_i.pte;
-    walk_dreq.priv  = 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m2_valid_q <= 1'b0;
-      m2_op_q <= PO_LSU;
-      m2_squash_q <= 1'b0;
-    end else begin
-      m2_valid_q  <= m2_load;
-      // a store write granted while an older one is refused at M3 is refused too
-      m2_squash_q <= gnt_lsu && (lsu_dc_req_i.kind == DC_STWRITE) && m3_stwrite_fail;
-      if (gnt_evict) m2_op_q <= PO_EVICT;
-      else if (gnt_probe) m2_op_q <= PO_PROBE;
-      else if (gnt_clean) m2_op_q <= PO_CLEAN;
-      else if (gnt_walk) m2_op_q <= PO_WALK;
-      else m2_op_q <= PO_LSU;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m2_load) begin
-      m2_req_q     <= gnt_walk ? walk_dreq : lsu_dc_req_i;
-      m2_check_q   <= gnt_evict && evict_check_i;
-      m2_walk_id_q <= walk_req_i.id;
-      m2_walk_d_q  <= walk_req_i.set_d;
-      if (gnt_probe) begin
-        m2_set_q  <= probe_set_i;
-        m2_way_q  <= '0;
-        m2_mshr_q <= probe_idx_i;
-        m2_tag_q  <= probe_tag_i;
-      end else if (gnt_evict) begin
-        m2_set_q  <= evict_set_i;
-        m2_way_q  <= evict_way_i;
-        m2_mshr_q <= evict_idx_i;
-        m2_tag_q  <= evict_tag_i;
-      end else if (gnt_clean) begin
-        m2_set_q  <= clean_set_i;
-        m2_way_q  <= clean_way_i;
-        m2_mshr_q <= '0;
-        m2_tag_q  <= '0;
-      end else if (gnt_walk) begin
-        m2_set_q  <= walk_set;
-        m2_way_q  <= '0;
-        m2_mshr_q <= '0;
-        m2_tag_q  <= walk_req_i.paddr[PADDR_W-1:TagLsb];
-      end else begin
-        m2_set_q  <= lsu_dc_req_i.vidx[DC_VIDX_W-1:LINE_OFF_W];
-        m2_way_q  <= '0;
-        m2_mshr_q <= '0;
-        m2_tag_q  <= '0;
-      end
-    end
-  end
-
-  // ---- M2: array access
-  logic m2_lsu;
-  logic m2_lsu_reads;
-  logic m2_line;
-  logic m2_walk;
-
-  assign m2_lsu = m2_valid_q && (m2_op_q == PO_LSU);
-  assign m2_walk = m2_valid_q && (m2_op_q == PO_WALK);
-  assign m2_lsu_reads = m2_lsu && (m2_req_q.kind != DC_STPROBE);
-  assign m2_line = m2_valid_q && (m2_op_q == PO_EVICT || m2_op_q == PO_CLEAN);
-
-  // Tag read of the cycle: the M2 op, else a presence probe in the idle cycle
-  assign tag_req_o = m2_valid_q || probe_bubble;
-  assign tag_set_o = m2_valid_q ? m2_set_q : probe_set_i;
-
-  assign rd_valid_o = m2_lsu_reads || m2_walk || m2_line;
-  assign rd_line_o = m2_line;
-  assign rd_set_o = m2_set_q;
-  assign rd_word_o = m2_req_q.vidx[5:3];
-  assign rd_way_o = m2_way_q;
-
-  // ---- Install: its own tag-write cycle. It writes the tag, sets valid, makes the way most
-  // recent and frees its MSHR, all at this edge, in any cycle whose tag read is not to the same
-  // RAM word (the set, or with a synonym bit its alias set, which shares the word address):
-  // the read then returns the tag as the valid bits at its M3 say, old or new, without relying
-  // on the RAM's read-during-write behaviour. Its way is invalid, so its dirty bit is already
-  // clear. A line that a prefetch brought and no demand access has used is marked prefetched.
-  logic [SetW-1:0] inst_word_set;
-  logic [SetW-1:0] read_word_set;
-
-  always_comb begin
-    inst_word_set = inst_set_i;
-    read_word_set = tag_set_o;
-    if (SynW > 0) begin
-      inst_word_set[SynBit] = 1'b0;
-      read_word_set[SynBit] = 1'b0;
-    end
-  end
-
-  assign inst_go_o = inst_req_i && !(tag_req_o && (read_word_set == inst_word_set));
-  assign tag_we_o = inst_go_o;
-  assign tag_wset_o = inst_set_i;
-  assign tag_way_o = inst_way_i;
-  assign tag_wdata_o = inst_tag_i;
-  assign valid_set_o = inst_go_o;
-  assign pf_set_o = inst_pf_i;
-  assign valid_set_set_o = inst_set_i;
-  assign valid_set_way_o = inst_way_i;
-  assign touch_b_o = inst_go_o;
-  assign touch_b_set_o = inst_set_i;
-  assign touch_b_way_o = inst_way_i;
-
-  // ---- M3 register
-  // A walker op's physical address: its tag, the set bits below the tag, its offset
-  function automatic wk_paddr_t walk_paddr(logic [TAG_W-1:0] tag, logic [SetW-1:0] set,
-                                           logic [LINE_OFF_W-1:0] off);
-    logic [PADDR_W-1:0] r;
-    r = '0;
-    r[PADDR_W-1:TagLsb] = tag;
-    for (int unsigned i = 0; i < LowW; i++) r[LINE_OFF_W+i] = set[i];
-    r[LINE_OFF_W-1:0] = off;
-    return r;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m3_valid_q <= 1'b0;
-      m3_op_q <= PO_LSU;
-      m3_preempt_q <= 1'b0;
-      m3_squash_q <= 1'b0;
-    end else begin
-      m3_valid_q <= (m2_valid_q && !(m2_lsu && lsu_dc_kill_m2_i)) || probe_bubble;
-      m3_op_q <= probe_bubble ? PO_PROBE : m2_op_q;
-      m3_preempt_q <= rd_preempt_i;
-      // a store write behind one that is not accepted is not accepted either
-      m3_squash_q <= m2_lsu && (m2_req_q.kind == DC_STWRITE) && (m3_stwrite_fail || m2_squash_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m2_valid_q) begin
-      m3_req_q <= m2_req_q;
-      m3_set_q <= m2_set_q;
-      m3_way_q <= m2_way_q;
-      m3_mshr_q <= m2_mshr_q;
-      m3_check_q <= m2_check_q;
-      m3_tag_q <= m2_tag_q;
-      m3_walk_id_q <= m2_walk_id_q;
-      m3_walk_d_q <= m2_walk_d_q;
-      m3_pa_q <= m2_walk ? walk_paddr(
-          m2_tag_q, m2_set_q, m2_req_q.vidx[LINE_OFF_W-1:0]
-      ) : lsu_dc_paddr_m2_i;
-    end else if (probe_bubble) begin
-      m3_set_q   <= probe_set_i;
-      m3_mshr_q  <= probe_idx_i;
-      m3_check_q <= 1'b0;
-      m3_tag_q   <= probe_tag_i;
-    end
-  end
-
+  wk_dc_slot #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .MSHRS(MSHRS),
+      .TAG_W(TAG_W)
+  ) u_slot (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lsu_dc_req_valid_i(lsu_dc_req_valid_i),
+      .lsu_dc_req_i      (lsu_dc_req_i),
+      .lsu_dc_req_gnt_o  (lsu_dc_req_gnt_o),
+      .lsu_dc_paddr_m2_i (lsu_dc_paddr_m2_i),
+      .lsu_dc_kill_m2_i  (lsu_dc_kill_m2_i),
+      .walk_valid_i      (walk_valid_i),
+      .walk_req_i        (walk_req_i),
+      .walk_ready_o      (walk_ready_o),
+      .evict_req_i       (evict_req_i),
+      .evict_idx_i       (evict_idx_i),
+      .evict_set_i       (evict_set_i),
+      .evict_way_i       (evict_way_i),
+      .evict_check_i     (evict_check_i),
+      .evict_tag_i       (evict_tag_i),
+      .evict_gnt_o       (evict_gnt_o),
+      .probe_req_i       (probe_req_i),
+      .probe_urgent_i    (probe_urgent_i),
+      .probe_idx_i       (probe_idx_i),
+      .probe_set_i       (probe_set_i),
+      .probe_tag_i       (probe_tag_i),
+      .probe_issue_o     (probe_issue_o),
+      .clean_req_i       (clean_req_i),
+      .clean_set_i       (clean_set_i),
+      .clean_way_i       (clean_way_i),
+      .clean_gnt_o       (clean_gnt_o),
+      .pf_req_i          (pf_req_i),
+      .pf_tag_i          (pf_tag_i),
+      .pf_set_i          (pf_set_i),
+      .pf_match_i        (pf_match_i),
+      .pf_mshr_ok_i      (pf_mshr_ok),
+      .m3_stwrite_fail_i (m3_stwrite_fail),
+      .m4_valid_i        (m4_valid),
+      .wb_valid_i        (wb_valid_o),
+      .wbb_free_i        (wbb_free_i),
+      .tag_req_o         (tag_req_o),
+      .tag_set_o         (tag_set_o),
+      .tag_we_o          (tag_we_o),
+      .tag_wset_o        (tag_wset_o),
+      .tag_way_o         (tag_way_o),
+      .tag_wdata_o       (tag_wdata_o),
+      .valid_set_o       (valid_set_o),
+      .valid_set_set_o   (valid_set_set_o),
+      .valid_set_way_o   (valid_set_way_o),
+      .touch_b_o         (touch_b_o),
+      .touch_b_set_o     (touch_b_set_o),
+      .touch_b_way_o     (touch_b_way_o),
+      .pf_set_o          (pf_set_o),
+      .inst_req_i        (inst_req_i),
+      .inst_set_i        (inst_set_i),
+      .inst_way_i        (inst_way_i),
+      .inst_tag_i        (inst_tag_i),
+      .inst_pf_i         (inst_pf_i),
+      .inst_go_o         (inst_go_o),
+      .rd_valid_o        (rd_valid_o),
+      .rd_line_o         (rd_line_o),
+      .rd_set_o          (rd_set_o),
+      .rd_word_o         (rd_word_o),
+      .rd_way_o          (rd_way_o),
+      .rd_preempt_i      (rd_preempt_i),
+      .m2_valid_o        (m2_valid),
+      .m3_valid_o        (m3_valid_q),
+      .m3_op_o           (m3_op_q),
+      .m3_req_o          (m3_req_q),
+      .m3_set_o          (m3_set_q),
+      .m3_way_o          (m3_way_q),
+      .m3_mshr_o         (m3_mshr_q),
+      .m3_check_o        (m3_check_q),
+      .m3_tag_o          (m3_tag_q),
+      .m3_pa_o           (m3_pa_q),
+      .m3_preempt_o      (m3_preempt_q),
+      .m3_squash_o       (m3_squash_q),
+      .m3_walk_id_o      (m3_walk_id_q),
+      .m3_walk_d_o       (m3_walk_d_q)
+  );
   // ---- M3: compare and way select
   logic             m3_lsu;
   logic             m3_probe;
@@ -482,9 +328,10 @@ module wk_dc_pipe
   logic [      2:0] word;
   logic [     63:0] rdata;
 
-  assign m3_lsu = m3_valid_q && (m3_op_q == PO_LSU);
-  assign m3_probe = m3_valid_q && (m3_op_q == PO_PROBE);
-  assign cmp_tag = (m3_op_q == PO_LSU || m3_op_q == PO_WALK) ? m3_pa_q[PADDR_W-1:TagLsb] : m3_tag_q;
+  assign m3_lsu = m3_valid_q && (m3_op_q == DCOP_LSU);
+  assign m3_probe = m3_valid_q && (m3_op_q == DCOP_PROBE);
+  assign cmp_tag = (m3_op_q == DCOP_LSU || m3_op_q == DCOP_WALK) ? m3_pa_q[PADDR_W-1:TagLsb]
+      : m3_tag_q;
   assign word = m3_req_q.vidx[5:3];
   assign st_set_o = m3_set_q;
 
@@ -553,11 +400,11 @@ module wk_dc_pipe
   assign m3_set_o = m3_set_q;
   assign m3_beat_o = m3_pa_q[5:4];
   assign m3_word_o = m3_pa_q[3];
-  assign m3_walk = m3_valid_q && (m3_op_q == PO_WALK);
+  assign m3_walk = m3_valid_q && (m3_op_q == DCOP_WALK);
   assign m3_match = |m3_match_i;
   assign m3_match_bad = m3_match && (m3_drop_i || (!m3_chk_i && alias_hit));
   assign victim_reserved_o = m3_reserved_i;
-  assign accept_ok = (!wb_valid_q || wb_go_i) && !m4_valid_q;
+  assign accept_ok = (!wb_valid_o || wb_go_i) && !m4_valid;
 
   always_comb begin
     outcome = DC_RETRY;
@@ -627,9 +474,11 @@ module wk_dc_pipe
   // holds a store write or AMO (its dirty bit, set at this edge, must be seen by the victim
   // choice). The MSHR is unchecked: its line read goes out at once, the presence check follows.
   // A clean valid victim is invalidated at the allocation, as at M3.
-  logic pf_mshr_ok;
   logic pf_block;
   logic pf_alloc;
+  logic m3_pfchk;
+  logic pfchk_valid;  // the M3 check is of the line still offered
+  logic pfchk_present;
   logic pf_victim_drop;
   logic m3_victim_drop;
   logic dm_wait_q;
@@ -641,13 +490,22 @@ module wk_dc_pipe
     assign pf_line_o = pf_tag_i;
   end
   assign pf_mshr_ok = mshr_free_i && (mshr_free2_i || !dm_wait_q);
-  assign pf_block = m3_valid_q && ((m3_op_q == PO_EVICT) || (m3_op_q == PO_CLEAN) || is_write(
+  assign pf_block = m3_valid_q && ((m3_op_q == DCOP_EVICT) || (m3_op_q == DCOP_CLEAN) || is_write(
       m3_op_q, m3_req_q.kind
   ));
   // A walker's A/D allocation is a demand allocation (alias and write-back checks at M3).
   assign m3_alloc = (m3_lsu && alloc) || walk_alloc;
-  assign pf_alloc = pf_req_i && !pf_match_i && pf_mshr_ok && !pf_block && !m3_alloc;
-  assign pf_take_o = pf_req_i && (pf_match_i || pf_alloc);
+  // With PfCheckFirst the allocation is made only at the M3 of the offered line's presence
+  // check, which found the line absent from its set and the alias set: the MSHR is checked.
+  // No other op is in M3 then, and the line cannot appear before this edge (only an MSHR of
+  // the line installs it, and an MSHR holding it makes the offer taken without allocation).
+  // Found present, the offer is taken without allocation (the stream moves on).
+  assign m3_pfchk = m3_valid_q && (m3_op_q == DCOP_PFCHK);
+  assign pfchk_valid = m3_pfchk && pf_req_i && (pf_tag_i == m3_tag_q) && (pf_set_i == m3_set_q);
+  assign pfchk_present = hit || alias_hit;
+  assign pf_alloc = PfCheckFirst ? (pfchk_valid && !pfchk_present && !pf_match_i && pf_mshr_ok)
+      : (pf_req_i && !pf_match_i && pf_mshr_ok && !pf_block && !m3_alloc);
+  assign pf_take_o = pf_req_i && (pf_match_i || pf_alloc || (pfchk_valid && pfchk_present));
   assign dm_wait_o = dm_wait_q;
 
   localparam int unsigned DmKeep = 8;  // the LSU offers a refused access again within it
@@ -685,7 +543,7 @@ module wk_dc_pipe
   assign alloc_o = m3_alloc || pf_alloc;
   assign alloc_line_o = m3_alloc ? m3_line_o : pf_line_o;
   assign alloc_set_o = m3_alloc ? m3_set_q : pf_set_i;
-  assign alloc_chk_o = m3_alloc;
+  assign alloc_chk_o = m3_alloc || PfCheckFirst;
   assign alloc_crit_o = m3_alloc ? m3_pa_q[5:0] : pf_crit_i;
   assign alloc_way_o = m3_alloc ? victim_way_i : pf_victim_way_i;
   // A clean victim is invalidated at the allocation (no accepted write can dirty it later: an
@@ -740,8 +598,8 @@ module wk_dc_pipe
   logic [LineAW-1:0] victim_line;
   logic              push_need;
 
-  assign m3_evict = m3_valid_q && (m3_op_q == PO_EVICT);
-  assign m3_clean = m3_valid_q && (m3_op_q == PO_CLEAN);
+  assign m3_evict = m3_valid_q && (m3_op_q == DCOP_EVICT);
+  assign m3_clean = m3_valid_q && (m3_op_q == DCOP_CLEAN);
   assign line_valid = st_valid_i[m3_way_q];
   assign line_dirty = st_dirty_i[m3_way_q];
   assign tag_ok = !m3_check_q || tag_eq[m3_way_q];
@@ -761,7 +619,8 @@ module wk_dc_pipe
 
   assign push_need = (m3_evict || m3_clean) && line_valid && line_dirty && tag_ok;
   // The duplicate check serves the line of an eviction or clean read, else the access's line.
-  assign wbb_dup_line_o = (m3_op_q == PO_EVICT || m3_op_q == PO_CLEAN) ? victim_line : m3_line_o;
+  assign wbb_dup_line_o = (m3_op_q == DCOP_EVICT || m3_op_q == DCOP_CLEAN) ? victim_line
+      : m3_line_o;
   assign wbb_push_o = push_need && !wbb_dup_i;
   assign wbb_push_line_o = victim_line;
   assign wbb_push_data_o = line_data;
@@ -794,9 +653,9 @@ module wk_dc_pipe
   logic [63:0] be_mask;
   logic        wb_load_st;
 
-  assign wb_same_word = wb_valid_q && (wb_set_q == m3_set_q) && (wb_way_q == hit_way)
-      && (wb_word_q == word);
-  assign base_word = wb_same_word ? wb_data_q : rdata;
+  assign wb_same_word = wb_valid_o && (wb_set_o == m3_set_q) && (wb_way_o == hit_way)
+      && (wb_word_o == word);
+  assign base_word = wb_same_word ? wb_data_o : rdata;
 
   always_comb begin
     for (int unsigned i = 0; i < 8; i++) be_mask[8*i+:8] = {8{m3_req_q.be[i]}};
@@ -805,164 +664,82 @@ module wk_dc_pipe
   assign merged = (base_word & ~be_mask) | (m3_req_q.wdata & be_mask);
   assign wb_load_st = m3_lsu && write_hit && (m3_req_q.kind == DC_STWRITE);
 
-  // ---- M3: outcome of a walker op. A PTE read sees the data array with the write buffer's
-  // word merged (every accepted write), and never an AMO still in M4 (retry); a line that an
-  // MSHR holds is served from its line buffer once the beat has arrived (stores to it wait for
-  // the install, so the buffer is current); a line in the write-back buffer waits for its
-  // write response, so memory is never read while it is stale. An MSHR that may not serve the
-  // line (a dropped prefetch MSHR, or an unchecked one whose line sits in the alias set) is
-  // treated as absent: the read is decided by the arrays, the write-back buffer and memory,
-  // and never waits for it. An A/D update is an AMO: it hits and is accepted under the AMO
-  // rule, or allocates (an alias copy is evicted by the MSHR as for any miss) and waits for the
-  // install; with an MSHR that may not serve the line it is offered again (the MSHR frees once
-  // its beats are in).
-  wk_dcw_out_e walk_outcome;
-  wk_xlen_t    walk_data;
-
-  always_comb begin
-    walk_outcome = DCW_RETRY;
-    walk_data    = base_word;
-    walk_alloc   = 1'b0;
-    walk_full    = 1'b0;
-    walk_ad_hit  = 1'b0;
-    if (m3_req_q.kind == DC_LOAD) begin
-      if (m3_preempt_q || m4_valid_q) walk_outcome = DCW_RETRY;
-      else if (hit) walk_outcome = DCW_DATA;
-      else if (m3_match && !m3_match_bad) begin
-        walk_data = m3_fb_word_i;
-        if (!m3_beat_arrived_i) walk_outcome = DCW_WAIT;
-        else if (m3_beat_err_i) walk_outcome = DCW_FAULT;
-        else walk_outcome = DCW_DATA;
-      end else if (alias_hit) walk_outcome = DCW_ALIAS;
-      else if (wbb_dup_i) walk_outcome = DCW_WAIT;
-      else walk_outcome = DCW_MEM;
-    end else begin
-      if (m3_preempt_q) walk_outcome = DCW_RETRY;
-      else if (hit) begin
-        walk_ad_hit  = m3_walk && accept_ok;
-        walk_outcome = DCW_RETRY;
-      end else if (m3_match_bad) walk_outcome = DCW_RETRY;
-      else if (m3_match) walk_outcome = DCW_WAIT;
-      else if (mshr_free_i) begin
-        walk_alloc   = m3_walk;
-        walk_outcome = DCW_WAIT;
-      end else begin
-        walk_full    = m3_walk;
-        walk_outcome = DCW_WAIT;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) m4_valid_q <= 1'b0;
-    else m4_valid_q <= (m3_lsu && write_hit && (m3_req_q.kind == DC_AMO)) || walk_ad_hit;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((m3_lsu && write_hit && (m3_req_q.kind == DC_AMO)) || walk_ad_hit) begin
-      m4_walk_q <= walk_ad_hit;
-      m4_walk_id_q <= m3_walk_id_q;
-      m4_walk_d_q <= m3_walk_d_q;
-      m4_set_q <= m3_set_q;
-      m4_way_q <= hit_way;
-      m4_word_q <= word;
-      m4_old_q <= base_word;
-      m4_operand_q <= m3_req_q.wdata;
-      m4_op_q <= m3_req_q.amo_op;
-      m4_wordop_q <= (m3_req_q.size == 2'd2);
-      m4_hi_q <= m3_req_q.vidx[2];
-    end
-  end
-
-  // ---- M4: AMO ALU
-  wk_xlen_t amo_new;
-
-  wk_dc_amo u_amo (
-      .op_i     (m4_op_q),
-      .word_i   (m4_wordop_q),
-      .hi_i     (m4_hi_q),
-      .old_i    (m4_old_q),
-      .operand_i(m4_operand_q),
-      .new_o    (amo_new)
+  // ---- Walker-op path: M3 outcome, fill-failed records, results per walker
+  wk_dc_walk #(
+      .MSHRS(MSHRS)
+  ) u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .m3_walk_i        (m3_walk),
+      .m3_walk_id_i     (m3_walk_id_q),
+      .m3_ad_i          (m3_req_q.kind == DC_AMO),
+      .m3_line_i        (m3_line_o),
+      .m3_preempt_i     (m3_preempt_q),
+      .m4_busy_i        (m4_valid),
+      .hit_i            (hit),
+      .alias_hit_i      (alias_hit),
+      .accept_ok_i      (accept_ok),
+      .wbb_dup_i        (wbb_dup_i),
+      .base_word_i      (base_word),
+      .m3_match_i       (m3_match),
+      .m3_match_bad_i   (m3_match_bad),
+      .m3_match_idx_i   (m3_match_idx_i),
+      .m3_beat_arrived_i(m3_beat_arrived_i),
+      .m3_beat_err_i    (m3_beat_err_i),
+      .m3_fb_word_i     (m3_fb_word_i),
+      .mshr_free_i      (mshr_free_i),
+      .mshr_free_idx_i  (mshr_free_idx_i),
+      .mshr_freed_i     (mshr_freed_i),
+      .mshr_err_i       (mshr_err_i),
+      .walk_alloc_o     (walk_alloc),
+      .walk_full_o      (walk_full),
+      .walk_ad_hit_o    (walk_ad_hit),
+      .m4_changed_i     (m4_changed),
+      .m4_walk_id_i     (m4_walk_id),
+      .m4_old_i         (m4_old),
+      .wb_done_i        (wb_walk_done),
+      .wb_walk_id_i     (wb_walk_id),
+      .wb_data_i        (wb_data_o),
+      .walk_rsp_o       (walk_rsp_o)
   );
 
-  // ---- M4: A/D update of a walker: the PTE must still be the value the walk read (the same
-  // valid leaf), else nothing is written and the walk starts again.
-  localparam int unsigned PteA = 6;
-  localparam int unsigned PteD = 7;
-  logic     walk_same;
-  logic     m4_write;
-  wk_xlen_t walk_new;
+  // ---- M4 stage (AMO ALU, A/D compare) and write buffer
+  logic m4_load;
 
-  assign walk_same = (m4_old_q == m4_operand_q);
-  always_comb begin
-    walk_new       = m4_old_q;
-    walk_new[PteA] = 1'b1;
-    if (m4_walk_d_q) walk_new[PteD] = 1'b1;
-  end
-  assign m4_write = m4_valid_q && (!m4_walk_q || walk_same);
+  assign m4_load = (m3_lsu && write_hit && (m3_req_q.kind == DC_AMO)) || walk_ad_hit;
 
-  // ---- Write buffer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wb_valid_q <= 1'b0;
-    else wb_valid_q <= wb_load_st || m4_write || (wb_valid_q && !wb_go_i);
-  end
+  wk_dc_wbuf #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_wbuf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .st_load_i     (wb_load_st),
+      .m4_load_i     (m4_load),
+      .m4_walk_i     (walk_ad_hit),
+      .m4_walk_id_i  (m3_walk_id_q),
+      .m4_walk_d_i   (m3_walk_d_q),
+      .m3_set_i      (m3_set_q),
+      .m3_way_i      (hit_way),
+      .m3_word_i     (word),
+      .m3_merged_i   (merged),
+      .m3_old_i      (base_word),
+      .m3_req_i      (m3_req_q),
+      .m4_valid_o    (m4_valid),
+      .m4_changed_o  (m4_changed),
+      .m4_walk_id_o  (m4_walk_id),
+      .m4_old_o      (m4_old),
+      .wb_valid_o    (wb_valid_o),
+      .wb_set_o      (wb_set_o),
+      .wb_way_o      (wb_way_o),
+      .wb_word_o     (wb_word_o),
+      .wb_data_o     (wb_data_o),
+      .wb_go_i       (wb_go_i),
+      .dc_lsu_done_o (dc_lsu_done_o),
+      .wb_walk_done_o(wb_walk_done),
+      .wb_walk_id_o  (wb_walk_id)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (wb_load_st) begin
-      wb_set_q <= m3_set_q;
-      wb_way_q <= hit_way;
-      wb_word_q <= word;
-      wb_data_q <= merged;
-      wb_atomic_q <= m3_req_q.atomic;
-      wb_sq_idx_q <= m3_req_q.sq_idx;
-      wb_walk_q <= 1'b0;
-      wb_walk_id_q <= '0;
-    end else if (m4_write) begin
-      wb_set_q <= m4_set_q;
-      wb_way_q <= m4_way_q;
-      wb_word_q <= m4_word_q;
-      wb_data_q <= m4_walk_q ? walk_new : amo_new;
-      wb_atomic_q <= 1'b1;
-      wb_sq_idx_q <= '0;
-      wb_walk_q <= m4_walk_q;
-      wb_walk_id_q <= m4_walk_id_q;
-    end
-  end
-
-  assign wb_valid_o = wb_valid_q;
-  assign wb_set_o = wb_set_q;
-  assign wb_way_o = wb_way_q;
-  assign wb_word_o = wb_word_q;
-  assign wb_data_o = wb_data_q;
-
-  assign dc_lsu_done_o.valid = wb_valid_q && wb_go_i && !wb_walk_q;
-
-  // ---- Walker results, per walker ID (one op of a walker is in flight): M3 outcomes; an
-  // update's compare failure at M4; its completion when the write buffer writes the bank, so a
-  // walk answers only after every later access sees the new PTE.
-  always_comb begin
-    for (int unsigned i = 0; i < DCW_N; i++) begin
-      walk_rsp_o[i] = '0;
-      if (m3_walk && !walk_ad_hit && (m3_walk_id_q == DCW_ID_W'(i))) begin
-        walk_rsp_o[i].valid   = 1'b1;
-        walk_rsp_o[i].outcome = walk_outcome;
-        walk_rsp_o[i].data    = walk_data;
-      end else if (m4_valid_q && m4_walk_q && !walk_same && (m4_walk_id_q == DCW_ID_W'(i))) begin
-        walk_rsp_o[i].valid   = 1'b1;
-        walk_rsp_o[i].outcome = DCW_CHANGED;
-        walk_rsp_o[i].data    = m4_old_q;
-      end else if (wb_valid_q && wb_go_i && wb_walk_q && (wb_walk_id_q == DCW_ID_W'(i))) begin
-        walk_rsp_o[i].valid   = 1'b1;
-        walk_rsp_o[i].outcome = DCW_DONE;
-        walk_rsp_o[i].data    = wb_data_q;
-      end
-    end
-  end
-  assign dc_lsu_done_o.atomic = wb_atomic_q;
-  assign dc_lsu_done_o.sq_idx = wb_sq_idx_q;
-  assign dc_lsu_done_o.wdata = wb_data_q;
-
-  assign busy_o = m2_valid_q || m3_valid_q || m4_valid_q || wb_valid_q;
+  assign busy_o = m2_valid || m3_valid_q || m4_valid || wb_valid_o;
 
 endmodule

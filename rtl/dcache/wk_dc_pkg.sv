@@ -65,6 +65,16 @@ package wk_dc_pkg;
     logic                     err;
   } wk_dc_fill_t;
 
+  // Op in the cache's access pipeline (internal to wk_dcache: wk_dc_slot to wk_dc_pipe)
+  typedef enum logic [2:0] {
+    DCOP_LSU   = 3'd0,
+    DCOP_PROBE = 3'd1,  // presence probe of an unchecked prefetch MSHR (tags only)
+    DCOP_EVICT = 3'd2,  // eviction of a way: an alias copy or a dirty victim
+    DCOP_CLEAN = 3'd3,  // clean read of a dirty way
+    DCOP_WALK  = 3'd4,  // PTE read or A/D update of a page-table walker
+    DCOP_PFCHK = 3'd5   // presence check of the prefetcher's offered line (tags only)
+  } wk_dc_op_e;
+
   // Page-table walker port (doc/dcache.rst, Walker port): one op per walker in flight
   localparam int unsigned DCW_N = 2;  // walker IDs (N_WALK of the largest configuration)
   localparam int unsigned DCW_ID_W = 1;
@@ -90,7 +100,9 @@ package wk_dc_pkg;
     DCW_RETRY   = 3'd3,  // not performed (bank preempted, write buffer busy): offer again
     DCW_WAIT    = 3'd4,  // an MSHR or write-back entry holds the line, or (update) the line is
                          // fetched or no MSHR is free: offer again after dc_mmu_walk_wake_o
-    DCW_FAULT   = 3'd5,  // read: the fill-buffer beat of the line arrived with a bus error
+    DCW_FAULT   = 3'd5,  // read: the fill-buffer beat of the line arrived with a bus error;
+                         // update: the fill of the line that this walker's previous update
+                         // waited for failed (SLVERR, DECERR): nothing written
     DCW_DONE    = 3'd6,  // update: written into the data bank; data is the new PTE
     DCW_CHANGED = 3'd7   // update: the PTE differs from pte, nothing written; data is its value
   } wk_dcw_out_e;

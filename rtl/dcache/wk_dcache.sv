@@ -626,6 +626,8 @@ module wk_dcache
       .mshr_free_i       (mshr_free),
       .mshr_free2_i      (mshr_free2),
       .mshr_free_idx_i   (mshr_free_idx),
+      .mshr_freed_i      (dc_lsu_mshr_free_o),
+      .mshr_err_i        (dc_lsu_mshr_err_o),
       .alloc_o           (alloc),
       .alloc_line_o      (alloc_line),
       .alloc_set_o       (alloc_set),

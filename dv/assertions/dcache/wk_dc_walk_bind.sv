@@ -12,6 +12,6 @@ bind wk_dc_pipe wk_dc_walk_sva #(
     .walk_rsp_o      (walk_rsp_o),
     .lsu_dc_req_gnt_o(lsu_dc_req_gnt_o),
     .dc_lsu_done_o   (dc_lsu_done_o),
-    .wb_valid_q      (wb_valid_q),
-    .wb_walk_q       (wb_walk_q)
+    .wb_valid_q      (u_wbuf.wb_valid_q),
+    .wb_walk_q       (u_wbuf.wb_walk_q)
 );
