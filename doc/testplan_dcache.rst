@@ -66,7 +66,7 @@ Stimulus
 
 Phases, in order: random traffic (``+ops`` operations, the mix changed every 600), a reset of
 both domains under traffic, random traffic again, a drain with a final clean, a directed
-clean, the streaming-read measurements (with the stream prefetcher off, then on, ascending
+clean, directed walker A/D updates, the streaming-read measurements (with the stream prefetcher off, then on, ascending
 and descending, then off again), and a last drain and clean.
 
 * Stream prefetcher: its enable (the ``wkctrl`` bit, a testbench signal here) is switched at
@@ -254,6 +254,33 @@ the sets would need a cycle per set), and a second clean, with no dirty line, mu
 the same bound and write nothing back. Measured: 10 cycles from the request to the write-back
 and 2 cycles for the empty clean, in both configurations.
 
+Directed walker A/D updates
+---------------------------
+
+``wk_dcache_tb_walk`` plays walker 0 on the walker port (valid/ready, one op at a time, results
+on index 0 only, the wake-up recorded); it reports the MSHR an update allocates and the word an
+update writes to the load-store model, whose MSHR and memory references stay exact. Expected
+values: an update's PTE is the reference word, and ``DCW_DONE`` must carry it with A and D set
+(data cache section, Walker port). With the cache quiet and the prefetcher off, after the
+directed clean:
+
+1. An update of a PTE in a line whose fills fail on every beat (SLVERR) is answered
+   ``DCW_WAIT`` and, offered again after each wake-up, ``DCW_FAULT`` once the MSHR freed with
+   the error (at most eight waits); the line is not installed and nothing is written.
+2. An update of a good line (a random line of the scattered region) is then answered normally:
+   ``DCW_WAIT`` while its line is fetched, then ``DCW_DONE`` with the reference word, A and D
+   set.
+3. An update of a line that fails with DECERR is told to wait; after the wake-up the walker
+   reads the good line's PTE (``DCW_DATA``, the word just written); the update of the failing
+   line after that read must allocate again (a wait before its ``DCW_FAULT``): a record is
+   dropped by any other op of the walker.
+4. An update of the SLVERR line waits, its MSHR frees with the error, then an update of the good
+   line must be ``DCW_DONE`` (not answered by the failed record), and the SLVERR line's update
+   after it allocates again before ``DCW_FAULT``.
+
+Exactly three ``DCW_FAULT`` answers; no result without an op in flight, none on index 1. The
+final drain writes the updated line back and the memory must equal the reference.
+
 Figures
 -------
 
@@ -344,8 +371,9 @@ catches it (now at core cycle 39).
 Not covered
 -----------
 
-* The walker port (PTE reads and A/D updates, ``dcache.rst``): the unit test ties it off;
-  it is covered by the top-level ``mmu_*`` programs only.
+* The walker port beyond the directed A/D updates above (PTE reads of every outcome, two
+  walkers, walker ops under random LSU traffic): covered by the top-level ``mmu_*`` programs
+  only.
 * The prefetch rules are checked as bounds (lowest free MSHR, page, distance from a recent
   demand line, the last-MSHR rule, the enable); the stream table itself (which stream trains,
   when a stream is confirmed or moves to the next page) is not modelled, so a prefetch that

@@ -7,9 +7,10 @@
 // (wk_dcache_tb_buserr checks the status CSR and the interrupt). Clocks: core 2.5 ns; the AXI
 // period drifts between 0.75 and 3 core periods, from a random phase. Phases: traffic with
 // cleans, a reset of both domains under traffic, more traffic, a final clean after which the
-// slave's memory must equal the reference, a directed clean, and the streaming-read
-// measurements at 400/200 MHz (FIGURE lines). Bound checkers: wk_axi4_sva and
-// wk_dcache_tb_axi_attr_sva at the AXI port, wk_biu_sva and the common-cell checkers.
+// slave's memory must equal the reference, a directed clean, directed walker A/D updates
+// (wk_dcache_tb_walk) and the streaming-read measurements at 400/200 MHz (FIGURE lines).
+// Bound checkers: wk_axi4_sva and wk_dcache_tb_axi_attr_sva at the AXI port, wk_biu_sva and
+// the common-cell checkers.
 // Plusargs: +seed=N, +ops=N (per traffic phase), +store_retry_wait=N (cycles a store write
 // waits after DC_RETRY; default 1 to 3 per phase), +axi_half_ps=N (fixed AXI half period),
 // +lsu_trace, +axi_trace. Fails on any reference mismatch, assertion, missed cover point or
@@ -132,6 +133,11 @@ module tb_dcache;
   wk_events_t dc_evt;
   wk_evt_count_t dc_occ;
   logic dc_pf_en = 1'b0;  // stream prefetcher enable (wkctrl bit), set by the phases
+  logic mmu_dc_walk_valid;  // walker port, driven by the walker agent (directed phase)
+  wk_dcw_req_t mmu_dc_walk_req;
+  logic dc_mmu_walk_ready;
+  wk_dcw_rsp_t [DCW_N-1:0] dc_mmu_walk_rsp;
+  logic dc_mmu_walk_wake;
   logic dc_pmu_busy;
 
   logic ic_biu_rd_valid;
@@ -222,11 +228,11 @@ module tb_dcache;
       .dc_lsu_rdata_m3_o  (dc_lsu_rdata_m3),
       .dc_lsu_fbdata_m3_o (dc_lsu_fbdata_m3),
       .dc_lsu_done_o      (dc_lsu_done),
-      .mmu_dc_walk_valid_i(1'b0),
-      .mmu_dc_walk_req_i  ('0),
-      .dc_mmu_walk_ready_o(),
-      .dc_mmu_walk_rsp_o  (),
-      .dc_mmu_walk_wake_o (),
+      .mmu_dc_walk_valid_i(mmu_dc_walk_valid),
+      .mmu_dc_walk_req_i  (mmu_dc_walk_req),
+      .dc_mmu_walk_ready_o(dc_mmu_walk_ready),
+      .dc_mmu_walk_rsp_o  (dc_mmu_walk_rsp),
+      .dc_mmu_walk_wake_o (dc_mmu_walk_wake),
       .dc_lsu_fill_o      (dc_lsu_fill),
       .dc_lsu_mshr_free_o (dc_lsu_mshr_free),
       .dc_lsu_mshr_err_o  (dc_lsu_mshr_err),
@@ -507,6 +513,9 @@ module tb_dcache;
       ic_biu_rd_req <= '0;
       mmu_biu_walk_valid <= '0;
       mmu_biu_walk_paddr <= '0;
+      mmu_dc_walk_valid <= 1'b0;
+      mmu_dc_walk_req <= '0;
+      if (walker != null) walker.reset();
       tb_csr_req <= '0;
       tb_csr_cmt <= '0;
     end else begin
@@ -514,6 +523,8 @@ module tb_dcache;
       if (core_cycle > MaxCoreCycles)
         $fatal(1, "[dcache tb] time limit of %0d core cycles", MaxCoreCycles);
       lsu.cycle_end(obs);
+      walker.cycle_end(mmu_dc_walk_valid, dc_mmu_walk_ready, dc_mmu_walk_rsp, dc_mmu_walk_wake,
+                       u_dcache.u_pipe.walk_alloc, int'(u_dcache.mshr_free_idx));
       dev.cycle_end(biu_dc_dev_ready, biu_dc_dev_valid, biu_dc_dev_rsp);
       side.cycle_end(biu_ic_rd_ready, biu_ic_rd_valid, biu_ic_rd_beat, biu_mmu_walk_ready,
                      biu_mmu_walk_valid, biu_mmu_walk_rsp);
@@ -530,6 +541,8 @@ module tb_dcache;
       ic_biu_rd_req <= side.ic_req;
       mmu_biu_walk_valid <= side.walk_valid;
       mmu_biu_walk_paddr <= side.walk_paddr;
+      mmu_dc_walk_valid <= walker.valid;
+      mmu_dc_walk_req <= walker.req;
       tb_csr_req <= buserr.req;
       tb_csr_cmt <= '0;
       tb_csr_cmt.csr_commit <= buserr.commit;
@@ -697,6 +710,121 @@ module tb_dcache;
     end
   endtask
 
+  // Directed walker A/D updates (data cache section, Walker port). An update of a PTE whose
+  // line fill fails is told to wait (it allocates the line); once that MSHR has freed with the
+  // error, the walker's next update of the line is answered DCW_FAULT and writes nothing. The
+  // record is the walker's only until its next op: an update of a good line after it is
+  // answered normally (DCW_DONE with the reference word, A and D set), and after a PTE read in
+  // between, an update of the failing line allocates again before it is answered DCW_FAULT.
+  localparam int unsigned WalkOpBound = 4000;  // core cycles to one walker result
+  localparam int unsigned WalkWaitBound = 8;  // DCW_WAIT answers of one update at most
+
+  task automatic walk_op(wk_dcw_kind_e kind, longint unsigned pa, bit set_d,
+                         output wk_dcw_out_e out);
+    int unsigned waited = 0;
+    // the PTE the walk read: the reference word, so an update that hits is written
+    walker.offer(kind, pa, lsu.ref_word(pa), set_d);
+    while (!walker.got && waited < WalkOpBound) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    if (!walker.got) begin
+      lsu.dump();
+      $fatal(1, "[dcache tb] walker op %s at %h: no result in %0d core cycles", kind.name(), pa,
+             WalkOpBound);
+    end
+    out = walker.rsp.outcome;
+  endtask
+
+  task automatic walk_wake();
+    int unsigned waited = 0;
+    while (!walker.wake_seen && waited < WalkOpBound) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    if (!walker.wake_seen) walker.fail("DCW_WAIT and no wake-up in the bound");
+  endtask
+
+  // An A/D update, offered again after each DCW_WAIT (once the wake-up came) or DCW_RETRY until
+  // it is answered otherwise; waits counts the DCW_WAIT answers.
+  task automatic walk_ad(longint unsigned pa, output wk_dcw_out_e out, output int unsigned waits);
+    waits = 0;
+    forever begin
+      walk_op(DCW_AD, pa, 1'b1, out);
+      if (out == DCW_WAIT) begin
+        waits++;
+        if (waits > WalkWaitBound) return;
+        walk_wake();
+      end else if (out != DCW_RETRY) begin
+        return;
+      end
+    end
+  endtask
+
+  longint unsigned n_walk_faults = 0;
+
+  task automatic walk_expect(string what, longint unsigned pa, wk_dcw_out_e want,
+                             int unsigned min_waits);
+    wk_dcw_out_e out;
+    int unsigned waits;
+    walk_ad(pa, out, waits);
+    if (out != want || waits < min_waits) begin
+      walker.fail($sformatf(
+                  "%s: A/D update of %h answered %s after %0d DCW_WAIT, expected %s %s",
+                  what,
+                  pa,
+                  out.name(),
+                  waits,
+                  want.name(),
+                  min_waits > 0 ? "after a wait" : ""
+                  ));
+    end
+    if (out == DCW_FAULT) n_walk_faults++;
+  endtask
+
+  task automatic walk_ad_fill_err();
+    longint unsigned bad_slv;
+    longint unsigned bad_dec;
+    longint unsigned good;
+    wk_dcw_out_e out;
+    dc_pf_en = 1'b0;
+    bad_slv = stim.fill_err_line(0) + 64'(8 * tb_rng.range(0, 7));
+    bad_dec = stim.fill_err_line(1) + 64'(8 * tb_rng.range(0, 7));
+    good = ColdBase + (64'(tb_rng.range(0, 255)) << LINE_OFF_W) + 64'(8 * tb_rng.range(0, 7));
+    repeat (8) @(posedge clk_core);
+    walk_expect("fill error (SLVERR)", bad_slv, DCW_FAULT, 1);
+    walk_expect("good line after a fault", good, DCW_DONE, 0);
+    // a record left by a wait, then a PTE read of another line: the update allocates again
+    walk_op(DCW_AD, bad_dec, 1'b1, out);
+    if (out != DCW_WAIT) walker.fail($sformatf("first A/D update of %h: %s", bad_dec, out.name()));
+    walk_wake();
+    walk_op(DCW_RD, good, 1'b0, out);
+    if (out != DCW_DATA || walker.rsp.data !== lsu.ref_word(good)) begin
+      walker.fail($sformatf(
+                  "PTE read of %h: %s data %h, reference %h",
+                  good,
+                  out.name(),
+                  walker.rsp.data,
+                  lsu.ref_word(
+                      good
+                  )
+                  ));
+    end
+    walk_expect("fill error (DECERR) after a PTE read", bad_dec, DCW_FAULT, 1);
+    // a FAIL record, then an update of a good line: answered normally, and the failing line
+    // allocates again afterwards
+    walk_op(DCW_AD, bad_slv, 1'b1, out);
+    if (out != DCW_WAIT) walker.fail($sformatf("first A/D update of %h: %s", bad_slv, out.name()));
+    walk_wake();
+    repeat (40) @(posedge clk_core);
+    walk_expect("good line after a failed fill", good, DCW_DONE, 0);
+    walk_expect("fill error (SLVERR) again", bad_slv, DCW_FAULT, 1);
+    if (n_walk_faults != 3) begin
+      walker.fail($sformatf("%0d DCW_FAULT answers, expected 3", n_walk_faults));
+    end
+    drain();
+  endtask
+
   // Streaming reads at 400 and 200 MHz with a slave that is always ready, never leaves a gap and
   // answers after lat AXI cycles: loads of stride bytes from fresh lines, the window as deep as
   // the load queue, offered oldest first every cycle, no other requester. Returns the R channel
@@ -836,6 +964,7 @@ module tb_dcache;
     stim = new(seed);
     stim.build_errmap(errmap);
     lsu = new(seed, stim, errmap, axi_check, axi_mem);
+    walker = new(lsu);
     dev = new(seed, lsu.ref_done, errmap, axi_check);
     side = new(seed, axi_mem, errmap, axi_check);
     buserr = new(seed);
@@ -857,6 +986,7 @@ module tb_dcache;
     traffic(ops_per_phase);
     drain();
     clean_skip();
+    walk_ad_fill_err();
     measurements();
     drain();
 
@@ -869,6 +999,8 @@ module tb_dcache;
     $display("[dcache tb] device: %0d reads, %0d writes (%0d errors); I-cache reads %0d, PTE",
              dev.n_reads, dev.n_writes, dev.n_errs, side.n_ic_reads);
     $display("[dcache tb]   reads %0d (%0d errors)", side.n_walks, side.n_err);
+    $display("[dcache tb] walker port: %0d ops, %0d DCW_FAULT answers", walker.n_ops,
+             n_walk_faults);
     $display("[dcache tb] AXI: %0d R beats (%0d error), %0d B (%0d error), %0d out of order,",
              axi_check.r_beats, axi_check.r_err_beats, axi_check.b_resps, axi_check.b_errs,
              axi_check.reordered);
@@ -888,7 +1020,8 @@ module tb_dcache;
     if (resets == 0 || axi_half_min_seen >= CoreHalfPs || axi_half_max_seen <= 2 * CoreHalfPs) begin
       lsu.fail("cover: no reset under traffic, or the clock ratio did not cross 1 and 2");
     end
-    total_errors = lsu.errors + dev.errors + side.errors + axi_check.errors + buserr.errors;
+    total_errors = walker.errors + lsu.errors + dev.errors + side.errors + axi_check.errors
+        + buserr.errors;
     if (total_errors != 0) $fatal(1, "[dcache tb] FAIL: %0d errors", total_errors);
     $display("[dcache tb] PASS");
     $finish;

@@ -1108,6 +1108,49 @@ class wk_dcache_tb_lsu;
   endfunction
 
   // ---------------------------------------------------------------------------------------
+  // A page-table walker's ops on the same cache (the walker agent reports them)
+  // ---------------------------------------------------------------------------------------
+  // A walker's A/D update allocated MSHR m for the line of pa in its M3 cycle (call after
+  // cycle_end of that cycle): a demand MSHR with a privileged read from pa, no miss event.
+  function void note_walk_alloc(int unsigned m, longint unsigned pa, int unsigned set);
+    if (m >= MSHRS || mshr_active[m]) begin
+      fail($sformatf("walker allocation of MSHR %0d, which the model has busy", m));
+      return;
+    end
+    mshr_active[m] = 1;
+    mshr_line[m] = line_of(pa);
+    mshr_set[m] = set;
+    mshr_crit[m] = pa;
+    mshr_priv[m] = 1'b1;
+    mshr_seen[m] = 0;
+    mshr_errs[m] = 0;
+    mshr_reads[m] = 0;
+    mshr_bus_beats[m] = 0;
+    pf_mshr[m] = 0;
+    pf_must_drop[m] = 0;
+    pf_stale[m] = 0;
+    dm_wait = 0;
+    avail_expected = 0;
+    for (int k = 0; k < MSHRS; k++) if (!mshr_active[k]) avail_expected = 1;
+  endfunction
+
+  // A walker's A/D update wrote the double word at pa (its DCW_DONE): both references take it,
+  // and the write-back check counts it as a write to the line (accepted and done at once: no
+  // eviction or clean read of the line is granted while the update is between M3 and its bank).
+  function void note_walk_write(longint unsigned pa, logic [63:0] data);
+    logic [63:0] old = ref_done.read_dw(pa);
+    wbc.note_accept(line_of(pa), ref_done);
+    ref_done.write_dw(pa, data, 8'hFF);
+    ref_prog.write_dw(pa, data, 8'hFF);
+    wbc.note_done(line_of(pa), ref_done.read_line(line_of(pa)), data === old);
+  endfunction
+
+  // The reference word of the double word at pa, as the done pulses have written memory.
+  function logic [63:0] ref_word(longint unsigned pa);
+    return ref_done.read_dw(pa);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
   // End of the test
   // ---------------------------------------------------------------------------------------
   function void final_check(bit busy);

@@ -128,6 +128,7 @@ package wk_dcache_tb_pkg;
   `include "wk_dcache_tb_wb_check.svh"
   `include "wk_dcache_tb_axi_check.svh"
   `include "wk_dcache_tb_lsu.svh"
+  `include "wk_dcache_tb_walk.svh"
   `include "wk_dcache_tb_dev.svh"
   `include "wk_dcache_tb_side.svh"
   `include "wk_dcache_tb_buserr.svh"
@@ -138,6 +139,7 @@ package wk_dcache_tb_pkg;
   wk_dcache_tb_profile profile;
   wk_dcache_tb_axi_check axi_check;
   wk_dcache_tb_lsu lsu;
+  wk_dcache_tb_walk walker;
   wk_dcache_tb_dev dev;
   wk_dcache_tb_side side;
   wk_dcache_tb_buserr buserr;
