@@ -68,7 +68,7 @@ module              function
                     allocation (demand and prefetch), prefetch training, evictions and clean
                     reads at M3, dirty and pseudo-LRU updates, store merge
 ``wk_dc_slot``      M1 slot arbitration, M2 register and array reads, install cycle, presence
-                    probe and check in idle cycles, M3 register
+                    probe in idle cycles, M3 register
 ``wk_dc_walk``      walker ops at M3 (outcomes), fill-failed records, results per walker
 ``wk_dc_wbuf``      M4 (AMO ALU, A/D compare) and the write buffer, store-done pulse
 ``wk_dc_amo``       AMO ALU
@@ -128,8 +128,7 @@ write buffer one entry (set, way, word, 64-bit word): written into its bank in t
 install      its own cycle, beside the slot: tag write (write port), valid, pseudo-LRU, MSHR
              free, in any cycle whose tag read is not to the same RAM word
 prefetch     the stream prefetcher's MSHR allocation, beside the slot, in the cycle of its
-             offer; with one MSHR, at the M3 of a presence check of the offered line, whose
-             tag read takes a cycle without an M2 op (stream prefetcher section)
+             offer (stream prefetcher section)
 ============ ==============================================================================
 
 Slot arbitration (M1, fixed priority): eviction, urgent presence probe, clean read, walker
@@ -147,8 +146,8 @@ the write-back buffer has a free entry.
 Install cycle. An MSHR whose four beats are written and reported, and whose line is checked (a
 prefetch's, see below), installs at an edge of its own: tag write through the write port, valid
 set, prefetched bit, way made most recent (not for a line marked prefetched: see step 7), MSHR
-freed (free pulse), all at that edge. It waits while the tag read of the cycle (the M2 op, a
-presence probe or a prefetch's presence check) is to the same RAM word: its
+freed (free pulse), all at that edge. It waits while the tag read of the cycle (the M2 op or a
+presence probe) is to the same RAM word: its
 set, or with a synonym bit its alias set, which shares the word address. So the read returns the
 tag that the valid bits say at its M3 (old tag and invalid way, or, one cycle later, new tag and
 valid way), without relying on the RAM's read-during-write behaviour. An access in M3 during the
@@ -506,24 +505,8 @@ bit, set at that edge, must be seen by the victim choice). The line read is pres
 next cycle, as for a demand miss. So a stream keeps its MSHRs busy whatever the load stream does
 in the slot, and a prefetch never costs a load its slot.
 
-Check first, with one MSHR (``MSHRS`` = 1, sensor-gateway). A prefetch of a line that is already
-cached would hold the only MSHR for a whole memory read (tens of cycles) before its presence
-check drops it, and every demand miss meanwhile waits (``DC_FULL``): a resident loop whose
-streams run into its own lines lost a third of its throughput that way. So with one MSHR the
-offer is looked up before it allocates: in a cycle without an M2 op (no slot taken, after a
-presence probe of an MSHR), while the offer stands, no MSHR holds the line and the MSHR may be
-taken, the tags of the offered line's set and alias set are read (op ``DCOP_PFCHK``); at its M3
-in the next cycle, which holds no other op, the line found in either set makes the offer taken
-without an allocation (the stream moves on), and the line absent allocates the MSHR for it,
-*checked* (no presence probe follows), if the offer is still the same line, no MSHR holds it
-and the MSHR may still be taken; else the offer stands and is looked up again. The line cannot
-appear between the tag read and that edge: only an MSHR of the line installs it, and an MSHR
-holding it makes the offer taken without an allocation. The check costs a prefetch two cycles
-of latency and a free cycle of the slot; with several MSHRs the direct allocation stands,
-whose wasted read of a cached line costs one MSHR of several and no demand miss waits for it.
-
-Presence check. With several MSHRs a prefetch MSHR is allocated *unchecked*: its line was not
-looked up in the arrays. It may be there (a stream that runs into cached lines), in its set or in the alias set,
+Presence check. A prefetch MSHR is allocated *unchecked*: its line was not looked up in the
+arrays. It may be there (a stream that runs into cached lines), in its set or in the alias set,
 so it is checked by a tag read made after the allocation:
 
 * a demand access in M3 that matches the MSHR: its own tag compare shows the line absent from
@@ -577,19 +560,19 @@ Sensor-gateway Fletcher figure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make CFG=sensor test-top_sensor_perf_fletcher`` (Fletcher-64 over a 4 KiB buffer, four timed
-passes; sensor-gateway: 4 KiB 2-way, one MSHR) printed IPC 1.078 with the direct prefetch
-allocation (1.723 before it). A scratch monitor bound into ``wk_dcache`` for one run (not part
-of the project) counted over the whole program (53,935 cycles): 707 prefetch allocations, of
-which 601 installed and 106 were dropped by their presence probe (the line was cached), 171
-demand allocations, 532 LSU answers ``DC_FULL``, and the only MSHR held by a prefetch in 37,631
-cycles (70 %). The buffer did not stay resident: the streams ran ``PF_DIST`` lines past its end
-into lines the program never reads, each installed as most recent, and from then on every miss
-of a set evicted a buffer line the pass still needed, so each pass missed on nearly all its 64
-lines and the one MSHR, mostly held by prefetches, set the pace. Two changes address it: a line
-marked prefetched is installed without becoming most recent (Miss handling, step 7), and with
-one MSHR a prefetch looks its line up before it allocates (stream prefetcher, check first), so
-a prefetch of a cached line no longer holds the MSHR for a memory read. The figure after them
-is in the project's measured results (the same make target).
+passes; sensor-gateway: 4 KiB 2-way, one MSHR). With the prefetch allocated directly and
+prefetched lines installed most recent, it printed IPC 1.078 (15,311 cycles for 16,519
+instructions), and the AXI agent counted 875 line reads over the whole program. A scratch
+monitor bound into ``wk_dcache`` for that run (not part of the project) counted, over the whole
+program (53,935 cycles): 707 prefetch allocations, of which 601 installed and 106 were dropped
+by their presence probe (the line was cached), 171 demand allocations, 532 LSU answers
+``DC_FULL``, and the only MSHR held by a prefetch in 37,631 cycles (70 %). The buffer did not
+stay resident: the streams ran up to ``PF_DIST`` lines past its end into lines the program
+never reads, each installed as most recent, and from then on every miss of a set evicted a
+buffer line that the pass still needed, so each pass missed on nearly all its 64 lines and the
+one MSHR, mostly held by prefetches, set the pace. With a prefetched line installed where the
+pseudo-LRU bits point (Miss handling, step 7), the same target is measured again (next
+paragraph).
 
 MSHR occupancy
 --------------
@@ -775,12 +758,14 @@ Known limitations
   translation exists: in Bare mode the virtual index bit equals the physical one, so a line
   never sits in its other synonym set. A test of the cache alone can drive ``vidx`` and the
   physical address independently.
-* With several MSHRs (edge-application), a prefetch of a line that is already cached (a
-  stream running into lines it read before) still reads the line from memory: its MSHR is
-  checked only after its read went out, and is then dropped. A stream trains only on misses
-  and on first uses of prefetched lines, so it stops within ``PF_DIST`` lines of running into
-  cached data. With one MSHR (sensor-gateway) the line is looked up first and no such read is
-  made (stream prefetcher section).
+* A prefetch of a line that is already cached (a stream running into lines it read before)
+  still reads the line from memory: its MSHR is checked only after its read went out, and is
+  then dropped. A stream trains only on misses and on first uses of prefetched lines, so it
+  stops within ``PF_DIST`` lines of running into cached data. With one MSHR (sensor-gateway)
+  that read holds the only MSHR. A lookup of the offered line before the allocation (a tag
+  read in a cycle without an M2 op, the allocation at its M3) was built and made the
+  load-store unit's sensor-gateway test (``test-lsu_sensor``, seed 12) hang at its end; it is
+  not in the design, and the cause was not found.
 * The streaming figures (below, and ``perf_stream``) are limited at an 8-cycle first-beat
   latency by the MSHRs' turnaround, about 27 of whose cycles per line are spent between the
   line read and its first beat (the two clock crossings and the memory), and by the 4 KiB

@@ -392,6 +392,14 @@ Not covered
 What ran
 --------
 
+With the directed walker phase, the fill-failed records, the prefetched-line insertion and the
+pipeline split into ``wk_dc_slot``, ``wk_dc_walk``,
+``wk_dc_wbuf`` and ``wk_dc_fillsel``: ``make test-dcache test-dcache_sensor`` passed (seeds 61
+and 62; 12 walker ops and 3 ``DCW_FAULT`` answers in each). The edge-application figures of
+that run equal the table's (``dc_stream_pf_lat8``: 87 %, 3.81 busy); on sensor-gateway
+``dc_stream_pf_lat8`` gave 20 % and 0.88 busy (the table's 19 % and 0.87 are of the earlier
+run). Other seeds, the planted faults and the coverage measurement were not run again.
+
 With the stream prefetcher, the alias check at M3 and the shorter miss path: ``make
 test-dcache test-dcache_sensor`` passed (seeds 61 and 62); other seeds, the planted faults and
 the coverage measurement were not run again. Before them: the same targets passed, and the

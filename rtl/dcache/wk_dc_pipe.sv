@@ -2,8 +2,8 @@
 // eviction, urgent probe, clean read, walker op, LSU; walk_ready_o and lsu_dc_req_gnt_o from
 // registered state only), registers M2, reads the arrays, schedules the install's tag-write
 // cycle and registers M3. Here, at M3: the tag compare (own set and alias set), way select,
-// outcome of an LSU access, MSHR allocation (demand, or the stream prefetcher's, direct or with
-// one MSHR after a presence check of its line), prefetch training, evictions and clean reads,
+// outcome of an LSU access, MSHR allocation (demand, or the stream prefetcher's direct one),
+// prefetch training, evictions and clean reads,
 // valid, dirty, prefetched and pseudo-LRU updates and the store merge; wk_dc_walk decides the
 // walker ops and answers them, wk_dc_wbuf holds M4 (AMO ALU, A/D compare) and the write buffer.
 // One access per cycle: an LSU access granted in cycle t has its physical address and kill in
@@ -197,8 +197,6 @@ module wk_dc_pipe
   // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
   localparam int unsigned SynW = (SetW + LINE_OFF_W > PAGE_OFF_W) ? 1 : 0;
   localparam int unsigned SynBit = (SynW > 0) ? (PAGE_OFF_W - LINE_OFF_W) : 0;
-  // A prefetch looks its line up before it allocates only with one MSHR (see pfchk_bubble)
-  localparam bit PfCheckFirst = (MSHRS == 1);
 
   // ---- M1 slot arbitration, M2, install cycle and M3 register (wk_dc_slot)
   logic                      m2_valid;
@@ -265,11 +263,6 @@ module wk_dc_pipe
       .clean_set_i       (clean_set_i),
       .clean_way_i       (clean_way_i),
       .clean_gnt_o       (clean_gnt_o),
-      .pf_req_i          (pf_req_i),
-      .pf_tag_i          (pf_tag_i),
-      .pf_set_i          (pf_set_i),
-      .pf_match_i        (pf_match_i),
-      .pf_mshr_ok_i      (pf_mshr_ok),
       .m3_stwrite_fail_i (m3_stwrite_fail),
       .m4_valid_i        (m4_valid),
       .wb_valid_i        (wb_valid_o),
@@ -476,9 +469,6 @@ module wk_dc_pipe
   // A clean valid victim is invalidated at the allocation, as at M3.
   logic pf_block;
   logic pf_alloc;
-  logic m3_pfchk;
-  logic pfchk_valid;  // the M3 check is of the line still offered
-  logic pfchk_present;
   logic pf_victim_drop;
   logic m3_victim_drop;
   logic dm_wait_q;
@@ -495,17 +485,8 @@ module wk_dc_pipe
   ));
   // A walker's A/D allocation is a demand allocation (alias and write-back checks at M3).
   assign m3_alloc = (m3_lsu && alloc) || walk_alloc;
-  // With PfCheckFirst the allocation is made only at the M3 of the offered line's presence
-  // check, which found the line absent from its set and the alias set: the MSHR is checked.
-  // No other op is in M3 then, and the line cannot appear before this edge (only an MSHR of
-  // the line installs it, and an MSHR holding it makes the offer taken without allocation).
-  // Found present, the offer is taken without allocation (the stream moves on).
-  assign m3_pfchk = m3_valid_q && (m3_op_q == DCOP_PFCHK);
-  assign pfchk_valid = m3_pfchk && pf_req_i && (pf_tag_i == m3_tag_q) && (pf_set_i == m3_set_q);
-  assign pfchk_present = hit || alias_hit;
-  assign pf_alloc = PfCheckFirst ? (pfchk_valid && !pfchk_present && !pf_match_i && pf_mshr_ok)
-      : (pf_req_i && !pf_match_i && pf_mshr_ok && !pf_block && !m3_alloc);
-  assign pf_take_o = pf_req_i && (pf_match_i || pf_alloc || (pfchk_valid && pfchk_present));
+  assign pf_alloc = pf_req_i && !pf_match_i && pf_mshr_ok && !pf_block && !m3_alloc;
+  assign pf_take_o = pf_req_i && (pf_match_i || pf_alloc);
   assign dm_wait_o = dm_wait_q;
 
   localparam int unsigned DmKeep = 8;  // the LSU offers a refused access again within it
@@ -543,7 +524,7 @@ module wk_dc_pipe
   assign alloc_o = m3_alloc || pf_alloc;
   assign alloc_line_o = m3_alloc ? m3_line_o : pf_line_o;
   assign alloc_set_o = m3_alloc ? m3_set_q : pf_set_i;
-  assign alloc_chk_o = m3_alloc || PfCheckFirst;
+  assign alloc_chk_o = m3_alloc;
   assign alloc_crit_o = m3_alloc ? m3_pa_q[5:0] : pf_crit_i;
   assign alloc_way_o = m3_alloc ? victim_way_i : pf_victim_way_i;
   // A clean victim is invalidated at the allocation (no accepted write can dirty it later: an

@@ -71,8 +71,7 @@ package wk_dc_pkg;
     DCOP_PROBE = 3'd1,  // presence probe of an unchecked prefetch MSHR (tags only)
     DCOP_EVICT = 3'd2,  // eviction of a way: an alias copy or a dirty victim
     DCOP_CLEAN = 3'd3,  // clean read of a dirty way
-    DCOP_WALK  = 3'd4,  // PTE read or A/D update of a page-table walker
-    DCOP_PFCHK = 3'd5   // presence check of the prefetcher's offered line (tags only)
+    DCOP_WALK  = 3'd4   // PTE read or A/D update of a page-table walker
   } wk_dc_op_e;
 
   // Page-table walker port (doc/dcache.rst, Walker port): one op per walker in flight

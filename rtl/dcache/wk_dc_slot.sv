@@ -4,11 +4,10 @@
 // lsu_dc_req_gnt_o depend on registered state only (and the requests of the MSHRs, the clean
 // engine and the prefetcher, which are registered). A granted op is in M2 in the next cycle
 // (tag and bank reads; the LSU's physical address and kill) and in M3 in the one after. A
-// presence probe of an unchecked prefetch MSHR, or with one MSHR the presence check of the
-// prefetcher's offered line, reads the tags in a cycle without an M2 op and is compared in the
-// next M3. Evictions and clean reads wait until no store write or AMO is in M2 to M4 or the
-// write buffer. An install writes its tag in any cycle whose tag read is not to the same RAM
-// word.
+// presence probe of an unchecked prefetch MSHR reads the tags in a cycle without an M2 op and is
+// compared in the next M3. Evictions and clean reads wait until no store write or AMO is in M2
+// to M4 or the write buffer. An install writes its tag in any cycle whose tag read is not to
+// the same RAM word.
 module wk_dc_slot
   import wk_pkg::*;
   import wk_dc_pkg::*;
@@ -51,12 +50,6 @@ module wk_dc_slot
     input  logic        [    SetW-1:0] clean_set_i,
     input  logic        [    WayW-1:0] clean_way_i,
     output logic                       clean_gnt_o,
-    // Prefetcher's offer (its presence check with one MSHR)
-    input  logic                       pf_req_i,
-    input  logic        [   TAG_W-1:0] pf_tag_i,
-    input  logic        [    SetW-1:0] pf_set_i,
-    input  logic                       pf_match_i,          // an MSHR holds the offered line
-    input  logic                       pf_mshr_ok_i,        // a prefetch may take a free MSHR
     // State of the later stages
     input  logic                       m3_stwrite_fail_i,   // a store write in M3 is refused
     input  logic                       m4_valid_i,
@@ -112,8 +105,6 @@ module wk_dc_slot
   // Set-index bit of the synonym bit VA[12] (unused without synonym bits)
   localparam int unsigned SynW = (SetW + LINE_OFF_W > PAGE_OFF_W) ? 1 : 0;
   localparam int unsigned SynBit = (SynW > 0) ? (PAGE_OFF_W - LINE_OFF_W) : 0;
-  // A prefetch looks its line up before it allocates only with one MSHR (see pfchk_bubble)
-  localparam bit PfCheckFirst = (MSHRS == 1);
 
   // ---- Stage registers
   logic m2_valid_q;
@@ -157,7 +148,6 @@ module wk_dc_slot
   logic gnt_walk;
   logic gnt_lsu;
   logic probe_bubble;  // the probe reads the tags in a cycle without an M2 op
-  logic pfchk_bubble;  // the offered prefetch line's tags are read in such a cycle
 
   assign writes_pending = (m2_valid_q && is_write(
       m2_op_q, m2_req_q.kind
@@ -174,12 +164,6 @@ module wk_dc_slot
   assign gnt_evict = evict_req_i && evict_ok;
   assign probe_bubble = probe_req_i && !m2_valid_q && !gnt_evict;
   assign gnt_probe = !gnt_evict && probe_urgent_i && !probe_bubble;
-  // With one MSHR (PfCheckFirst) the prefetcher's offered line is looked up before it may take
-  // the MSHR: a read of a cached line would hold the only MSHR for a whole memory read while
-  // every demand miss waits. The lookup is a tag read in a cycle without an M2 op (it takes no
-  // slot), compared at M3 in the next cycle, which is then empty.
-  assign pfchk_bubble = PfCheckFirst && pf_req_i && !pf_match_i && pf_mshr_ok_i && !m2_valid_q
-      && !gnt_evict && !probe_bubble;
   assign gnt_clean = !gnt_evict && !probe_urgent_i && clean_req_i && evict_ok;
   // A walker op comes after the internal ops and before the LSU (doc/dcache.rst, Walker port:
   // a walker has one op in flight, so the two walkers take at most two slots in three).
@@ -276,8 +260,8 @@ module wk_dc_slot
   assign m2_line = m2_valid_q && (m2_op_q == DCOP_EVICT || m2_op_q == DCOP_CLEAN);
 
   // Tag read of the cycle: the M2 op, else a presence probe in the idle cycle
-  assign tag_req_o = m2_valid_q || probe_bubble || pfchk_bubble;
-  assign tag_set_o = m2_valid_q ? m2_set_q : (probe_bubble ? probe_set_i : pf_set_i);
+  assign tag_req_o = m2_valid_q || probe_bubble;
+  assign tag_set_o = m2_valid_q ? m2_set_q : probe_set_i;
 
   assign rd_valid_o = m2_lsu_reads || m2_walk || m2_line;
   assign rd_line_o = m2_line;
@@ -340,13 +324,11 @@ module wk_dc_slot
       m3_preempt_q <= 1'b0;
       m3_squash_q <= 1'b0;
     end else begin
-      m3_valid_q <= (m2_valid_q && !(m2_lsu && lsu_dc_kill_m2_i)) || probe_bubble || pfchk_bubble;
-      if (probe_bubble) m3_op_q <= DCOP_PROBE;
-      else if (pfchk_bubble) m3_op_q <= DCOP_PFCHK;
-      else m3_op_q <= m2_op_q;
+      m3_valid_q <= (m2_valid_q && !(m2_lsu && lsu_dc_kill_m2_i)) || probe_bubble;
+      m3_op_q <= probe_bubble ? DCOP_PROBE : m2_op_q;
       m3_preempt_q <= rd_preempt_i;
       // a store write behind one that is not accepted is not accepted either
-      m3_squash_q  <= m2_lsu && (m2_req_q.kind == DC_STWRITE) && (m3_stwrite_fail_i || m2_squash_q);
+      m3_squash_q <= m2_lsu && (m2_req_q.kind == DC_STWRITE) && (m3_stwrite_fail_i || m2_squash_q);
     end
   end
 
@@ -368,10 +350,6 @@ module wk_dc_slot
       m3_mshr_q  <= probe_idx_i;
       m3_check_q <= 1'b0;
       m3_tag_q   <= probe_tag_i;
-    end else if (pfchk_bubble) begin
-      m3_set_q   <= pf_set_i;
-      m3_check_q <= 1'b0;
-      m3_tag_q   <= pf_tag_i;
     end
   end
 
