@@ -571,8 +571,14 @@ stay resident: the streams ran up to ``PF_DIST`` lines past its end into lines t
 never reads, each installed as most recent, and from then on every miss of a set evicted a
 buffer line that the pass still needed, so each pass missed on nearly all its 64 lines and the
 one MSHR, mostly held by prefetches, set the pace. With a prefetched line installed where the
-pseudo-LRU bits point (Miss handling, step 7), the same target is measured again (next
-paragraph).
+pseudo-LRU bits point (Miss handling, step 7), the same target prints IPC 1.314 (12,566 cycles)
+with 645 line reads over the whole program: the buffer's own lines are no longer pushed out by
+unused prefetches, but prefetches of lines already cached still hold the only MSHR for a
+memory read each. A variant that also looked the offered line up before allocating the MSHR
+(with one MSHR only) printed IPC 1.798 (9,185 cycles, 210 line reads) and left the
+edge-application figures unchanged, but the load-store unit's sensor-gateway test hung with it
+(known limitations), so it is not in the design. The figure is printed only; the target
+(1.6) is judged on edge-application, which prints 2.792.
 
 MSHR occupancy
 --------------
