@@ -48,6 +48,37 @@ reads the tags of its set and of the other synonym set (the *alias set*) in M2, 
 that finds its line in the alias set at M3 evicts that copy before it fetches the line (alias
 check), so a physical line is cached at most once.
 
+Modules
+~~~~~~~
+
+One module per file in ``rtl/dcache`` (file list ``rtl/dcache/wk_dcache.f``, in dependency
+order):
+
+=================== ==========================================================================
+module              function
+=================== ==========================================================================
+``wk_dc_pkg``       interface types (LSU, walker port, fill events), pipeline op kinds, geometry
+``wk_dcache``       top: the arrays, MSHRs, write-back buffer, clean engine, prefetcher and
+                    access pipeline wired together; the wake-up and busy outputs
+``wk_dc_tag``       tag RAMs (per way, by synonym bit), valid, dirty, prefetched and
+                    pseudo-LRU flops, victim choice of M3 and of the prefetch allocation
+``wk_dc_data``      eight data banks, bank arbitration of the M2 read, write buffer and fill
+                    write
+``wk_dc_pipe``      access pipeline: M3 compare (own and alias set), way select, LSU outcome,
+                    allocation (demand and prefetch), prefetch training, evictions and clean
+                    reads at M3, dirty and pseudo-LRU updates, store merge
+``wk_dc_slot``      M1 slot arbitration, M2 register and array reads, install cycle, presence
+                    probe in idle cycles, M3 register
+``wk_dc_walk``      walker ops at M3 (outcomes), fill-failed records, results per walker
+``wk_dc_wbuf``      M4 (AMO ALU, A/D compare) and the write buffer, store-done pulse
+``wk_dc_amo``       AMO ALU
+``wk_dc_mshr``      MSHRs: lookup, allocation, steps, line reads, beats, fill events, frees
+``wk_dc_fillsel``   choice of the fill write of the cycle over every MSHR's beats
+``wk_dc_wbb``       write-back buffer
+``wk_dc_clean``     clean engine
+``wk_dc_pf``        stream prefetcher (stream table, offer)
+=================== ==========================================================================
+
 Arrays
 ~~~~~~
 
@@ -114,8 +145,9 @@ the write-back buffer has a free entry.
 
 Install cycle. An MSHR whose four beats are written and reported, and whose line is checked (a
 prefetch's, see below), installs at an edge of its own: tag write through the write port, valid
-set, prefetched bit, way made most recent, MSHR freed (free pulse), all at that edge. It waits
-while the tag read of the cycle (the M2 op or a presence probe) is to the same RAM word: its
+set, prefetched bit, way made most recent (not for a line marked prefetched: see step 7), MSHR
+freed (free pulse), all at that edge. It waits while the tag read of the cycle (the M2 op or a
+presence probe) is to the same RAM word: its
 set, or with a synonym bit its alias set, which shares the word address. So the read returns the
 tag that the valid bits say at its M3 (old tag and invalid way, or, one cycle later, new tag and
 valid way), without relying on the RAM's read-during-write behaviour. An access in M3 during the
@@ -325,6 +357,22 @@ buffer writes its bank (no ``dc_lsu_done_o`` pulse); different, nothing is writt
 ``DCW_CHANGED`` with the word comes at M4. The compare is a 64-bit equality on M4 registers,
 next to the AMO ALU, which is longer.
 
+A fill that fails. The MSHR of an update's line may free with a bus error (SLVERR or DECERR on
+a beat): nothing is installed, and an update offered again would only allocate the same failing
+fill. So the cache keeps a *fill-failed record* per walker ID (``wk_dc_walk``): an update
+answered ``DCW_WAIT`` because it allocated an MSHR, or because an MSHR that may serve it holds
+its line (a demand load's or a prefetch's fill counts the same), records that MSHR and the line
+(*pending*); an update of the recorded line answered ``DCW_RETRY`` keeps it. When that MSHR frees,
+the record becomes *failed* if the free pulse carries the error, else it is dropped. The
+walker's next update of the recorded line with a failed record is answered ``DCW_FAULT`` at M3
+(no allocation, nothing written, the record dropped), and the walker raises the access fault of
+the original access (doc/mmu.rst, A and D bits). Any other op of that walker (a PTE read, or an
+update of another line) drops the record, so it never answers a later, unrelated update: every
+walk starts with a PTE read (doc/mmu.rst, walker states), and a walk that is abandoned while it
+waits (a generation change) leaves a record that the next walk's first read drops. The record
+is three registers per walker (state, MSHR index, line address); its line compare is on the M3
+line, in parallel with the MSHR compare.
+
 The wake-up is every MSHR free and every write-back response: an op told to wait offers again
 after the next one (a wake-up in the cycle of the outcome counts), so it never waits for an
 event that has passed.
@@ -396,9 +444,16 @@ use the M2 slot:
    over all MSHRs, chosen by the banks it needs (bank arbitration above).
 7. **Install** when all four beats are written and reported, and the line is checked: in its own
    cycle (install cycle above) it writes the tag, sets valid, sets the prefetched bit if a
-   prefetch allocated the MSHR and no demand access has matched it, makes the way most recent,
-   and frees the MSHR (free pulse) at that edge (the way was invalid, so its dirty bit is
-   clear). A line with an error beat, or a dropped line, is never installed: the MSHR is freed
+   prefetch allocated the MSHR and no demand access has matched it, makes the way most recent
+   unless it sets the prefetched bit, and frees the MSHR (free pulse) at that edge (the way was
+   invalid, so its dirty bit is clear). A line marked prefetched is left where the pseudo-LRU
+   bits point (its way was their victim, or an invalid way): an unused prefetch is the next
+   victim of its set, and its first demand hit makes it most recent. A prefetch that runs past
+   the end of a loop's data (a stream stops only ``PF_DIST`` lines after its last demand line)
+   thus does not push the loop's own lines out: with the data as large as the cache
+   (sensor-gateway's Fletcher program, 4 KiB in 4 KiB), a line made most recent there made each
+   later miss of its set evict a line the loop still needed, and the loop missed on every line
+   of every pass (see the stream prefetcher's figures). A line with an error beat, or a dropped line, is never installed: the MSHR is freed
    (free pulse, with error for an error beat) once all four beats have arrived and been reported
    and no op of it is in flight.
 
@@ -500,6 +555,30 @@ allocation crosses M3 in one place: it is enabled only without an M3 allocation,
 allocation's enable (the end of the M3 tag path) selects between the two allocations' fields
 at the MSHRs' inputs, two gate levels after it; the rest (the MSHR compare of the offered
 line, the victim of its set, the write-back-buffer compare) starts from registers.
+
+Sensor-gateway Fletcher figure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make CFG=sensor test-top_sensor_perf_fletcher`` (Fletcher-64 over a 4 KiB buffer, four timed
+passes; sensor-gateway: 4 KiB 2-way, one MSHR). With the prefetch allocated directly and
+prefetched lines installed most recent, it printed IPC 1.078 (15,311 cycles for 16,519
+instructions), and the AXI agent counted 875 line reads over the whole program. A scratch
+monitor bound into ``wk_dcache`` for that run (not part of the project) counted, over the whole
+program (53,935 cycles): 707 prefetch allocations, of which 601 installed and 106 were dropped
+by their presence probe (the line was cached), 171 demand allocations, 532 LSU answers
+``DC_FULL``, and the only MSHR held by a prefetch in 37,631 cycles (70 %). The buffer did not
+stay resident: the streams ran up to ``PF_DIST`` lines past its end into lines the program
+never reads, each installed as most recent, and from then on every miss of a set evicted a
+buffer line that the pass still needed, so each pass missed on nearly all its 64 lines and the
+one MSHR, mostly held by prefetches, set the pace. With a prefetched line installed where the
+pseudo-LRU bits point (Miss handling, step 7), the same target prints IPC 1.314 (12,566 cycles)
+with 645 line reads over the whole program: the buffer's own lines are no longer pushed out by
+unused prefetches, but prefetches of lines already cached still hold the only MSHR for a
+memory read each. A variant that also looked the offered line up before allocating the MSHR
+(with one MSHR only) printed IPC 1.798 (9,185 cycles, 210 line reads) and left the
+edge-application figures unchanged, but the load-store unit's sensor-gateway test hung with it
+(known limitations), so it is not in the design. The figure is printed only; the target
+(1.6) is judged on edge-application, which prints 2.792.
 
 MSHR occupancy
 --------------
@@ -685,16 +764,14 @@ Known limitations
   translation exists: in Bare mode the virtual index bit equals the physical one, so a line
   never sits in its other synonym set. A test of the cache alone can drive ``vidx`` and the
   physical address independently.
-* A walker's A/D update whose line fill fails (a bus error on the PTE's line after the walk
-  read the PTE without error) is offered again after the free pulse and allocates again; with
-  a line whose fills always fail it keeps retrying (the error windows of the testbench fail
-  the walk's own read first).
 * A prefetch of a line that is already cached (a stream running into lines it read before)
   still reads the line from memory: its MSHR is checked only after its read went out, and is
-  then dropped. The old design looked the line up in the slot first and made no read; the
-  direct allocation trades that read for a slot per line. A stream trains only on misses and
-  on first uses of prefetched lines, so it stops within ``PF_DIST`` lines of running into
-  cached data.
+  then dropped. A stream trains only on misses and on first uses of prefetched lines, so it
+  stops within ``PF_DIST`` lines of running into cached data. With one MSHR (sensor-gateway)
+  that read holds the only MSHR. A lookup of the offered line before the allocation (a tag
+  read in a cycle without an M2 op, the allocation at its M3) was built and made the
+  load-store unit's sensor-gateway test (``test-lsu_sensor``, seed 12) hang at its end; it is
+  not in the design, and the cause was not found.
 * The streaming figures (below, and ``perf_stream``) are limited at an 8-cycle first-beat
   latency by the MSHRs' turnaround, about 27 of whose cycles per line are spent between the
   line read and its first beat (the two clock crossings and the memory), and by the 4 KiB
