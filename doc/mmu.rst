@@ -410,7 +410,28 @@ falling edge):
   order, ``rob.rst``) or the cycle after; a second fence before the first commits;
 * walker memory (``tb_mmu_mem.svh``): per walker port random backpressure, a random latency
   per read (one in twenty long) so that answers of the two walkers come back out of order,
-  SLVERR/DECERR by address range; the read returns the memory image at the accepting cycle.
+  SLVERR/DECERR by address range; the read returns the memory image at the accepting cycle;
+* the D-cache's walker port (``tb_mmu_dc.svh``, doc/dcache.rst, Walker port): random ready, a
+  result one to six cycles after the grant (most two), ops of both walkers in flight, and the
+  wake-up. The cache is a set of lines whose data is the memory image the model reads, each
+  line absent, held in synonym set 0 or 1, being filled by an MSHR (its beat arrived or not,
+  with or without a bus error), in the write-back buffer, or a fill that failed; fills and
+  write-backs end after a random time with a wake-up, lines change state at random, spurious
+  wake-ups besides. A read is answered ``DCW_DATA``, ``DCW_MEM``, ``DCW_ALIAS`` (edge
+  configuration only: sensor-gateway's cache has no synonym bit), ``DCW_WAIT``, ``DCW_FAULT``
+  (only for lines of the bus-error ranges, or of a failing fill an update allocated) or, at
+  random, ``DCW_RETRY``; an update ``DCW_DONE`` (A, and D with ``set_d``, written into the
+  image), ``DCW_CHANGED`` (the image differs from the PTE the walk read; at random the model
+  first rewrites the PTE, as a store of this hart would), ``DCW_WAIT`` (absent or in the other
+  set: an MSHR is allocated, whose fill fails in 10 % to 40 % of the phases' allocations), then
+  ``DCW_FAULT`` for the update offered again after a failed fill, or ``DCW_RETRY``. One phase
+  in twelve answers every read ``DCW_MEM``. The model checks the walker side: an op only from a
+  walker with none in flight, aligned; after ``DCW_ALIAS`` the read offered again with ``syn``
+  toggled; after ``DCW_WAIT`` the same op not offered before a wake-up (one in the outcome's
+  cycle counts); after ``DCW_FAULT`` of an update, no further update in that walk;
+* ``menvcfg.ADUE``: 0 in the first phase, 1 in the second, random in the others; the DTLB
+  lookup's ``lsu_mmu_dtlb_oldest_i`` is set for one lookup in five, and for three in five of a
+  store's replays (a store replayed from the ROB head).
 
 Reference model (``tb_mmu_ref.svh``). For a lookup (VA, kind, size, CSR state, cycle) it gives
 the set of allowed results. A TLB may hold any translation that was valid at some time since
@@ -427,7 +448,24 @@ never from U), misaligned superpages, A clear or D clear on a store (Svade) are 
 then PMP of the physical address with the effective privilege, and fetch outside cacheable
 memory, are access faults. Bare mode (and M) and non-canonical VAs must never miss. PMP
 changes happen only between phases, followed by ``sfence.vma`` x0, x0 as the specification
-requires.
+requires. With ``menvcfg.ADUE`` set (Svadu) a leaf with A clear, or D clear for a store, gives
+no result (the lookup must miss: its walk sets the bit) unless PMP refuses the update's 8-byte
+write of the PTE with S privilege, which is an access fault; D is updated only for the oldest
+op. A ``DCW_FAULT`` of the D-cache outside the bus-error ranges (a failed fill of an update)
+allows an access fault for every walk through that PTE until the next flush other than a
+replay or generation advance (which clear the fault registers). The fault register answers
+every lookup of its page, whatever its kind, so a fault of an A/D update is allowed for any
+lookup of that page while its leaf needs the update; the privileged specification would give a
+lookup whose own permissions fail its page fault first (a corner the core reaches only with an
+older access to the same page still to be looked up, see `Not built`_).
+
+A/D update checker (``tb_mmu_adchk.svh``): every ``DCW_AD`` offered must set a clear bit (A, or
+D with ``set_d``), with ``menvcfg.ADUE`` set, on a PTE that PMP lets S mode write, and the
+model's walk of some access that missed in the last 3000 cycles must reach that PTE address
+with that value and pass the leaf's permission check for its access (A is never set for an
+access that faults); ``set_d`` only for a store that was the oldest op. At the end of each phase
+every PTE the walkers updated must differ from the value software last wrote only in A and D
+being set.
 
 Stimulus (``tb_mmu_ptgen.svh``): random tables per ASID with 1 GiB, 2 MiB and 4 KiB leaves,
 pointers, invalid and reserved encodings, random R/W/X (W without R too), U, A, D, RSW and
@@ -444,11 +482,19 @@ every relative cycle from the first lookup of a three-level walk to one cycle af
 new state's (the model's window then allows only that one, which the trial also checks). Last,
 an overlap trial per TLB: a 4 KiB page is looked up, its root PTE becomes a 1 GiB leaf without a
 fence, another page of that range outside the first 2 MiB is looked up (a walk fills the 1 GiB
-leaf), then the first page again: either translation is allowed.
+leaf), then the first page again: either translation is allowed. The trials of a ``satp``
+write and each fence form run three times for each TLB: with every PTE read answered
+``DCW_MEM`` (the memory path), with every PTE held in the D-cache (``DCW_DATA``), and with
+``menvcfg.ADUE`` set and the leaves' A and D clear, so that the walk ends in an A/D update
+(``DCW_DONE``; the DTLB lookups are stores of the oldest op, which set D too), all with fixed
+latencies; the event is forced at every relative cycle from the first lookup to one after the
+answer of the undisturbed walk. Then an A/D update fault trial per TLB: ADUE set, the leaf's A
+clear and its line absent, the update's fill fails (``DCW_WAIT``, then ``DCW_FAULT`` for the
+update offered again after the wake-up): the first answer must be an access fault.
 
 Checks besides the model: a watchdog fails a request unanswered for 4000 cycles and a clock
 enable that stays high 3000 cycles after the requests stop; ``mmu_pmu_busy_o`` must be high
-while a PTE read is outstanding; one read per walker port, 8-byte aligned. The bound checkers
+while a PTE read or a D-cache op is outstanding; one read per walker port, 8-byte aligned. The bound checkers
 of ``dv/assertions/mmu`` are compiled in, with two added for the walker handshakes:
 ``wk_mmu_walk_sva`` (in every ``wk_mmu_ptw``: a request only to a ready walker, with a requester
 and start level 2 or 0; a merge only into a busy walk that offers it; a read only within a
@@ -461,7 +507,9 @@ Coverage (``tb_mmu_cov.sv``, covergroups with ``--coverage-user`` and counters):
 and kind, every fault reason, page size, walk length and walk-cache hit, merge (both TLBs
 answered by one walk), generation drop (a walk in flight at a fence or ``satp`` write), both
 walkers busy, out-of-order PTE answers, bus errors, each fence form, ``satp`` writes and two
-fences in flight. The test fails when a bin is never reached. Figures printed: cycles per walk
+fences in flight; the D-cache outcomes by op, walker and phase (ADUE 0: every read outcome;
+ADUE 1: every read and update outcome), printed as ``COVER dcache`` counts. The test fails when
+a bin is never reached. Figures printed: cycles per walk
 level (total and in the walker), walk-cache hits, requests answered at their first lookup,
 miss-to-answer latency and the share of lookups per port that are not a miss.
 
@@ -478,17 +526,19 @@ trials, every directed trial checked (a satp write and each ``sfence.vma`` form 
 trials); 53.0 % of requests answered at their first lookup, 38.1 cycles from a miss to its
 answer on average. ``make test-mmu_sensor`` (seed 43) runs the same trials.
 
-Not covered: PTE reads served by the D-cache and the Svadu update (see `Not built`_); ``stval``
-(the MMU answers a fault kind; the IFU and LSU report the VA); ``mmu_csr_events_o``; PMP changes
-while walks are in flight; reset under traffic.
+Not covered: the real D-cache (its walker port is a model written from doc/dcache.rst; the
+cache's own side of the port is checked by ``test-dcache`` and the top-level programs);
+``menvcfg.ADUE`` changed while a walk is in flight (it changes only between phases, with no walk
+in flight); ``stval`` (the MMU answers a fault kind; the IFU and LSU report the VA);
+``mmu_csr_events_o``; PMP changes while walks are in flight; reset under traffic.
 
 Not built
 ---------
 
-* The MMU unit testbench (`Unit testbench`_) drives the walkers' D-cache port as a cache that
-  never holds the line, so every PTE read goes to its AXI agent: the D-cache path of PTE reads
-  (hit, MSHR line buffer, write-back buffer wait) and the A/D update (``csr_mmu_adue_i`` held
-  at 0) are covered only by the top-level programs.
+* A walker whose A/D update is answered ``DCW_FAULT`` (the fill the update waited for ended with
+  a bus error, doc/dcache.rst, Walker port) offers the update again instead of ending the walk
+  in an access fault of the original access: ``test-mmu_edge`` and ``test-mmu_sensor`` fail on
+  it (the walker-port rule and the directed A/D update fault trials, `Unit testbench`_).
 
 What was run for the D-cache walker path, the A/D update and the exact fetch PMP: the nine
 ``mmu_*`` programs (``mmu_ad``, ``mmu_ptstore`` and ``mmu_pmp_fetch`` among them) and

@@ -331,3 +331,12 @@ The FPU unit test (``dv/unit/fpu``, ``make test-fpu``, ``make test-fpu_sensor``)
 venv: its DPI-C reference is compiled against the SoftFloat headers of the Spike package and
 linked with the package's ``libriscv.so``, which contains SoftFloat (``doc/testplan.rst``, FPU
 unit test).
+
+The MMU unit test (``dv/unit/mmu``, ``make test-mmu_edge``, ``make test-mmu_sensor``) needs no
+Spike: its reference model is the testbench's own (``doc/mmu.rst``, Unit testbench). Plusargs:
+``+phases`` and ``+requests`` (random phases and requests in all), ``+trace_from`` and
+``+trace_to`` (cycles whose lookups, PTE reads, D-cache walker-port results, fences and PTE
+rewrites are printed). Its result lines: ``COVER`` (each coverage counter, the D-cache outcomes
+by op, walker and ``menvcfg.ADUE`` phase among them; a zero fails the test), ``COUNT`` (D-cache
+ops, A/D updates and updated PTEs checked), ``FIGURE`` (walk latency and hit rates) and the
+final ``tb_mmu: PASS`` or ``FAIL`` with the error and coverage-hole counts.

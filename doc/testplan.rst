@@ -294,8 +294,11 @@ satp write or sfence.vma during a walk           generation rule checked by the 
                                                  forced at every cycle of a walk, from the
                                                  first lookup to one cycle after the fill,
                                                  for the DTLB and the ITLB, each fence form
-                                                 and a ``satp`` write: ``test-mmu_edge``,
-                                                 ``test-mmu_sensor`` (directed trials)
+                                                 and a ``satp`` write, with the PTEs read
+                                                 from memory, from the D-cache, and with the
+                                                 walk ending in an A/D update:
+                                                 ``test-mmu_edge``, ``test-mmu_sensor``
+                                                 (directed trials)
 prefetch-buffer reservation in flight with a     ``test-btbpf``/``test-btbpf_sensor`` phase
 demand miss for the same block and a mispredict  "corner": the P1 probe of a block granted one
 flush                                            or two cycles before (reserved), its P3 check
@@ -437,18 +440,36 @@ target            checks
                   SUM, MXR), the CSR state (three ASIDs and Bare), ``sfence.vma`` (all four
                   forms, flush before, with or after the pulse, two in flight), flushes and the
                   walkers' memory (backpressure, random latency, out-of-order answers,
-                  SLVERR/DECERR by range), against the reference model ``tb_mmu_ref.svh``:
-                  the set of results a TLB may give from any PTE value held since the last
-                  fence that covers it (``mmu.rst``, Unit testbench). Eight random phases of
-                  40 000 requests in all over random tables (all page sizes, reserved and
-                  misaligned encodings, A/D states, global pages), PTE rewrites, fences and
-                  ``satp`` writes at random; 180 (edge) directed trials of a ``satp`` write and
-                  each fence form at every cycle of a walk up to one after its fill, DTLB and
-                  ITLB; an overlap trial per TLB (a 1 GiB leaf filled over a held 4 KiB entry
-                  after a PTE rewrite without a fence). Fails on a result the model does not
-                  allow, a miss in Bare mode or for a non-canonical VA, a request unanswered
-                  for 4000 cycles, a clock enable low with a read outstanding or stuck high,
-                  a bound checker, or a coverage bin never reached. Results: see below
+                  SLVERR/DECERR by range) and the D-cache's walker port (``tb_mmu_dc.svh``: a
+                  model of the cache's lines over the same memory image, every outcome the
+                  interface defines at random: ``DCW_DATA``, ``DCW_MEM``, ``DCW_ALIAS`` (edge),
+                  ``DCW_RETRY``, ``DCW_WAIT`` with a later wake-up, ``DCW_FAULT``; for the
+                  Svadu update ``DCW_DONE``, ``DCW_CHANGED``, ``DCW_WAIT``, ``DCW_RETRY`` and
+                  ``DCW_FAULT`` of the update offered again after a failed fill; random ready
+                  and result latency, both walkers), against the reference model
+                  ``tb_mmu_ref.svh``: the set of results a TLB may give from any PTE value held
+                  since the last fence that covers it, Svade or Svadu by ``menvcfg.ADUE``
+                  (``mmu.rst``, Unit testbench). Eight random phases of 40 000 requests in all
+                  over random tables (all page sizes, reserved and misaligned encodings, A/D
+                  states, global pages), ADUE 0 or 1 per phase, PTE rewrites, fences and
+                  ``satp`` writes at random; every A/D update checked (``tb_mmu_adchk.svh``: a
+                  clear bit set, PMP lets S write the PTE, some missed access's walk reaches
+                  that leaf and passes its permissions, D only for the oldest store) and the
+                  image of updated PTEs after each phase (only A and D added to the software
+                  value); directed trials of a ``satp`` write and each fence form at every
+                  cycle of a walk up to one after its answer, DTLB and ITLB, each over the
+                  memory path, the D-cache path and a walk that ends in an A/D update; an A/D
+                  update fault trial per TLB (the first answer after ``DCW_FAULT`` of the
+                  retried update must be an access fault); an overlap trial per TLB (a 1 GiB
+                  leaf filled over a held 4 KiB entry after a PTE rewrite without a fence).
+                  Fails on a result the model does not allow, a miss in Bare mode or for a
+                  non-canonical VA, a request unanswered for 4000 cycles, a clock enable low
+                  with a read or D-cache op outstanding or stuck high, a walker-port rule
+                  (syn toggled after ``DCW_ALIAS``, no offer before the wake-up after
+                  ``DCW_WAIT``, no update offered again after its ``DCW_FAULT``), an A/D
+                  update or updated PTE the checker refuses, a bound checker, or a coverage
+                  bin never reached (the D-cache outcomes by op, walker and ADUE phase among
+                  them, printed as ``COVER dcache`` counts). Results: see below
 ================= ===========================================================================
 
 ``test-mmu_edge`` (seed 41) and ``test-mmu_sensor`` (seed 43) pass (``mmu.rst``, Unit

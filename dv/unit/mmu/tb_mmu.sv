@@ -6,17 +6,21 @@
 // random order, each until it hits or faults, as LSU replays do), the CSR state (privilege,
 // MPRV/MPP, SUM, MXR, satp with three ASIDs and Bare, PMP), sfence.vma (all four rs1/rs2
 // forms, operands in M1 then the commit pulse, flush before, with or after it, two fences in
-// flight), flushes of every kind, and the walkers' memory (tb_mmu_mem: backpressure, random
-// latency, out-of-order answers, bus errors by address range). The walkers' clock is gated by
-// mmu_pmu_busy_o through the common-cell clock gate, as in the core.
+// flight), flushes of every kind, the walkers' memory (tb_mmu_mem: backpressure, random
+// latency, out-of-order answers, bus errors by address range) and the D-cache's walker port
+// (tb_mmu_dc: every outcome of PTE reads and A/D updates over the same memory image), with
+// menvcfg.ADUE per phase and the A/D updates checked (tb_mmu_adchk). The walkers' clock is
+// gated by mmu_pmu_busy_o through the common-cell clock gate, as in the core.
 // Random phases (+phases, +requests) each draw a PMP configuration, bus-error ranges and
 // memory timing, then run fetches, probes, loads and stores over random page tables
 // (tb_mmu_ptgen) while PTEs are rewritten and sfence.vma, satp writes, CSR changes and flushes
 // happen at random; every lookup result that is not a miss must be one the model allows.
 // Directed trials force a satp write and each sfence.vma form at every cycle of a walk, from
-// the first lookup to one cycle after the fill, for the DTLB and the ITLB: the answer after it
-// must be the new state's. Watchdogs fail a request unanswered for 4000 cycles and a walker
-// clock enable that stays high with nothing to do. Prints the walk latency and hit rates.
+// the first lookup to one cycle after the fill, for the DTLB and the ITLB, over the memory
+// path, the D-cache path and a walk ending in an A/D update: the answer after it must be the
+// new state's; an A/D update answered DCW_FAULT must end in an access fault. Watchdogs fail
+// a request unanswered for 4000 cycles and a walker clock enable that stays high with nothing
+// to do. Prints the walk latency and hit rates.
 module tb_mmu;
 
   import wk_pkg::*;
@@ -27,6 +31,8 @@ module tb_mmu;
   localparam int unsigned Regions = wk_cfg_pkg::PMP_REGIONS;
   localparam int unsigned Watchdog = 4000;
   localparam int unsigned DPool = 4;
+  // The D-cache has a synonym bit (its index reaches above the 4 KiB page offset)
+  localparam bit HasSyn = wk_dc_pkg::DC_VIDX_W > 12;
 
   // ---------------------------------------------------------------------------------------
   // Clock, reset, design
@@ -54,21 +60,15 @@ module tb_mmu;
   wk_dev_rsp_t            [           NWalk-1:0]                 walk_rsp;
   wk_events_t                                                    events;
   logic                                                          busy;
-  // The walkers' D-cache port, answered by a cache that never holds a PTE line: every read is
-  // told to go to memory (DCW_MEM) one cycle after it is offered, so the walk's memory agent
-  // below serves all PTEs; A/D updates stay off (csr_mmu_adue_i low).
+  // The walkers' D-cache port, answered by the model of the cache (tb_mmu_dc)
   logic                                                          dcw_valid;
   wk_dc_pkg::wk_dcw_req_t                                        dcw_req;
+  logic                                                          dcw_ready;
   wk_dc_pkg::wk_dcw_rsp_t [wk_dc_pkg::DCW_N-1:0]                 dcw_rsp;
+  logic                                                          dcw_wake;
+  logic                                                          adue;
+  logic                                                          dtlb_oldest;
   wk_fetch_pmp_t                                                 itlb_pmp;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned w = 0; w < wk_dc_pkg::DCW_N; w++) begin
-      dcw_rsp[w].valid   <= rst_n && dcw_valid && (dcw_req.id == w);
-      dcw_rsp[w].outcome <= wk_dc_pkg::DCW_MEM;
-      dcw_rsp[w].data    <= '0;
-    end
-  end
 
   wk_clock_gate u_cg_walk (
       .clk_i    (clk),
@@ -92,14 +92,14 @@ module tb_mmu;
       .lsu_mmu_sfence_valid_i(sf_valid),
       .lsu_mmu_sfence_i      (sf_ops),
       .rob_mmu_sfence_i      (sf_commit),
-      .csr_mmu_adue_i        (1'b0),
+      .csr_mmu_adue_i        (adue),
       .mmu_ifu_itlb_pmp_o    (itlb_pmp),
-      .lsu_mmu_dtlb_oldest_i (1'b0),
+      .lsu_mmu_dtlb_oldest_i (dtlb_oldest),
       .mmu_dc_walk_valid_o   (dcw_valid),
       .mmu_dc_walk_req_o     (dcw_req),
-      .dc_mmu_walk_ready_i   (1'b1),
+      .dc_mmu_walk_ready_i   (dcw_ready),
       .dc_mmu_walk_rsp_i     (dcw_rsp),
-      .dc_mmu_walk_wake_i    (1'b0),
+      .dc_mmu_walk_wake_i    (dcw_wake),
       .mmu_biu_walk_valid_o  (walk_valid),
       .biu_mmu_walk_ready_i  (walk_ready),
       .mmu_biu_walk_paddr_o  (walk_paddr),
@@ -118,6 +118,8 @@ module tb_mmu;
   tb_mmu_ref   ref_m;
   tb_mmu_ptgen gen;
   tb_mmu_mem   mem;
+  tb_mmu_dc    dc;
+  tb_mmu_adchk adchk;
 
   u64_t        cyc;
   int unsigned seed;
@@ -186,7 +188,9 @@ module tb_mmu;
   bit             dir_fetch;
   bit             dir_both;
   u64_t           dir_va;
+  bit             dir_store;  // the DTLB lookups are stores of the oldest op
   bit             dir_got;
+  bit             dir_got_af;  // the answer is an access fault
   u64_t           dir_got_cycle;
   int unsigned    dir_got_port;
 
@@ -218,6 +222,7 @@ module tb_mmu;
     csr_state.satp_mode  = ctx.satp_mode[3:0];
     csr_state.satp_asid  = ctx.asid[15:0];
     csr_state.satp_ppn   = ctx.root_ppn[43:0];
+    adue                 = ctx.adue;
   endfunction
 
   // mstatus.MPRV selects MPP for loads and stores in M mode (MPRV is clear below M)
@@ -298,6 +303,7 @@ module tb_mmu;
           rsp.paddr
       );
     if (rsp.miss) begin
+      if (port != 1) adchk.note_miss(l.va, l.kind, l.ctx, l.cycle);
       if (!miss_ok) begin
         errors++;
         if (errors <= 20)
@@ -394,14 +400,17 @@ module tb_mmu;
     f_look_next.valid = 1'b0;
     p_look_next.valid = 1'b0;
     d_look.valid = 1'b0;
+    dtlb_oldest = 1'b0;
     if (dir_on) begin
       if (dir_fetch || dir_both) begin
         itlb_req[0] = '{1'b1, dir_va, ACC_FETCH, 2'd2};
         f_look_next = '{1'b1, dir_va, KindFetch, 2, ctx, cyc, -1};
       end
       if (!dir_fetch || dir_both) begin
-        dtlb_req = '{1'b1, dir_va, ACC_LOAD, 2'd3};
-        d_look   = '{1'b1, dir_va, KindLoad, 3, ctx, cyc, -1};
+        dtlb_req = '{1'b1, dir_va, dir_store ? ACC_STORE : ACC_LOAD, 2'd3};
+        d_look = '{1'b1, dir_va, dir_store ? KindStore : KindLoad, 3, ctx, cyc, -1};
+        d_look.ctx.oldest = dir_store;
+        dtlb_oldest = dir_store;
       end
       return;
     end
@@ -443,8 +452,13 @@ module tb_mmu;
       int s;
       s = $urandom_range(DPool - 1);
       if (d_busy[s]) begin
+        bit old;
+        // The oldest op in the ROB: a store replayed after a miss mostly is, a new one seldom
+        old = $urandom_range(99) < ((d_kind[s] == KindStore && d_missed[s]) ? 60 : 20);
         dtlb_req = '{1'b1, d_va[s], d_kind[s] == KindLoad ? ACC_LOAD : ACC_STORE, d_size[s][1:0]};
-        d_look   = '{1'b1, d_va[s], d_kind[s], d_size[s], ctx, cyc, s};
+        d_look = '{1'b1, d_va[s], d_kind[s], d_size[s], ctx, cyc, s};
+        d_look.ctx.oldest = old;
+        dtlb_oldest = old;
       end
     end
   endfunction
@@ -482,6 +496,7 @@ module tb_mmu;
       resolved = check(0, f_look, itlb_rsp[0]);
       if (dir_on && resolved) begin
         dir_got = 1'b1;
+        dir_got_af = itlb_rsp[0].access_fault;
         dir_got_cycle = f_look.cycle;
         dir_got_port = 0;
       end
@@ -501,6 +516,7 @@ module tb_mmu;
       resolved = check(2, d_look, dtlb_rsp);
       if (dir_on && resolved) begin
         dir_got = 1'b1;
+        dir_got_af = dtlb_rsp.access_fault;
         dir_got_cycle = d_look.cycle;
         dir_got_port = 2;
       end
@@ -605,6 +621,8 @@ module tb_mmu;
     for (int unsigned w = 0; w < NWalk; w++) any |= mem.walk_active[w] || mem.out_valid[w];
     if (any) u_cov.sample_event(EvGenDrop);
     mem.drop_walks();
+    dc.gen_advance(cyc);
+    ref_m.inj_clear(cyc);
   endfunction
 
   function automatic void drive_actions();
@@ -677,6 +695,8 @@ module tb_mmu;
       u_cov.sample_event(EvSatp);
       act_satp = 1'b0;
     end
+    // A flush other than a replay clears the TLBs' fault registers
+    if (flush.valid && flush.kind != FLUSH_REPLAY) ref_m.inj_clear(cyc);
     set_ctx_csr();
   endfunction
 
@@ -684,14 +704,36 @@ module tb_mmu;
   // One cycle
   // ---------------------------------------------------------------------------------------
   task automatic step();
-    bit   ready [tb_mmu_mem::MaxPorts];
-    bit   rvalid[tb_mmu_mem::MaxPorts];
-    u64_t rdata [tb_mmu_mem::MaxPorts];
-    bit   rerr  [tb_mmu_mem::MaxPorts];
+    bit             ready    [tb_mmu_mem::MaxPorts];
+    bit             rvalid   [tb_mmu_mem::MaxPorts];
+    u64_t           rdata    [tb_mmu_mem::MaxPorts];
+    bit             rerr     [tb_mmu_mem::MaxPorts];
+    bit             dc_ready;
+    bit             dc_valid [     tb_mmu_dc::MaxW];
+    int unsigned    dc_out   [     tb_mmu_dc::MaxW];
+    u64_t           dc_data  [     tb_mmu_dc::MaxW];
+    bit             dc_wake;
+    tb_mmu_dc::op_t op;
     @(posedge clk);
     #1;
     cyc++;
     mem.drive(cyc, ready, rvalid, rdata, rerr);
+    dc.drive(cyc, dc_ready, dc_valid, dc_out, dc_data, dc_wake);
+    dcw_ready = dc_ready;
+    dcw_wake  = dc_wake;
+    for (int unsigned w = 0; w < wk_dc_pkg::DCW_N; w++) begin
+      dcw_rsp[w].valid   = dc_valid[w];
+      dcw_rsp[w].outcome = wk_dc_pkg::wk_dcw_out_e'(dc_out[w]);
+      dcw_rsp[w].data    = dc_data[w];
+    end
+    for (int unsigned w = 0; w < NWalk; w++) begin
+      if (!dc.ev_rsp[w]) continue;
+      u_cov.sample_dc(ctx.adue, w, dc.ev_op[w].kind, dc.ev_out[w]);
+      if (dc.ev_op[w].kind == DcOpRd && dc.ev_out[w] == tb_mmu_dc::ODATA)
+        mem.dc_read(w, cyc, dc.ev_op[w].paddr, dc.ev_data[w], 1'b0);
+      if (dc.ev_op[w].kind == DcOpRd && dc.ev_out[w] == tb_mmu_dc::OFAULT)
+        mem.dc_read(w, cyc, dc.ev_op[w].paddr, 64'd0, 1'b1);
+    end
     for (int unsigned w = 0; w < NWalk; w++) begin
       walk_ready[w] = ready[w];
       walk_rsp_valid[w] = rvalid[w];
@@ -703,6 +745,14 @@ module tb_mmu;
     drive_requests();
     @(negedge clk);
     for (int unsigned w = 0; w < NWalk; w++) mem.sample(cyc, w, walk_valid[w], 64'(walk_paddr[w]));
+    op.kind  = (dcw_req.kind == wk_dc_pkg::DCW_AD) ? DcOpAd : DcOpRd;
+    op.id    = 32'(dcw_req.id);
+    op.paddr = 64'(dcw_req.paddr);
+    op.syn   = dcw_req.syn;
+    op.pte   = dcw_req.pte;
+    op.set_d = dcw_req.set_d;
+    if (dc.sample(cyc, dcw_valid, op) && op.kind == DcOpAd)
+      void'(adchk.check_update(op.paddr, op.pte, op.set_d, adue, cyc));
     sample_requests();
     for (int unsigned w = 0; w < NWalk; w++) begin
       if (mem.ev_walk_end[w]) u_cov.sample_walk(mem.done_reads[w], mem.done_wc[w]);
@@ -719,6 +769,10 @@ module tb_mmu;
     if (!busy && !mem.idle()) begin
       errors++;
       if (errors <= 20) $display("%0d: ERROR mmu_pmu_busy_o low with a PTE read outstanding", cyc);
+    end
+    if (!busy && !dc.idle()) begin
+      errors++;
+      if (errors <= 20) $display("%0d: ERROR mmu_pmu_busy_o low with a D-cache op in flight", cyc);
     end
   endtask
 
@@ -737,7 +791,7 @@ module tb_mmu;
     while (quiet < 4) begin
       step();
       n++;
-      if (mem.idle() && !busy && sf_pend == 0) quiet++;
+      if (mem.idle() && dc.idle() && !busy && sf_pend == 0) quiet++;
       else quiet = 0;
       if (n == 3000) begin
         errors++;
@@ -764,11 +818,15 @@ module tb_mmu;
   // ---------------------------------------------------------------------------------------
   // Random phases
   // ---------------------------------------------------------------------------------------
-  task automatic random_phase(int unsigned n_req);
+  task automatic random_phase(int unsigned n_req, bit ad, bit noread);
     int unsigned target;
     pmp_model_cfg_t c;
     drain();
-    gen.gen_pmp(c);
+    adchk.check_image(cyc);
+    ctx.adue = ad;
+    dc.forget_lines();
+    dc.randomize_phase();
+    gen.gen_pmp(c, noread);
     ref_m.pmp = c;
     drive_pmp();
     img.clear_err();
@@ -785,6 +843,11 @@ module tb_mmu;
     full_fence();
     $display("%0d: random phase: PMP%s, ready %0d%%, latency %0d to %0d (%0d)", cyc,
              tb_mmu_pmp_text(c), mem.ready_pct, mem.lat_min, mem.lat_max, mem.lat_long);
+    $display("      menvcfg.ADUE %0d; D-cache %s: ready %0d%%, retry %0d%%, lines held %0d%% %s",
+             ctx.adue, dc.mem_only ? "memory only" : "as drawn", dc.ready_pct, dc.retry_pct,
+             dc.p_held,
+             $sformatf("(other set %0d%%), fill %0d%%, write-back %0d%%, update fill errors %0d%%",
+                       dc.p_alias, dc.p_fill, dc.p_wbb, dc.fail_pct));
     foreach (img.err_base[e]) $display("      bus errors at %014h", img.err_base[e]);
     f_on   = 1'b1;
     p_on   = 1'b1;
@@ -803,8 +866,19 @@ module tb_mmu;
   localparam u64_t DirPa3 = 64'h89AB_C000;  // ASID 1
   u64_t dir_leaf_pa[2];
 
-  function automatic u64_t dir_leaf(u64_t pa);
-    return ((pa >> 12) << 10) | 64'hCF;  // V R W X A D, S page, not global
+  // V R W X, S page, not global; A and D set, or both clear (the walk's update sets them)
+  function automatic u64_t dir_leaf(u64_t pa, bit ad_clear = 1'b0);
+    return ((pa >> 12) << 10) | (ad_clear ? 64'h0F : 64'hCF);
+  endfunction
+
+  // The D-cache of a directed trial: mode 0 memory path (every read DCW_MEM), 1 D-cache path
+  // (every line held: DCW_DATA), 2 A/D update (D-cache path, ADUE set, leaves with A and D
+  // clear, DTLB lookups as stores of the oldest op); every result two cycles after the grant
+  function automatic void directed_mode(int unsigned mode);
+    dc.forget_lines();
+    dc.set_directed(2, mode == 0);
+    ctx.adue  = (mode == 2);
+    dir_store = (mode == 2);
   endfunction
 
   function automatic void setup_directed_tables();
@@ -824,8 +898,10 @@ module tb_mmu;
 
   // One trial: variant 0 satp write (ASID 0 to ASID 1), 1..4 sfence.vma (x0,x0), (x0,asid),
   // (va,x0), (va,asid) after the leaf of ASID 0 is rewritten; at relative cycle k (none when
-  // k < 0). Returns the relative cycle of the first lookup answered without a miss.
-  task automatic directed_trial(bit fetch, int unsigned variant, int k, output int answered);
+  // k < 0); D-cache mode as directed_mode. Returns the relative cycle of the first lookup
+  // answered without a miss.
+  task automatic directed_trial(bit fetch, int unsigned mode, int unsigned variant, int k,
+                                output int answered);
     int rel;
     int after;
     u64_t t0;
@@ -844,7 +920,9 @@ module tb_mmu;
     ref_m.pmp = c;
     drive_pmp();
     img.clear_err();
-    img.write(dir_leaf_pa[0], dir_leaf(DirPa1), cyc + 1);
+    img.write(dir_leaf_pa[0], dir_leaf(DirPa1, mode == 2), cyc + 1);
+    img.write(dir_leaf_pa[1], dir_leaf(DirPa3, mode == 2), cyc + 1);
+    directed_mode(mode);
     ctx.priv = PrivS;
     mprv = 1'b0;
     ctx.sum = 1'b0;
@@ -857,7 +935,8 @@ module tb_mmu;
     dir_both = 1'b0;
     sf_manual = 1'b1;
     dir_text = $sformatf(
-        " (directed variant %0d at relative cycle %0d, first lookup at cycle %0d)",
+        " (directed mode %0d variant %0d at relative cycle %0d, first lookup at cycle %0d)",
+        mode,
         variant,
         k,
         cyc + 3
@@ -878,7 +957,7 @@ module tb_mmu;
         act_sf_val.asid = gen.asid[0][15:0];
       end
       if (rel == k && variant > 0) begin
-        img.write(dir_leaf_pa[0], dir_leaf(DirPa2), cyc + 1);
+        img.write(dir_leaf_pa[0], dir_leaf(DirPa2, mode == 2), cyc + 1);
         act_commit = 1'b1;
       end
       if (rel == k && variant == 0) begin
@@ -903,8 +982,8 @@ module tb_mmu;
     step();
     if (k >= 0 && after < 0) begin
       errors++;
-      $display("%0d: ERROR directed %s variant %0d at cycle %0d: no answer within 400 cycles", cyc,
-               fetch ? "ITLB" : "DTLB", variant, k);
+      $display("%0d: ERROR directed %s mode %0d variant %0d at cycle %0d: no answer within %s",
+               cyc, fetch ? "ITLB" : "DTLB", mode, variant, k, "400 cycles");
     end
     // Self-check of the model: after the event only the new translation is allowed
     if (k >= 0) begin
@@ -914,8 +993,8 @@ module tb_mmu;
       if (allowed.size() != 1 || allowed[0].kind != ResOk ||
           allowed[0].paddr != ((variant == 0 ? DirPa3 : DirPa2) | (DirVa & 64'hFFF))) begin
         errors++;
-        $display("%0d: ERROR directed variant %0d: model allows %0d results after the event", cyc,
-                 variant, allowed.size());
+        $display("%0d: ERROR directed mode %0d variant %0d: model allows %0d results after %s",
+                 cyc, mode, variant, allowed.size(), "the event");
         foreach (allowed[i]) $display("      allowed: %s", res_text(allowed[i]));
         dump_walk(DirVa, ctx);
       end
@@ -927,6 +1006,8 @@ module tb_mmu;
     int got;
     int unsigned trials;
     string names[5];
+    string modes[3];
+    modes = '{"memory path", "D-cache path", "A/D update"};
     names = '{
         "satp write",
         "sfence.vma x0,x0",
@@ -936,24 +1017,31 @@ module tb_mmu;
     };
     trials = 0;
     setup_directed_tables();
-    for (int f = 0; f < 2; f++) begin
-      directed_trial(f[0], 1, -1, n);
-      $display("DIRECTED %s: undisturbed walk answered at cycle %0d after the first lookup",
-               f ? "ITLB" : "DTLB", n);
-      if (n < 0) begin
-        errors++;
-        $display("ERROR directed baseline unanswered");
-        n = 0;
-      end
-      for (int unsigned v = 0; v < 5; v++) begin
-        for (int k = 0; k <= n + 1; k++) begin
-          directed_trial(f[0], v, k, got);
-          trials++;
+    for (int unsigned m = 0; m < 3; m++) begin
+      for (int f = 0; f < 2; f++) begin
+        directed_trial(f[0], m, 1, -1, n);
+        $display("DIRECTED %s %s: undisturbed walk answered at cycle %0d after the first lookup",
+                 f ? "ITLB" : "DTLB", modes[m], n);
+        if (n < 0) begin
+          errors++;
+          $display("ERROR directed baseline unanswered");
+          n = 0;
         end
-        $display("DIRECTED %s %s at cycles 0 to %0d of the walk: checked", f ? "ITLB" : "DTLB",
-                 names[v], n + 1);
+        for (int unsigned v = 0; v < 5; v++) begin
+          for (int k = 0; k <= n + 1; k++) begin
+            directed_trial(f[0], m, v, k, got);
+            trials++;
+          end
+          $display("DIRECTED %s %s, %s at cycles 0 to %0d of the walk: checked",
+                   f ? "ITLB" : "DTLB", modes[m], names[v], n + 1);
+        end
       end
     end
+    // ADUE falls only with no walk in flight (a walk that read its leaf under ADUE updates it)
+    drain();
+    ctx.adue  = 1'b0;
+    dir_store = 1'b0;
+    set_ctx_csr();
     $display("DIRECTED %0d trials", trials);
   endtask
 
@@ -1034,12 +1122,82 @@ module tb_mmu;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Directed: the A/D update whose fill fails. ADUE set, the leaf's A and D clear, its line not
+  // in the cache: the leaf is read from memory, the update allocates an MSHR (DCW_WAIT) whose
+  // fill ends with a bus error, and the update offered again after the wake-up is answered
+  // DCW_FAULT. The walk must end in an access fault of the original access (doc/dcache.rst,
+  // Walker port; doc/mmu.rst, Walks): the first answer must be an access fault, and the
+  // update must not be offered again (tb_mmu_dc).
+  // ---------------------------------------------------------------------------------------
+  task automatic directed_ad_fault(bit fetch);
+    pmp_model_cfg_t c;
+    bit got;
+    drain();
+    mem.ready_pct = 100;
+    mem.lat_min   = 3;
+    mem.lat_max   = 3;
+    mem.lat_long  = 3;
+    for (int unsigned i = 0; i < ModelEntries; i++) begin
+      c.cfg[i]  = 8'h00;
+      c.addr[i] = 0;
+    end
+    c.cfg[7]  = 8'h1F;
+    c.addr[7] = (64'd1 << ModelWordW) - 1;
+    ref_m.pmp = c;
+    drive_pmp();
+    img.clear_err();
+    img.write(dir_leaf_pa[0], dir_leaf(DirPa1, 1'b1), cyc + 1);
+    directed_mode(2);
+    dc.set_line(dir_leaf_pa[0], tb_mmu_dc::LAbsent, 1'b0);
+    dc.force_fail = 1;
+    ctx.priv = PrivS;
+    mprv = 1'b0;
+    ctx.sum = 1'b0;
+    ctx.mxr = 1'b0;
+    update_ld_st_priv();
+    set_satp(0, SatpSv39);
+    set_ctx_csr();
+    full_fence();
+    dir_text = $sformatf(" (directed A/D update fault, %s)", fetch ? "ITLB" : "DTLB");
+    dir_fetch = fetch;
+    dir_both = 1'b0;
+    dir_va = DirVa;
+    dir_on = 1'b1;
+    got = 1'b0;
+    for (int n = 0; n < 400; n++) begin
+      dir_got = 1'b0;
+      step();
+      if (dir_got) begin
+        got = 1'b1;
+        break;
+      end
+    end
+    dir_on = 1'b0;
+    step();
+    drain();
+    if (!got || !dir_got_af || dc.force_fail != 0) begin
+      string why;
+      if (!got) why = "no answer within 400 cycles";
+      else if (dc.force_fail != 0) why = "the update's failing fill was never allocated";
+      else why = "the first answer after DCW_FAULT of the update is not an access fault";
+      errors++;
+      $display("%0d: ERROR directed %s: %s", cyc, dir_text, why);
+    end
+    ctx.adue  = 1'b0;
+    dir_store = 1'b0;
+    set_ctx_csr();
+    $display("DIRECTED %s A/D update answered DCW_FAULT after DCW_WAIT: checked",
+             fetch ? "ITLB" : "DTLB");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------
   initial begin
     int unsigned n_req;
     int unsigned phases;
     int unsigned holes;
+    int unsigned dc_err_before;
     real cpl;
     real own;
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
@@ -1049,8 +1207,12 @@ module tb_mmu;
     ref_m = new(img);
     gen   = new(img);
     mem   = new(img, NWalk);
+    dc    = new(img, ref_m, gen, NWalk, HasSyn);
+    adchk = new(ref_m, img);
     if (!$value$plusargs("trace_from=%d", mem.trace_from)) mem.trace_from = 1;
     if (!$value$plusargs("trace_to=%d", mem.trace_to)) mem.trace_to = 0;
+    dc.trace_from = mem.trace_from;
+    dc.trace_to = mem.trace_to;
     cyc = 0;
     errors = 0;
     checks = 0;
@@ -1059,6 +1221,9 @@ module tb_mmu;
     d_on = 0;
     ctl_on = 0;
     dir_on = 0;
+    dir_store = 0;
+    ctx.adue = 0;
+    ctx.oldest = 0;
     f_look.valid = 0;
     p_look.valid = 0;
     sf_pend = 0;
@@ -1094,10 +1259,18 @@ module tb_mmu;
     walk_ready = '0;
     walk_rsp_valid = '0;
     walk_rsp = '0;
+    dcw_ready = 1'b0;
+    dcw_rsp = '0;
+    dcw_wake = 1'b0;
+    dtlb_oldest = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
-    for (int unsigned p = 0; p < phases; p++) random_phase(n_req / phases);
+    // menvcfg.ADUE per phase: the first two phases 0 and 1, then at random; phases 2 and 5 have
+    // a table page that S may not read
+    for (int unsigned p = 0; p < phases; p++)
+    random_phase(n_req / phases, p == 0 ? 1'b0 : p == 1 ? 1'b1 : 1'($urandom_range(1)), p % 3 == 2);
     drain();
+    adchk.check_image(cyc);
     $display("RANDOM %0d requests in %0d phases, %0d cycles", n_requests, phases, cyc);
     directed();
     drain();
@@ -1125,13 +1298,24 @@ module tb_mmu;
     );
     $display("FIGURE memory: %0d reads, %0d out-of-order answers, %0d cycles both walkers busy,",
              mem.reads, mem.ooo_rsps, mem.both_busy_cycles, " %0d stall cycles", mem.stall_cycles);
-    holes = u_cov.report(NWalk > 1);
-    errors += mem.protocol_errors;
+    directed_ad_fault(1'b0);
+    directed_ad_fault(1'b1);
+    drain();
+    adchk.check_image(cyc);
+    holes = u_cov.report(NWalk > 1, HasSyn);
+    errors += mem.protocol_errors + dc.protocol_errors + adchk.errors;
+    dc_err_before = dc.protocol_errors + adchk.errors;
+    $display("COUNT D-cache ops %0d (PTE reads answered from the cache %0d, wake-ups %0d), %s",
+             dc.ops, mem.dc_reads, dc.wakes,
+             $sformatf(
+                 "A/D updates checked %0d (%0d with D), updated PTEs checked in the image %0d",
+                 adchk.updates, adchk.d_updates, adchk.image_checked));
     $display("%0d checks, %0d errors, %0d coverage holes before the overlap trials", checks,
              errors, holes);
     directed_overlap(1'b0);
     directed_overlap(1'b1);
     drain();
+    errors += dc.protocol_errors + adchk.errors - dc_err_before;
     $display("%0d checks, %0d errors, %0d coverage holes", checks, errors, holes);
     if (errors != 0 || holes != 0 || n_requests == 0)
       $fatal(1, "tb_mmu: FAIL, %0d errors, %0d coverage holes", errors, holes);

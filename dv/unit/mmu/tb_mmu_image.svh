@@ -2,7 +2,8 @@
 // every value each word has held (the cycle from which it held it), and the address ranges
 // whose reads are answered with a bus error. A word never written holds zero (an invalid
 // PTE). The reference model asks which values a word held at some time in a window of cycles:
-// a TLB may hold a translation built from any of them.
+// a TLB may hold a translation built from any of them. It also keeps, for the A/D checks, the
+// last value software wrote to each word and which words hardware (an A/D update) wrote since.
 class tb_mmu_image;
 
   typedef struct {
@@ -14,6 +15,8 @@ class tb_mmu_image;
   u64_t err_base[$];
   u64_t err_mask[$];
   int unsigned writes;
+  u64_t sw_val[u64_t];  // last value written by software
+  bit hw_set[u64_t];  // written by an A/D update since
 
   function u64_t read(u64_t pa);
     int unsigned n;
@@ -22,11 +25,17 @@ class tb_mmu_image;
     return hist[pa][n-1].val;
   endfunction
 
-  // Write at cycle now; a second write in the same cycle replaces the first.
-  function void write(u64_t pa, u64_t val, u64_t now);
+  // Write at cycle now (hw: by an A/D update); a second write in the same cycle replaces the
+  // first.
+  function void write(u64_t pa, u64_t val, u64_t now, bit hw = 1'b0);
     ver_t v;
     int unsigned n;
     writes++;
+    if (hw) hw_set[pa] = 1'b1;
+    else begin
+      sw_val[pa] = val;
+      if (hw_set.exists(pa)) hw_set.delete(pa);
+    end
     if (hist.exists(pa)) begin
       n = hist[pa].size();
       if (n > 0 && hist[pa][n-1].start == now) begin

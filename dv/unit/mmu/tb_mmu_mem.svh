@@ -7,7 +7,8 @@
 // answered with err set (SLVERR/DECERR). A second read on a port before the first is answered
 // is a protocol error. It also follows the walks on each port from the tables' levels: a walk is
 // a run of reads that descend one level after each pointer; its first read in a last-level
-// table is a walk-cache hit. Its counts give the walk-latency figures.
+// table is a walk-cache hit; PTE reads the D-cache answers (dc_read) are part of the walks.
+// Its counts give the walk-latency figures.
 class tb_mmu_mem;
 
   localparam int unsigned MaxPorts = 2;
@@ -47,6 +48,7 @@ class tb_mmu_mem;
   u64_t trace_to;
   int unsigned protocol_errors;
   int unsigned reads;
+  int unsigned dc_reads;  // PTE reads answered by the D-cache
   int unsigned err_rsps;
   int unsigned walks_done;
   int unsigned walk_cycles;
@@ -134,6 +136,33 @@ class tb_mmu_mem;
     mem_wait_cycles += walk_wait[w];
     done_reads[w] = walk_reads[w];
     done_wc[w] = walk_wc[w];
+  endfunction
+
+  // A PTE read the D-cache answered in cycle now (DCW_DATA, or DCW_FAULT as a bus error): the
+  // walk on port w follows it as a memory read accepted and answered in that cycle
+  function void dc_read(int unsigned w, u64_t now, u64_t paddr, u64_t data, bit err);
+    int lvl;
+    dc_reads++;
+    lvl = table_level.exists(paddr >> 12) ? table_level[paddr>>12] : -1;
+    if (!walk_active[w] || lvl != walk_expect[w]) begin
+      end_walk(w, now);
+      walk_active[w] = 1'b1;
+      walk_start[w] = now;
+      walk_reads[w] = 0;
+      walk_wait[w] = 0;
+      walk_wc[w] = (lvl == 0);
+      walk_dropped[w] = (lvl != 2 && lvl != 0);
+      if (lvl == 0) begin
+        wc_hit_walks++;
+        ev_wc_hit[w] = 1'b1;
+      end
+    end
+    walk_expect[w] = lvl;
+    walk_reads[w]++;
+    walk_last_pa[w] = paddr;
+    out_data[w] = data;
+    out_err[w] = err;
+    respond(w, now);
   endfunction
 
   // Outputs of the cycle now: the read request of each port

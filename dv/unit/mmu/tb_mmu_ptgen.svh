@@ -230,8 +230,9 @@ class tb_mmu_ptgen;
     return va;
   endfunction
 
-  // PMP configuration: entries near the tables and the leaves' pages, a fallback entry 7
-  function void gen_pmp(ref pmp_model_cfg_t c);
+  // PMP configuration: entries near the tables and the leaves' pages, a fallback entry 7;
+  // with noread (else in one call of four) one table page is not readable from S
+  function void gen_pmp(ref pmp_model_cfg_t c, input bit noread = 1'b0);
     u64_t base;
     u64_t bytes;
     bit [2:0] xwr;
@@ -274,8 +275,8 @@ class tb_mmu_ptgen;
         c.addr[i] = (base + (64'($urandom_range(255)) << 12)) >> 2;
       end
     end
-    // One table page without R for S (the walk's PTE reads fail PMP), in one phase of four
-    if ($urandom_range(3) == 0) begin
+    // One table page without R for S (the walk's PTE reads fail PMP)
+    if (noread || $urandom_range(3) == 0) begin
       int unsigned i;
       i = $urandom_range(ModelEntries - 2);
       base = (next_table - 1 - 64'($urandom_range(3 * NAsid + 10))) << 12;

@@ -17,7 +17,15 @@
 // for a load, W for a store; U pages only from U, or from S for loads and stores with SUM; S
 // pages never from U; a superpage with PPN bits below its size set is a page fault; A clear,
 // or D clear on a store, is a page fault (Svade); then the physical address is checked by PMP
-// (access fault) and, for a fetch, against cacheable memory.
+// (access fault) and, for a fetch, against cacheable memory. With menvcfg.ADUE set (Svadu) a
+// leaf with A clear, or D clear for a store, is no result (the lookup misses and its walk sets
+// the bit; D only for the oldest op) unless PMP refuses the update's write of the PTE (S
+// privilege, 8 bytes): then an access fault. A bus error the D-cache answered for a PTE read
+// or an A/D update (tb_mmu_dc, not in the image's error ranges) allows an access fault for
+// every walk through that PTE until the TLBs' fault registers are cleared (a flush other than
+// a replay, a generation advance). The fault register answers every lookup of its page, of any
+// kind (doc/mmu.rst, TLB entry and lookup), so a fault of the A/D update is allowed for every
+// lookup of a page whose leaf needs an update.
 class tb_mmu_ref;
 
   tb_mmu_image img;
@@ -29,6 +37,10 @@ class tb_mmu_ref;
   u64_t prev_full;  // and of the one before (lookups are checked up to a cycle late)
   int unsigned walks;  // walk enumerations (statistics)
   int unsigned paths;
+  // Bus errors the D-cache answered outside the error ranges: PTE address and cycle window
+  u64_t inj_pa[$];
+  u64_t inj_from[$];
+  u64_t inj_to[$];
 
   function new(tb_mmu_image image);
     img = image;
@@ -78,6 +90,37 @@ class tb_mmu_ref;
   function bit pte_pmp_ok(u64_t pa);
     pmp_why_e why;
     return model_check(pmp, pa, 3, KindLoad, PrivS, why);
+  endfunction
+
+  // PMP of the A/D update's write of a PTE: S privilege, 8 bytes, write
+  function bit pte_write_pmp_ok(u64_t pa);
+    pmp_why_e why;
+    return model_check(pmp, pa, 3, KindStore, PrivS, why);
+  endfunction
+
+  // A bus error of the D-cache at cycle now on the PTE at pa
+  function void inject(u64_t pa, u64_t now);
+    inj_pa.push_back(pa);
+    inj_from.push_back(now);
+    inj_to.push_back(~64'd0);
+  endfunction
+
+  // The fault registers are cleared at cycle now: the errors injected so far end (the lookups
+  // of this cycle and, for the registered ITLB result, of the next one may still see them)
+  function void inj_clear(u64_t now);
+    for (int i = int'(inj_pa.size()) - 1; i >= 0; i--) begin
+      if (inj_to[i] == ~64'd0) inj_to[i] = now + 2;
+      else if (inj_to[i] + 16 < now) begin
+        inj_pa.delete(i);
+        inj_from.delete(i);
+        inj_to.delete(i);
+      end
+    end
+  endfunction
+
+  function bit injected(u64_t pa, u64_t now);
+    foreach (inj_pa[i]) if (inj_pa[i] == pa && now >= inj_from[i] && now <= inj_to[i]) return 1'b1;
+    return 1'b0;
   endfunction
 
   static function bit is_pointer(u64_t pte);
@@ -133,6 +176,7 @@ class tb_mmu_ref;
       out.push_back(w);
       return;
     end
+    if (injected(pa[2], now)) push_walk(out, '{WalkAccessFault, WhyDcFault, 0, 2, 0, pa[2]});
     img.versions(pa[2], from, now, v2, s2, e2);
     foreach (v2[i2]) begin
       c = classify(v2[i2], 2, why);
@@ -155,6 +199,8 @@ class tb_mmu_ref;
         push_walk(out, w);
         continue;
       end
+      if (injected(pa[1], now))
+        push_walk(out, '{WalkAccessFault, WhyDcFault, 0, 1, v2[i2][PteG], pa[1]});
       img.versions(pa[1], from, now, v1, s1, e1);
       foreach (v1[i1]) begin
         bit g1;
@@ -179,6 +225,7 @@ class tb_mmu_ref;
           push_walk(out, w);
           continue;
         end
+        if (injected(pa[0], now)) push_walk(out, '{WalkAccessFault, WhyDcFault, 0, 0, g1, pa[0]});
         img.versions(pa[0], from, now, v0, s0, e0);
         foreach (v0[i0]) begin
           bit g0;
@@ -203,7 +250,7 @@ class tb_mmu_ref;
 
   // Steps 5 to 8 for a leaf, then PMP and PMA of the physical address
   function res_t leaf_result(walk_t w, u64_t va, int unsigned kind, int unsigned size,
-                             int unsigned priv, bit sum, bit mxr);
+                             int unsigned priv, ctx_t ctx);
     res_t r;
     u64_t pte;
     u64_t off_mask;
@@ -214,21 +261,35 @@ class tb_mmu_ref;
     r.paddr = 0;
     r.kind = ResPageFault;
     r.why = WhyPerm;
-    if (priv == PrivU && !pte[PteU]) return r;
-    if (priv == PrivS && pte[PteU] && (kind == KindFetch || !sum)) return r;
-    case (kind)
-      KindFetch: if (!pte[PteX]) return r;
-      KindLoad:  if (!(pte[PteR] || (mxr && pte[PteX]))) return r;
-      default:   if (!pte[PteW]) return r;
-    endcase
+    r.miss_only = 1'b0;
+    if (!perm_ok(pte, kind, priv, ctx.sum, ctx.mxr)) return r;
     if (!pte[PteA] || (kind == KindStore && !pte[PteD])) begin
       r.why = WhyAccessedDirty;
+      if (!ctx.adue) return r;
+      // Svadu: the walk sets A (any access), D only for the oldest store; until then a miss
+      r.miss_only = 1'b1;
+      if ((!pte[PteA] || ctx.oldest) && !pte_write_pmp_ok(w.last_pa)) begin
+        r.kind = ResAccessFault;
+        r.why = WhyAdPmp;
+        r.miss_only = 1'b0;
+      end
       return r;
     end
     off_mask = (64'd1 << (12 + 9 * w.level)) - 1;
     r.paddr  = ((((pte & PtePpnMask) >> 10) << 12) & ~off_mask) | (va & off_mask);
     r.paddr  = r.paddr & 64'h00FF_FFFF_FFFF_FFFF;
     return phys_checks(r, kind, size, priv);
+  endfunction
+
+  // Step 5: the leaf's permissions for the access (before A and D)
+  static function bit perm_ok(u64_t pte, int unsigned kind, int unsigned priv, bit sum, bit mxr);
+    if (priv == PrivU && !pte[PteU]) return 1'b0;
+    if (priv == PrivS && pte[PteU] && (kind == KindFetch || !sum)) return 1'b0;
+    case (kind)
+      KindFetch: return pte[PteX];
+      KindLoad:  return pte[PteR] || (mxr && pte[PteX]);
+      default:   return pte[PteW];
+    endcase
   endfunction
 
   function res_t phys_checks(res_t r, int unsigned kind, int unsigned size, int unsigned priv);
@@ -290,13 +351,23 @@ class tb_mmu_ref;
     end
     foreach (ws[i]) begin
       if (ws[i].kind == WalkLeaf) begin
-        r = leaf_result(ws[i], va, kind, size, priv, ctx.sum, ctx.mxr);
+        r = leaf_result(ws[i], va, kind, size, priv, ctx);
+        // The fault register: a refused A/D write of this page answers every kind
+        if (ctx.adue && (!ws[i].pte[PteA] || !ws[i].pte[PteD]) && !pte_write_pmp_ok(
+                ws[i].last_pa
+            )) begin
+          res_t f;
+          f = '{ResAccessFault, 0, 1'b0, WhyAdPmp, ws[i].level, ws[i].g};
+          push_res(allowed, f);
+        end
+        if (r.miss_only) continue;
       end else begin
-        r.kind  = (ws[i].kind == WalkPageFault) ? ResPageFault : ResAccessFault;
-        r.why   = ws[i].why;
-        r.paddr = 0;
-        r.level = ws[i].level;
-        r.g     = ws[i].g;
+        r.kind      = (ws[i].kind == WalkPageFault) ? ResPageFault : ResAccessFault;
+        r.miss_only = 1'b0;
+        r.why       = ws[i].why;
+        r.paddr     = 0;
+        r.level     = ws[i].level;
+        r.g         = ws[i].g;
       end
       push_res(allowed, r);
     end

@@ -1,6 +1,6 @@
 // Types and constants of the MMU unit testbench (tb_mmu): the translation context of one
-// lookup, the outcome of a page-table walk, an allowed lookup result and an sfence.vma record.
-// Included by tb_mmu_pkg.
+// lookup, the outcome of a page-table walk, an allowed lookup result, an sfence.vma record and
+// the outcomes of the walkers' D-cache port. Included by tb_mmu_pkg.
 
 typedef longint unsigned u64_t;
 
@@ -40,6 +40,8 @@ typedef struct {
   int unsigned satp_mode;   // 0 Bare, 8 Sv39
   int unsigned asid;
   u64_t        root_ppn;
+  bit          adue;        // menvcfg.ADUE: the walk sets A and D (Svadu), else they fault (Svade)
+  bit          oldest;      // the DTLB lookup's op is the oldest in the ROB (a store may set D)
 } ctx_t;
 
 // Why a result is what it is (the coverage of fault kinds)
@@ -57,6 +59,8 @@ typedef enum int unsigned {
   WhyLeafPmp,        // PMP fails the access
   WhyFetchPma,       // fetch outside cacheable memory
   WhyBareUpper,      // Bare mode with VA[63:56] set
+  WhyAdPmp,          // PMP fails the A/D update's write of the PTE (Svadu)
+  WhyDcFault,        // the D-cache answered a PTE read or an A/D update with a bus error
   WhyN
 } why_e;
 
@@ -86,8 +90,9 @@ typedef enum int unsigned {
 typedef struct {
   res_kind_e   kind;
   u64_t        paddr;
+  bit          miss_only;  // no result: the lookup must miss (Svadu: the walk sets A or D)
   why_e        why;
-  int unsigned level;  // page size of the leaf (for coverage)
+  int unsigned level;      // page size of the leaf (for coverage)
   bit          g;
 } res_t;
 
@@ -132,6 +137,8 @@ function automatic string why_name(why_e w);
     WhyLeafPmp: return "PMP of access";
     WhyFetchPma: return "fetch outside cacheable memory";
     WhyBareUpper: return "Bare VA[63:56] set";
+    WhyAdPmp: return "PMP of A/D update";
+    WhyDcFault: return "D-cache bus error";
     default: return "?";
   endcase
 endfunction
@@ -151,4 +158,24 @@ function automatic string tb_mmu_pmp_text(pmp_model_cfg_t c);
   for (int unsigned i = 0; i < ModelEntries; i++)
   s = {s, $sformatf(" %0d:%02h/%014h", i, c.cfg[i], c.addr[i])};
   return s;
+endfunction
+
+// The walkers' D-cache port (tb_mmu_dc): operation kinds and outcomes, as wk_dc_pkg numbers
+// them (doc/dcache.rst, Walker port)
+localparam int unsigned DcOpRd = 0;
+localparam int unsigned DcOpAd = 1;
+localparam int unsigned DcOutN = 8;
+
+function automatic string dc_out_name(int unsigned o);
+  case (o)
+    0: return "DATA";
+    1: return "MEM";
+    2: return "ALIAS";
+    3: return "RETRY";
+    4: return "WAIT";
+    5: return "FAULT";
+    6: return "DONE";
+    7: return "CHANGED";
+    default: return "?";
+  endcase
 endfunction

@@ -21,9 +21,11 @@ test-mmu_tlb:
 	  -Idv/unit/mmu dv/unit/mmu/tb_mmu_tlb.sv,+verilator+seed+37)
 
 # mmu_edge, mmu_sensor: wk_mmu as the core connects it (both TLBs, L2 TLB, walkers, walk cache,
-# PMP, sfence.vma, generation) with agents on every side, against the reference model of Sv39
-# translation, PMP and the sfence.vma window (tb_mmu_ref.svh): random phases over random page
-# tables and directed trials of a satp write and each sfence.vma form at every cycle of a walk.
+# PMP, sfence.vma, generation) with agents on every side, the D-cache's walker port among them
+# (tb_mmu_dc.svh, every outcome, A/D updates with menvcfg.ADUE set), against the reference
+# model of Sv39 translation, Svade/Svadu, PMP and the sfence.vma window (tb_mmu_ref.svh):
+# random phases over random page tables and directed trials of a satp write and each sfence.vma
+# form at every cycle of a walk.
 # Each configuration has its own test; the MMU's bound checkers are compiled in.
 MMU_TB_SOURCES = rtl/pkg/wk_cfg_pkg_$(1).sv rtl/pkg/wk_pkg.sv rtl/dcache/wk_dc_pkg.sv \
   rtl/mmu/wk_mmu_pkg.sv \
