@@ -419,11 +419,12 @@ falling edge):
   write-backs end after a random time with a wake-up, lines change state at random, spurious
   wake-ups besides. A read is answered ``DCW_DATA``, ``DCW_MEM``, ``DCW_ALIAS`` (edge
   configuration only: sensor-gateway's cache has no synonym bit), ``DCW_WAIT``, ``DCW_FAULT``
-  (only for lines of the bus-error ranges, or of a failing fill an update allocated) or, at
-  random, ``DCW_RETRY``; an update ``DCW_DONE`` (A, and D with ``set_d``, written into the
+  (only for lines of the bus-error ranges, or of a fill that fails once: another requester's,
+  or one an update allocated) or, at random, ``DCW_RETRY``; an update ``DCW_DONE`` (A, and D with ``set_d``, written into the
   image), ``DCW_CHANGED`` (the image differs from the PTE the walk read; at random the model
-  first rewrites the PTE, as a store of this hart would), ``DCW_WAIT`` (absent or in the other
-  set: an MSHR is allocated, whose fill fails in 10 % to 40 % of the phases' allocations), then
+  first rewrites the PTE, as a store of this hart would), ``DCW_WAIT`` (absent, in 15 % to 50 %
+  of a phase's updates because the line was evicted since the walk read it, or in the other
+  set: an MSHR is allocated, whose fill fails in 15 % to 50 % of a phase's allocations), then
   ``DCW_FAULT`` for the update offered again after a failed fill, or ``DCW_RETRY``. One phase
   in twelve answers every read ``DCW_MEM``. The model checks the walker side: an op only from a
   walker with none in flight, aligned; after ``DCW_ALIAS`` the read offered again with ``syn``

@@ -7,11 +7,12 @@
 // so a PTE from the cache is the same value as from memory, and an A/D update that is written
 // goes into the image. A read: DATA (held in the probed set, or the MSHR's beat arrived), MEM
 // (absent), ALIAS (held in the other set), WAIT (MSHR without its beat, write-back buffer), FAULT
-// (the MSHR's beat has a bus error), RETRY at random. An update: DONE (held in the probed set
-// and equal to the PTE the walk read: A, and D with set_d, written), CHANGED (differs; at
-// random the model first rewrites the PTE, as a store of this hart would), WAIT (absent or in
-// the other set: an MSHR is allocated; MSHR or write-back buffer), FAULT (the fill it waited
-// for ended with a bus error), RETRY at random. Fills and write-backs end after a random time
+// (the MSHR's beat has a bus error: a line of the image's bus-error ranges, or a fill that fails
+// once), RETRY at random. An update: DONE (held in the probed set and equal to the PTE the walk
+// read: A, and D with set_d, written), CHANGED (differs; at random the model first rewrites the
+// PTE, as a store of this hart would), WAIT (absent or in the other set: an MSHR is allocated;
+// MSHR or write-back buffer), FAULT (the fill it waited for ended with a bus error), RETRY at
+// random. Fills and write-backs end after a random time
 // with a wake-up; spurious wake-ups besides. Lines change state at random (evictions, fills).
 // Checks of the walker side: an op only from a walker with none in flight, aligned; after
 // ALIAS the same read offered with syn toggled; after WAIT the same op not offered before a
@@ -57,6 +58,7 @@ class tb_mmu_dc;
   int unsigned retry_pct;
   int unsigned changed_pct;  // an update that would be written is answered CHANGED instead
   int unsigned fail_pct;  // an MSHR an update allocates ends with a bus error
+  int unsigned ad_miss_pct;  // the line of an update was evicted since the walk read it
   int unsigned p_held;  // first state of a line (per cent): held, fill, write-back
   int unsigned p_fill;
   int unsigned p_wbb;
@@ -137,7 +139,8 @@ class tb_mmu_dc;
     ready_pct   = 40 + $urandom_range(60);
     retry_pct   = $urandom_range(12);
     changed_pct = 5 + $urandom_range(20);
-    fail_pct    = 10 + $urandom_range(30);
+    fail_pct    = 15 + $urandom_range(35);
+    ad_miss_pct = 15 + $urandom_range(35);
     p_held      = 20 + $urandom_range(40);
     p_fill      = 5 + $urandom_range(15);
     p_wbb       = 5 + $urandom_range(10);
@@ -156,6 +159,7 @@ class tb_mmu_dc;
     retry_pct   = 0;
     changed_pct = 0;
     fail_pct    = 0;
+    ad_miss_pct = 0;
     p_held      = 100;
     p_fill      = 0;
     p_wbb       = 0;
@@ -208,6 +212,12 @@ class tb_mmu_dc;
     pend.push_back(l);
   endfunction
 
+  // A fill of another requester (a demand miss, a prefetch) ends with a bus error: a third as
+  // often as the fills of updates
+  function bit fill_fails();
+    return $urandom_range(299) < fail_pct;
+  endfunction
+
   function void start_wbb(u64_t l, u64_t now);
     lst[l]  = LWbb;
     ldue[l] = now + 2 + 64'($urandom_range(fill_max - 2));
@@ -231,7 +241,7 @@ class tb_mmu_dc;
     end else if (p < p_held) begin
       lst[l] = LHeld;
       if ($urandom_range(99) < p_alias) lsyn[l] = !req_syn;
-    end else if (p < p_held + p_fill) start_fill(l, now, 1'b0, req_syn);
+    end else if (p < p_held + p_fill) start_fill(l, now, fill_fails(), req_syn);
     else if (p < p_held + p_fill + p_wbb) start_wbb(l, now);
     else lst[l] = LAbsent;
     return lst[l];
@@ -262,7 +272,7 @@ class tb_mmu_dc;
         end
         LAbsent: begin
           if (img.bus_err(l << 6)) start_fill(l, now, 1'b1, 1'($urandom()));
-          else if ($urandom_range(1) == 0) start_fill(l, now, 1'b0, 1'($urandom()));
+          else if ($urandom_range(1) == 0) start_fill(l, now, fill_fails(), 1'($urandom()));
           else begin
             lst[l]  = LHeld;
             lsyn[l] = 1'($urandom());
@@ -304,6 +314,10 @@ class tb_mmu_dc;
       endcase
     end
     // A/D update: an AMO to the PTE's word, allocating
+    if (st == LHeld && $urandom_range(99) < ad_miss_pct) begin
+      lst[l] = LAbsent;
+      st = LAbsent;
+    end
     case (st)
       LHeld: begin
         if (has_syn && lsyn[l] != o.syn) begin
