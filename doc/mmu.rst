@@ -527,6 +527,25 @@ trials, every directed trial checked (a satp write and each ``sfence.vma`` form 
 trials); 53.0 % of requests answered at their first lookup, 38.1 cycles from a miss to its
 answer on average. ``make test-mmu_sensor`` (seed 43) runs the same trials.
 
+With the D-cache walker-port model and the A/D update (``make test-mmu_edge``, seed 41): FAIL.
+40,001 requests in 188,381 cycles over eight phases (ADUE 0, 1, then random), 434,294 checked
+lookups, no result outside the model's set, no A/D update or updated PTE refused by the
+checker (464 updates, 281 of them with D; 26,913 D-cache ops, 6,712 PTE reads answered from
+the cache), no coverage hole (every read and update outcome on both walkers in both phases),
+all 700 directed trials checked (the undisturbed walk answers 28 cycles after the first lookup
+over the memory path, 16 over the D-cache path, 20 with the A/D update). The 10 errors are one
+fault: a walker offers its A/D update again after ``DCW_FAULT`` (8 times in the random phases)
+and both A/D update fault trials get no access fault (see `Not built`_). ``make
+test-mmu_sensor`` (seed 43): FAIL, 40,002 requests in 217,348 cycles, 497,009 checks, 700
+directed trials checked, no model or A/D checker error; 51 errors: both A/D update fault trials
+and 49 of the walker-port checker (the 20 printed are all the update offered again after
+``DCW_FAULT``; the print limit hides the rest), and one coverage hole: no lookup answered by a
+refused A/D write (``PMP of A/D update``: no phase of this seed has a PMP region refusing S
+writes to a page-table page whose leaves need an update). The same testbench (before its last
+stimulus change), built with a copy of the RTL whose walker ends the walk in an access fault on
+``DCW_FAULT`` of an update, ran seed 41 on edge-application with no error (three coverage holes
+of that stimulus, closed since).
+
 Not covered: the real D-cache (its walker port is a model written from doc/dcache.rst; the
 cache's own side of the port is checked by ``test-dcache`` and the top-level programs);
 ``menvcfg.ADUE`` changed while a walk is in flight (it changes only between phases, with no walk
@@ -540,6 +559,12 @@ Not built
   a bus error, doc/dcache.rst, Walker port) offers the update again instead of ending the walk
   in an access fault of the original access: ``test-mmu_edge`` and ``test-mmu_sensor`` fail on
   it (the walker-port rule and the directed A/D update fault trials, `Unit testbench`_).
+* A TLB's fault register answers every lookup of its page with its fault. After a walk for an
+  A/D update ends in an access fault (PMP refuses the PTE write, or ``DCW_FAULT``), a lookup of
+  the same page whose own permissions fail gets that access fault, where the privileged
+  specification's order gives its page fault, until the next flush. Only an access older than
+  the faulting one and still to be looked up can meet it (the fault itself traps and flushes);
+  the unit testbench allows it.
 
 What was run for the D-cache walker path, the A/D update and the exact fetch PMP: the nine
 ``mmu_*`` programs (``mmu_ad``, ``mmu_ptstore`` and ``mmu_pmp_fetch`` among them) and

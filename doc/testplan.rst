@@ -472,10 +472,14 @@ target            checks
                   them, printed as ``COVER dcache`` counts). Results: see below
 ================= ===========================================================================
 
-``test-mmu_edge`` (seed 41) and ``test-mmu_sensor`` (seed 43) pass (``mmu.rst``, Unit
-testbench, for the figures). Their first runs found two TLB entries matching one lookup after a
-1 GiB fill over a held 4 KiB entry (``a_hit_onehot``); a fill now invalidates the entries its
-page overlaps.
+``test-mmu_edge`` (seed 41) and ``test-mmu_sensor`` (seed 43) fail since the D-cache walker
+port and the A/D update are in the testbench: the walker offers an A/D update again after
+``DCW_FAULT`` instead of ending the walk in an access fault (the random phases' walker-port
+checker and both A/D update fault trials), and ``test-mmu_sensor`` has one coverage hole (no
+lookup answered by a refused A/D write on seed 43); everything else the test checks passes on
+both (``mmu.rst``, Unit testbench, for the figures). Their first runs, before the D-cache port
+was modelled, found two TLB entries matching one lookup after a 1 GiB fill over a held 4 KiB
+entry (``a_hit_onehot``); a fill now invalidates the entries its page overlaps.
 
 Also run by hand on seeds 1 to 6 with ``+configs=3000`` and ``+trials=6000`` (2 592 000 and
 450 000 checks each): no mismatch. The models' sensitivity was checked once by hand on copies
