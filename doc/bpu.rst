@@ -707,9 +707,14 @@ Submodules: ``wk_bpu_l1btb`` (L1-BTB array, P1 read, U stage), ``wk_bpu_l2btb`` 
 sweep, write queue, port arbitration, P2 request, P4 compare), ``wk_bpu_l2btb_repl`` (per-set
 pseudo-LRU), ``wk_bpu_bimodal``, ``wk_bpu_ras``, ``wk_bpu_upd`` (U-request arbitration and
 bimodal training), ``wk_bpu_hist`` (global and path history registers, effect and repair),
-``wk_bpu_tage`` (TAGE tables, sweep, P1 hashes, P3 select, T-stage training), ``wk_bpu_ittage``
-(the two indirect tables, the same stages); each holds its index and tag functions, used by both its P1
-and its T stage, and ``wk_bpu_pkg`` the history fold and the path-history bits.
+``wk_bpu_spec`` (the choice of the cycle's speculative-state change by redirect priority, with
+``wk_bpu_hist`` and ``wk_bpu_ras`` inside), ``wk_bpu_p3`` (the P1 lookup conditions, the P3
+override and its FTQ write, with ``wk_bpu_tage`` and ``wk_bpu_ittage`` inside), ``wk_bpu_tage``
+(TAGE tables, sweep, P1 hashes, P3 select, T-stage training), ``wk_bpu_ittage`` (the two
+indirect tables, the same stages); each holds its index and tag functions, used by both its P1
+and its T stage, and ``wk_bpu_pkg`` the history fold and the path-history bits. ``wk_bpu``
+keeps the P1 next-PC logic, the P2 to P4 stage registers, the P4 correction, the redirect
+priority and the prefetcher interface.
 
 Verification
 ------------

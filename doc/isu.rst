@@ -32,10 +32,11 @@ load tracker           the loads in M2 and M3: speculative wakeup and load resol
 
 Modules: ``wk_isu`` (top), ``wk_issue_queue`` (one parameterized queue, three instances),
 ``wk_iq_age`` (age matrix and oldest-first select), ``wk_iq_alloc`` (entry allocation),
-``wk_isu_busy`` (busy tables and dispatch-time readiness), ``wk_isu_regfile`` (flop register
-file), ``wk_isu_pipe`` (RR and EX1 stages of one issue port), ``wk_isu_ldtrack`` (load tracker)
-and the package ``wk_isu_pkg`` (wakeup and tag types, kill and bypass functions, also used by
-``rtl/exu``).
+``wk_isu_busy`` (busy tables and dispatch-time readiness), ``wk_isu_rf`` (the two register
+files and the assignment of their read and write ports to the issue ports and result buses),
+``wk_isu_regfile`` (flop register file), ``wk_isu_pipe`` (RR and EX1 stages of one issue
+port), ``wk_isu_ldtrack`` (load tracker) and the package ``wk_isu_pkg`` (wakeup and tag
+types, kill and bypass functions, also used by ``rtl/exu``).
 
 Pipeline and timing
 -------------------

@@ -65,6 +65,8 @@ rtl/bpu/wk_bpu_upd.sv
 rtl/bpu/wk_bpu_hist.sv
 rtl/bpu/wk_bpu_tage.sv
 rtl/bpu/wk_bpu_ittage.sv
+rtl/bpu/wk_bpu_p3.sv
+rtl/bpu/wk_bpu_spec.sv
 rtl/bpu/wk_bpu.sv
 rtl/ifu/wk_ftq.sv
 
@@ -108,6 +110,7 @@ rtl/isu/wk_isu_busy.sv
 rtl/isu/wk_isu_ldtrack.sv
 rtl/isu/wk_isu_pipe.sv
 rtl/isu/wk_isu_regfile.sv
+rtl/isu/wk_isu_rf.sv
 rtl/isu/wk_isu.sv
 rtl/exu/wk_alu.sv
 rtl/exu/wk_bru.sv

@@ -79,17 +79,6 @@ module wk_bpu
     wk_bpu_ckpt_t ckpt;
   } stage_t;
 
-  // Speculative-state change chosen for this cycle (return stack and history).
-  typedef struct packed {
-    logic         restore;
-    wk_bpu_ckpt_t ckpt;
-    logic         apply;
-    wk_br_type_e  br_type;
-    logic         taken;
-    wk_vaddr_t    br_pc;
-    wk_vaddr_t    ret_pc;
-  } spec_upd_t;
-
   // ==========================================================================================
   // P1
   // ==========================================================================================
@@ -310,17 +299,11 @@ module wk_bpu
   // call (indirect table); P3 overrides the P1 branch when the result differs. A P4 override
   // with squash in the same cycle kills the P3 block; a P4 correction without squash does not
   // (both FTQ entries are written, resolved by age in the FTQ).
+  logic          fire_p1;  // the P1 block enters the FTQ (redirect priority, below)
   logic          tage_look_p1;
   logic          itc_look_p1;
   logic          train_fire;
-  logic          tage_look_p3;
-  logic          tage_pred_p3;
-  wk_bpu_meta_t  tage_meta_p3;
   logic          tage_sweep;
-  logic          itc_look_p3;
-  logic          itc_hit_p3;
-  wk_vaddr_t     itc_target_p3;
-  wk_bpu_meta_t  itc_meta_p3;
   logic          itc_sweep;
   logic          tage_ovr_p3;
   logic          itc_ovr_p3;
@@ -328,35 +311,51 @@ module wk_bpu
   logic          hook_p3;
   wk_bpu_br_t    br_p3;
   wk_bpu_pc_hi_t hi_p3;
-  wk_bpu_pc_hi_t hi_inc_p3;
   wk_vaddr_t     next_p3;
   wk_vaddr_t     ret_p3;
   wk_bpu_meta_t  meta_p3;
 
-  assign tage_look_p1 = tage_en_i && br_p1.br_valid && (l1_data_p1.br_type == BR_COND) &&
-      l1_data_p1.alt;
-  assign itc_look_p1 = ittage_en_i && br_p1.br_valid &&
-      ((l1_data_p1.br_type == BR_IJUMP) || (l1_data_p1.br_type == BR_ICALL));
   assign train_fire = ftq_bpu_train_valid_i && bpu_ftq_train_ready_o;
 
-  // The lookups imply an L1-BTB hit with a branch of their type (P1 step 7), so the P3 block's
-  // own branch is the one corrected.
-  assign tage_ovr_p3 = tage_look_p3 && (tage_pred_p3 != st_p3_q.br.taken);
-  assign itc_ovr_p3 = itc_look_p3 && itc_hit_p3 && (itc_target_p3 != st_p3_q.br.target);
-  assign wr_p3 = valid_p3_q && (tage_look_p3 || itc_look_p3) && !squash_p4;
-  assign hook_p3 = wr_p3 && (tage_ovr_p3 || itc_ovr_p3);
-  assign meta_p3 = tage_meta_p3 | itc_meta_p3;
-
-  always_comb begin
-    br_p3 = st_p3_q.br;
-    if (tage_look_p3) br_p3.taken = tage_pred_p3;
-    if (itc_look_p3 && itc_hit_p3) br_p3.target = itc_target_p3;
-  end
-
-  assign hi_p3     = st_p3_q.pc[VADDR_W-1:FETCH_BLOCK_OFF_W];
-  assign hi_inc_p3 = hi_p3 + wk_bpu_pc_hi_t'(1);
-  assign next_p3   = br_p3.taken ? br_p3.target : {hi_inc_p3, FETCH_BLOCK_OFF_W'(0)};
-  assign ret_p3    = bpu_ret_pc(hi_p3, hi_inc_p3, st_p3_q.br.br_off, st_p3_q.br.br_rvc);
+  wk_bpu_p3 #(
+      .TAGE_ENTRIES  (TAGE_ENTRIES),
+      .TAGE_TAG_W    (TAGE_TAG_W),
+      .ITTAGE_ENTRIES(ITTAGE_ENTRIES),
+      .ITTAGE_TAG_W  (ITTAGE_TAG_W)
+  ) u_p3 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tage_en_i     (tage_en_i),
+      .ittage_en_i   (ittage_en_i),
+      .p1_br_valid_i (br_p1.br_valid),
+      .p1_l1_type_i  (l1_data_p1.br_type),
+      .p1_l1_alt_i   (l1_data_p1.alt),
+      .p1_pc_i       (pc_p1_q),
+      .p1_ghist_i    (ghist_q),
+      .p1_phist_i    (phist_q),
+      .p1_fire_i     (fire_p1),
+      .p1_tage_look_o(tage_look_p1),
+      .p1_itc_look_o (itc_look_p1),
+      .p2_valid_i    (valid_p2_q),
+      .p3_valid_i    (valid_p3_q),
+      .p3_pc_i       (st_p3_q.pc),
+      .p3_br_i       (st_p3_q.br),
+      .p3_bim_taken_i(st_p3_q.ctr[1]),
+      .p4_squash_i   (squash_p4),
+      .p3_wr_o       (wr_p3),
+      .p3_hook_o     (hook_p3),
+      .p3_tage_ovr_o (tage_ovr_p3),
+      .p3_itc_ovr_o  (itc_ovr_p3),
+      .p3_br_o       (br_p3),
+      .p3_hi_o       (hi_p3),
+      .p3_next_o     (next_p3),
+      .p3_ret_o      (ret_p3),
+      .p3_meta_o     (meta_p3),
+      .train_fire_i  (train_fire),
+      .train_i       (ftq_bpu_train_i),
+      .tage_sweep_o  (tage_sweep),
+      .itc_sweep_o   (itc_sweep)
+  );
 
   // ==========================================================================================
   // Redirect priority: external, P4 override, P3 override, P1
@@ -364,7 +363,6 @@ module wk_bpu
   logic ext;
   logic p4_take;
   logic p3_take;
-  logic fire_p1;
   logic kill_p2;
   logic kill_p3;
 
@@ -399,88 +397,31 @@ module wk_bpu
   end
 
   // ---- Return stack and history: restore from a checkpoint, then the block's effect
-  spec_upd_t spec;
-  wk_vaddr_t ret_ext;
-  logic      spec_push;
-  logic      spec_pop;
-
-  assign ret_ext = bpu_ret_pc(
-      ftq_bpu_redirect_i.br_pc[VADDR_W-1:FETCH_BLOCK_OFF_W],
-      ftq_bpu_redirect_i.br_pc[VADDR_W-1:FETCH_BLOCK_OFF_W] + wk_bpu_pc_hi_t'(1),
-      ftq_bpu_redirect_i.br_pc[FETCH_BLOCK_OFF_W-1:1],
-      ftq_bpu_redirect_i.br_rvc
-  );
-
-  always_comb begin
-    spec = '{
-        restore: 1'b0,
-        ckpt: ftq_bpu_redirect_i.ckpt,
-        apply: 1'b0,
-        br_type: br_p1.br_type,
-        taken: br_p1.taken,
-        br_pc: {hi_p1, br_p1.br_off, 1'b0},
-        ret_pc: ret_p1
-    };
-    if (ext) begin
-      spec.restore = ftq_bpu_redirect_i.ckpt_valid;
-      spec.apply   = ftq_bpu_redirect_i.apply;
-      spec.br_type = ftq_bpu_redirect_i.br_type;
-      spec.taken   = ftq_bpu_redirect_i.taken;
-      spec.br_pc   = ftq_bpu_redirect_i.br_pc;
-      spec.ret_pc  = ret_ext;
-    end else if (p4_take) begin
-      spec.restore = 1'b1;
-      spec.ckpt    = ckpt_p4_q;
-      spec.apply   = 1'b1;
-      spec.br_type = br_p4.br_type;
-      spec.taken   = br_p4.taken;
-      spec.br_pc   = {hi_p4, br_p4.br_off, 1'b0};
-      spec.ret_pc  = ret_p4;
-    end else if (p3_take) begin
-      spec.restore = 1'b1;
-      spec.ckpt    = st_p3_q.ckpt;
-      spec.apply   = 1'b1;
-      spec.br_type = br_p3.br_type;
-      spec.taken   = br_p3.taken;
-      spec.br_pc   = {hi_p3, br_p3.br_off, 1'b0};
-      spec.ret_pc  = ret_p3;
-    end else if (fire_p1) begin
-      spec.apply = br_p1.br_valid;
-    end
-  end
-
-  assign spec_push = spec.apply && spec.taken && bpu_is_push(spec.br_type);
-  assign spec_pop  = spec.apply && spec.taken && (spec.br_type == BR_RET);
-
-  wk_bpu_hist u_hist (
+  wk_bpu_spec #(
+      .RAS_ENTRIES(RAS_ENTRIES)
+  ) u_spec (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .restore_i      (spec.restore),
-      .restore_ghist_i(spec.ckpt.ghist),
-      .restore_phist_i(spec.ckpt.phist),
-      .apply_i        (spec.apply),
-      .apply_type_i   (spec.br_type),
-      .apply_taken_i  (spec.taken),
-      .apply_br_pc_i  (spec.br_pc),
+      .redirect_i     (ftq_bpu_redirect_i),
+      .p4_take_i      (p4_take),
+      .p4_ckpt_i      (ckpt_p4_q),
+      .p4_br_i        (br_p4),
+      .p4_hi_i        (hi_p4),
+      .p4_ret_pc_i    (ret_p4),
+      .p3_take_i      (p3_take),
+      .p3_ckpt_i      (st_p3_q.ckpt),
+      .p3_br_i        (br_p3),
+      .p3_hi_i        (hi_p3),
+      .p3_ret_pc_i    (ret_p3),
+      .p1_fire_i      (fire_p1),
+      .p1_br_i        (br_p1),
+      .p1_hi_i        (hi_p1),
+      .p1_ret_pc_i    (ret_p1),
+      .ras_ptr_o      (ras_ptr),
+      .ras_top_valid_o(ras_top_valid),
+      .ras_top_o      (ras_top),
       .ghist_o        (ghist_q),
       .phist_o        (phist_q)
-  );
-
-  wk_bpu_ras #(
-      .RAS_ENTRIES(RAS_ENTRIES)
-  ) u_ras (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .top_ptr_o          (ras_ptr),
-      .top_valid_o        (ras_top_valid),
-      .top_o              (ras_top),
-      .restore_i          (spec.restore),
-      .restore_ptr_i      (spec.ckpt.ras_ptr),
-      .restore_top_valid_i(spec.ckpt.ras_top_valid),
-      .restore_top_i      (spec.ckpt.ras_top),
-      .push_i             (spec_push),
-      .push_pc_i          (spec.ret_pc[VADDR_W-1:1]),
-      .pop_i              (spec_pop)
   );
 
   // ---- FTQ enqueue and correction
@@ -587,51 +528,6 @@ module wk_bpu
   end
 
   // ==========================================================================================
-  // TAGE and indirect target predictors (P1 lookup, P3 result, training)
-  // ==========================================================================================
-
-  wk_bpu_tage #(
-      .TAGE_ENTRIES(TAGE_ENTRIES),
-      .TAGE_TAG_W  (TAGE_TAG_W)
-  ) u_tage (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .p1_look_i     (tage_look_p1),
-      .p1_pc_i       (pc_p1_q),
-      .p1_ghist_i    (ghist_q),
-      .p1_fire_i     (fire_p1),
-      .p2_valid_i    (valid_p2_q),
-      .p3_bim_taken_i(st_p3_q.ctr[1]),
-      .p3_look_o     (tage_look_p3),
-      .p3_pred_o     (tage_pred_p3),
-      .p3_meta_o     (tage_meta_p3),
-      .train_fire_i  (train_fire),
-      .train_i       (ftq_bpu_train_i),
-      .sweep_o       (tage_sweep)
-  );
-
-  wk_bpu_ittage #(
-      .ITTAGE_ENTRIES(ITTAGE_ENTRIES),
-      .ITTAGE_TAG_W  (ITTAGE_TAG_W)
-  ) u_ittage (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .p1_look_i      (itc_look_p1),
-      .p1_pc_i        (pc_p1_q),
-      .p1_phist_i     (phist_q),
-      .p1_fire_i      (fire_p1),
-      .p2_valid_i     (valid_p2_q),
-      .p3_btb_target_i(st_p3_q.br.target),
-      .p3_look_o      (itc_look_p3),
-      .p3_hit_o       (itc_hit_p3),
-      .p3_target_o    (itc_target_p3),
-      .p3_meta_o      (itc_meta_p3),
-      .train_fire_i   (train_fire),
-      .train_i        (ftq_bpu_train_i),
-      .sweep_o        (itc_sweep)
-  );
-
-  // ==========================================================================================
   // L1-BTB updates and bimodal training
   // ==========================================================================================
 
@@ -684,6 +580,6 @@ module wk_bpu
   // Observed by the bound checker only.
   logic unused_status;
   assign unused_status = ^{l1_hit_way_p1, upd_we_way, l2_sweep, l2_vict_drop, tage_sweep,
-                           itc_sweep, st_p3_q.l1_hit};
+                           itc_sweep, st_p3_q.l1_hit, tage_look_p1, itc_look_p1};
 
 endmodule

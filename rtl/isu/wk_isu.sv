@@ -87,15 +87,6 @@ module wk_isu
   localparam wk_fu_mask_t FP_FU = fu_bit(FU_FPU) | fu_bit(FU_FMISC) | fu_bit(FU_FDIV);
   localparam wk_fu_mask_t [0:0] FP_PORT_FU = {FP_FU};
 
-  // Integer register-file read ports
-  localparam int unsigned INT_RD_N = 9;
-  localparam int unsigned INT_RD_MEM = 6;  // memory rs1
-  localparam int unsigned INT_RD_DATA = 7;  // store data or sfence.vma rs2
-  localparam int unsigned INT_RD_FP = 8;  // FP port rs1 (integer source)
-  // FP register-file read ports: FP port rs1..rs3, store data
-  localparam int unsigned FP_RD_N = 4;
-  localparam int unsigned FP_RD_DATA = 3;
-
   logic flush;
   logic drop;
   assign flush = rob_flush_i.valid;
@@ -421,86 +412,26 @@ module wk_isu
   // ---------------------------------------------------------------------------------------
   // Register files
   // ---------------------------------------------------------------------------------------
-  wk_preg_t [INT_RD_N-1:0] int_raddr;
-  wk_xlen_t [INT_RD_N-1:0] int_rdata;
-  wk_preg_t [ FP_RD_N-1:0] fp_raddr;
-  wk_xlen_t [ FP_RD_N-1:0] fp_rdata;
-  logic     [   BUS_N-1:0] int_we;
-  wk_preg_t [   BUS_N-1:0] int_waddr;
-  wk_xlen_t [   BUS_N-1:0] int_wdata;
-  logic     [         1:0] fp_we;
-  wk_preg_t [         1:0] fp_waddr;
-  wk_xlen_t [         1:0] fp_wdata;
-  logic                    mem_rr_sfence;  // the memory RR op reads rs2 on the data port
+  logic mem_rr_sfence;  // the memory RR op reads rs2 on the data port
 
   assign mem_rr_sfence = mem_rr_valid && (mem_rr_uop.op == OP_SFENCE) && mem_rr_uop.rs2_used;
 
-  always_comb begin
-    for (int unsigned p = 0; p < 3; p++) begin
-      int_raddr[2*p]   = int_rr_tag[p][0].preg;
-      int_raddr[2*p+1] = int_rr_tag[p][1].preg;
-    end
-    int_raddr[INT_RD_MEM]  = mem_rr_tag[0].preg;
-    int_raddr[INT_RD_DATA] = mem_rr_sfence ? mem_rr_tag[1].preg : std_rr_tag[0].preg;
-    int_raddr[INT_RD_FP]   = fp_rr_tag[0].preg;
-    for (int unsigned o = 0; o < 3; o++) fp_raddr[o] = fp_rr_tag[o].preg;
-    fp_raddr[FP_RD_DATA] = std_rr_tag[0].preg;
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < BUS_N; b++) begin
-      int_we[b] = wb[b].valid && !wb[b].fp;
-      int_waddr[b] = wb[b].pdst;
-      int_wdata[b] = wb[b].data;
-    end
-    fp_we[0] = lsu_isu_wb_i.valid && lsu_isu_wb_i.fp;
-    fp_waddr[0] = lsu_isu_wb_i.pdst;
-    fp_wdata[0] = lsu_isu_wb_i.data;
-    fp_we[1] = fpu_isu_wb_i.valid && fpu_isu_wb_i.fp;
-    fp_waddr[1] = fpu_isu_wb_i.pdst;
-    fp_wdata[1] = fpu_isu_wb_i.data;
-  end
-
-  wk_isu_regfile #(
-      .NREGS   (NUM_INT_PREGS),
-      .NR      (INT_RD_N),
-      .NW      (BUS_N),
-      .ZERO_REG(1'b1)
-  ) u_int_rf (
-      .clk_i  (clk_i),
-      .raddr_i(int_raddr),
-      .rdata_o(int_rdata),
-      .we_i   (int_we),
-      .waddr_i(int_waddr),
-      .wdata_i(int_wdata)
+  wk_isu_rf #(
+      .NUM_INT_PREGS(NUM_INT_PREGS),
+      .NUM_FP_PREGS (NUM_FP_PREGS)
+  ) u_rf (
+      .clk_i          (clk_i),
+      .int_rr_tag_i   (int_rr_tag),
+      .mem_rr_tag_i   (mem_rr_tag),
+      .mem_rr_sfence_i(mem_rr_sfence),
+      .std_rr_tag_i   (std_rr_tag),
+      .fp_rr_tag_i    (fp_rr_tag),
+      .int_rr_data_o  (int_rr_data),
+      .mem_rr_data_o  (mem_rr_data),
+      .std_rr_data_o  (std_rr_data),
+      .fp_rr_data_o   (fp_rr_data),
+      .wb_i           (wb)
   );
-
-  wk_isu_regfile #(
-      .NREGS   (NUM_FP_PREGS),
-      .NR      (FP_RD_N),
-      .NW      (2),
-      .ZERO_REG(1'b0)
-  ) u_fp_rf (
-      .clk_i  (clk_i),
-      .raddr_i(fp_raddr),
-      .rdata_o(fp_rdata),
-      .we_i   (fp_we),
-      .waddr_i(fp_waddr),
-      .wdata_i(fp_wdata)
-  );
-
-  always_comb begin
-    for (int unsigned p = 0; p < 3; p++) begin
-      int_rr_data[p][0] = int_rdata[2*p];
-      int_rr_data[p][1] = int_rdata[2*p+1];
-    end
-    mem_rr_data[0] = int_rdata[INT_RD_MEM];
-    mem_rr_data[1] = int_rdata[INT_RD_DATA];
-    std_rr_data[0] = std_rr_tag[0].fp ? fp_rdata[FP_RD_DATA] : int_rdata[INT_RD_DATA];
-    fp_rr_data[0]  = fp_rr_tag[0].fp ? fp_rdata[0] : int_rdata[INT_RD_FP];
-    fp_rr_data[1]  = fp_rdata[1];
-    fp_rr_data[2]  = fp_rdata[2];
-  end
 
   // ---------------------------------------------------------------------------------------
   // Load tracker and multiplier tracker
