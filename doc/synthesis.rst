@@ -203,9 +203,16 @@ only replaces the top and the SDC: the slang front end, ``-noabc``, then the flo
 mapping) and ``syn/wk_unit_sta.tcl``: OpenSTA at the slow corner after the flow's
 pre-placement buffering, ideal clock, no wires, setup on data pins only. Its report
 (``wk_unit_sta.rpt`` under ``$(BUILD_DIR)/synth_unit/<module>``) gives the cell count, the
-worst and total negative slack and the 20 worst endpoints; ``UNIT_PORTS=1`` adds a table of the
-worst slack per port into and out of the unit's registers, from which the neighbours' budgets
-below were taken.
+worst and total negative slack and the 20 worst endpoints, then the five worst paths of each
+kind (register to register, input to register, register to output, input to output) with their
+slack, logic depth (the cells after the startpoint up to the endpoint, buffers included), start
+and end, so that a unit's own stage paths show beside the port paths that lead the endpoint
+list; ``UNIT_PORTS=1`` adds a table of the worst slack per port into and out of the unit's
+registers, from which the neighbours' budgets below were taken. A module that the core
+instantiates with other parameters than its defaults is synthesized with ``UNIT_PARAMS=<set>``,
+one of the named parameter sets of ``syn/wk_unit.mk`` (``iq_int_edge``, ``iq_mem_edge``,
+``iq_fp_edge``: the issue queues as ``wk_isu`` instantiates them; ``rf_int_edge``: the
+integer register file).
 
 Constraints (``syn/wk_unit.sdc``): the unit's ``clk*_i`` ports at 2.5 ns; every other port a
 delay of 1,000 ps outside the unit (40 % of the period, as ``syn/wk_core.sdc`` gives the core's
@@ -263,6 +270,48 @@ In ``wk_bpu`` no internal path is among the 20 worst endpoints (all are outputs 
 uniform budget); without ``repair_design`` its worst register-to-register path is the L2-BTB
 RAM address (+602 ps), so the P1 loop (L1-BTB compare and way select beside the
 prefetch-buffer probe, estimated 1.95 ns) and the TAGE P3 compare and select each have at least
-+602 ps. Not measured per unit: the issue unit (``wk_isu``: its synthesis did not finish within
-the session, so the wakeup and select loop has no figure), the execution units and the memory
-side; wire delays before placement (the 150 ps per crossing is an allowance, not a figure).
++602 ps.
+
+Issue unit, execution units and FPU
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``wk_isu`` is not synthesized as one unit: in ``make synth`` it is 330,982 cells, of which the
+integer register file is 177,321 (96 registers of 64 bits with nine combinational read ports,
+each a 95-to-1 multiplexer per bit, and five write ports, each register's write select an
+AND-OR over them) and the FP register file 50,571; a standalone run of the whole unit did not
+finish within a session on the shared machine (a 33,929-cell queue alone took 21 minutes
+there). Its parts are timed instead, each with the budgets of ``syn/wk_unit_budget.tcl``:
+every issue queue with its wk_isu parameters, ``wk_isu_pipe`` (the RR and EX1 stages of one
+port, two operands) and the integer register file. Figures (edge-application, slow corner,
+slack in ps, logic depth in cells; wall time on the loaded shared machine):
+
+=============================== ========= ======================================================
+command                         cells     result
+=============================== ========= ======================================================
+``make synth-unit UNIT=wk_exu`` 55,248    no failing path (uniform 1,000 ps ports). Worst:
+                                          operand input to ALU0's CSR request output +314
+                                          (5 cells, a pass-through); operand input to the
+                                          result-bus registers +611 (25 cells: bypassed
+                                          operand, ALU adder and result select take 889 ps);
+                                          register to register +1,448 (divider remainder, 23
+                                          cells); register to output +1,026 (divider slot
+                                          request). 10.5 minutes, 0.9 GB.
+``make synth-unit               33,929    no failing path. Wakeup and select: from a wakeup
+UNIT=wk_issue_queue                       bus to the issue payload +922 (25 cells: tag
+UNIT_PARAMS=iq_int_edge``                 compare, ready, request, age-matrix grant, payload
+                                          AND-OR; 928 ps in the queue), from the operand
+                                          ready and tag registers +1,239 (26 cells); the
+                                          load cancel to the issue valid +897 (10 cells).
+                                          Worst endpoint: dispatch valid (default 1,000 ps)
+                                          to the free-entry count +372 (30 cells). 21
+                                          minutes, 0.5 GB.
+=============================== ========= ======================================================
+
+Single-cycle wakeup and select meets 2.5 ns on the integer queue (20 entries, three ports): the
+loop from the wakeup buses' registers through the queue into the RR registers of
+``wk_isu_pipe`` is 400 + 928 + 250 ps with the budgets, 922 ps of slack. The 400 ps of the
+wakeup buses is an allowance (a register, at most three gates and the wire), not a measured
+figure: the logic that drives them sits in ``wk_isu`` itself, which is not timed alone.
+
+Not measured per unit: the memory side; wire delays before placement (the 150 ps per crossing
+is an allowance, not a figure).

@@ -102,5 +102,22 @@ switch -- $::env(WK_UNIT) {
     wk_budget in 250 [concat [wk_bits exu_csr_req_i 66 84] [wk_bits exu_csr_req_i 0 1]]
     wk_budget out 250 {csr_exu_rsp_o*}
   }
+  wk_issue_queue {
+    # Inside wk_isu (the same settings serve the integer, memory and FP queues, synthesized
+    # with UNIT_PARAMS). Wakeup buses: the RR-stage valid and uop registers of the issue ports,
+    # the multiplier and load trackers, and the registered wakeup outputs of the divider, the
+    # LSU and the FPU, with at most three gates after them (port 1 ORs three gated tags):
+    # 250 ps for the register and the wire, plus 150 ps for the gates. Port blocks: the EX1
+    # registers' class compare and the divider's registered request and busy, likewise.
+    # Resolution (wk_exu register), flush and ROB head (wk_rob registers) 250 ps. The load
+    # cancel keeps the default (it depends on the LSU's M3 answer, not timed with budgets).
+    wk_budget in 400 {wakeup_i*}
+    wk_budget in 400 {port_block_i*}
+    wk_budget in 250 {br_update_i* flush_i rob_head_i*}
+    # The issue outputs enter the RR registers of wk_isu_pipe (valid, tags; the payload through
+    # its enable and the one-gate mask clear; spec through one AND).
+    wk_budget out 200 {iss_valid_o* iss_tag_o* std_valid_o std_tag_o*}
+    wk_budget out 250 {iss_uop_o* iss_spec_o* std_uop_o* std_spec_o}
+  }
   default {}
 }

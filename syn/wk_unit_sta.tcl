@@ -37,6 +37,50 @@ report_checks -path_delay max -scenes $corner -group_path_count $n_paths -endpoi
 report_checks -path_delay max -scenes $corner -group_path_count $n_paths -endpoint_path_count 1 \
   -sort_by_slack -format full -fields {fanout} >> $rpt
 
+# Worst paths by kind, register to register, input to register, register to output and input
+# to output, each with its slack and logic depth (cells after the startpoint up to the
+# endpoint, buffers included),
+# so that a unit's own stage paths are seen beside the port paths that lead the list above.
+# A path's data part: its pins from the startpoint (a register output or an input port) on,
+# without the clock pins before it.
+proc wk_data_pins {path_end} {
+  set pins [lreverse [[$path_end path] pins]]
+  while {[llength $pins] > 1 && ([string match clk*_i [get_full_name [lindex $pins 0]]] ||
+                                 [get_property [lindex $pins 0] is_register_clock])} {
+    set pins [lrange $pins 1 end]
+  }
+  return $pins
+}
+proc wk_depth {pins} {
+  set n 0
+  foreach pin [lrange $pins 1 end] {
+    if {![$pin is_top_level_port] && [$pin is_driver]} {
+      incr n
+    }
+  }
+  return $n
+}
+set kinds [list \
+  reg_to_reg [all_registers -clock_pins] [all_registers -data_pins] \
+  in_to_reg [all_inputs -no_clocks] [all_registers -data_pins] \
+  reg_to_out [all_registers -clock_pins] [all_outputs] \
+  in_to_out [all_inputs -no_clocks] [all_outputs]]
+set f [open $rpt a]
+puts $f "\nworst paths by kind (slack ps, logic depth in cells, start, end)"
+foreach {kind from to} $kinds {
+  set paths [find_timing_paths -path_delay max -from $from -to $to -group_path_count 5 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
+  if {[llength $paths] == 0} {
+    puts $f [format "%-10s none" $kind]
+  }
+  foreach pe $paths {
+    set pins [wk_data_pins $pe]
+    puts $f [format "%-10s %9.1f %3d  %s -> %s" $kind [sta::time_sta_ui [$pe slack]] \
+      [wk_depth $pins] [get_full_name [lindex $pins 0]] [get_full_name [lindex $pins end]]]
+  }
+}
+close $f
+
 puts [exec cat $rpt]
 
 # Port table (for the budgets of the neighbours), with WK_UNIT_PORTS=1: per input bus the worst
