@@ -161,9 +161,10 @@ stage   contents and timing (2.5 ns, ASAP7 slow corner: a 32-bit add about 1.1 n
 ======= =========================================================================================
 F1      Rounding mode (``rm`` or ``frm``). Unpack of the three operands in the source format
         (NaN-box check: a 32-bit AND; exponent-zero and all-ones detect: 11-bit AND/OR trees).
-        Normalization of subnormal *a* and *b*: a 53-bit leading-zero count and a 6-level left
-        shift, the count subtracted from the exponent (a subnormal product operand would leave
-        leading zeros in the product, which the fixed alignment window below cannot tolerate).
+        Normalization of subnormal *a* and *b*: a 53-bit leading-zero count (a six-level
+        tree, as in F5) and a 6-level left shift, the count subtracted from the exponent (a
+        subnormal product operand would leave leading zeros in the product, which the fixed
+        alignment window below cannot tolerate).
         Special-case result and flags: NaN inputs, invalid (signaling NaN, inf x 0, inf - inf on
         an effective subtraction), infinite results. Integer operand of a conversion: sign and
         64-bit absolute value (a 64-bit increment after inversion). Depth: unpack and class 0.4
@@ -188,8 +189,10 @@ F4      Effective add or subtract of *P* (bits 105 to 0) and the aligned addend 
         *sh* was clamped to 0.
 F5      Magnitude: two's complement of a negative sum (a 162-bit incrementer, 0.6 ns; a negative
         sum is always exact, since the addend dominates only when no addend bit was shifted
-        out). 162-bit leading-zero count (0.6 ns) and left shift by min(count, *e160* + 1 -
-        *emin*) (8 mux levels, 0.9 ns), so a result below 2^*emin* stays subnormal: about 2.1 ns.
+        out). 162-bit leading-zero count (a binary tree of eight count-multiplexer levels,
+        0.6 ns; a priority chain over the bits would be 162 levels) and left shift by
+        min(count, *e160* + 1 - *emin*) (8 mux levels, 0.9 ns), so a result below 2^*emin*
+        stays subnormal: about 2.1 ns.
         The wakeup of the op's destination is sent from F5.
 F6      Round at bit 109 (binary64) or 138 (binary32) with the round bit below and the sticky OR
         of the rest: increment decision per mode (RNE, RTZ, RDN, RUP, RMM), then one 66-bit add

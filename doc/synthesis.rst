@@ -305,7 +305,29 @@ UNIT_PARAMS=iq_int_edge``                 compare, ready, request, age-matrix gr
                                           Worst endpoint: dispatch valid (default 1,000 ps)
                                           to the free-entry count +372 (30 cells). 21
                                           minutes, 0.5 GB.
+``make synth-unit UNIT=wk_fpu`` 46,139    before the change below, no FPU budgets: worst
+                                          -358.2, total -60,906. F5 to F6 -358 (102 cells:
+                                          the 162-bit leading-zero count was a priority chain,
+                                          about 80 AOI/OAI pairs, 1.7 ns); the operand input
+                                          to F2 (F1: the 53-bit leading-zero counts, likewise
+                                          chains) -132 (50 cells); a branch resolution to
+                                          the wakeup output -118 (19 cells, uniform ports).
+                                          18 minutes, 0.7 GB.
+``make synth-unit UNIT=wk_fpu`` 49,699    after it, with the FPU budgets: no failing path.
+                                          F5 to F6 +753 (44 cells); operand input (default
+                                          1,000 ps) to F2 +294 (32 cells); branch resolution
+                                          to the wakeup output +222 (17 cells). With the FP
+                                          request at the uniform 1,000 ps, the request's
+                                          destination fields to the wakeup of a short op at
+                                          F1 fail by 266 ps (12 cells); those fields come
+                                          from the EX1 register of ``wk_isu_pipe``, which
+                                          their 250 ps budget states. 10.5 minutes, 0.7 GB.
 =============================== ========= ======================================================
+
+The FMA pipeline's leading-zero counts (F1's two 53-bit counts, F5's 162-bit count, also used
+by the divider's normalization) are binary trees of count multiplexers (``wk_fpu_pkg``,
+``fpu.rst``): the F5 count went from a 162-level priority chain to eight levels. The
+latencies are unchanged (FMA 6, as documented).
 
 Single-cycle wakeup and select meets 2.5 ns on the integer queue (20 entries, three ports): the
 loop from the wakeup buses' registers through the queue into the RR registers of

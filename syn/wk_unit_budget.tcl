@@ -119,5 +119,36 @@ switch -- $::env(WK_UNIT) {
     wk_budget out 200 {iss_valid_o* iss_tag_o* std_valid_o std_tag_o*}
     wk_budget out 250 {iss_uop_o* iss_spec_o* std_uop_o* std_spec_o}
   }
+  wk_isu_pipe {
+    # Issue from the integer queue (wk_issue_queue alone, budgets above): the payload and tags
+    # leave it at 1,328 ps (after the wakeup compare and select), the valid at 1,354 ps (after
+    # the load cancel at its default). Result buses: wk_exu's registers (204 ps measured).
+    # Resolution 167 ps (wk_exu), flush from wk_rob's register. The register-file data and the
+    # load cancel keep the default.
+    wk_budget in 1500 {iss_uop_i* iss_tag_i* iss_spec_i}
+    wk_budget in 1550 {iss_valid_i}
+    wk_budget in 400 {wb_i*}
+    wk_budget in 350 {br_update_i*}
+    wk_budget in 250 {flush_i}
+    # The request enters the execution unit: 889 ps from its operands to the result registers
+    # in wk_exu alone.
+    wk_budget out 1050 {req_o*}
+  }
+  wk_fpu {
+    # The FP request (wk_exec_req_t: valid, uop, rs1 to rs3): valid and uop come from the EX1
+    # register of wk_isu_pipe (valid also through the kill check there, as for the CSR request
+    # above); the operands come after the EX1 bypass and keep the default. The RR valid is the
+    # pipe's RR register.
+    wk_budget in 500 [wk_bits isu_fpu_req_i 299 299]
+    wk_budget in 250 [wk_bits isu_fpu_req_i 192 298]
+    wk_budget in 250 {isu_fpu_rr_valid_i}
+    # Resolution: wk_exu's register (167 ps measured in wk_exu alone); flush (wk_rob register)
+    # and the CSR file's frm and FS registers.
+    wk_budget in 350 {exu_br_update_i*}
+    wk_budget in 250 {rob_flush_i* csr_fpu_frm_i* csr_fpu_fs_on_i}
+    # The wakeup enters the issue queues' wakeup compare: 928 ps from wakeup_i to the issue
+    # outputs in the integer queue alone, which meet the RR registers (250 ps budget there).
+    wk_budget out 1350 {fpu_isu_wakeup_o*}
+  }
   default {}
 }

@@ -88,23 +88,50 @@ package wk_fpu_pkg;
     return u;
   endfunction
 
-  // Leading-zero counts (all-zero input: the width).
-  function automatic logic [5:0] lzc53(logic [52:0] v);
-    logic [5:0] n;
-    n = 6'd53;
-    for (int i = 0; i < 53; i++) begin
-      if (v[i]) n = 6'(52 - i);
+  // Leading-zero counts (all-zero input: the width). Each is a binary tree of count
+  // multiplexers, log2 of the padded width levels deep (6 for 53 bits, 8 for 162): a node's
+  // count is its upper half's when that half holds a one, else half the node's width plus its
+  // lower half's. The input is padded below with a one and zeros, so an all-zero input counts
+  // its own width and the tree never sees an all-zero word.
+  localparam int unsigned LZC64_LEVELS = 6;
+  localparam int unsigned LZC256_LEVELS = 8;
+
+  function automatic logic [LZC64_LEVELS-1:0] lzc64(logic [63:0] v);
+    logic [63:0]                   zero;
+    logic [63:0][LZC64_LEVELS-1:0] cnt;
+    zero = ~v;
+    cnt  = '0;
+    for (int unsigned l = 1; l <= LZC64_LEVELS; l++) begin
+      for (int unsigned k = 0; k < (64 >> l); k++) begin
+        if (zero[2*k+1]) cnt[k] = cnt[2*k] | LZC64_LEVELS'(1 << (l - 1));
+        else cnt[k] = cnt[2*k+1];
+        zero[k] = zero[2*k+1] && zero[2*k];
+      end
     end
-    return n;
+    return cnt[0];
+  endfunction
+
+  function automatic logic [LZC256_LEVELS-1:0] lzc256(logic [255:0] v);
+    logic [255:0]                    zero;
+    logic [255:0][LZC256_LEVELS-1:0] cnt;
+    zero = ~v;
+    cnt  = '0;
+    for (int unsigned l = 1; l <= LZC256_LEVELS; l++) begin
+      for (int unsigned k = 0; k < (256 >> l); k++) begin
+        if (zero[2*k+1]) cnt[k] = cnt[2*k] | LZC256_LEVELS'(1 << (l - 1));
+        else cnt[k] = cnt[2*k+1];
+        zero[k] = zero[2*k+1] && zero[2*k];
+      end
+    end
+    return cnt[0];
+  endfunction
+
+  function automatic logic [5:0] lzc53(logic [52:0] v);
+    return lzc64({v, 1'b1, 10'b0});
   endfunction
 
   function automatic logic [7:0] lzc162(logic [161:0] v);
-    logic [7:0] n;
-    n = 8'd162;
-    for (int i = 0; i < 162; i++) begin
-      if (v[i]) n = 8'(161 - i);
-    end
-    return n;
+    return lzc256({v, 1'b1, 93'b0});
   endfunction
 
   // Rounding increment of a magnitude with least significant bit lsb, round bit rnd and
