@@ -68,6 +68,12 @@ five result buses (all registers) and selects; the execution unit's adder follow
 cycle. Load cancels and kills are applied after the grant, per entry, and never enter the
 select loop.
 
+Measured before placement (slow corner, each part synthesized alone with its port budgets,
+``synthesis.rst``, Issue unit, execution units and FPU): in the integer queue the path from a
+wakeup bus through the compare, the select and the payload multiplexer to the issue outputs is
+928 ps (+922 ps of slack into the RR registers); the EX1 bypass of ``wk_isu_pipe`` is 438 ps,
+and the ALU loop through it has about +640 ps.
+
 Ports of wk_isu
 ---------------
 

@@ -305,6 +305,12 @@ UNIT_PARAMS=iq_int_edge``                 compare, ready, request, age-matrix gr
                                           Worst endpoint: dispatch valid (default 1,000 ps)
                                           to the free-entry count +372 (30 cells). 21
                                           minutes, 0.5 GB.
+``make synth-unit               4,553     no failing path. EX1 bypass: from a result bus
+UNIT=wk_isu_pipe``                        (400 ps budget) to the request +612 (13 cells,
+                                          438 ps in the pipe); RR bypass from the RR tag
+                                          register to the EX1 operand register +1,961 (12
+                                          cells); the issue inputs into the RR registers
+                                          +744 (6 cells). 3.4 minutes, 0.3 GB.
 ``make synth-unit UNIT=wk_fpu`` 46,139    before the change below, no FPU budgets: worst
                                           -358.2, total -60,906. F5 to F6 -358 (102 cells:
                                           the 162-bit leading-zero count was a priority chain,
@@ -328,6 +334,10 @@ The FMA pipeline's leading-zero counts (F1's two 53-bit counts, F5's 162-bit cou
 by the divider's normalization) are binary trees of count multiplexers (``wk_fpu_pkg``,
 ``fpu.rst``): the F5 count went from a 162-level priority chain to eight levels. The
 latencies are unchanged (FMA 6, as documented).
+
+The ALU's single-cycle loop, result register to result bus, EX1 bypass, adder and result select
+back into the register, is 204 + 150 + 438 + 150 + 889 ps with the measured figures (1,831 ps,
+about +640 ps of slack before the setup time).
 
 Single-cycle wakeup and select meets 2.5 ns on the integer queue (20 entries, three ports): the
 loop from the wakeup buses' registers through the queue into the RR registers of
