@@ -280,60 +280,65 @@ integer register file is 177,321 (96 registers of 64 bits with nine combinationa
 each a 95-to-1 multiplexer per bit, and five write ports, each register's write select an
 AND-OR over them) and the FP register file 50,571; a standalone run of the whole unit did not
 finish within a session on the shared machine (a 33,929-cell queue alone took 21 minutes
-there). Its parts are timed instead, each with the budgets of ``syn/wk_unit_budget.tcl``:
-every issue queue with its wk_isu parameters, ``wk_isu_pipe`` (the RR and EX1 stages of one
-port, two operands) and the integer register file. Figures (edge-application, slow corner,
+there, the integer register file 26 minutes and 2.0 GB). Its parts are timed instead, each with
+the budgets of ``syn/wk_unit_budget.tcl``: every issue queue with its wk_isu parameters,
+``wk_isu_pipe`` (the RR and EX1 stages of one port, two operands) and the integer register
+file. Figures (edge-application, slow corner,
 slack in ps, logic depth in cells; wall time on the loaded shared machine):
 
-=============================== ========= ======================================================
-command                         cells     result
-=============================== ========= ======================================================
-``make synth-unit UNIT=wk_exu`` 55,248    no failing path (uniform 1,000 ps ports). Worst:
-                                          operand input to ALU0's CSR request output +314
-                                          (5 cells, a pass-through); operand input to the
-                                          result-bus registers +611 (25 cells: bypassed
-                                          operand, ALU adder and result select take 889 ps);
-                                          register to register +1,448 (divider remainder, 23
-                                          cells); register to output +1,026 (divider slot
-                                          request). 10.5 minutes, 0.9 GB.
-``make synth-unit               33,929    no failing path. Wakeup and select: from a wakeup
-UNIT=wk_issue_queue                       bus to the issue payload +922 (25 cells: tag
-UNIT_PARAMS=iq_int_edge``                 compare, ready, request, age-matrix grant, payload
-                                          AND-OR; 928 ps in the queue), from the operand
-                                          ready and tag registers +1,239 (26 cells); the
-                                          load cancel to the issue valid +897 (10 cells).
-                                          Worst endpoint: dispatch valid (default 1,000 ps)
-                                          to the free-entry count +372 (30 cells). 21
-                                          minutes, 0.5 GB.
-``make synth-unit               4,553     no failing path. EX1 bypass: from a result bus
-UNIT=wk_isu_pipe``                        (400 ps budget) to the request +612 (13 cells,
-                                          438 ps in the pipe); RR bypass from the RR tag
-                                          register to the EX1 operand register +1,961 (12
-                                          cells); the issue inputs into the RR registers
-                                          +744 (6 cells). 3.4 minutes, 0.3 GB.
-``make synth-unit UNIT=wk_fpu`` 46,139    before the change below, no FPU budgets: worst
-                                          -358.2, total -60,906. F5 to F6 -358 (102 cells:
-                                          the 162-bit leading-zero count was a priority chain,
-                                          about 80 AOI/OAI pairs, 1.7 ns); the operand input
-                                          to F2 (F1: the 53-bit leading-zero counts, likewise
-                                          chains) -132 (50 cells); a branch resolution to
-                                          the wakeup output -118 (19 cells, uniform ports).
-                                          18 minutes, 0.7 GB.
-``make synth-unit UNIT=wk_fpu`` 49,699    after it, with the FPU budgets: no failing path.
-                                          F5 to F6 +753 (44 cells); operand input (default
-                                          1,000 ps) to F2 +294 (32 cells); branch resolution
-                                          to the wakeup output +222 (17 cells). With the FP
-                                          request at the uniform 1,000 ps, the request's
-                                          destination fields to the wakeup of a short op at
-                                          F1 fail by 266 ps (12 cells); those fields come
-                                          from the EX1 register of ``wk_isu_pipe``, which
-                                          their 250 ps budget states. 10.5 minutes, 0.7 GB.
-=============================== ========= ======================================================
+==================== ========= =====================================================================
+unit                 cells     result
+==================== ========= =====================================================================
+``wk_exu``           55,248    ``make synth-unit UNIT=wk_exu``: no failing path (uniform 1,000 ps
+                               ports). Worst: operand input to ALU0's CSR request output +314 (5
+                               cells, a pass-through); operand input to the result-bus registers
+                               +611 (25 cells: bypassed operand, ALU adder and result select take
+                               889 ps); register to register +1,448 (divider remainder, 23 cells);
+                               register to output +1,026 (divider slot request). 10.5 minutes, 0.9
+                               GB.
+integer issue queue  33,929    ``make synth-unit UNIT=wk_issue_queue UNIT_PARAMS=iq_int_edge``: no
+                               failing path. Wakeup and select: from a wakeup bus to the issue
+                               payload +922 (25 cells: tag compare, ready, request, age-matrix
+                               grant, payload AND-OR; 928 ps in the queue), from the operand ready
+                               and tag registers +1,239 (26 cells); the load cancel to the issue
+                               valid +897 (10 cells). Worst endpoint: dispatch valid (default 1,000
+                               ps) to the free-entry count +372 (30 cells). 21 minutes, 0.5 GB.
+``wk_isu_pipe``      4,553     ``make synth-unit UNIT=wk_isu_pipe``: no failing path. EX1 bypass:
+                               from a result bus (400 ps budget) to the request +612 (13 cells, 438
+                               ps in the pipe); RR bypass from the RR tag register to the EX1
+                               operand register +1,961 (12 cells); the issue inputs into the RR
+                               registers +744 (6 cells). 3.4 minutes, 0.3 GB.
+integer reg. file    177,322   ``make synth-unit UNIT=wk_isu_regfile UNIT_PARAMS=rf_int_edge``: no
+                               failing path (uniform 1,000 ps ports). Read: address to data 441 ps
+                               (15 cells: the 95-to-1 multiplexer with its address fan-out), +59
+                               between the two uniform budgets; write: address to a register +999
+                               (14 cells). 26 minutes, 2.0 GB.
+``wk_fpu``, before   46,139    ``make synth-unit UNIT=wk_fpu`` before the change below, no FPU
+                               budgets: worst -358.2, total -60,906. F5 to F6 -358 (102 cells: the
+                               162-bit leading-zero count was a priority chain, about 80 AOI/OAI
+                               pairs, 1.7 ns); the operand input to F2 (F1: the 53-bit leading-zero
+                               counts, likewise chains) -132 (50 cells); a branch resolution to the
+                               wakeup output -118 (19 cells, uniform ports). 18 minutes, 0.7 GB.
+``wk_fpu``, after    49,699    ``make synth-unit UNIT=wk_fpu`` after it, with the FPU budgets: no
+                               failing path. F5 to F6 +753 (44 cells); operand input (default 1,000
+                               ps) to F2 +294 (32 cells); branch resolution to the wakeup output
+                               +222 (17 cells). With the FP request at the uniform 1,000 ps, the
+                               request's destination fields to the wakeup of a short op at F1 fail
+                               by 266 ps (12 cells); those fields come from the EX1 register of
+                               ``wk_isu_pipe``, which their 250 ps budget states. 10.5 minutes, 0.7
+                               GB.
+==================== ========= =====================================================================
 
 The FMA pipeline's leading-zero counts (F1's two 53-bit counts, F5's 162-bit count, also used
 by the divider's normalization) are binary trees of count multiplexers (``wk_fpu_pkg``,
 ``fpu.rst``): the F5 count went from a 162-level priority chain to eight levels. The
 latencies are unchanged (FMA 6, as documented).
+
+The RR stage (the RR tag register of ``wk_isu_pipe``, the register-file read, the RR bypass,
+the EX1 operand register) is timed in two pieces: the read takes 441 ps in the file, and the
+pipe's own path from the tag register through the bypass select to the operand register has
++1,961 ps; the pipe's register-file data input kept the default budget, so the whole stage is
+not a measured path.
 
 The ALU's single-cycle loop, result register to result bus, EX1 bypass, adder and result select
 back into the register, is 204 + 150 + 438 + 150 + 889 ps with the measured figures (1,831 ps,
