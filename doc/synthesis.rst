@@ -350,5 +350,7 @@ loop from the wakeup buses' registers through the queue into the RR registers of
 wakeup buses is an allowance (a register, at most three gates and the wire), not a measured
 figure: the logic that drives them sits in ``wk_isu`` itself, which is not timed alone.
 
-Not measured per unit: the memory side; wire delays before placement (the 150 ps per crossing
-is an allowance, not a figure).
+Not measured per unit: the memory and FP issue queues (their parameter sets ``iq_mem_edge`` and
+``iq_fp_edge`` are defined but were not run), the FP register file, ``wk_isu``'s own glue (the
+wakeup-bus and port-block logic), sensor-gateway, the memory side; wire delays before placement
+(the 150 ps per crossing is an allowance, not a figure).
