@@ -303,6 +303,11 @@ integer issue queue  33,929    ``make synth-unit UNIT=wk_issue_queue UNIT_PARAMS
                                and tag registers +1,239 (26 cells); the load cancel to the issue
                                valid +897 (10 cells). Worst endpoint: dispatch valid (default 1,000
                                ps) to the free-entry count +372 (30 cells). 21 minutes, 0.5 GB.
+FP issue queue       19,077    ``make synth-unit UNIT=wk_issue_queue UNIT_PARAMS=iq_fp_edge`` (12
+                               entries, one port, three operands): no failing path. Wakeup bus to
+                               the issue payload +994 (24 cells), operand registers to the payload
+                               +1,333 (24 cells); worst endpoint: dispatch valid (default 1,000 ps)
+                               to the free-entry count +587 (25 cells). About 9 minutes, 0.4 GB.
 ``wk_isu_pipe``      4,553     ``make synth-unit UNIT=wk_isu_pipe``: no failing path. EX1 bypass:
                                from a result bus (400 ps budget) to the request +612 (13 cells, 438
                                ps in the pipe); RR bypass from the RR tag register to the EX1
@@ -350,7 +355,7 @@ loop from the wakeup buses' registers through the queue into the RR registers of
 wakeup buses is an allowance (a register, at most three gates and the wire), not a measured
 figure: the logic that drives them sits in ``wk_isu`` itself, which is not timed alone.
 
-Not measured per unit: the memory and FP issue queues (their parameter sets ``iq_mem_edge`` and
-``iq_fp_edge`` are defined but were not run), the FP register file, ``wk_isu``'s own glue (the
+Not measured per unit: the memory issue queue (its parameter set ``iq_mem_edge`` is defined but
+was not run), the FP register file, ``wk_isu``'s own glue (the
 wakeup-bus and port-block logic), sensor-gateway, the memory side; wire delays before placement
 (the 150 ps per crossing is an allowance, not a figure).
