@@ -32,10 +32,11 @@ load tracker           the loads in M2 and M3: speculative wakeup and load resol
 
 Modules: ``wk_isu`` (top), ``wk_issue_queue`` (one parameterized queue, three instances),
 ``wk_iq_age`` (age matrix and oldest-first select), ``wk_iq_alloc`` (entry allocation),
-``wk_isu_busy`` (busy tables and dispatch-time readiness), ``wk_isu_regfile`` (flop register
-file), ``wk_isu_pipe`` (RR and EX1 stages of one issue port), ``wk_isu_ldtrack`` (load tracker)
-and the package ``wk_isu_pkg`` (wakeup and tag types, kill and bypass functions, also used by
-``rtl/exu``).
+``wk_isu_busy`` (busy tables and dispatch-time readiness), ``wk_isu_rf`` (the two register
+files and the assignment of their read and write ports to the issue ports and result buses),
+``wk_isu_regfile`` (flop register file), ``wk_isu_pipe`` (RR and EX1 stages of one issue
+port), ``wk_isu_ldtrack`` (load tracker) and the package ``wk_isu_pkg`` (wakeup and tag
+types, kill and bypass functions, also used by ``rtl/exu``).
 
 Pipeline and timing
 -------------------
@@ -66,6 +67,12 @@ followed by a 6-to-1 bypass multiplexer. EX1 compares the operand tags against t
 five result buses (all registers) and selects; the execution unit's adder follows in the same
 cycle. Load cancels and kills are applied after the grant, per entry, and never enter the
 select loop.
+
+Measured before placement (slow corner, each part synthesized alone with its port budgets,
+``synthesis.rst``, Issue unit, execution units and FPU): in the integer queue the path from a
+wakeup bus through the compare, the select and the payload multiplexer to the issue outputs is
+928 ps (+922 ps of slack into the RR registers); the EX1 bypass of ``wk_isu_pipe`` is 438 ps,
+and the ALU loop through it has about +640 ps.
 
 Ports of wk_isu
 ---------------

@@ -102,5 +102,53 @@ switch -- $::env(WK_UNIT) {
     wk_budget in 250 [concat [wk_bits exu_csr_req_i 66 84] [wk_bits exu_csr_req_i 0 1]]
     wk_budget out 250 {csr_exu_rsp_o*}
   }
+  wk_issue_queue {
+    # Inside wk_isu (the same settings serve the integer, memory and FP queues, synthesized
+    # with UNIT_PARAMS). Wakeup buses: the RR-stage valid and uop registers of the issue ports,
+    # the multiplier and load trackers, and the registered wakeup outputs of the divider, the
+    # LSU and the FPU, with at most three gates after them (port 1 ORs three gated tags):
+    # 250 ps for the register and the wire, plus 150 ps for the gates. Port blocks: the EX1
+    # registers' class compare and the divider's registered request and busy, likewise.
+    # Resolution (wk_exu register), flush and ROB head (wk_rob registers) 250 ps. The load
+    # cancel keeps the default (it depends on the LSU's M3 answer, not timed with budgets).
+    wk_budget in 400 {wakeup_i*}
+    wk_budget in 400 {port_block_i*}
+    wk_budget in 250 {br_update_i* flush_i rob_head_i*}
+    # The issue outputs enter the RR registers of wk_isu_pipe (valid, tags; the payload through
+    # its enable and the one-gate mask clear; spec through one AND).
+    wk_budget out 200 {iss_valid_o* iss_tag_o* std_valid_o std_tag_o*}
+    wk_budget out 250 {iss_uop_o* iss_spec_o* std_uop_o* std_spec_o}
+  }
+  wk_isu_pipe {
+    # Issue from the integer queue (wk_issue_queue alone, budgets above): the payload and tags
+    # leave it at 1,328 ps (after the wakeup compare and select), the valid at 1,354 ps (after
+    # the load cancel at its default). Result buses: wk_exu's registers (204 ps measured).
+    # Resolution 167 ps (wk_exu), flush from wk_rob's register. The register-file data and the
+    # load cancel keep the default.
+    wk_budget in 1500 {iss_uop_i* iss_tag_i* iss_spec_i}
+    wk_budget in 1550 {iss_valid_i}
+    wk_budget in 400 {wb_i*}
+    wk_budget in 350 {br_update_i*}
+    wk_budget in 250 {flush_i}
+    # The request enters the execution unit: 889 ps from its operands to the result registers
+    # in wk_exu alone.
+    wk_budget out 1050 {req_o*}
+  }
+  wk_fpu {
+    # The FP request (wk_exec_req_t: valid, uop, rs1 to rs3): valid and uop come from the EX1
+    # register of wk_isu_pipe (valid also through the kill check there, as for the CSR request
+    # above); the operands come after the EX1 bypass and keep the default. The RR valid is the
+    # pipe's RR register.
+    wk_budget in 500 [wk_bits isu_fpu_req_i 299 299]
+    wk_budget in 250 [wk_bits isu_fpu_req_i 192 298]
+    wk_budget in 250 {isu_fpu_rr_valid_i}
+    # Resolution: wk_exu's register (167 ps measured in wk_exu alone); flush (wk_rob register)
+    # and the CSR file's frm and FS registers.
+    wk_budget in 350 {exu_br_update_i*}
+    wk_budget in 250 {rob_flush_i* csr_fpu_frm_i* csr_fpu_fs_on_i}
+    # The wakeup enters the issue queues' wakeup compare: 928 ps from wakeup_i to the issue
+    # outputs in the integer queue alone, which meet the RR registers (250 ps budget there).
+    wk_budget out 1350 {fpu_isu_wakeup_o*}
+  }
   default {}
 }
