@@ -3,6 +3,7 @@
 #   make lint test elab    the CI checks (.ci/run adds -k and -j), then: make summary
 #   make test-<name>       one registered test (likewise lint-verilator-edge, elab-sensor, ...)
 #   make summary           every check's result, last line "N passed, N failed"
+#   make mutants           the planted RTL faults and the checks that catch them (outside CI)
 #   make synth             synthesis and pre-placement timing of edge-application (outside CI;
 #                          needs FLOW_HOME, the OpenROAD flow's folder)
 #   make synth-unit UNIT=m the same for one unit as its own top (doc/synthesis.rst)
@@ -60,6 +61,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(shell find dv -name test.mk))
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+include dv/mutants/mutants.mk
 
 SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
@@ -67,7 +69,7 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(CONFIGS))
 LINT_SLANG := $(addprefix lint-slang-,$(CONFIGS))
 LINT_CHECKS := $(LINT_VERILATOR) $(LINT_SLANG) lint-format
 ELAB_CHECKS := $(addprefix elab-,$(CONFIGS))
-ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS)
+ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS) $(MUTANT_CHECKS) mutants
 
 .PHONY: lint test elab summary clean $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix test-,$(TESTS))
 

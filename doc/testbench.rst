@@ -314,6 +314,71 @@ These run without the core and must pass:
   ``wk_retire_t`` and ``COMMIT_W``, fed by the reference core with 0 to COMMIT_W records per
   cycle.
 
+Mutants
+-------
+
+``make mutants`` plants deliberate test bugs: one-line faults of the RTL, each applied to its
+own copy of the repository and run against the check that must catch it. The product's RTL is
+never changed and has no switch for them. Files: ``dv/mutants/wk_mutants.tsv`` (the table),
+``dv/mutants/wk_mutant.sh`` (draw candidates, apply and run one mutant, judge the set) and
+``dv/mutants/mutants.mk`` (the make targets). Results: ``doc/testplan.rst``, Mutants.
+
+Candidate lines. The lines of ``rtl/<unit>/*.sv`` outside the packages (``*_pkg.sv`` hold
+types, named constants and small functions that the units call; ``rtl/common/asap7`` holds
+the simulation models of the RAM macros, one folder deeper) that, with a ``//`` comment
+removed, are not blank, do not start with a declaration keyword (``input``, ``output``,
+``inout``, ``parameter``, ``localparam``, ``logic``, ``wire``, ``reg``, ``bit``, ``int``,
+``integer``, ``genvar``, ``typedef``, ``import``), are not a named constant of an enumeration
+(``NAME = value,``), and either hold an assignment (``=`` outside ``==``, ``!=``, ``<=``,
+``>=``, or ``<=``) or start an ``if``, ``else if`` or ``case``: ``wk_mutant.sh candidates``
+prints them as file, line and text (7432 lines at the draw). Port lists and instance
+connections have no assignment and are not candidates.
+
+The draw. Once, on the RTL of commit 085e437::
+
+  dv/mutants/wk_mutant.sh candidates | shuf -n 80 --random-source=<(openssl enc \
+    -aes-256-ctr -pass pass:wicklow -nosalt -pbkdf2 </dev/zero 2>/dev/null)
+
+(GNU coreutils 9.7, OpenSSL 3.5; the random source is the seeded stream that the coreutils
+manual gives for repeatable output). The constant stream ``yes 1`` was tried first as the
+source and gave a clustered order: 33 of its first 80 lines came from four files
+(``wk_dispatch``, ``wk_biu_rd``, ``wk_mmu_ptw``, ``wk_ifu_align``); it was dropped before any
+line was classified or tested. The lines are taken in draw order and each is classed as
+control (valid, ready, enable, grant, select, state, pointer, hit, kill, flush, decode of the
+operation kind, events) or datapath (data, addresses, sizes, offsets, indexes carried with an
+operation, flags and results), until 15 of each are taken; a control line past the fifteenth
+control line is passed over, likewise datapath. Two drawn lines have no meaningful run-time
+fault and are skipped: rank 6 (``wk_bpu_l2btb``, a parameter check at elaboration) and rank 18
+(``wk_mul``, a constant function that sizes the reduction tree at elaboration). The 30
+mutants are ranks 1 to 43 of the draw.
+
+The table. One row per mutant, tab-separated: id, file, class, the exact old text, the new
+text, the check (``test-<check>``), the configuration (``CFG``), the rank in the draw, the
+result and how the check caught it. A mutant is named by its old text, not by a line number:
+the text must occur exactly once in the file (``\n`` joins the next line where one line is not
+unique), and the mutant's check fails when it does not. The fault is the natural slip on the
+line (an operator, a bound, a wrong operand, a lost update), chosen before the run.
+
+One mutant (``make mutant-<id>``, ``wk_mutant.sh run``): the tracked and new files of the
+repository are copied into ``$(BUILD_DIR)/mutants/<id>/``, the old text is replaced there,
+and ``make test-<check> CFG=<cfg>`` runs in the copy with the copy's own build folder; the
+copy links the Spike installation of ``$(BUILD_DIR)`` (the PyPI package) instead of
+installing its own. The mutant is killed, and ``mutant-<id>`` passes, only when the check
+fails at run time: a self-check, a reference-model or scoreboard mismatch, an assertion or
+the testbench's cycle watchdog. A build error, a failed prerequisite (such as the top-level
+testbench build), a missing file, a wall-clock time-out (``MUTANT_TIMEOUT``, 2400 s) or a
+check that passes is no kill and fails ``mutant-<id>``.
+
+The configuration is the smallest that has the line: sensor-gateway for every mutant here
+(no drawn line is only in edge-application's generate branches). The check is the cheapest
+that reaches the line: a unit test where one reaches it, a top-level test on sensor-gateway
+only where none does. Three checks (``alu_bru``, ``muldiv``, ``ifu_fetch``) build and run
+both configurations in one check, edge-application first.
+
+``make -j2 mutants`` runs every mutant, two copies at a time (each Verilator build with
+``-j 2``), then ``wk_mutant.sh judge``: it passes when every mutant is killed, apart from at
+most two whose table result starts with ``waived`` and gives the reason.
+
 Running
 -------
 
