@@ -134,6 +134,12 @@ PMP boundary inside a fetch      ``mmu_pmp_fetch``                             t
 access: instructions before it                                                 access
 run, the first with a parcel in
 it faults (also straddling)
+TLB miss events: a DTLB miss     ``mmu_tlb_events`` (core only: Spike does not -
+counted for each new data page   model the events)
+(M mode, MPRV), none in the
+ITLB from untranslated M-mode
+fetches, an ITLB miss for each
+new code page (S mode)
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per
@@ -621,6 +627,20 @@ kill (busy and completion errors), the divider's sticky bit taken from the uncor
 remainder (div, sqrt). Two further planted changes (the lowest shifted-out bit of
 a subnormal quotient and of a conversion to integer) proved equivalent: that bit is always
 zero by construction.
+
+D-cache stream prefetcher unit test
+-----------------------------------
+
+``make test-dc_pf`` (edge-application) and ``make test-dc_pf_sensor`` (sensor-gateway):
+``dv/unit/dc_pf/tb_dc_pf.sv`` drives ``wk_dc_pf`` alone, with the stream count, distance, sets
+and tag width the data cache gives it, against the rules of the data cache section, "Stream
+prefetcher". Six streams are trained one after the other in distinct pages (a new miss, then
+the next or the previous line), so that the round-robin allocation puts a stream into every
+entry; each must then offer exactly its next ``PF_DIST`` lines in its direction, each taken at
+once, with the critical offset of its direction and its privilege, and nothing more; the last
+descends from line 5 of its page and must stop at line 0 (four offers). Both pass (44 offers
+each). The D-cache unit test checks every prefetch allocation that happens, but not that every
+stream entry offers; this test does.
 
 Testbench self-tests
 --------------------

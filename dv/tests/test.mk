@@ -51,10 +51,11 @@ WK_RANDOM := rand_int_1 rand_int_2 rand_br_1 rand_br_2 rand_mem_1 rand_mem_2 ran
              rand_mmu_1 rand_mmu_2 rand_mmu_3
 WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM)
 # Programs that run only on the core: they check exact counter values, which the reference
-# core of the scoreboard self-tests deliberately perturbs, values of the bus-error status that
-# only the core produces (the store-drain error), or the testbench's Q-Channel and interrupt
-# agents and wake monitor (the power-controller programs).
-WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny
+# core of the scoreboard self-tests deliberately perturbs, event counts (the TLB miss events),
+# values of the bus-error status that only the core produces (the store-drain error), or the
+# testbench's Q-Channel and interrupt agents and wake monitor (the power-controller programs).
+WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
+               mmu_tlb_events
 # Prediction-unit programs (doc/testplan.rst): figures of the L1-BTB prefetcher, the TAGE-class
 # and the indirect target predictor, measured with the control register wkctrl and the event
 # counters. Each is built twice: <prog>_judged (-DWK_JUDGE) fails below its target and runs on
