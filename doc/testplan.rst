@@ -139,7 +139,10 @@ counted for each new data page   model the events)
 (M mode, MPRV), none in the
 ITLB from untranslated M-mode
 fetches, an ITLB miss for each
-new code page (S mode)
+new code page (S mode); a
+hardware D update replaces the
+entry that hit (no other page
+misses afterwards)
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per

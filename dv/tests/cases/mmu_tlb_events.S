@@ -5,6 +5,10 @@
  *   count rises by at least N_DATA; M-mode fetches are not translated, so the ITLB count stays.
  * - S-mode code calls through N_CODE virtual aliases of one code page, none used before: the
  *   ITLB count rises by at least N_CODE.
+ * - With menvcfg.ADUE = 1, M-mode loads (MPRV, MPP = S) from N_AD pages whose PTEs have D
+ *   clear bring them into the DTLB (N_AD is below the DTLB size), then stores to two of them
+ *   hit entries that need D: each walk's answer replaces the entry that hit (MMU, "Misses"),
+ *   so loads from all N_AD pages afterwards miss the DTLB no more (count unchanged).
  * The loaded values are checked as well. Counts are not modelled by Spike: core only. */
 #include "wk_test.h"
 #include "wk_vm.h"
@@ -15,11 +19,15 @@
 #define N_DATA 12
 #define N_CODE 10
 #define CODE_IDX 64
+#define N_AD 6
+#define AD_IDX 32
 #define FAIL_DATA 0x50
 #define FAIL_DTLB_COUNT 0x51
 #define FAIL_ITLB_IN_M 0x52
 #define FAIL_ITLB_COUNT 0x53
 #define FAIL_CALLS 0x54
+#define FAIL_AD_DATA 0x55
+#define FAIL_AD_EVICT 0x56
 
   .text
   .globl main
@@ -34,6 +42,15 @@ main:
   li t4, i+1
   sd t4, 0(t3)
   VM_SET_PA vm_l0, i, (PA_DATA+i*4096), PTE_LEAF|PTE_R
+  .set i, i+1
+  .endr
+  /* A/D page i: physical page PA_DATA + (N_DATA + i) * 4 KiB holding 100 + i, W and D clear */
+  .set i, 0
+  .rept N_AD
+  li t3, PA_DATA+(N_DATA+i)*4096
+  li t4, 100+i
+  sd t4, 0(t3)
+  VM_SET_PA vm_l0, (AD_IDX+i), (PA_DATA+(N_DATA+i)*4096), PTE_V|PTE_A|PTE_R|PTE_W
   .set i, i+1
   .endr
   la t3, code_page
@@ -93,6 +110,46 @@ main:
   li a0, FAIL_ITLB_COUNT
   j wk_fail
 3:
+
+  /* Hardware D update: the walk's answer replaces the entry that hit. */
+  li t0, 1 << 61
+  csrs menvcfg, t0
+  li t0, 0x1800
+  csrc mstatus, t0
+  li t0, (1 << 11) | ST_MPRV
+  csrs mstatus, t0
+  li s2, VM_4K_BASE + AD_IDX*4096
+  li s4, N_AD
+4:
+  ld t4, 0(s2)
+  li t4, 4096
+  add s2, s2, t4
+  addi s4, s4, -1
+  bnez s4, 4b
+  li s2, VM_4K_BASE + (AD_IDX+2)*4096
+  sd s4, 8(s2)
+  li s2, VM_4K_BASE + (AD_IDX+4)*4096
+  sd s4, 8(s2)
+  csrr s0, mhpmcounter3
+  li s2, VM_4K_BASE + AD_IDX*4096
+  li s3, 0
+  li s4, N_AD
+5:
+  ld t4, 0(s2)
+  add s3, s3, t4
+  li t4, 4096
+  add s2, s2, t4
+  addi s4, s4, -1
+  bnez s4, 5b
+  csrr s1, mhpmcounter3
+  li t0, ST_MPRV
+  csrc mstatus, t0
+  li t0, 1 << 61
+  csrc menvcfg, t0
+  li t0, N_AD*100+N_AD*(N_AD-1)/2
+  CHECK_REG s3, t0, FAIL_AD_DATA
+  CHECK_REG s1, s0, FAIL_AD_EVICT
+
   csrw satp, zero
   sfence.vma
   ld ra, 0(sp)
