@@ -631,6 +631,17 @@ remainder (div, sqrt). Two further planted changes (the lowest shifted-out bit o
 a subnormal quotient and of a conversion to integer) proved equivalent: that bit is always
 zero by construction.
 
+Free-list recovery unit test
+----------------------------
+
+``make test-freelist`` (edge-application) and ``make test-freelist_sensor`` (sensor-gateway):
+``dv/unit/freelist/tb_freelist.sv`` drives ``wk_freelist`` of the integer file against the
+rename section ("Mispredict", "Flush"): from reset, two slots allocate with a checkpoint on the
+second and two more allocate; then a mispredict alone must hand out the register after the
+checkpointed slot next (free count two below full), a flush alone, and a flush together with a
+mispredict in the same cycle (the flush wins), must return every register (next 32, list
+full). Both pass. The rename unit test never raises both in one cycle.
+
 D-cache stream prefetcher unit test
 -----------------------------------
 
@@ -642,8 +653,7 @@ the next or the previous line), so that the round-robin allocation puts a stream
 entry; each must then offer exactly its next ``PF_DIST`` lines in its direction, each taken at
 once, with the critical offset of its direction and its privilege, and nothing more; the last
 descends from line 5 of its page and must stop at line 0 (four offers). Both pass (44 offers
-each). The D-cache unit test checks every prefetch allocation that happens, but not that every
-stream entry offers; this test does.
+each).
 
 Testbench self-tests
 --------------------
@@ -667,6 +677,20 @@ target                      checks                                              
 ``test-qchannel_selftest``  Q-Channel agent: accept and deny handshakes; two planted  passes
                             device faults reported by the checker
 =========================== ======================================================== =========
+
+Mutants
+-------
+
+``make -j2 mutants`` (``doc/testbench.rst``, Mutants: the draw, the candidate rule, how one
+mutant runs). Thirty one-line faults, 15 on control lines and 15 on datapath lines, drawn
+across the units; ``dv/mutants/wk_mutants.tsv`` holds each one's old and new text, check and
+result. Every check runs on sensor-gateway (``alu_bru``, ``muldiv`` and ``ifu_fetch`` run
+edge-application first, in the same check). Results of the last run of each
+``make mutant-<id>``:
+
+@@TABLE@@
+
+@@SUMMARY@@
 
 What ran
 --------

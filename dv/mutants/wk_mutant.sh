@@ -88,13 +88,14 @@ EOF_PY
   if grep -qE '^exit status 124$' "$log"; then
     echo "no kill: wall-clock time-out"; status=1
   fi
-  if grep -qE '%Error: Exiting due to|%Error: make -C|No such file or directory|command not found' \
-    "$log"; then
+  if grep -qE "%Error: Exiting due to|%Error: '?make -C|make(\[[0-9]+\])?: \*\*\*|Killed signal|\
+No such file or directory|command not found" "$log"; then
     echo "no kill: build error or missing file"; status=1
   fi
   [ "$status" -eq 0 ] || exit 1
   echo "KILLED: test-$check fails with mutant $id:"
-  grep -m 5 -iE 'error|fatal|fail|mismatch|watchdog|assert' "$log" | cut -c1-200
+  grep -vE '^%Warning|^[[:space:]]' "$log" | grep -m 5 -iE 'error|fatal|fail|mismatch|watchdog' \
+    | cut -c1-200
   exit 0
 }
 
