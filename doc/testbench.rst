@@ -379,6 +379,11 @@ both configurations in one check, edge-application first.
 ``-j 2``), then ``wk_mutant.sh judge``: it passes when every mutant is killed, apart from at
 most two whose table result starts with ``waived`` and gives the reason.
 
+Cost. A unit-test mutant builds and runs one unit testbench (one to fourteen minutes here,
+see the test plan); two mutants (15 and 24, lines that only a top-level test reaches in a
+way that shows) build their own sensor-gateway top-level testbench, about 18 to 26 minutes
+each. Only one top-level build should run at a time on a shared machine.
+
 Running
 -------
 

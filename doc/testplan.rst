@@ -640,7 +640,8 @@ rename section ("Mispredict", "Flush"): from reset, two slots allocate with a ch
 second and two more allocate; then a mispredict alone must hand out the register after the
 checkpointed slot next (free count two below full), a flush alone, and a flush together with a
 mispredict in the same cycle (the flush wins), must return every register (next 32, list
-full). Both pass. The rename unit test never raises both in one cycle.
+full). Both pass. A free list that lets the mispredict win passes the rename unit test
+(mutant 17 below) and fails this one.
 
 D-cache stream prefetcher unit test
 -----------------------------------
@@ -653,7 +654,8 @@ the next or the previous line), so that the round-robin allocation puts a stream
 entry; each must then offer exactly its next ``PF_DIST`` lines in its direction, each taken at
 once, with the critical offset of its direction and its privilege, and nothing more; the last
 descends from line 5 of its page and must stop at line 0 (four offers). Both pass (44 offers
-each).
+each). Mutant 1 (Mutants, below), planted by hand into a copy of ``wk_dc_pf``, fails it (the
+stream in entry 0 offers nothing).
 
 Testbench self-tests
 --------------------
@@ -688,9 +690,62 @@ result. Every check runs on sensor-gateway (``alu_bru``, ``muldiv`` and ``ifu_fe
 edge-application first, in the same check). Results of the last run of each
 ``make mutant-<id>``:
 
-@@TABLE@@
+=== ================= ======== =========================== ========================================
+id  file              class    check                       result
+=== ================= ======== =========================== ========================================
+1   wk_dc_pf          control  dcache_sensor               killed: reference or self-check mismatch
+2   wk_pmp            datapath mmu_pmp                     killed: reference or self-check mismatch
+3   wk_btbpf_pfb      control  btbpf_sensor                killed: reference or self-check mismatch
+4   wk_ram_1r1w       datapath common_ram                  killed: assertion
+5   wk_ifu_align      control  ifu_fetch                   killed: reference or self-check mismatch
+6   wk_biu_rd         datapath dcache_sensor               killed: reference or self-check mismatch
+7   wk_lsu_late       datapath lsu_sensor                  killed: assertion
+8   wk_ifu_seq        datapath ifu_fetch                   killed: reference or self-check mismatch
+9   wk_fpu_misc       datapath fpu_sensor                  killed: reference or self-check mismatch
+10  wk_decoder        control  decoder                     killed: reference or self-check mismatch
+11  wk_sync           control  common_clk                  killed: reference or self-check mismatch
+12  wk_ifu_seq        control  ifu_fetch                   killed: reference or self-check mismatch
+13  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check mismatch
+14  wk_lsu_m3         control  lsu_sensor                  killed: reference or self-check mismatch
+15  wk_tlb            datapath top_sensor_mmu_tlb_events   killed: program self-check (fail code 0x56)
+16  wk_decoder        control  decoder                     killed: reference or self-check mismatch
+17  wk_freelist       control  freelist_sensor             killed: reference or self-check mismatch
+18  wk_fpu_div        datapath fpu_sensor                  killed: reference or self-check mismatch
+19  wk_freelist       control  rename_sensor               killed: reference or self-check mismatch
+20  wk_bpu_l2btb_repl control  bpu_sensor                  not run
+21  wk_rob_event      control  csr                         killed: reference or self-check mismatch
+22  wk_decoder        control  decoder                     killed: reference or self-check mismatch
+23  wk_dispatch       control  rename_sensor               waived (reason in the table)
+24  wk_mmu            control  top_sensor_mmu_tlb_events   killed: program self-check (fail code 0x51)
+25  wk_dc_mshr        datapath dcache_sensor               killed: reference or self-check mismatch
+26  wk_mul            datapath muldiv                      killed: reference mismatch
+27  wk_lsu_sq         datapath lsu_sensor                  killed: reference or self-check mismatch
+28  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check mismatch
+29  wk_lsu_late       datapath lsu_sensor                  killed: reference or self-check mismatch
+30  wk_bpu            datapath bpu_sensor                  not run
+=== ================= ======== =========================== ========================================
 
-@@SUMMARY@@
+Summary. 27 of 30 killed, one waived (23: the dispatch offset's reset value, which no
+output sees because the rename output register is empty in the first cycle out of reset; no
+proof was written), and two not run yet (20 and 30, both on ``bpu_sensor``, whose builds were
+still running at the end of this landing). Three mutants passed the first check chosen for
+them and got a new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the
+retired results do not depend on which entry the A/D update's fill replaces) and 24
+(``mmu_sensor`` does not check the event outputs) are killed by the new program
+``mmu_tlb_events`` (fail codes 0x56, another page missing the DTLB after the D updates, and
+0x51, too few DTLB misses counted), 17 (``rename_sensor`` passes) by the new unit test
+``freelist_sensor``. Every kill is a run-time failure: a reference-model or self-check
+mismatch, an assertion (4 and 7) or a program's fail code (15 and 24); no build error counted.
+The new tests pass on the product (``dc_pf``, ``dc_pf_sensor``, ``freelist``,
+``freelist_sensor``, ``top_sensor_mmu_tlb_events``; ``top_edge_mmu_tlb_events`` was not run);
+the existing checks were not run again on the product in this landing.
+
+Cost on this machine (8 cores shared with other builds, load average 15 to 48): a unit-test
+mutant took 45 to 841 s (26 of them, 5,738 s in all), the two top-level mutants 1,537 s
+(15) and 1,106 s (24), two mutants at a time. ``make -j2 mutants`` was not
+run as one command; from these runs it takes about 95 minutes here, above the 30-minute
+aim, most of it the two top-level builds and the prediction-unit testbench builds.
+
 
 What ran
 --------
