@@ -722,13 +722,13 @@ id  file              class    check                       result
 27  wk_lsu_sq         datapath lsu_sensor                  killed: reference or self-check mismatch
 28  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check mismatch
 29  wk_lsu_late       datapath lsu_sensor                  killed: reference or self-check mismatch
-30  wk_bpu            datapath bpu_sensor                  not run
+30  wk_bpu            datapath bpu_sensor                  killed: reference or self-check mismatch
 === ================= ======== =========================== ========================================
 
-Summary. 27 of 30 killed, one waived (23: the dispatch offset's reset value, which no
+Summary. 28 of 30 killed, one waived (23: the dispatch offset's reset value, which no
 output sees because the rename output register is empty in the first cycle out of reset; no
-proof was written), and two not run yet (20 and 30, both on ``bpu_sensor``, whose builds were
-still running at the end of this landing). Three mutants passed the first check chosen for
+proof was written), and one not run yet (20, on ``bpu_sensor``, whose build was still running
+at the end of this landing). Three mutants passed the first check chosen for
 them and got a new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the
 retired results do not depend on which entry the A/D update's fill replaces) and 24
 (``mmu_sensor`` does not check the event outputs) are killed by the new program
@@ -741,7 +741,7 @@ The new tests pass on the product (``dc_pf``, ``dc_pf_sensor``, ``freelist``,
 the existing checks were not run again on the product in this landing.
 
 Cost on this machine (8 cores shared with other builds, load average 15 to 48): a unit-test
-mutant took 45 to 841 s (26 of them, 5,738 s in all), the two top-level mutants 1,537 s
+mutant took 45 to 988 s (27 of them, 6,726 s in all), the two top-level mutants 1,537 s
 (15) and 1,106 s (24), two mutants at a time. ``make -j2 mutants`` was not
 run as one command; from these runs it takes about 95 minutes here, above the 30-minute
 aim, most of it the two top-level builds and the prediction-unit testbench builds.
