@@ -712,7 +712,7 @@ id  file              class    check                       result
 17  wk_freelist       control  freelist_sensor             killed: reference or self-check mismatch
 18  wk_fpu_div        datapath fpu_sensor                  killed: reference or self-check mismatch
 19  wk_freelist       control  rename_sensor               killed: reference or self-check mismatch
-20  wk_bpu_l2btb_repl control  bpu_sensor                  not run
+20  wk_bpu_l2btb_repl control  bpu_sensor                  killed: reference or self-check mismatch
 21  wk_rob_event      control  csr                         killed: reference or self-check mismatch
 22  wk_decoder        control  decoder                     killed: reference or self-check mismatch
 23  wk_dispatch       control  rename_sensor               waived (reason in the table)
@@ -725,11 +725,10 @@ id  file              class    check                       result
 30  wk_bpu            datapath bpu_sensor                  killed: reference or self-check mismatch
 === ================= ======== =========================== ========================================
 
-Summary. 28 of 30 killed, one waived (23: the dispatch offset's reset value, which no
+Summary. 29 of 30 killed, one waived (23: the dispatch offset's reset value, which no
 output sees because the rename output register is empty in the first cycle out of reset; no
-proof was written), and one not run yet (20, on ``bpu_sensor``, whose build was still running
-at the end of this landing). Three mutants passed the first check chosen for
-them and got a new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the
+proof was written); ``wk_mutant.sh judge``, the last step of ``make mutants``, run on its own
+on these results, passes. Three mutants passed the first check chosen for them and got a new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the
 retired results do not depend on which entry the A/D update's fill replaces) and 24
 (``mmu_sensor`` does not check the event outputs) are killed by the new program
 ``mmu_tlb_events`` (fail codes 0x56, another page missing the DTLB after the D updates, and
@@ -741,9 +740,9 @@ The new tests pass on the product (``dc_pf``, ``dc_pf_sensor``, ``freelist``,
 the existing checks were not run again on the product in this landing.
 
 Cost on this machine (8 cores shared with other builds, load average 15 to 48): a unit-test
-mutant took 45 to 988 s (27 of them, 6,726 s in all), the two top-level mutants 1,537 s
+mutant took 45 to 988 s (28 of them, 7,122 s in all), the two top-level mutants 1,537 s
 (15) and 1,106 s (24), two mutants at a time. ``make -j2 mutants`` was not
-run as one command; from these runs it takes about 95 minutes here, above the 30-minute
+run as one command; from these runs it takes about 80 minutes here, above the 30-minute
 aim, most of it the two top-level builds and the prediction-unit testbench builds.
 
 
