@@ -693,43 +693,43 @@ edge-application first, in the same check). Results of the last run of each
 === ================= ======== =========================== ========================================
 id  file              class    check                       result
 === ================= ======== =========================== ========================================
-1   wk_dc_pf          control  dcache_sensor               killed: reference or self-check mismatch
-2   wk_pmp            datapath mmu_pmp                     killed: reference or self-check mismatch
-3   wk_btbpf_pfb      control  btbpf_sensor                killed: reference or self-check mismatch
+1   wk_dc_pf          control  dcache_sensor               killed: reference or self-check
+2   wk_pmp            datapath mmu_pmp                     killed: reference or self-check
+3   wk_btbpf_pfb      control  btbpf_sensor                killed: reference or self-check
 4   wk_ram_1r1w       datapath common_ram                  killed: assertion
-5   wk_ifu_align      control  ifu_fetch                   killed: reference or self-check mismatch
-6   wk_biu_rd         datapath dcache_sensor               killed: reference or self-check mismatch
+5   wk_ifu_align      control  ifu_fetch                   killed: reference or self-check
+6   wk_biu_rd         datapath dcache_sensor               killed: reference or self-check
 7   wk_lsu_late       datapath lsu_sensor                  killed: assertion
-8   wk_ifu_seq        datapath ifu_fetch                   killed: reference or self-check mismatch
-9   wk_fpu_misc       datapath fpu_sensor                  killed: reference or self-check mismatch
-10  wk_decoder        control  decoder                     killed: reference or self-check mismatch
-11  wk_sync           control  common_clk                  killed: reference or self-check mismatch
-12  wk_ifu_seq        control  ifu_fetch                   killed: reference or self-check mismatch
-13  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check mismatch
-14  wk_lsu_m3         control  lsu_sensor                  killed: reference or self-check mismatch
-15  wk_tlb            datapath top_sensor_mmu_tlb_events   killed: program self-check (fail code 0x56)
-16  wk_decoder        control  decoder                     killed: reference or self-check mismatch
-17  wk_freelist       control  freelist_sensor             killed: reference or self-check mismatch
-18  wk_fpu_div        datapath fpu_sensor                  killed: reference or self-check mismatch
-19  wk_freelist       control  rename_sensor               killed: reference or self-check mismatch
-20  wk_bpu_l2btb_repl control  bpu_sensor                  killed: reference or self-check mismatch
-21  wk_rob_event      control  csr                         killed: reference or self-check mismatch
-22  wk_decoder        control  decoder                     killed: reference or self-check mismatch
+8   wk_ifu_seq        datapath ifu_fetch                   killed: reference or self-check
+9   wk_fpu_misc       datapath fpu_sensor                  killed: reference or self-check
+10  wk_decoder        control  decoder                     killed: reference or self-check
+11  wk_sync           control  common_clk                  killed: reference or self-check
+12  wk_ifu_seq        control  ifu_fetch                   killed: reference or self-check
+13  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check
+14  wk_lsu_m3         control  lsu_sensor                  killed: reference or self-check
+15  wk_tlb            datapath top_sensor_mmu_tlb_events   killed: program fail code 0x56
+16  wk_decoder        control  decoder                     killed: reference or self-check
+17  wk_freelist       control  freelist_sensor             killed: reference or self-check
+18  wk_fpu_div        datapath fpu_sensor                  killed: reference or self-check
+19  wk_freelist       control  rename_sensor               killed: reference or self-check
+20  wk_bpu_l2btb_repl control  bpu_sensor                  killed: reference or self-check
+21  wk_rob_event      control  csr                         killed: reference or self-check
+22  wk_decoder        control  decoder                     killed: reference or self-check
 23  wk_dispatch       control  rename_sensor               waived (reason in the table)
-24  wk_mmu            control  top_sensor_mmu_tlb_events   killed: program self-check (fail code 0x51)
-25  wk_dc_mshr        datapath dcache_sensor               killed: reference or self-check mismatch
+24  wk_mmu            control  top_sensor_mmu_tlb_events   killed: program fail code 0x51
+25  wk_dc_mshr        datapath dcache_sensor               killed: reference or self-check
 26  wk_mul            datapath muldiv                      killed: reference mismatch
-27  wk_lsu_sq         datapath lsu_sensor                  killed: reference or self-check mismatch
-28  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check mismatch
-29  wk_lsu_late       datapath lsu_sensor                  killed: reference or self-check mismatch
-30  wk_bpu            datapath bpu_sensor                  killed: reference or self-check mismatch
+27  wk_lsu_sq         datapath lsu_sensor                  killed: reference or self-check
+28  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check
+29  wk_lsu_late       datapath lsu_sensor                  killed: reference or self-check
+30  wk_bpu            datapath bpu_sensor                  killed: reference or self-check
 === ================= ======== =========================== ========================================
 
 Summary. 29 of 30 killed, one waived (23: the dispatch offset's reset value, which no
 output sees because the rename output register is empty in the first cycle out of reset; no
 proof was written); ``wk_mutant.sh judge``, the last step of ``make mutants``, run on its own
-on these results, passes. Three mutants passed the first check chosen for them and got a new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the
-retired results do not depend on which entry the A/D update's fill replaces) and 24
+on these results, passes. Three mutants passed the first check chosen for them and got a
+new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the retired results do not depend on which entry the A/D update's fill replaces) and 24
 (``mmu_sensor`` does not check the event outputs) are killed by the new program
 ``mmu_tlb_events`` (fail codes 0x56, another page missing the DTLB after the D updates, and
 0x51, too few DTLB misses counted), 17 (``rename_sensor`` passes) by the new unit test
