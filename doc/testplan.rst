@@ -729,8 +729,8 @@ Summary. 29 of 30 killed, one waived (23: the dispatch offset's reset value, whi
 output sees because the rename output register is empty in the first cycle out of reset; no
 proof was written); ``wk_mutant.sh judge``, the last step of ``make mutants``, run on its own
 on these results, passes. Three mutants passed the first check chosen for them and got a
-new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the retired results do not depend on which entry the A/D update's fill replaces) and 24
-(``mmu_sensor`` does not check the event outputs) are killed by the new program
+new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the retired
+results do not depend on which entry the A/D update's fill replaces) and 24 (``mmu_sensor`` does not check the event outputs) are killed by the new program
 ``mmu_tlb_events`` (fail codes 0x56, another page missing the DTLB after the D updates, and
 0x51, too few DTLB misses counted), 17 (``rename_sensor`` passes) by the new unit test
 ``freelist_sensor``. Every kill is a run-time failure: a reference-model or self-check
