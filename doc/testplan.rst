@@ -731,8 +731,9 @@ proof was written); ``wk_mutant.sh judge``, the last step of ``make mutants``, r
 on these results, passes. Three mutants passed the first check chosen for them and got a
 new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the retired
 results do not depend on which entry the A/D update's fill replaces) and 24 (``mmu_sensor``
-does not check the event outputs) are killed by the new program ``mmu_tlb_events`` (fail codes 0x56, another page missing the DTLB after the D updates, and
-0x51, too few DTLB misses counted), 17 (``rename_sensor`` passes) by the new unit test
+does not check the event outputs) are killed by the new program ``mmu_tlb_events`` (fail codes
+0x56, another page missing the DTLB after the D updates, and 0x51, too few DTLB misses
+counted), 17 (``rename_sensor`` passes) by the new unit test
 ``freelist_sensor``. Every kill is a run-time failure: a reference-model or self-check
 mismatch, an assertion (4 and 7) or a program's fail code (15 and 24); no build error counted.
 The new tests pass on the product (``dc_pf``, ``dc_pf_sensor``, ``freelist``,
