@@ -4,6 +4,7 @@
 #   make formal            SymbiYosys proofs of small control blocks (dv/formal/formal.mk)
 #   make test-<name>       one registered test (likewise lint-verilator-edge, elab-sensor, ...)
 #   make summary           every check's result, last line "N passed, N failed"
+#   make mutants           the planted RTL faults and the checks that catch them (outside CI)
 #   make synth             synthesis and pre-placement timing of edge-application (outside CI;
 #                          needs FLOW_HOME, the OpenROAD flow's folder)
 #   make synth-unit UNIT=m the same for one unit as its own top (doc/synthesis.rst)
@@ -61,6 +62,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(shell find dv -name test.mk))
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+include dv/mutants/mutants.mk
 
 include dv/formal/formal.mk
 
@@ -70,6 +72,7 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(CONFIGS))
 LINT_SLANG := $(addprefix lint-slang-,$(CONFIGS))
 LINT_CHECKS := $(LINT_VERILATOR) $(LINT_SLANG) lint-format
 ELAB_CHECKS := $(addprefix elab-,$(CONFIGS))
+# make mutants is outside ALL_CHECKS: it takes longer than CI allows (doc/testbench.rst).
 ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS) $(FORMAL_CHECKS)
 
 .PHONY: lint test elab summary clean $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix test-,$(TESTS))

@@ -140,6 +140,15 @@ ASID, both, all; global pages
 kept)
 D set only for stores that       ``mmu_dirty_irq`` (timer interrupts; the      -
 perform, under interrupts        handler reads the PTEs)
+TLB miss events: a DTLB miss     ``mmu_tlb_events`` (core only: Spike does not -
+counted for each new data page   model the events)
+(M mode, MPRV), none in the
+ITLB from untranslated M-mode
+fetches, an ITLB miss for each
+new code page (S mode); a
+hardware D update replaces the
+entry that hit (no other page
+misses afterwards)
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per
@@ -829,6 +838,32 @@ with every extended checker bound into the edge-application core, ``test-top_edg
 and ``test-top_edge_perf_region`` (both pass). No other top-level test and no sensor-gateway
 top-level test was run with them.
 
+Free-list recovery unit test
+----------------------------
+
+``make test-freelist`` (edge-application) and ``make test-freelist_sensor`` (sensor-gateway):
+``dv/unit/freelist/tb_freelist.sv`` drives ``wk_freelist`` of the integer file against the
+rename section ("Mispredict", "Flush"): from reset, two slots allocate with a checkpoint on the
+second and two more allocate; then a mispredict alone must hand out the register after the
+checkpointed slot next (free count two below full), a flush alone, and a flush together with a
+mispredict in the same cycle (the flush wins), must return every register (next 32, list
+full). Both pass. A free list that lets the mispredict win passes the rename unit test
+(mutant 17 below) and fails this one.
+
+D-cache stream prefetcher unit test
+-----------------------------------
+
+``make test-dc_pf`` (edge-application) and ``make test-dc_pf_sensor`` (sensor-gateway):
+``dv/unit/dc_pf/tb_dc_pf.sv`` drives ``wk_dc_pf`` alone, with the stream count, distance, sets
+and tag width the data cache gives it, against the rules of the data cache section, "Stream
+prefetcher". Six streams are trained one after the other in distinct pages (a new miss, then
+the next or the previous line), so that the round-robin allocation puts a stream into every
+entry; each must then offer exactly its next ``PF_DIST`` lines in its direction, each taken at
+once, with the critical offset of its direction and its privilege, and nothing more; the last
+descends from line 5 of its page and must stop at line 0 (four offers). Both pass (44 offers
+each). Mutant 1 (Mutants, below), planted by hand into a copy of ``wk_dc_pf``, fails it (the
+stream in entry 0 offers nothing).
+
 Testbench self-tests
 --------------------
 
@@ -851,6 +886,73 @@ target                      checks                                              
 ``test-qchannel_selftest``  Q-Channel agent: accept and deny handshakes; two planted  passes
                             device faults reported by the checker
 =========================== ======================================================== =========
+
+Mutants
+-------
+
+``make -j2 mutants`` (``doc/testbench.rst``, Mutants: the draw, the candidate rule, how one
+mutant runs). Thirty one-line faults, 15 on control lines and 15 on datapath lines, drawn
+across the units; ``dv/mutants/wk_mutants.tsv`` holds each one's old and new text, check and
+result. Every check runs on sensor-gateway (``alu_bru``, ``muldiv`` and ``ifu_fetch`` run
+edge-application first, in the same check). Results of the last run of each
+``make mutant-<id>``:
+
+=== ================= ======== =========================== ========================================
+id  file              class    check                       result
+=== ================= ======== =========================== ========================================
+1   wk_dc_pf          control  dcache_sensor               killed: reference or self-check
+2   wk_pmp            datapath mmu_pmp                     killed: reference or self-check
+3   wk_btbpf_pfb      control  btbpf_sensor                killed: reference or self-check
+4   wk_ram_1r1w       datapath common_ram                  killed: assertion
+5   wk_ifu_align      control  ifu_fetch                   killed: reference or self-check
+6   wk_biu_rd         datapath dcache_sensor               killed: reference or self-check
+7   wk_lsu_late       datapath lsu_sensor                  killed: assertion
+8   wk_ifu_seq        datapath ifu_fetch                   killed: reference or self-check
+9   wk_fpu_misc       datapath fpu_sensor                  killed: reference or self-check
+10  wk_decoder        control  decoder                     killed: reference or self-check
+11  wk_sync           control  common_clk                  killed: reference or self-check
+12  wk_ifu_seq        control  ifu_fetch                   killed: reference or self-check
+13  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check
+14  wk_lsu_m3         control  lsu_sensor                  killed: reference or self-check
+15  wk_tlb            datapath top_sensor_mmu_tlb_events   killed: program fail code 0x56
+16  wk_decoder        control  decoder                     killed: reference or self-check
+17  wk_freelist       control  freelist_sensor             killed: reference or self-check
+18  wk_fpu_div        datapath fpu_sensor                  killed: reference or self-check
+19  wk_freelist       control  rename_sensor               killed: reference or self-check
+20  wk_bpu_l2btb_repl control  bpu_sensor                  killed: reference or self-check
+21  wk_rob_event      control  csr                         killed: reference or self-check
+22  wk_decoder        control  decoder                     killed: reference or self-check
+23  wk_dispatch       control  rename_sensor               waived (reason in the table)
+24  wk_mmu            control  top_sensor_mmu_tlb_events   killed: program fail code 0x51
+25  wk_dc_mshr        datapath dcache_sensor               killed: reference or self-check
+26  wk_mul            datapath muldiv                      killed: reference mismatch
+27  wk_lsu_sq         datapath lsu_sensor                  killed: reference or self-check
+28  wk_fpu_fma        datapath fpu_sensor                  killed: reference or self-check
+29  wk_lsu_late       datapath lsu_sensor                  killed: reference or self-check
+30  wk_bpu            datapath bpu_sensor                  killed: reference or self-check
+=== ================= ======== =========================== ========================================
+
+Summary. 29 of 30 killed, one waived (23: the dispatch offset's reset value, which no
+output sees because the rename output register is empty in the first cycle out of reset; no
+proof was written); ``wk_mutant.sh judge``, the last step of ``make mutants``, run on its own
+on these results, passes. Three mutants passed the first check chosen for them and got a
+new test written from the specification: 15 (``top_sensor_mmu_ad`` passes: the retired
+results do not depend on which entry the A/D update's fill replaces) and 24 (``mmu_sensor``
+does not check the event outputs) are killed by the new program ``mmu_tlb_events`` (fail codes
+0x56, another page missing the DTLB after the D updates, and 0x51, too few DTLB misses
+counted), 17 (``rename_sensor`` passes) by the new unit test
+``freelist_sensor``. Every kill is a run-time failure: a reference-model or self-check
+mismatch, an assertion (4 and 7) or a program's fail code (15 and 24); no build error counted.
+The new tests pass on the product (``dc_pf``, ``dc_pf_sensor``, ``freelist``,
+``freelist_sensor``, ``top_sensor_mmu_tlb_events``; ``top_edge_mmu_tlb_events`` was not run);
+the existing checks were not run again on the product in this landing.
+
+Cost on this machine (8 cores shared with other builds, load average 15 to 48): a unit-test
+mutant took 45 to 988 s (28 of them, 7,122 s in all), the two top-level mutants 1,537 s
+(15) and 1,106 s (24), two mutants at a time. ``make -j2 mutants`` was not
+run as one command; from these runs it takes about 80 minutes here, above the 30-minute
+aim, most of it the two top-level builds and the prediction-unit testbench builds.
+
 
 What ran
 --------
