@@ -15,12 +15,15 @@ Loads execute speculatively past older stores whose addresses are unknown; a sto
 address resolves searches the executed younger loads and a violation replays the oldest
 violating load through the ROB (`Memory-ordering violations`_). A PC-indexed load-wait
 predictor holds back the loads that have violated before (`Load-wait predictor`_).
-Translation is Bare (M mode only) until the MMU lands.
+Addresses are translated by the MMU's DTLB in M2 (doc/mmu.rst); a load or store whose lookup
+misses waits in its LQ or SQ entry for the walk and translates again (`DTLB miss`_), without a
+ROB flush.
 
 .. contents::
    :local:
 
-Modules: ``wk_lsu`` (top: wiring, D-cache clean sequencing, ROB replay choice);
+Modules: ``wk_lsu`` (top: wiring); ``wk_lsu_evt`` (D-cache clean sequencing, ROB replay
+choice);
 ``wk_lsu_pipe`` (the AGU pipeline: ``wk_lsu_m1`` M1 choice and offer, ``wk_lsu_m2`` M2 checks,
 SQ search and address write, ``wk_lsu_m3`` M3 outcome and W; each ends in the next stage's
 registers); ``wk_lsu_dtlb`` (the M2 DTLB request); ``wk_lsu_sq_search``; ``wk_lsu_lq``;
@@ -39,11 +42,12 @@ M1      ``isu_lsu_req_i`` arrives; address add ``rs1`` + sign-extended ``imm`` (
         access (below), from the valid bits alone; the cache access is offered to the
         D-cache. A branch kill or flush in this cycle is not applied to the offer: it is
         registered with the op (kill bit of M2)
-M2      an op killed in M1 is dropped, and its cache access with it
-        (``lsu_dc_kill_m2_o``, a register output for that term); DTLB lookup of a first pass
-        in the MMU (``wk_lsu_dtlb``, doc/mmu.rst): physical address, miss, page fault or
-        access fault (PMP, Bare upper bits), with ``lsu_mmu_dtlb_oldest_o`` high when the M2
-        op is the ROB head (only then may its walk set D); misaligned check; PMA check
+M2      an op killed in M1 is dropped, and its cache access with it (``lsu_dc_kill_m2_o``,
+        a register output for that term); DTLB lookup of a translating pass (a first pass,
+        or the replay of a load or store that waited for its translation) in the MMU
+        (``wk_lsu_dtlb``, doc/mmu.rst): physical address, miss, page fault or access fault
+        (PMP, Bare upper bits), with ``lsu_mmu_dtlb_oldest_o`` high when the M2 op is the
+        ROB head (only then may its walk set D); misaligned check; PMA check
         (``pma_cacheable``); D-cache tag and data read; SQ search of a load (address
         compares, age, youngest match, result registered); a store's address written into
         its SQ entry
@@ -86,10 +90,12 @@ Cache access selection (M1), one per cycle, granted by the cache (``lsu_dc_req_g
 3. Else, with an issued op that needs no cache access (LR, SC, AMO, ``sfence.vma``): the
    atomic sequencer, then the drain (no probe replay: it would share the SQ write port at M3
    with that op).
-4. Else, with no issued op: the atomic sequencer, then the drain, then the oldest LQ replay,
-   then the oldest SQ probe replay.
+4. Else, with no issued op: the atomic sequencer, then the drain, then the older (by ROB
+   pointer) of the oldest LQ replay and the oldest SQ address replay (`DTLB miss`_), then the
+   oldest SQ probe replay.
 
-The pipeline op is the issued op, or, without one, the chosen atomic, LQ or SQ replay. An
+The pipeline op is the issued op, or, without one, the chosen atomic, LQ replay or SQ address
+replay (a probe replay is a cache access only). An
 issued load or store that does not get the cache in M1 (not chosen, or not granted) goes on
 through M2 and M3 without the cache access and is replayed (outcome retry).
 
@@ -220,6 +226,13 @@ port                                 dir   meaning
 ``pmu_lsu_dclean_req_i``             in    quiesce: drain the SQ, clean the D-cache
 ``lsu_pmu_dclean_done_o``            out   that clean finished (one-cycle pulse)
 ``lsu_pmu_busy_o``                   out   an LQ or SQ entry or an op in flight
+``lsu_mmu_dtlb_req_o``               out   ``wk_tlb_req_t`` DTLB lookup of a translating pass
+                                           (M2, combinational)
+``lsu_mmu_dtlb_oldest_o``            out   that op is the ROB head (its walk may set D)
+``mmu_lsu_dtlb_rsp_i``               in    ``wk_tlb_rsp_t`` lookup result, same cycle
+``mmu_lsu_dtlb_wake_i``              in    a walk answered the DTLB or the generation advanced
+                                           (register of the MMU, one cycle later)
+``lsu_mmu_sfence_valid_o``           out   ``sfence.vma`` operands ``lsu_mmu_sfence_o`` (M1)
 ``lsu_dc_*``, ``dc_lsu_*``           o/i   D-cache access, events and clean (data cache
                                            section)
 ``dc_biu_dev_valid_o``               out   device access ``dc_biu_dev_req_o``
@@ -275,6 +288,8 @@ state          meaning
 ``FAULT``      an access fault is pending; waits for the late path
 ``DONE``       completed; freed when it commits
 ``ATOM``       LR: the atomic sequencer owns it
+``WAIT_TLB``   its DTLB lookup missed: waits for the DTLB's answer event, then ``REPLAY``
+               with its translate flag set (`DTLB miss`_)
 ============== ==============================================================================
 
 Wait conditions are evaluated every cycle from the current SQ, MSHR and fill state (level,
@@ -284,9 +299,10 @@ event is missed between the search and the wait.
 SQ entry: ``rob_ptr``, VA, PA, size, byte mask, raw data (``wk_std_t.data``, low bytes) and
 flags: address valid, data valid, *no match* (address exception or atomic: never forwards or
 blocks), device, atomic, line state (``NONE``, ``WAIT`` *m*, ``RETRY``, ``WAIT_AVAIL``, ``OK``,
-``ERR``), completed, accepted by the cache, written. Pointers: head (oldest), commit (first
-uncommitted), drain (next committed store to offer to the cache), tail. Invariant:
-head <= drain <= commit <= tail.
+``ERR``), completed, accepted by the cache, written, and the translation wait (`DTLB miss`_):
+waiting, address replay ready, missed while younger than the ROB head. Pointers: head
+(oldest), commit (first uncommitted), drain (next committed store to offer to the cache), tail.
+Invariant: head <= drain <= commit <= tail.
 
 Commit: ``rob_lsu_commit_loads_i`` advances the LQ head (the entries are ``DONE`` or ``ATOM``
 done); ``rob_lsu_commit_stores_i`` advances the SQ commit pointer. The SQ head advances past
@@ -331,6 +347,8 @@ condition                   result
 killed                      nothing
 exception                   completion with the exception (port 0); LQ entry ``DONE``
 device                      ``DEV_WAIT``
+DTLB miss                   ``WAIT_TLB`` (``REPLAY`` if ``mmu_lsu_dtlb_wake_i`` is high in
+                            this cycle)
 search: wait                ``WAIT_ST`` with its reason
 search: forward             value available: as a cache hit below
 no cache access             ``REPLAY``
@@ -381,7 +399,7 @@ predictor sets the victim's wait bit. The ROB records the request in its oldest-
 (an older event wins) and never commits the named op; when it reaches the ROB head the ROB
 sends ``FLUSH_REPLAY`` to the load's own PC: the load and every younger op are flushed and
 fetched again, and the FTQ and rename state are restored as for every ROB flush (see the ROB
-section). The same request port carries the DTLB-miss replays of the AGU pipeline (MMU section):
+section). The same request port carries the DTLB-miss replays of atomics (`DTLB miss`_):
 when an ordering request and a DTLB-miss request come in one cycle, the older op's request is
 sent (its flush removes the younger op as well), a choice made combinationally so that the ROB
 still stops the named op from committing in that cycle. ``EVT_ORDER_REPLAY`` counts the ordering
@@ -392,11 +410,11 @@ violation (the load's LQ state goes on; the flush removes it).
 Rules that make the search complete and timely:
 
 * **One store address per cycle.** Store addresses resolve only in M2 of the single AGU pipeline
-  (first pass of ``OP_STORE``; SC and AMOs are serializing and have no younger loads; SQ probe
-  replays do not resolve an address). Two stores therefore never resolve in one cycle, and the
-  search has one store at a time. The checker asserts that at most one SQ address write and at
-  most one search happen per cycle, and that a search follows every store address write one
-  cycle later unless the store was killed, faulted or left M2 with an exception.
+  (first pass of ``OP_STORE``, or its address replay after a DTLB wait; SC and AMOs are serializing
+  and have no younger loads; SQ probe replays do not resolve an address). Two stores therefore never
+  resolve in one cycle, and the search has one store at a time. The checker asserts that at most one
+  SQ address write and at most one search happen per cycle, and that a search follows every store
+  address write one cycle later unless the store was killed, faulted or left M2 with an exception.
 * **No load between address write and search.** A store resolves in M2 in cycle *t* and
   searches in *t+1*. A load that passed M2 before *t* did so in *t-1* or earlier: its M3 (the
   first-pass LQ write of PA, executed and forwarded flags) is in *t* or earlier, so the search
@@ -521,12 +539,66 @@ through the late path; the atomic's SQ entry is marked written and the LQ entry 
 ``sfence.vma`` sends its operands (rs1, rs2 and their x0 flags) to the MMU in M1 and completes
 at M3 (port 0); the flush itself happens when it commits (doc/mmu.rst).
 
-DTLB miss: a first pass whose translation misses has no physical address. M2 kills its D-cache
-access, writes a store's SQ address as no-match and treats the op as neither device nor
-cacheable; M3 marks the LQ or SQ entry done without a completion; W sends
-``lsu_rob_replay_valid_o`` with its ROB pointer (killed with the op by a mispredict or flush).
-The ROB replays the op from its PC when it is the oldest; by then the MMU's walk has usually
-filled the DTLB.
+An atomic whose DTLB lookup misses (`DTLB miss`_) is replayed from the ROB: M2 kills its
+D-cache access and writes its SQ entry as no-match, M3 marks its LQ or SQ entry done without a
+completion, and W sends ``lsu_rob_replay_valid_o`` with its ROB pointer (killed with the op by a
+mispredict or flush). An atomic is alone in the ROB, so the replay refetches the atomic only.
+
+DTLB miss
+---------
+
+A translating pass (the first pass of a load, store, LR, SC or AMO, or the replay of a load or
+store that waited) whose DTLB lookup misses has no physical address. M2 kills its D-cache
+access and treats it as neither device nor cacheable. A load or a store then waits in its own
+entry; nothing is flushed:
+
+* **Load.** M3 writes the LQ entry ``WAIT_TLB`` with its translate flag set (the executed flag
+  clear: the load has no address, the store-address search cannot name it). The entry becomes
+  ``REPLAY`` on ``mmu_lsu_dtlb_wake_i``; its replay (M1, oldest first) enters M2 with the
+  translate flag, looks the DTLB up again and from there on is an ordinary pass: exceptions,
+  device, the SQ search, the cache, the LQ address write at M3. Its result goes through the late
+  path (a replay never takes the first pass's bus-3 slot); ``lsu_isu_load_spec_o`` of the first
+  pass had ``hit`` low, so the isu waits for the late wakeup.
+* **Store.** M2 writes the SQ entry with its address invalid and the wait flag set (no search,
+  no probe, no completion). Younger loads pass over the store as over any store with an unknown
+  address (they speculate, or wait with the load-wait predictor), and the store-address search
+  of its address replay names the younger loads that executed without it. The wait ends on
+  ``mmu_lsu_dtlb_wake_i``, or, when the miss came while the store was younger than the ROB head
+  (``lsu_mmu_dtlb_oldest_o`` low), also when the store is the ROB head: the MMU lets only the
+  oldest store set D, so a younger store that needs D misses without starting a walk (doc/mmu.rst,
+  A and D bits) and must translate again as the oldest. The entry is then an address replay
+  candidate; the replay is an ``OP_STORE`` pass of the pipeline op: M2 translation, address write
+  (or a new wait), M3 probe and store-address search, completion as for a first pass.
+* **Atomics** (LR, SC, AMO) keep the ROB replay above.
+
+The answer event. ``mmu_lsu_dtlb_wake_i`` is a register of the MMU, high in the cycle after a
+walk's answer (a fill, or a fault that sets the DTLB's fault register) reached the DTLB, or after
+a generation advance (which drops the outstanding miss). The DTLB holds one outstanding miss, so
+a waiting op does not know that the walk in flight is its own: every waiting op translates again
+after every event; one whose page is still missing misses again, the first of them starts the
+next walk, and the others wait again. A fault answer is seen by the next lookup through the
+fault register: the op completes with its page or access fault (precise, reported at commit as
+any exception). A generation advance makes every waiting op miss again and start a new walk.
+The fill of the answer cycle is visible to a lookup from the event cycle on. A load whose miss is
+in M2 in the answer cycle is in M3 in the event cycle: M3 then writes ``REPLAY`` instead of
+``WAIT_TLB``. A store writes its wait at M2, so an event in the following cycle still finds it.
+
+Kills. A waiting entry is killed as any entry (a mispredict or flush moves the tails past it);
+an answer that comes after the kill finds no entry; a replay chosen in the cycle of its kill is
+dropped at M2 like every op killed in M1.
+
+Progress. The oldest waiting op always translates. Each event makes every waiting op a replay
+candidate, and M1 takes the older of the oldest LQ replay and the oldest SQ address replay, so
+the oldest waiting op translates before any younger waiting op can start a walk. Between the
+event and that lookup no other fill reaches the DTLB: the walk that answered was the only
+outstanding miss, and a new one takes several cycles (L2 TLB lookup or walk) to answer. Issued
+first passes keep M1 ahead of replays, but they are finite (the ROB holds a bounded number of
+younger ops, each issued once). So the oldest op either finds its page (or the fault register),
+or misses and starts its own walk, whose answer it waits for. A store that needs D waits at most
+until it is the ROB head (the oldest op), where its miss starts a walk that sets D. A load that
+waits for an older store (``WAIT_ST``) depends only on older ops; the oldest op never waits for a
+younger one. When every LQ entry waits, dispatch stops on the LQ free count, the ROB's ops older
+than the oldest waiting load complete, and the argument above applies to the oldest.
 
 Fences
 ------
@@ -666,13 +738,14 @@ file                       contents
 ``test.mk``                the two runs and the covergroup listing of each
 ========================== ======================================================================
 
-What the reference model holds. Every memory op in program order (its virtual and physical
-address, bytes, whether an address exception is known at M2, the load-wait predictor index of
-its PC, its store data), and from the ports: the cycle of its first pass in M1, the DTLB answer
-at M2, its completion, its kill, its commit, and for a store the cycle its bytes were written
-into the cache (``dc_lsu_done_o``) or dropped (``lsu_csr_buserr_valid_o``). The memories are the
-program-order image (committed stores, SCs and AMOs) and the drained image (the cache writes in
-the order the cache reports them). From these it decides:
+What the reference model holds. Every memory op in program order (its virtual and physical address,
+bytes, whether an address exception is known at M2, the load-wait predictor index of its PC, its
+store data), and from the ports: the cycle of its first pass in M1, the DTLB answer at M2 (of the
+first pass, and of every translating replay: a store's is matched to the oldest waiting store with
+its virtual address and size), its completion, its kill, its commit, and for a store the cycle its
+bytes were written into the cache (``dc_lsu_done_o``) or dropped (``lsu_csr_buserr_valid_o``). The
+memories are the program-order image (committed stores, SCs and AMOs) and the drained image (the
+cache writes in the order the cache reports them). From these it decides:
 
 * **Load values.** At commit, the bytes of the program-order memory, sign- or zero-extended,
   NaN-boxed for an FP word; the same value on bus 3. Exceptions and ``tval`` from the address
@@ -698,8 +771,15 @@ the order the cache reports them). From these it decides:
   killed or flushed by *t+2*, faulted at M2, or missed in the DTLB; a request is optional when a
   flush or the store's kill falls in *t+3*. ``lsu_evt_order_replay_o`` must mark exactly the
   ordering requests.
-* **DTLB-miss replays.** A first pass whose DTLB answer is a miss must be named in *t+3* on the
-  same port, never complete, and is flushed from the head (``FLUSH_REPLAY``).
+* **DTLB waits.** A load or store whose translating pass misses the DTLB waits: no replay
+  request may name it, and it must still complete (the core model's commit watchdog catches an
+  op that waits for ever). A store's address resolves in the M1 cycle of its translating pass
+  that hits (its first pass, or its address replay), and that cycle is the *t* of its search
+  above; an older store that waits has no address for the load-wait predictor rule. A load that
+  waits keeps its first pass as the start of its life for the ordering sets (it may be named from
+  then on; it must be named only once it has completed). An atomic whose first pass misses must
+  be named in *t+3* on the replay port, never complete, and is flushed from the head
+  (``FLUSH_REPLAY``).
 * **Load-wait predictor.** A request trains the victim's index (cycle of the request). A load
   whose index was trained before its first pass, with ``wkctrl.LOAD_WAIT`` on since at least two
   cycles before it and no periodic clear (every 16,384 cycles from reset, taken with a slack of
@@ -747,8 +827,20 @@ sensor-gateway, a few seconds of simulation each):
   of 4,096 cycles; each load one of 16 PCs.
 * DTLB (``lsu_tb_dtlb``): Bare translation; eight 4 KiB window pages at ``0x4000_0000``: three
   map to pool pages (odd ones with the other synonym index, so the same line is reached under
-  two virtual indices), one to the error lines, one read-only (store page fault), one without
-  access (page faults), one PMP-denied (access faults), one that misses half of its lookups.
+  two virtual indices), one to the error lines, one read-only (store page fault), one
+  PMP-denied (access faults), and two that need walks, with the MMU's rules for them
+  (doc/mmu.rst, Misses, A and D bits): one outstanding miss (a miss with none outstanding starts
+  a walk of 2 to 30 cycles, a quarter of them 40 to 80; a miss while one is outstanding starts
+  nothing), the answer event ``mmu_lsu_dtlb_wake_i`` the cycle after an answer, one walk in eight
+  dropped by a generation advance instead of answering, and advances with no walk (one cycle in
+  1,024). The page without access misses until its walk answers with a page fault, which the
+  fault register then reports until it is cleared (by an advance, or one cycle in 256). The
+  walked page misses until its walk fills it and is evicted one cycle in 256 (another walk's
+  fill); its PTE has D clear until a store's walk that may set D (the store was the ROB head at
+  its lookup) sets it (and clear again at half of the evictions: the PTE rewritten), and a
+  younger store that hits the entry with D clear misses without a walk. The model counts walks,
+  answers, fault answers, drops, advances with no walk, evictions and D waits; the test fails if
+  any is zero.
 * Memory (``lsu_tb_mem``): line reads with random ready and latency, WRAP beats critical first,
   MSHRs answered out of order; write-backs with random ready and response delay; device
   accesses with random latency; it checks the valid/ready rules and the ID use; a line can be
@@ -777,17 +869,25 @@ Directed sequences, at the start of each run (each after an empty ROB, with warm
   bytes, and a later store to the line drains and a load reads both.
 * A load dispatched into a full SQ (its ``sq_ptr`` is SQ_ENTRIES past the oldest store) that
   completes before the oldest store's late address resolves: the oldest store must name it.
+* Every LQ entry waiting for its translation: a store to the walked page (its address issued 30
+  cycles late) and then LQ_ENTRIES loads of the page in consecutive cycles, the first accesses
+  to it in the run (its first walk): the loads fill the LQ waiting, and one of them reads the
+  store's bytes, whose address resolves only after its own translating pass.
 
-Coverage. Covergroups (``lsu_tb_cov``, ``--coverage-user``): load source by size and by map,
-load kind, replay kind (ordering with a completed victim, with an executed one, with one killed
-in the request cycle, DTLB miss), stores by size and map and dropped, fences by strength and SQ
-state. The run writes ``coverage.dat`` in its build folder and ``test.mk`` lists the bins with
-``dv/coverage/wk_cov_report.py``. The test itself fails unless every mechanism count is
-non-zero: ordering requests, DTLB replays, certain victims, requests in consecutive cycles,
-victims completed in the search cycle, loads held by the trained predictor, forwards (also from
-committed stores), partial-overlap stalls, drops, forwarded loads flushed by their store's trap,
-early and waiting fences, AMOs, SC successes and failures, window accesses, page faults, error
-beats, fill-buffer hits, quiesce cleans, first-pass hits, replay flushes of both kinds.
+Coverage. Covergroups (``lsu_tb_cov``, ``--coverage-user``): load source by size and by map, load
+kind, replay kind (ordering with a completed victim, with an executed one, with one killed in the
+request cycle, DTLB miss), stores by size and map and dropped, fences by strength and SQ state. The
+run writes ``coverage.dat`` in its build folder and ``test.mk`` lists the bins with
+``dv/coverage/wk_cov_report.py``. The test itself fails unless every mechanism count is non-zero:
+ordering requests, loads and stores that waited for their translation (and of those: completed,
+completed with a page fault, killed while waiting), translating replays that missed again, store
+addresses resolved by an address replay, certain victims, requests in consecutive cycles, victims
+completed in the search cycle, loads held by the trained predictor, forwards (also from committed
+stores), partial-overlap stalls, drops, forwarded loads flushed by their store's trap, early and
+waiting fences, AMOs, SC successes and failures, window accesses, page faults, error beats,
+fill-buffer hits, quiesce cleans, first-pass hits, replay flushes (ordering). The DTLB replay count
+and the DTLB-miss replay bin are now those of atomics only, which the stimulus keeps out of the
+translated windows: both are printed, neither is required.
 
 Results (``make test-lsu_edge test-lsu_sensor``): both pass. The first runs found one
 difference from the specification, the same in every case: the store-address search did not
@@ -797,17 +897,20 @@ value it read before the store and committed it (edge-application seed 11 at cyc
 1395, sensor-gateway seed 12 in the directed sequence and three times in the random stream).
 The age compare of two ring pointers treated a distance of a full ring as "not older"; a full
 ring is a real distance for a load's ``sq_ptr`` and for the SQ head against a waiting load's
-store pointer (`Queues`_). With the compare fixed, edge-application seed 11 runs 60,000
-ops, 18,573 commits and 386 ordering requests (298 searches with a certain victim, 10
-requests in consecutive cycles, 21 victims completed in the search cycle), 98 DTLB replays,
-346 forwards (97 from committed stores), 1,363 partial-overlap stalls, 8,445 loads held by
-the trained predictor, 5,502 stores drained and 2 dropped, 47 forwarded loads flushed by
-their store's trap, 15 quiesce cleans and a load-to-use of 3 cycles on a hit; sensor-gateway
-seed 12 passes too. Edge-application seeds 3, 4 and 5 and sensor-gateway seeds 6, 7 and 8
-were run once by hand and pass. Every covergroup bin is hit on edge-application seed 11 (60
-bins), and on sensor-gateway seed 12 all but the replay of a victim killed in the request
-cycle. Each run takes a few seconds of simulation (about 5 s on edge-application and 9 s on
-sensor-gateway), after a build of about 95 s.
+store pointer (`Queues`_). With the DTLB waits (`DTLB miss`_), edge-application seed 11 runs
+60,000 ops in 153,974 cycles: 18,279 commits, 346 ordering requests (265 searches with a certain
+victim, 7 requests in consecutive cycles, 23 victims completed in the search cycle), 294 loads and
+stores that waited for their translation (186 completed, 103 of them with a page fault from the
+fault register, 105 killed while waiting), 99 translating replays that missed again, 68 store
+addresses resolved by an address replay, 419 forwards (115 from committed stores), 1,421
+partial-overlap stalls, 10,066 loads held by the trained predictor, 5,796 stores drained and 2
+dropped, 44 forwarded loads flushed by their store's trap, 16 quiesce cleans and a load-to-use of
+3 cycles on a hit; its DTLB model made 309 walks (265 answers, 125 of them faults, 44 dropped by
+a generation advance), 135 advances with no walk, 127 evictions and 43 D waits. 59 of its 60
+covergroup bins are hit (the DTLB-miss replay bin, now of atomics only, is not). The run takes a
+few seconds of simulation after a build of 8 to 15 minutes on a loaded machine (about 95 s
+idle). The seeds 3, 4, 5 (edge-application) and 6, 7, 8 (sensor-gateway) once run by hand
+were not run again with the DTLB waits.
 
 Two planted one-line faults, each on a copy of the RTL, run on edge-application seed 11:
 the load-wait predictor's read forced to zero (``rd_wait_o`` of ``wk_lsu_lwp``) is caught at
@@ -841,8 +944,12 @@ Spike scoreboard (``make test-top_<cfg>_<program>``):
 Known limitations
 -----------------
 
-* A DTLB miss replays the op from the ROB (a full flush from that op) and replays again if the
-  walk has not answered yet.
+* An LR, SC or AMO that misses the DTLB is still replayed from the ROB (a flush of the atomic
+  alone, as it is alone in the ROB); the unit test keeps atomics out of the translated windows,
+  so that path is covered only by the top-level programs.
+* A waiting load or store translates again after every DTLB answer event, not only after the
+  answer for its own page (the DTLB does not say which page it answered); a replay that misses
+  again costs a pipeline slot.
 * A store completes only after its line is present (write-allocate at the address), which
   makes a store miss hold the ROB head like a load miss.
 * An SC at the reserved address after a trap (with no SC between) succeeds, as in the

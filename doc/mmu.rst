@@ -77,7 +77,7 @@ permissions before A and D):
   a page is never held twice. A store, SC or AMO that needs D starts that walk only when it is
   the oldest op in the ROB (``lsu_mmu_dtlb_oldest_i``, from the LSU's M2 op and the ROB head):
   D must not be set for a store that may be squashed. A younger one misses without a walk and
-  is replayed from the ROB head, where it is the oldest.
+  waits in the LSU until it is the ROB head (doc/lsu.rst, DTLB miss), where it is the oldest.
 
 Each TLB also has a one-entry fault register: the VPN, ASID and kind (page or access fault) of
 the last walk that ended in a fault for it. A lookup of that page reports the fault without a
@@ -127,13 +127,11 @@ two 27-bit compares per entry on the registered walk answer).
 Fetch: the IFU's F2 replay loop reissues the access every cycle until the ITLB hits or faults
 (doc/ifu.rst, ITLB miss); the walk's answer ends it.
 
-Loads and stores: a DTLB miss in M2 (first pass of a load, store, LR, SC or AMO) does not access
-the D-cache (the M2 kill), writes the SQ address as no-match, and in M3 marks the op done in its
-LQ or SQ entry without a completion; the W stage sends an LSU replay request
-(``lsu_rob_replay_*``) for its ROB entry. When the op is the oldest, the ROB flushes and
-refetches it (``FLUSH_REPLAY``), by which time the walk has usually filled the DTLB; if not, the
-op misses again and replays again. A replay request of an op killed by a branch or flush in the
-same cycle is dropped, as the ROB's event rules say.
+Loads and stores: a DTLB miss in M2 does not access the D-cache (the M2 kill); the load or store
+waits in its LQ or SQ entry and looks the DTLB up again after the DTLB's next answer event,
+``mmu_lsu_dtlb_wake_o``: a register, high in the cycle after a walk's answer (fill or fault)
+reached the DTLB or after a generation advance (doc/lsu.rst, DTLB miss). An LR, SC or AMO that
+misses is replayed from the ROB instead (``lsu_rob_replay_*``, ``FLUSH_REPLAY``).
 
 L2 TLB and walker allocation, in two stages:
 
@@ -251,7 +249,7 @@ told "written" when the word reaches its bank, so every later access sees the ne
 PTE changed meanwhile (a store of this hart), nothing is written and the walk starts again. As
 the privileged specification requires, A may be set for a speculative access (a walk from a
 load or fetch on a wrong path), but D is set only for the oldest op: a store, SC or AMO whose
-page needs D walks only when it is the ROB head (it is replayed until then), and an answer
+page needs D walks only when it is the ROB head (it waits in the LSU until then), and an answer
 without D for a younger store installs the leaf with D clear.
 
 Spike with ``_svadu`` behaves the same way for every retired access (its walk sets A, and D
@@ -353,6 +351,8 @@ signal group                              meaning
 ``rob_mmu_sfence_i``                      the ``sfence.vma`` commits (one cycle)
 ``mmu_ifu_itlb_pmp_o``                    F2: first window parcel PMP refuses (port 0)
 ``lsu_mmu_dtlb_oldest_i``                 M2: the lookup's op is the oldest in the ROB
+``mmu_lsu_dtlb_wake_o``                   a walk answered the DTLB or the generation advanced
+                                          (register, the cycle after)
 ``mmu_dc_walk_*`` / ``dc_mmu_walk_*``     PTE reads and A/D updates through the D-cache:
                                           valid, ``wk_dcw_req_t``, ready; results per
                                           walker ID (``wk_dcw_rsp_t``); wake-up

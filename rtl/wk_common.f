@@ -133,6 +133,7 @@ rtl/lsu/wk_lsu_pipe.sv
 rtl/lsu/wk_lsu_late.sv
 rtl/lsu/wk_lsu_dev.sv
 rtl/lsu/wk_lsu_amo.sv
+rtl/lsu/wk_lsu_evt.sv
 rtl/lsu/wk_lsu.sv
 rtl/dcache/wk_dc_tag.sv
 rtl/dcache/wk_dc_data.sv

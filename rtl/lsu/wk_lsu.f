@@ -13,4 +13,5 @@ rtl/lsu/wk_lsu_pipe.sv
 rtl/lsu/wk_lsu_late.sv
 rtl/lsu/wk_lsu_dev.sv
 rtl/lsu/wk_lsu_amo.sv
+rtl/lsu/wk_lsu_evt.sv
 rtl/lsu/wk_lsu.sv

@@ -2,10 +2,11 @@
 // search, M3 select and align, W result), load queue, store queue with forwarding and in-order
 // drain, store-address search of the LQ with ordering-replay requests, load-wait predictor,
 // late result path, device accesses at the ROB head, atomic sequencer, D-cache clean
-// sequencing for fence.i and quiesce. Latency: a load hit is on result bus 3 three cycles after
-// M1; later results are preceded by a wakeup two cycles before the bus. The memory port and the
-// store-data port have no ready; dispatch uses the registered tails and free counts.
-// doc/lsu.rst is the specification.
+// sequencing for fence.i and quiesce (wk_lsu_evt). A load or store that misses the DTLB waits
+// in its LQ or SQ entry for the walk's answer and translates again. Latency: a load hit is on
+// result bus 3 three cycles after M1; later results are preceded by a wakeup two cycles before
+// the bus. The memory port and the store-data port have no ready; dispatch uses the registered
+// tails and free counts. doc/lsu.rst is the specification.
 module wk_lsu
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -62,6 +63,7 @@ module wk_lsu
     output wk_tlb_req_t                      lsu_mmu_dtlb_req_o,
     output logic                             lsu_mmu_dtlb_oldest_o,
     input  wk_tlb_rsp_t                      mmu_lsu_dtlb_rsp_i,
+    input  logic                             mmu_lsu_dtlb_wake_i,      // walk answered (reg.)
     output logic                             lsu_mmu_sfence_valid_o,
     output wk_sfence_t                       lsu_mmu_sfence_o,
     output logic                             lsu_pmu_lsq_busy_o,       // LQ or SQ holds an entry
@@ -111,7 +113,6 @@ module wk_lsu
   wk_rob_ptr_t                                  viol_replay_ptr;
   logic                                         tlb_replay_valid;
   wk_rob_ptr_t                                  tlb_replay_ptr;
-  logic                                         replay_take_viol;
   logic                                         sq_busy;
   logic                                         sq_full;
   logic                                         sq_empty;
@@ -131,6 +132,8 @@ module wk_lsu
   // LQ replay
   wk_lsu_lq_rp_t                                lq_rp;
   logic                                         lq_rp_take;
+  wk_lsu_sq_ar_t                                sq_ar;
+  logic                                         sq_ar_take;
   // LQ M3 write
   // LQ late path and read port
   logic                                         lq_lw_valid;
@@ -236,6 +239,7 @@ module wk_lsu
       .sq_data_valid_i (sq_data_valid),
       .mshr_avail_i    (dc_lsu_mshr_avail_i),
       .fill_i          (dc_lsu_fill_i),
+      .tlb_wake_i      (mmu_lsu_dtlb_wake_i),
       .rp_o            (lq_rp),
       .rp_take_i       (lq_rp_take),
       .m3_i            (lq_m3),
@@ -284,6 +288,9 @@ module wk_lsu
       .commit_i        (rob_lsu_commit_stores_i),
       .std_i           (isu_lsu_std_i),
       .m2_i            (sq_m2),
+      .tlb_wake_i      (mmu_lsu_dtlb_wake_i),
+      .ar_o            (sq_ar),
+      .ar_take_i       (sq_ar_take),
       .m3_i            (sq_m3),
       .addr_valid_o    (sq_addr_valid),
       .nomatch_o       (sq_nomatch),
@@ -348,6 +355,8 @@ module wk_lsu
       .csr_state_i       (csr_lsu_state_i),
       .lq_rp_i           (lq_rp),
       .lq_rp_take_o      (lq_rp_take),
+      .sq_ar_i           (sq_ar),
+      .sq_ar_take_o      (sq_ar_take),
       .m1_lq_idx_o       (m1_lq_idx),
       .m1_lwait_i        (m1_lwait),
       .sq_pr_valid_i     (sq_pr_valid),
@@ -371,6 +380,7 @@ module wk_lsu
       .late_claim_i      (late_claim),
       .lsu_mmu_dtlb_req_o(lsu_mmu_dtlb_req_o),
       .mmu_lsu_dtlb_rsp_i(mmu_lsu_dtlb_rsp_i),
+      .tlb_wake_i        (mmu_lsu_dtlb_wake_i),
       .rob_head_i        (rob_lsu_head_i),
       .rob_head_valid_i  (rob_lsu_head_valid_i),
       .dtlb_oldest_o     (lsu_mmu_dtlb_oldest_o),
@@ -515,47 +525,25 @@ module wk_lsu
       .busy_o            (at_busy)
   );
 
-  // ---- D-cache clean for fence.i (ROB) and quiesce (power controller): drain the committed
-  // stores, then clean; the done pulse goes to the requesters served by that clean.
-  typedef enum logic [1:0] {
-    CLN_IDLE  = 2'd0,
-    CLN_DRAIN = 2'd1,
-    CLN_RUN   = 2'd2,
-    CLN_HOLD  = 2'd3   // done given: wait for the served requests to drop
-  } cln_state_e;
-
-  cln_state_e cln_q;
-  logic       cln_rob_q;
-  logic       cln_pmu_q;
-  logic       cln_done;
-
-  assign cln_done = (cln_q == CLN_RUN) && dc_lsu_clean_done_i;
-  assign lsu_dc_clean_req_o = (cln_q == CLN_RUN);
-  assign lsu_rob_dclean_done_o = cln_done && cln_rob_q;
-  assign lsu_pmu_dclean_done_o = cln_done && cln_pmu_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cln_q <= CLN_IDLE;
-      cln_rob_q <= 1'b0;
-      cln_pmu_q <= 1'b0;
-    end else begin
-      case (cln_q)
-        CLN_IDLE: begin
-          if (rob_lsu_dclean_req_i || pmu_lsu_dclean_req_i) cln_q <= CLN_DRAIN;
-          cln_rob_q <= rob_lsu_dclean_req_i;
-          cln_pmu_q <= pmu_lsu_dclean_req_i;
-        end
-        CLN_DRAIN: if (sq_empty) cln_q <= CLN_RUN;
-        CLN_RUN:   if (dc_lsu_clean_done_i) cln_q <= CLN_HOLD;
-        default: begin
-          if (!(cln_rob_q && rob_lsu_dclean_req_i) && !(cln_pmu_q && pmu_lsu_dclean_req_i)) begin
-            cln_q <= CLN_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  // ---- D-cache clean sequencing and the ROB replay request port
+  wk_lsu_evt u_evt (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rob_dclean_req_i  (rob_lsu_dclean_req_i),
+      .rob_dclean_done_o (lsu_rob_dclean_done_o),
+      .pmu_dclean_req_i  (pmu_lsu_dclean_req_i),
+      .pmu_dclean_done_o (lsu_pmu_dclean_done_o),
+      .sq_empty_i        (sq_empty),
+      .dc_clean_req_o    (lsu_dc_clean_req_o),
+      .dc_clean_done_i   (dc_lsu_clean_done_i),
+      .viol_valid_i      (viol_replay_valid),
+      .viol_ptr_i        (viol_replay_ptr),
+      .tlb_valid_i       (tlb_replay_valid),
+      .tlb_ptr_i         (tlb_replay_ptr),
+      .replay_valid_o    (lsu_rob_replay_valid_o),
+      .replay_ptr_o      (lsu_rob_replay_ptr_o),
+      .evt_order_replay_o(lsu_evt_order_replay_o)
+  );
 
   // ---- Status
   assign lsu_rob_sq_empty_o = sq_empty;
@@ -590,20 +578,6 @@ module wk_lsu
       .train_idx_i  (viol_train_idx)
   );
 
-  // ---- ROB replay request: an ordering violation (store-address search) or a DTLB miss of the
-  // AGU pipeline (W stage). When both come in one cycle the older op is sent: its replay
-  // flushes the younger one too, and the ROB keeps the oldest event it is offered. The choice
-  // stays combinational because the ROB must stop the flagged op from committing in the same
-  // cycle.
-
-  assign replay_take_viol = viol_replay_valid && (!tlb_replay_valid || rob_older(
-      viol_replay_ptr, tlb_replay_ptr
-  ));
-  assign lsu_rob_replay_valid_o = viol_replay_valid || tlb_replay_valid;
-  assign lsu_rob_replay_ptr_o = replay_take_viol ? viol_replay_ptr : tlb_replay_ptr;
-  // The event counts ordering-violation requests sent to the ROB (DTLB-miss replays are not
-  // ordering replays; a request whose op an older event flushes first is still counted).
-  assign lsu_evt_order_replay_o = replay_take_viol;
 
   assign lsu_pmu_busy_o = lq_busy || sq_busy || pipe_busy || late_busy || dev_busy || at_busy;
   assign lsu_pmu_lsq_busy_o = lq_busy || sq_busy;

@@ -1,12 +1,12 @@
 // wk_lsu_lq: load queue. Entries are allocated at dispatch at the uops' lq_ptr (tail), freed at
 // commit (head), removed by a mispredict (tail to the branch's lq_ptr) or a flush (tail to
 // head). Each entry holds a load (or LR) from dispatch to commit with its state (wk_lq_state_e):
-// the M3 outcome of each pass, waits on older stores, fill beats or MSHRs (level conditions
-// evaluated every cycle, plus the fill event of the M3 cycle), device access, late-path result.
-// Selections (combinational, oldest first from the head): the replay for M1, the late-path
-// result, the device load at the ROB head. Each entry also keeps its load-wait predictor index
-// and the executed and forwarded flags that the store-address search (wk_lsu_viol) reads.
-// Pointers, free count and tail are registers.
+// the M3 outcome of each pass, waits on older stores, fill beats, MSHRs or the DTLB (level
+// conditions evaluated every cycle, plus the fill event of the M3 cycle), device access,
+// late-path result. Selections (combinational, oldest first from the head): the replay for M1
+// (a translating one after a DTLB wait), the late-path result, the device load at the ROB head.
+// Each entry also keeps its load-wait predictor index and the executed and forwarded flags that
+// the store-address search (wk_lsu_viol) reads. Pointers, free count and tail are registers.
 module wk_lsu_lq
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -42,6 +42,8 @@ module wk_lsu_lq
     input logic [SQ_N-1:0] sq_data_valid_i,
     input logic mshr_avail_i,
     input wk_dc_fill_t fill_i,
+    // The DTLB's walk answered or the generation advanced (registered, from the MMU)
+    input logic tlb_wake_i,
     // Replay into M1: the oldest REPLAY entry and its fields (second read port)
     output wk_lsu_lq_rp_t rp_o,
     input logic rp_take_i,
@@ -148,6 +150,7 @@ module wk_lsu_lq
   wk_xlen_t     [ENTRIES-1:0]                    data_q;
   logic         [ENTRIES-1:0]                    exec_q;  // took a value without a store wait
   logic         [ENTRIES-1:0]                    fwd_q;  // forwarded from store wait_ptr_q
+  logic         [ENTRIES-1:0]                    xlate_q;  // the last pass missed the DTLB
   wk_lwp_idx_t  [ENTRIES-1:0]                    lwp_idx_q;
 
   always_comb begin
@@ -219,6 +222,7 @@ module wk_lsu_lq
   assign rd_o.sq_ptr = sq_ptr_q[rd_idx_i];
   assign rd_o.br_mask = br_mask_q[rd_idx_i];
 
+  assign rp_o.xlate = xlate_q[rp_o.idx];
   assign rp_o.vaddr = vaddr_q[rp_o.idx];
   assign rp_o.paddr = paddr_q[rp_o.idx];
   assign rp_o.size = size_q[rp_o.idx];
@@ -291,6 +295,9 @@ module wk_lsu_lq
             end
           end
           LQ_WAIT_MSHR: if (mshr_avail_i) st_d = LQ_REPLAY;
+          // every waiting entry translates again after any answer: one that still misses
+          // starts the next walk (the DTLB holds one outstanding miss)
+          LQ_WAIT_TLB: if (tlb_wake_i) st_d = LQ_REPLAY;
           LQ_DEV_WAIT: if (dev_take_i && dev_idx_o == IdxW'(e)) st_d = LQ_DEV_BUSY;
           LQ_DEV_BUSY: begin
             if (dev_rsp_i && dev_rsp_idx_i == IdxW'(e)) st_d = dev_rsp_err_i ? LQ_FAULT : LQ_DATA;
@@ -309,14 +316,17 @@ module wk_lsu_lq
         br_mask_q[e] <= '0;
         exec_q[e]    <= 1'b0;
         fwd_q[e]     <= 1'b0;
+        xlate_q[e]   <= 1'b0;
       end else begin
         state_q[e] <= st_d;
         if (disp_here) begin
-          exec_q[e] <= 1'b0;
-          fwd_q[e]  <= 1'b0;
+          exec_q[e]  <= 1'b0;
+          fwd_q[e]   <= 1'b0;
+          xlate_q[e] <= 1'b0;
         end else if (m3_here) begin
           exec_q[e] <= m3_i.exec;
           fwd_q[e]  <= m3_i.fwd;
+          if (m3_i.first) xlate_q[e] <= m3_i.tlb_miss;
         end
         if (disp_here) begin
           br_mask_q[e] <= dis_uop_i[disp_slot].br_mask & ~br_clr;

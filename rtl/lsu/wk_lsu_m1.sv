@@ -1,6 +1,7 @@
 // wk_lsu_m1: M1 of the load-store unit's AGU pipeline: address add, the choice of the pipeline
-// op (the issued op, else an LQ replay) and of the cache access (drain when the SQ is full, else
-// the issued load or store, else atomic, drain, LQ replay, SQ probe replay), its offer to the
+// op (the issued op, else the older of an LQ replay and an SQ address replay) and of the cache
+// access (drain when the SQ is full, else the issued load or store, else atomic, drain, that
+// replay, SQ probe replay), its offer to the
 // D-cache, the sfence.vma operands, and the M2 registers. The choice uses valid bits only: a
 // kill in this cycle is registered with the op (m2a_k1_o, m2d_k1_o) and applied in M2.
 // Latency: the M2 registers are loaded at the edge that ends M1.
@@ -25,6 +26,9 @@ module wk_lsu_m1
     // Load-wait predictor: the pipeline op's LQ entry and its wait bit
     output logic             [ LQ_IDX_W-1:0] m1_lq_idx_o,
     input  logic                             m1_lwait_i,
+    // SQ address replay candidate (a store whose DTLB wait ended)
+    input  wk_lsu_sq_ar_t                    sq_ar_i,
+    output logic                             sq_ar_take_o,
     // SQ probe replay candidate
     input  logic                             sq_pr_valid_i,
     input  logic             [ SQ_IDX_W-1:0] sq_pr_idx_i,
@@ -55,6 +59,7 @@ module wk_lsu_m1
     output logic                             m2a_valid_o,
     output logic                             m2a_k1_o,            // killed in M1
     output logic                             m2a_first_o,
+    output logic                             m2a_xlate_o,         // translates in M2
     output logic                             m2a_has_dc_o,
     output logic                             m2a_bus_lost_o,
     output wk_lsu_uop_t                      m2a_uop_o,
@@ -85,6 +90,8 @@ module wk_lsu_m1
   wk_vaddr_t        isu_va;
   wk_lsu_dc_owner_e d_sel;
   logic             d_a_lq;  // the cache access goes to an LQ replay
+  logic             d_a_sq;  // the cache access goes to an SQ address replay
+  logic             rp_sq;  // of the two replay candidates, the SQ's is taken (older)
   logic             gnt;
   logic             priv;
   logic             a_kill_m1;  // the pipeline op is killed in its M1 cycle
@@ -115,13 +122,18 @@ module wk_lsu_m1
 
   // An issued LR, SC, AMO or sfence.vma needs no cache access but writes the LQ or SQ at M3; a
   // probe replay would share the SQ M3 write port with it, so none is chosen then.
+  // Of an LQ replay and an SQ address replay, the older op goes first (by ROB pointer, from
+  // registers only): after a DTLB answer every waiting op translates again, and the oldest must
+  // not lose the entry just filled to a younger op's walk.
+  assign rp_sq = sq_ar_i.valid && (!lq_rp_i.valid || rob_older(sq_ar_i.rob_ptr, lq_rp_i.rob_ptr));
+
   always_comb begin
     sel_busy = D_NONE;
     if (at_req_valid_i) sel_busy = D_ATOMIC;
     else if (dr_i.valid) sel_busy = D_DRAIN;
     sel_idle = sel_busy;
     if (!at_req_valid_i && !dr_i.valid) begin
-      if (lq_rp_i.valid) sel_idle = D_A;
+      if (lq_rp_i.valid || sq_ar_i.valid) sel_idle = D_A;
       else if (sq_pr_valid_i) sel_idle = D_PROBE;
     end
   end
@@ -131,10 +143,13 @@ module wk_lsu_m1
     else if (isu_mem) d_sel = D_A;
     else if (isu_valid) d_sel = sel_busy;
     else d_sel = sel_idle;
-    d_a_lq = !drain_first && !isu_valid && (sel_idle == D_A);
+    d_a_lq = !drain_first && !isu_valid && (sel_idle == D_A) && !rp_sq;
+    d_a_sq = !drain_first && !isu_valid && (sel_idle == D_A) && rp_sq;
   end
 
-  assign a_kill_m1 = isu_valid ? !isu_alive : op_killed(lq_rp_i.br_mask, br_kill, flush_i.valid);
+  assign a_kill_m1 = isu_valid ? !isu_alive : op_killed(
+      rp_sq ? sq_ar_i.br_mask : lq_rp_i.br_mask, br_kill, flush_i.valid
+  );
   assign d_kill_m1 = ((d_sel == D_PROBE) && op_killed(
       sq_pr_br_mask_i, br_kill, flush_i.valid
   )) || ((d_sel == D_ATOMIC) && flush_i.valid);
@@ -143,6 +158,7 @@ module wk_lsu_m1
   wk_dc_req_t req_dr;
   wk_dc_req_t req_lq;
   wk_dc_req_t req_pr;
+  wk_dc_req_t req_rp;  // the replay taken: LQ load or SQ address replay (a store probe)
 
   always_comb begin
     req_dr = '0;
@@ -162,6 +178,14 @@ module wk_lsu_m1
     req_pr.priv = priv;
     req_pr.kind = DC_STPROBE;
     req_pr.vidx = sq_pr_vidx_i;
+    req_rp = req_lq;
+    if (rp_sq) begin
+      req_rp = '0;
+      req_rp.priv = priv;
+      req_rp.kind = DC_STPROBE;
+      req_rp.vidx = sq_ar_i.vaddr[DC_VIDX_W-1:0];
+      req_rp.size = sq_ar_i.size;
+    end
     req_isu = '0;
     req_isu.priv = priv;
     req_isu.kind = isu_st ? DC_STPROBE : DC_LOAD;
@@ -175,7 +199,7 @@ module wk_lsu_m1
     if (drain_first || sel_busy == D_DRAIN) req_busy = req_dr;
     else if (sel_busy == D_ATOMIC) req_busy = at_req_i;
     case (drain_first ? D_DRAIN : sel_idle)
-      D_A:      req_idle = req_lq;
+      D_A:      req_idle = req_rp;
       D_DRAIN:  req_idle = req_dr;
       D_PROBE:  req_idle = req_pr;
       D_ATOMIC: req_idle = at_req_i;
@@ -188,6 +212,7 @@ module wk_lsu_m1
   assign lsu_dc_req_valid_o = (d_sel != D_NONE);
   assign gnt = lsu_dc_req_valid_o && lsu_dc_req_gnt_i;
   assign lq_rp_take_o = gnt && d_a_lq;
+  assign sq_ar_take_o = gnt && d_a_sq;
   assign sq_pr_take_o = gnt && (d_sel == D_PROBE);
   assign dr_take_o = gnt && (d_sel == D_DRAIN);
   assign at_take_o = gnt && (d_sel == D_ATOMIC);
@@ -209,11 +234,13 @@ module wk_lsu_m1
   // Pipeline op of M1
   logic        a_valid_m1;
   logic        a_first_m1;
+  logic        a_xlate_m1;
   wk_lsu_uop_t a_uop_m1;
   wk_vaddr_t   a_va_m1;
 
-  assign a_valid_m1 = isu_valid || lq_rp_take_o;
+  assign a_valid_m1 = isu_valid || lq_rp_take_o || sq_ar_take_o;
   assign a_first_m1 = isu_valid;
+  assign a_xlate_m1 = isu_valid || sq_ar_take_o || lq_rp_i.xlate;
 
   always_comb begin
     if (isu_valid) begin
@@ -228,6 +255,14 @@ module wk_lsu_m1
       a_uop_m1.sq_ptr = iu.sq_ptr;
       a_uop_m1.lwait = m1_lwait_i;
       a_va_m1 = isu_va;
+    end else if (rp_sq) begin
+      a_uop_m1 = '0;
+      a_uop_m1.op = OP_STORE;
+      a_uop_m1.size = sq_ar_i.size;
+      a_uop_m1.br_mask = (sq_ar_i.br_mask & ~br_clr);
+      a_uop_m1.rob_ptr = sq_ar_i.rob_ptr;
+      a_uop_m1.sq_ptr = sq_ar_i.ptr;
+      a_va_m1 = sq_ar_i.vaddr;
     end else begin
       a_uop_m1.op = lq_rp_i.zext ? OP_LOADU : OP_LOAD;
       a_uop_m1.size = lq_rp_i.size;
@@ -247,6 +282,7 @@ module wk_lsu_m1
   logic                            m2a_valid_q;
   logic                            m2a_k1_q;  // killed in M1: dropped here
   logic                            m2a_first_q;
+  logic                            m2a_xlate_q;
   logic                            m2a_has_dc_q;
   logic                            m2a_bus_lost_q;
   wk_lsu_uop_t                     m2a_uop_q;
@@ -275,6 +311,7 @@ module wk_lsu_m1
   always_ff @(posedge clk_i) begin
     if (a_valid_m1) begin
       m2a_first_q <= a_first_m1;
+      m2a_xlate_q <= a_xlate_m1;
       m2a_has_dc_q <= gnt && (d_sel == D_A);
       m2a_bus_lost_q <= late_claim_i;
       m2a_uop_q <= a_uop_m1;
@@ -291,6 +328,7 @@ module wk_lsu_m1
   assign m2a_valid_o = m2a_valid_q;
   assign m2a_k1_o = m2a_k1_q;
   assign m2a_first_o = m2a_first_q;
+  assign m2a_xlate_o = m2a_xlate_q;
   assign m2a_has_dc_o = m2a_has_dc_q;
   assign m2a_bus_lost_o = m2a_bus_lost_q;
   assign m2a_uop_o = m2a_uop_q;

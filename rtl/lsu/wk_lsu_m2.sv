@@ -1,5 +1,6 @@
 // wk_lsu_m2: M2 of the load-store unit's AGU pipeline: an op killed in M1 is dropped; DTLB
-// lookup, exception and PMA checks of a first pass; the physical address and the kill of the
+// lookup, exception and PMA checks of a translating pass (first pass, or the replay of an op
+// whose lookup missed); the physical address and the kill of the
 // cache access; the SQ search of a load (speculative past unknown store addresses unless the
 // load waits); the SQ address write of a store, SC or AMO; and the M3 registers. A kill in
 // this cycle stops the op here but not its cache access (doc/lsu.rst). Latency: the M3
@@ -24,6 +25,8 @@ module wk_lsu_m2
     input  logic                                         m2a_valid_i,
     input  logic                                         m2a_k1_i,
     input  logic                                         m2a_first_i,
+    input  logic                                         m2a_xlate_i,
+    input  logic                                         m2a_oldest_i,        // the ROB head op
     input  logic                                         m2a_has_dc_i,
     input  logic                                         m2a_bus_lost_i,
     input  wk_lsu_uop_t                                  m2a_uop_i,
@@ -51,13 +54,14 @@ module wk_lsu_m2
     // M3 registers
     output logic                                         m3a_valid_o,
     output logic                                         m3a_first_o,
+    output logic                                         m3a_xlate_o,
     output logic                                         m3a_has_dc_o,
     output logic                                         m3a_bus_lost_o,
     output wk_lsu_uop_t                                  m3a_uop_o,
     output wk_vaddr_t                                    m3a_va_o,
     output logic             [ PADDR_W-1:0]              m3a_pa_o,
     output logic                                         m3a_exc_o,
-    output logic                                         m3a_replay_o,
+    output logic                                         m3a_tlb_miss_o,
     output wk_exc_cause_e                                m3a_cause_o,
     output logic                                         m3a_device_o,
     output wk_srch_t                                     m3a_srch_o,
@@ -77,7 +81,7 @@ module wk_lsu_m2
   logic                        tlb_page_fault;
   logic                        tlb_miss;
   logic                        tlb_priv;
-  logic                        a_replay;  // DTLB miss: no access, replay from the ROB
+  logic                        a_tlb_miss;  // DTLB miss: no access; the op waits
   logic          [PADDR_W-1:0] a_pa_m2;
   logic                        a_kill_m2;
   logic                        a_misaligned;
@@ -90,7 +94,7 @@ module wk_lsu_m2
   wk_exc_cause_e               a_cause;
 
   wk_lsu_dtlb u_dtlb (
-      .valid_i(m2a_valid_i && !m2a_k1_i && m2a_first_i && (a_is_ld || a_is_st || a_is_atomic)
+      .valid_i(m2a_valid_i && !m2a_k1_i && m2a_xlate_i && (a_is_ld || a_is_st || a_is_atomic)
                && !a_misaligned),
       .vaddr_i(m2a_va_i),
       .store_i(!a_ld_class),
@@ -105,7 +109,7 @@ module wk_lsu_m2
       .priv_o(tlb_priv)
   );
 
-  assign a_pa_m2 = m2a_first_i ? tlb_pa : m2a_pa_i;
+  assign a_pa_m2 = m2a_xlate_i ? tlb_pa : m2a_pa_i;
   assign a_kill_m2 = m2a_k1_i || op_killed(m2a_uop_i.br_mask, br_kill, flush_i.valid);
   assign a_is_ld = (m2a_uop_i.op == OP_LOAD) || (m2a_uop_i.op == OP_LOADU);
   assign a_is_st = (m2a_uop_i.op == OP_STORE);
@@ -115,13 +119,14 @@ module wk_lsu_m2
   assign a_ld_class = a_is_ld || (m2a_uop_i.op == OP_LR);
   assign a_misaligned = |(m2a_va_i[2:0] & ((3'(1) << m2a_uop_i.size) - 3'(1)));
   // A DTLB miss has no physical address: it is neither device nor cacheable.
-  assign a_device = !pma_cacheable(a_pa_m2) && !a_replay;
-  assign a_replay = m2a_first_i && (a_is_ld || a_is_st || a_is_atomic) && !a_misaligned && tlb_miss;
+  assign a_device = !pma_cacheable(a_pa_m2) && !a_tlb_miss;
+  assign a_tlb_miss = m2a_xlate_i && (a_is_ld || a_is_st || a_is_atomic) && !a_misaligned
+      && tlb_miss;
 
   always_comb begin
     a_exc   = 1'b0;
     a_cause = a_ld_class ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
-    if (m2a_first_i && (a_is_ld || a_is_st || a_is_atomic)) begin
+    if (m2a_xlate_i && (a_is_ld || a_is_st || a_is_atomic)) begin
       if (a_misaligned) begin
         a_exc   = 1'b1;
         a_cause = a_ld_class ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
@@ -143,7 +148,7 @@ module wk_lsu_m2
   // An atomic's access is made only at the ROB head, where no flush comes (the ROB takes no
   // interrupt before an LSU head op), and a drain is committed: neither is killed in M2.
   assign lsu_dc_paddr_m2_o = (m2d_owner_i == D_A) ? a_pa_m2 : m2d_pa_i;
-  assign lsu_dc_kill_m2_o = ((m2d_owner_i == D_A) && (m2a_k1_i || a_exc || a_device || a_replay))
+  assign lsu_dc_kill_m2_o = ((m2d_owner_i == D_A) && (m2a_k1_i || a_exc || a_device || a_tlb_miss))
       || ((m2d_owner_i == D_PROBE || m2d_owner_i == D_ATOMIC) && m2d_k1_i);
 
   // Kill of the cache access in its M2 cycle (the LSU's own bookkeeping only)
@@ -172,7 +177,7 @@ module wk_lsu_m2
   );
 
   // Address write of a store, SC or AMO
-  assign sq_m2_o.we = m2a_valid_i && m2a_first_i && !a_kill_m2
+  assign sq_m2_o.we = m2a_valid_i && m2a_xlate_i && !a_kill_m2
       && (a_is_st || (m2a_uop_i.op == OP_SC) || is_amo_op(
       m2a_uop_i.op
   ));
@@ -180,21 +185,25 @@ module wk_lsu_m2
   assign sq_m2_o.vaddr = m2a_va_i;
   assign sq_m2_o.paddr = a_pa_m2;
   assign sq_m2_o.size = m2a_uop_i.size;
-  assign sq_m2_o.nomatch = a_exc || a_replay || a_is_atomic;
+  assign sq_m2_o.nomatch = a_exc || a_tlb_miss || a_is_atomic;
   assign sq_m2_o.device = a_device;
+  // A store that misses waits in its entry (an SC or AMO is replayed from the ROB instead)
+  assign sq_m2_o.tlb_wait = a_tlb_miss && a_is_st;
+  assign sq_m2_o.head_wait = !m2a_oldest_i;
 
   logic unused_tlb_priv;
   assign unused_tlb_priv = tlb_priv;
 
   logic                            m3a_valid_q;
   logic                            m3a_first_q;
+  logic                            m3a_xlate_q;
   logic                            m3a_has_dc_q;
   logic                            m3a_bus_lost_q;
   wk_lsu_uop_t                     m3a_uop_q;
   wk_vaddr_t                       m3a_va_q;
   logic             [ PADDR_W-1:0] m3a_pa_q;
   logic                            m3a_exc_q;
-  logic                            m3a_replay_q;
+  logic                            m3a_tlb_miss_q;
   wk_exc_cause_e                   m3a_cause_q;
   logic                            m3a_device_q;
   wk_srch_t                        m3a_srch_q;
@@ -216,6 +225,7 @@ module wk_lsu_m2
   always_ff @(posedge clk_i) begin
     if (m2a_valid_i) begin
       m3a_first_q <= m2a_first_i;
+      m3a_xlate_q <= m2a_xlate_i;
       m3a_has_dc_q <= m2a_has_dc_i && !lsu_dc_kill_m2_o;
       m3a_bus_lost_q <= m2a_bus_lost_i;
       m3a_uop_q <= m2a_uop_i;
@@ -223,7 +233,7 @@ module wk_lsu_m2
       m3a_va_q <= m2a_va_i;
       m3a_pa_q <= a_pa_m2;
       m3a_exc_q <= a_exc;
-      m3a_replay_q <= a_replay;
+      m3a_tlb_miss_q <= a_tlb_miss;
       m3a_cause_q <= a_cause;
       m3a_device_q <= a_device;
       m3a_srch_q <= srch;
@@ -236,13 +246,14 @@ module wk_lsu_m2
 
   assign m3a_valid_o = m3a_valid_q;
   assign m3a_first_o = m3a_first_q;
+  assign m3a_xlate_o = m3a_xlate_q;
   assign m3a_has_dc_o = m3a_has_dc_q;
   assign m3a_bus_lost_o = m3a_bus_lost_q;
   assign m3a_uop_o = m3a_uop_q;
   assign m3a_va_o = m3a_va_q;
   assign m3a_pa_o = m3a_pa_q;
   assign m3a_exc_o = m3a_exc_q;
-  assign m3a_replay_o = m3a_replay_q;
+  assign m3a_tlb_miss_o = m3a_tlb_miss_q;
   assign m3a_cause_o = m3a_cause_q;
   assign m3a_device_o = m3a_device_q;
   assign m3a_srch_o = m3a_srch_q;

@@ -2,8 +2,9 @@
 // and the cache response, forwarding (select registered at M2) and alignment, the load
 // speculation report, the LQ, SQ and atomic-sequencer updates, the store's LQ search request,
 // the drain's and the sequencer's cache responses. W: registered result bus 3 and completion
-// port 0, and the replay request of a DTLB miss; a result is withheld in a cycle that kills
-// its op. Latency: an issued load hit is on bus 3 one cycle after its M3.
+// port 0, and the ROB replay request of an atomic's DTLB miss (a load or store that misses
+// waits in its LQ or SQ entry); a result is withheld in a cycle that kills its op. Latency: an
+// issued load hit is on bus 3 one cycle after its M3.
 module wk_lsu_m3
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -21,13 +22,16 @@ module wk_lsu_m3
     // M3 registers
     input  logic                            m3a_valid_i,
     input  logic                            m3a_first_i,
+    input  logic                            m3a_xlate_i,
     input  logic                            m3a_has_dc_i,
     input  logic                            m3a_bus_lost_i,
     input  wk_lsu_uop_t                     m3a_uop_i,
     input  wk_vaddr_t                       m3a_va_i,
     input  logic             [ PADDR_W-1:0] m3a_pa_i,
     input  logic                            m3a_exc_i,
-    input  logic                            m3a_replay_i,
+    input  logic                            m3a_tlb_miss_i,
+    // DTLB answer event (registered, from the MMU): a miss in M3 then replays at once
+    input  logic                            tlb_wake_i,
     input  wk_exc_cause_e                   m3a_cause_i,
     input  logic                            m3a_device_i,
     input  wk_srch_t                        m3a_srch_i,
@@ -136,7 +140,8 @@ module wk_lsu_m3
     lq_m3_o.exec = 1'b0;
     lq_m3_o.fwd = 1'b0;
     lq_m3_o.idx = m3a_uop_i.lq_ptr.idx;
-    lq_m3_o.first = m3a_first_i;
+    lq_m3_o.first = m3a_xlate_i;
+    lq_m3_o.tlb_miss = m3a_tlb_miss_i;
     lq_m3_o.wait_kind = m3a_srch_i.wait_kind;
     lq_m3_o.wait_ptr = m3a_srch_i.ptr;
     lq_m3_o.mshr = dc_lsu_rsp_m3_i.mshr;
@@ -165,9 +170,10 @@ module wk_lsu_m3
         w_cpl = 1'b1;
         w_exc = 1'b1;
         lq_m3_o.state = LQ_DONE;
-      end else if (m3a_replay_i) begin
-        // DTLB miss: the op stays incomplete and the W stage asks the ROB for a replay.
-        lq_m3_o.state = LQ_DONE;
+      end else if (m3a_tlb_miss_i) begin
+        // DTLB miss: the load waits for the DTLB's answer. An answer in this cycle was not
+        // seen by the M2 lookup of the cycle before but is visible to the next one: replay.
+        lq_m3_o.state = tlb_wake_i ? LQ_REPLAY : LQ_WAIT_TLB;
       end else if (m3a_device_i) begin
         lq_m3_o.state = LQ_DEV_WAIT;
       end else if (m3a_srch_i.kind == SRCH_WAIT) begin
@@ -207,7 +213,7 @@ module wk_lsu_m3
       end
     end
 
-    if (m3a_alive && m3a_first_i && m3a_is_st) begin
+    if (m3a_alive && m3a_xlate_i && m3a_is_st) begin
       sq_m3_o.we = 1'b1;
       w_mem_we = 1'b1;
       w_wdata = size_mask(sq_rd_data_i, m3a_uop_i.size);
@@ -217,10 +223,10 @@ module wk_lsu_m3
         w_mem_we = 1'b0;
         sq_m3_o.line = SL_OK;
         sq_m3_o.complete = 1'b1;
-      end else if (m3a_replay_i) begin
-        w_mem_we = 1'b0;
-        sq_m3_o.line = SL_OK;
-        sq_m3_o.complete = 1'b1;
+      end else if (m3a_tlb_miss_i) begin
+        // DTLB miss: the SQ entry took its wait at M2; no probe, no completion
+        sq_m3_o.we = 1'b0;
+        w_mem_we   = 1'b0;
       end else if (m3a_device_i) begin
         sq_m3_o.line = SL_OK;
       end else if (!a_dc) begin
@@ -244,16 +250,16 @@ module wk_lsu_m3
     if (m3a_alive && m3a_first_i && m3a_is_atomic) begin
       if (m3a_uop_i.op == OP_LR) begin
         lq_m3_o.we = 1'b1;
-        lq_m3_o.state = (m3a_exc_i || m3a_replay_i) ? LQ_DONE : LQ_ATOM;
+        lq_m3_o.state = (m3a_exc_i || m3a_tlb_miss_i) ? LQ_DONE : LQ_ATOM;
       end else begin
         sq_m3_o.we = 1'b1;
         sq_m3_o.line = SL_OK;
-        sq_m3_o.complete = m3a_exc_i || m3a_replay_i;
+        sq_m3_o.complete = m3a_exc_i || m3a_tlb_miss_i;
       end
       if (m3a_exc_i) begin
         w_cpl = 1'b1;
         w_exc = 1'b1;
-      end else if (!m3a_replay_i) begin
+      end else if (!m3a_tlb_miss_i) begin
         at_cap_o.valid = 1'b1;
       end
     end
@@ -276,10 +282,10 @@ module wk_lsu_m3
 
 
 
-  // Store-address search: a first-pass store that survived M2 without an exception, in its M3
-  // cycle (its address was written into the SQ at the end of M2). A kill in this cycle stops
-  // it (late term).
-  assign st_srch_valid_o = m3a_alive && m3a_first_i && m3a_is_st && !m3a_exc_i;
+  // Store-address search: a translating pass of a store (first pass or address replay) that
+  // survived M2 with an address and without an exception, in its M3 cycle (its address was
+  // written into the SQ at the end of M2). A kill in this cycle stops it (late term).
+  assign st_srch_valid_o = m3a_alive && m3a_xlate_i && m3a_is_st && !m3a_exc_i && !m3a_tlb_miss_i;
   assign st_srch_dw_o = m3a_pa_i[PADDR_W-1:3];
   assign st_srch_mask_o = byte_mask(m3a_pa_i[2:0], m3a_uop_i.size);
   assign st_srch_sq_ptr_o = m3a_uop_i.sq_ptr;
@@ -331,7 +337,8 @@ module wk_lsu_m3
   logic w_killed;
   assign w_killed = op_killed(w_mask_q, br_kill, flush_i.valid);
 
-  // Replay request of a DTLB miss, registered like a completion and killed with its op
+  // ROB replay request of an atomic's DTLB miss (LR, SC and AMOs are alone in the ROB: the
+  // replay refetches only the atomic), registered like a completion and killed with its op
   logic        w_replay_q;
   wk_rob_ptr_t w_replay_ptr_q;
   wk_br_mask_t w_replay_mask_q;
@@ -340,12 +347,12 @@ module wk_lsu_m3
     if (!rst_ni) begin
       w_replay_q <= 1'b0;
     end else begin
-      w_replay_q <= m3a_alive && m3a_first_i && m3a_replay_i;
+      w_replay_q <= m3a_alive && m3a_first_i && m3a_tlb_miss_i && m3a_is_atomic;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (m3a_alive && m3a_replay_i) begin
+    if (m3a_alive && m3a_tlb_miss_i) begin
       w_replay_ptr_q  <= m3a_uop_i.rob_ptr;
       w_replay_mask_q <= (m3a_uop_i.br_mask & ~br_clr);
     end

@@ -27,6 +27,9 @@ module wk_lsu_pipe
     // LQ replay candidate
     input  wk_lsu_lq_rp_t                               lq_rp_i,
     output logic                                        lq_rp_take_o,
+    // SQ address replay candidate (a store whose DTLB wait ended)
+    input  wk_lsu_sq_ar_t                               sq_ar_i,
+    output logic                                        sq_ar_take_o,
     // Load-wait predictor: the pipeline op's LQ entry in M1 and its wait bit
     output logic           [ LQ_IDX_W-1:0]              m1_lq_idx_o,
     input  logic                                        m1_lwait_i,
@@ -56,6 +59,7 @@ module wk_lsu_pipe
     // DTLB (M2), sfence.vma operands (M1), replay of a DTLB miss (W)
     output wk_tlb_req_t                                 lsu_mmu_dtlb_req_o,
     input  wk_tlb_rsp_t                                 mmu_lsu_dtlb_rsp_i,
+    input  logic                                        tlb_wake_i,
     input  wk_rob_ptr_t                                 rob_head_i,
     input  logic                                        rob_head_valid_i,
     output logic                                        dtlb_oldest_o,
@@ -107,6 +111,7 @@ module wk_lsu_pipe
   logic                            m2a_valid;
   logic                            m2a_k1;
   logic                            m2a_first;
+  logic                            m2a_xlate;
   logic                            m2a_has_dc;
   logic                            m2a_bus_lost;
   wk_lsu_uop_t                     m2a_uop;
@@ -119,13 +124,14 @@ module wk_lsu_pipe
   wk_br_mask_t                     m2d_mask;
   logic                            m3a_valid;
   logic                            m3a_first;
+  logic                            m3a_xlate;
   logic                            m3a_has_dc;
   logic                            m3a_bus_lost;
   wk_lsu_uop_t                     m3a_uop;
   wk_vaddr_t                       m3a_va;
   logic             [ PADDR_W-1:0] m3a_pa;
   logic                            m3a_exc;
-  logic                            m3a_replay;
+  logic                            m3a_tlb_miss;
   wk_exc_cause_e                   m3a_cause;
   logic                            m3a_device;
   wk_srch_t                        m3a_srch;
@@ -143,6 +149,8 @@ module wk_lsu_pipe
       .csr_state_i       (csr_state_i),
       .lq_rp_i           (lq_rp_i),
       .lq_rp_take_o      (lq_rp_take_o),
+      .sq_ar_i           (sq_ar_i),
+      .sq_ar_take_o      (sq_ar_take_o),
       .m1_lq_idx_o       (m1_lq_idx_o),
       .m1_lwait_i        (m1_lwait_i),
       .sq_pr_valid_i     (sq_pr_valid_i),
@@ -168,6 +176,7 @@ module wk_lsu_pipe
       .m2a_valid_o       (m2a_valid),
       .m2a_k1_o          (m2a_k1),
       .m2a_first_o       (m2a_first),
+      .m2a_xlate_o       (m2a_xlate),
       .m2a_has_dc_o      (m2a_has_dc),
       .m2a_bus_lost_o    (m2a_bus_lost),
       .m2a_uop_o         (m2a_uop),
@@ -191,6 +200,8 @@ module wk_lsu_pipe
       .m2a_valid_i       (m2a_valid),
       .m2a_k1_i          (m2a_k1),
       .m2a_first_i       (m2a_first),
+      .m2a_xlate_i       (m2a_xlate),
+      .m2a_oldest_i      (dtlb_oldest_o),
       .m2a_has_dc_i      (m2a_has_dc),
       .m2a_bus_lost_i    (m2a_bus_lost),
       .m2a_uop_i         (m2a_uop),
@@ -214,13 +225,14 @@ module wk_lsu_pipe
       .sq_m2_o           (sq_m2_o),
       .m3a_valid_o       (m3a_valid),
       .m3a_first_o       (m3a_first),
+      .m3a_xlate_o       (m3a_xlate),
       .m3a_has_dc_o      (m3a_has_dc),
       .m3a_bus_lost_o    (m3a_bus_lost),
       .m3a_uop_o         (m3a_uop),
       .m3a_va_o          (m3a_va),
       .m3a_pa_o          (m3a_pa),
       .m3a_exc_o         (m3a_exc),
-      .m3a_replay_o      (m3a_replay),
+      .m3a_tlb_miss_o    (m3a_tlb_miss),
       .m3a_cause_o       (m3a_cause),
       .m3a_device_o      (m3a_device),
       .m3a_srch_o        (m3a_srch),
@@ -237,13 +249,15 @@ module wk_lsu_pipe
       .csr_state_i       (csr_state_i),
       .m3a_valid_i       (m3a_valid),
       .m3a_first_i       (m3a_first),
+      .m3a_xlate_i       (m3a_xlate),
       .m3a_has_dc_i      (m3a_has_dc),
       .m3a_bus_lost_i    (m3a_bus_lost),
       .m3a_uop_i         (m3a_uop),
       .m3a_va_i          (m3a_va),
       .m3a_pa_i          (m3a_pa),
       .m3a_exc_i         (m3a_exc),
-      .m3a_replay_i      (m3a_replay),
+      .m3a_tlb_miss_i    (m3a_tlb_miss),
+      .tlb_wake_i        (tlb_wake_i),
       .m3a_cause_i       (m3a_cause),
       .m3a_device_i      (m3a_device),
       .m3a_srch_i        (m3a_srch),

@@ -32,7 +32,8 @@ package wk_lsu_pkg;
     LQ_DATA      = 4'd8,   // data in the entry, waiting for the late path
     LQ_FAULT     = 4'd9,   // access fault pending, waiting for the late path
     LQ_DONE      = 4'd10,  // completed
-    LQ_ATOM      = 4'd11   // LR owned by the atomic sequencer
+    LQ_ATOM      = 4'd11,  // LR owned by the atomic sequencer
+    LQ_WAIT_TLB  = 4'd12   // DTLB miss: waits for the DTLB's walk answer, then translates again
   } wk_lq_state_e;
 
   // Reason of a wait on an older store
@@ -104,6 +105,7 @@ package wk_lsu_pkg;
   typedef struct packed {
     logic                valid;
     logic [LQ_IDX_W-1:0] idx;
+    logic                xlate;    // the pass translates (the entry's first pass missed)
     wk_vaddr_t           vaddr;
     logic [PADDR_W-1:0]  paddr;
     logic [1:0]          size;
@@ -120,7 +122,8 @@ package wk_lsu_pkg;
   typedef struct packed {
     logic                     we;
     logic [LQ_IDX_W-1:0]      idx;
-    logic                     first;      // also write the address
+    logic                     first;      // also write the address (a translating pass)
+    logic                     tlb_miss;   // the pass missed the DTLB: the next one translates
     wk_lq_state_e             state;
     wk_lsu_wait_e             wait_kind;
     wk_sq_ptr_t               wait_ptr;
@@ -180,9 +183,21 @@ package wk_lsu_pkg;
     wk_vaddr_t           vaddr;
     logic [PADDR_W-1:0]  paddr;
     logic [1:0]          size;
-    logic                nomatch;  // never forwards or blocks (exception, atomic)
+    logic                nomatch;    // never forwards or blocks (exception, atomic)
     logic                device;
+    logic                tlb_wait;   // DTLB miss of a store: no address yet, waits
+    logic                head_wait;  // that miss was not the oldest op (it may need D)
   } wk_lsu_sq_aw_t;
+
+  // Address replay candidate of the SQ (oldest store whose DTLB wait has ended)
+  typedef struct packed {
+    logic        valid;
+    wk_sq_ptr_t  ptr;
+    wk_vaddr_t   vaddr;
+    logic [1:0]  size;
+    wk_rob_ptr_t rob_ptr;
+    wk_br_mask_t br_mask;
+  } wk_lsu_sq_ar_t;
 
   // M3 line-state write of an SQ entry (store probe outcome)
   typedef struct packed {

@@ -4,11 +4,12 @@
 // tail. The line of a cacheable store is probed at its address (fetched if missing) before it
 // completes. Committed stores are offered in order as DC_STWRITE; a refused offer rewinds the
 // drain pointer and waits; the cache's done pulse marks the entry written and the head then
-// passes it. Selections (oldest first): probe replay, pending completion for the late port,
-// device store at the ROB head. A committed store whose drain refill fails (the free pulse of
-// its MSHR carries the error flag) is dropped: marked written, the drain goes on, and the
-// bus-error report (registered) carries its physical address. Pointers, free count and tail
-// are registers.
+// passes it. A store whose DTLB lookup missed keeps no address and waits for the DTLB's answer
+// (or, missed while younger than the ROB head, for being the head). Selections (oldest first):
+// address replay, probe replay, pending completion for the late port, device store at the head.
+// A committed store whose drain refill fails (the free pulse of its MSHR carries the error flag)
+// is dropped: marked written, the drain goes on, and the bus-error report (registered) carries
+// its physical address. Pointers, free count and tail are registers.
 module wk_lsu_sq
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -42,8 +43,11 @@ module wk_lsu_sq
     input logic [COMMIT_CNT_W-1:0] commit_i,
     // Store data
     input wk_std_t std_i,
-    // M2 address write (first pass)
+    // M2 address write (first pass or address replay), DTLB answer event, address replay
     input wk_lsu_sq_aw_t m2_i,
+    input logic tlb_wake_i,
+    output wk_lsu_sq_ar_t ar_o,
+    input logic ar_take_i,
     // M3 line state (first pass or probe replay)
     input wk_lsu_sq_lw_t m3_i,
     // Search arrays and read ports
@@ -156,6 +160,9 @@ module wk_lsu_sq
   logic        [ENTRIES-1:0]                    dev_busy_q;
   logic        [ENTRIES-1:0]                    dev_done_q;
   logic        [ENTRIES-1:0]                    dev_err_q;
+  logic        [ENTRIES-1:0]                    tlbw_q;  // DTLB miss: waits for an answer
+  logic        [ENTRIES-1:0]                    tlbr_q;  // the wait ended: address replay
+  logic        [ENTRIES-1:0]                    headw_q;  // missed while younger than the head
   wk_br_mask_t [ENTRIES-1:0]                    br_mask_q;
   wk_rob_ptr_t [ENTRIES-1:0]                    rob_ptr_q;
   wk_vaddr_t   [ENTRIES-1:0]                    vaddr_q;
@@ -310,12 +317,14 @@ module wk_lsu_sq
     return r;
   endfunction
 
+  logic [ENTRIES-1:0] ar_cand;
   logic [ENTRIES-1:0] pr_cand;
   logic [ENTRIES-1:0] cp_cand;
   logic [ENTRIES-1:0] cp_err;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
+      ar_cand[e] = live[e] && tlbr_q[e];
       pr_cand[e] = live[e] && (line_q[e] == SL_RETRY);
       cp_err[e] = (line_q[e] == SL_ERR) || (device_q[e] && dev_err_q[e]);
       cp_cand[e] = live[e] && addr_valid_q[e] && !completed_q[e] && !atomic_q[e] && !nomatch_q[e]
@@ -323,6 +332,16 @@ module wk_lsu_sq
               || (device_q[e] && dev_done_q[e]));
     end
   end
+
+  logic [IdxW-1:0] ar_idx;
+
+  assign {ar_o.valid, ar_idx} = oldest(ar_cand, head_q.idx);
+  assign ar_o.ptr.idx = ar_idx;
+  assign ar_o.ptr.wrap = (ar_idx >= head_q.idx) ? head_q.wrap : ~head_q.wrap;
+  assign ar_o.vaddr = vaddr_q[ar_idx];
+  assign ar_o.size = size_q[ar_idx];
+  assign ar_o.rob_ptr = rob_ptr_q[ar_idx];
+  assign ar_o.br_mask = br_mask_q[ar_idx];
 
   assign {pr_valid_o, pr_idx_o} = oldest(pr_cand, head_q.idx);
   assign pr_vidx_o = vaddr_q[pr_idx_o][DC_VIDX_W-1:0];
@@ -432,6 +451,9 @@ module wk_lsu_sq
         dev_busy_q[e] <= 1'b0;
         dev_done_q[e] <= 1'b0;
         dev_err_q[e] <= 1'b0;
+        tlbw_q[e] <= 1'b0;
+        tlbr_q[e] <= 1'b0;
+        headw_q[e] <= 1'b0;
         br_mask_q[e] <= '0;
       end else if (disp_here) begin
         addr_valid_q[e] <= 1'b0;
@@ -446,12 +468,28 @@ module wk_lsu_sq
         dev_busy_q[e] <= 1'b0;
         dev_done_q[e] <= 1'b0;
         dev_err_q[e] <= 1'b0;
+        tlbw_q[e] <= 1'b0;
+        tlbr_q[e] <= 1'b0;
+        headw_q[e] <= 1'b0;
         br_mask_q[e] <= dis_uop_i[disp_slot].br_mask & ~br_clr;
       end else begin
+        // A DTLB miss leaves the address invalid (younger loads pass over the store, or wait
+        // for it); the wait ends at any DTLB answer (the store misses again and starts the next
+        // walk if its page is still missing) or, for a miss while younger than the ROB head
+        // (whose walk may not set D), when the store is the head.
         if (m2_here) begin
-          addr_valid_q[e] <= 1'b1;
+          addr_valid_q[e] <= !m2_i.tlb_wait;
           nomatch_q[e] <= m2_i.nomatch;
           device_q[e] <= m2_i.device;
+          tlbw_q[e] <= m2_i.tlb_wait;
+          tlbr_q[e] <= 1'b0;
+          headw_q[e] <= m2_i.head_wait;
+        end else if (tlbw_q[e] && (tlb_wake_i || (headw_q[e] && rob_head_valid_i
+                                                  && (rob_ptr_q[e] == rob_head_i)))) begin
+          tlbw_q[e] <= 1'b0;
+          tlbr_q[e] <= 1'b1;
+        end else if (ar_take_i && ar_idx == IdxW'(e)) begin
+          tlbr_q[e] <= 1'b0;
         end
         if (std_here) data_valid_q[e] <= 1'b1;
         line_q[e] <= line_d;

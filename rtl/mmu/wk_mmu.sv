@@ -39,6 +39,8 @@ module wk_mmu
     input  wk_tlb_req_t                                     lsu_mmu_dtlb_req_i,
     input  logic                                            lsu_mmu_dtlb_oldest_i,
     output wk_tlb_rsp_t                                     mmu_lsu_dtlb_rsp_o,
+    // A walk answered the DTLB or the generation advanced (register, one cycle later)
+    output logic                                            mmu_lsu_dtlb_wake_o,
     // sfence.vma: operands when issued, pulse when committed
     input  logic                                            lsu_mmu_sfence_valid_i,
     input  wk_sfence_t                                      lsu_mmu_sfence_i,
@@ -242,6 +244,19 @@ module wk_mmu
       .miss_evt_o    (tlb_miss_evt[REQ_DTLB]),
       .busy_o        (tlb_busy[REQ_DTLB])
   );
+
+  // Wake-up of the LSU's ops waiting for a translation: the cycle after an answer reaches the
+  // DTLB (its fill or fault register is seen by a lookup from that cycle on) or after a
+  // generation advance (the outstanding miss is dropped: a waiting op misses again and starts
+  // a new walk). A register, so the LSU's waits see no MMU logic in front of them.
+  logic dtlb_wake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dtlb_wake_q <= 1'b0;
+    else dtlb_wake_q <= gen_adv || (tlb_ans_valid[REQ_DTLB] && tlb_ans[REQ_DTLB].dest[REQ_DTLB]);
+  end
+
+  assign mmu_lsu_dtlb_wake_o = dtlb_wake_q;
 
   // ---------------------------------------------------------------------------------------
   // Arbitration into the L2 TLB (stage L0: set read), then L1: an L2 hit answers the

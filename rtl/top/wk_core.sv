@@ -321,6 +321,7 @@ module wk_core
   wk_tlb_req_t lsu_mmu_dtlb_req;
   logic lsu_mmu_dtlb_oldest;
   wk_tlb_rsp_t mmu_lsu_dtlb_rsp;
+  logic mmu_lsu_dtlb_wake;
   logic lsu_mmu_sfence_valid;
   wk_sfence_t lsu_mmu_sfence;
   logic rob_mmu_sfence;
@@ -678,6 +679,7 @@ module wk_core
       .lsu_mmu_dtlb_req_o     (lsu_mmu_dtlb_req),
       .lsu_mmu_dtlb_oldest_o  (lsu_mmu_dtlb_oldest),
       .mmu_lsu_dtlb_rsp_i     (mmu_lsu_dtlb_rsp),
+      .mmu_lsu_dtlb_wake_i    (mmu_lsu_dtlb_wake),
       .lsu_mmu_sfence_valid_o (lsu_mmu_sfence_valid),
       .lsu_mmu_sfence_o       (lsu_mmu_sfence),
       .lsu_pmu_lsq_busy_o     (lsu_pmu_lq_sq_busy),
@@ -819,6 +821,7 @@ module wk_core
       .lsu_mmu_dtlb_req_i    (lsu_mmu_dtlb_req),
       .lsu_mmu_dtlb_oldest_i (lsu_mmu_dtlb_oldest),
       .mmu_lsu_dtlb_rsp_o    (mmu_lsu_dtlb_rsp),
+      .mmu_lsu_dtlb_wake_o   (mmu_lsu_dtlb_wake),
       .lsu_mmu_sfence_valid_i(lsu_mmu_sfence_valid),
       .lsu_mmu_sfence_i      (lsu_mmu_sfence),
       .rob_mmu_sfence_i      (rob_mmu_sfence),

@@ -15,6 +15,7 @@ bind wk_lsu wk_lsu_sva u_wk_lsu_sva (
     .exu_br_update_i    (exu_br_update_i),
     .rob_flush_i        (rob_flush_i),
     .lq_rp_take         (lq_rp_take),
+    .sq_ar_take         (sq_ar_take),
     .sq_pr_take         (sq_pr_take),
     .dr_take            (dr_take),
     .at_take            (at_take),

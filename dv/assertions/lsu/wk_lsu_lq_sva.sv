@@ -49,7 +49,8 @@ module wk_lsu_lq_sva
     a_state_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         state_q[e] inside {LQ_ALLOC, LQ_BUSY, LQ_REPLAY, LQ_WAIT_ST, LQ_WAIT_FILL, LQ_WAIT_MSHR,
-                           LQ_DEV_WAIT, LQ_DEV_BUSY, LQ_DATA, LQ_FAULT, LQ_DONE, LQ_ATOM});
+                           LQ_DEV_WAIT, LQ_DEV_BUSY, LQ_DATA, LQ_FAULT, LQ_DONE, LQ_ATOM,
+                           LQ_WAIT_TLB});
   end
 
   always_comb begin

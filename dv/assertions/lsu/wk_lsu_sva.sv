@@ -22,6 +22,7 @@ module wk_lsu_sva
     input wk_br_update_t       exu_br_update_i,
     input wk_flush_t           rob_flush_i,
     input logic                lq_rp_take,
+    input logic                sq_ar_take,
     input logic                sq_pr_take,
     input logic                dr_take,
     input logic                at_take,
@@ -91,7 +92,7 @@ module wk_lsu_sva
 
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {lq_rp_take, sq_pr_take, dr_take, at_take}
+      {lq_rp_take, sq_ar_take, sq_pr_take, dr_take, at_take}
   ));
 
   a_dev_after_stores :

@@ -696,6 +696,24 @@ module lsu_tb_core
     script.push_back(dir_op(K_LOAD, v[0] ? 4 : 8, a + (v[0] ? 4 : 0), 20, 0, pc));
   endfunction
 
+  // Every LQ entry waiting for its translation: a store and LQ_ENTRIES loads of the walked
+  // window page, which no earlier op has touched (its first walk), issued in consecutive
+  // cycles; one load reads the store's bytes, whose address resolves only after the walk
+  function automatic void dir_tlb_all();
+    longint unsigned a;
+    op_t o;
+    a = WinBase + 64'h3000;
+    o = dir_op(K_STORE, 8, a, 30, 1, 0);
+    o.barrier = 1'b1;
+    o.exact = 1'b0;
+    script.push_back(o);
+    for (int unsigned k = 0; k < LQ_ENTRIES; k++) begin
+      o = dir_op(K_LOAD, 8, a + 64'((k % 4) * 64 + (k / 4) * 8), 1 + k, 0, 0);
+      o.exact = 1'b0;
+      script.push_back(o);
+    end
+  endfunction
+
   function automatic void build_script();
     for (int unsigned v = 0; v < 4; v++) dir_two_stores(v, 1000 + 2 * v);
     for (int unsigned v = 0; v < 4; v++) dir_search_cpl(v, 1100 + 2 * v);
@@ -703,6 +721,7 @@ module lsu_tb_core
     for (int unsigned v = 0; v < 4; v++) dir_fwd_fault(v);
     for (int unsigned v = 0; v < 2; v++) dir_drain_err(v);
     for (int unsigned v = 0; v < 2; v++) dir_full_sq(v, 1200 + 2 * v);
+    dir_tlb_all();
   endfunction
 
   // ---- Kill of every entry younger than p (mispredict) or of all (flush)
@@ -957,6 +976,10 @@ module lsu_tb_core
     $display("lsu_tb: replay requests: %0d ordering (%0d %s), %0d DTLB; %0d replay flushes",
              ref_m.n_order_req, ref_m.n_may_only, "naming a load not yet completed",
              ref_m.n_dtlb_req, n_replay_flush);
+    $display("lsu_tb: DTLB waits %0d (%0d completed, %0d with a page fault, %0d killed), %s %0d,",
+             ref_m.n_tlb_wait, ref_m.n_tlb_done, ref_m.n_tlb_fault, ref_m.n_tlb_killed,
+             "translating replays that missed again", ref_m.n_tlb_rewait);
+    $display("lsu_tb: %0d store addresses from a translating replay", ref_m.n_tlb_st_res);
     $display("lsu_tb: %0d searches with a certain victim, %0d requests in consecutive cycles,",
              ref_m.n_must, ref_m.n_back_to_back);
     $display("lsu_tb: %0d victims completed in the search cycle, %0d loads held by the %s",
@@ -971,13 +994,14 @@ module lsu_tb_core
              n_page_fault, n_fill_err, "fill-buffer hits", n_fillbuf);
     $display("lsu_tb: %0d quiesce cleans, measured load-to-use on a hit %0d cycles (%0d hits)",
              n_pmu_cleans, l2u_min, l2u_count);
-    if (ref_m.n_order_req == 0 || ref_m.n_dtlb_req == 0 || ref_m.n_must == 0
+    if (ref_m.n_order_req == 0 || ref_m.n_tlb_wait == 0 || ref_m.n_must == 0
         || ref_m.n_back_to_back == 0 || ref_m.n_cpl_search == 0 || ref_m.n_pred_wait == 0
         || ref_m.n_fwd == 0 || ref_m.n_fwd_committed == 0 || ref_m.n_stall == 0
         || ref_m.n_dropped == 0 || n_fwd_fault == 0 || n_fence_early == 0 || n_fence_waited == 0
         || n_amo == 0 || n_sc_ok == 0 || n_sc_fail == 0 || n_win == 0 || n_page_fault == 0
         || n_fill_err == 0 || n_fillbuf == 0 || n_pmu_cleans == 0 || l2u_count == 0
-        || n_replay_flush == 0 || n_dtlb_flush == 0) begin
+        || n_replay_flush == 0 || ref_m.n_tlb_done == 0 || ref_m.n_tlb_fault == 0
+        || ref_m.n_tlb_killed == 0 || ref_m.n_tlb_rewait == 0 || ref_m.n_tlb_st_res == 0) begin
       fail("a mechanism was not exercised (a count above is zero)");
     end
     if (l2u_min != 3) fail("load-to-use of a first-pass hit is not three cycles");

@@ -189,8 +189,11 @@ always @(posedge clk_i) begin
       end
       wb_expect[key_of(lsu_isu_wakeup_i.fp, lsu_isu_wakeup_i.pdst)] = e;
     end
-    // DTLB answer of a first pass in M2
-    if (dtlb_req_i.valid) ref_m.dtlb_answer(cycle, dtlb_rsp_i.miss);
+    // DTLB answer in M2 of a first pass or of a translating replay
+    if (dtlb_req_i.valid) begin
+      ref_m.dtlb_answer(cycle, dtlb_rsp_i.miss, dtlb_req_i.kind == ACC_STORE,
+                        longint'(dtlb_req_i.vaddr), 1 << dtlb_req_i.size);
+    end
     // Replay requests: the reference model decides whether each is required, allowed or
     // spurious; a named live op is flushed with FLUSH_REPLAY when it reaches the head
     begin

@@ -1,6 +1,7 @@
 // lsu_tb_ref_pkg: the transaction-level reference model of the LQ/SQ rules of doc/lsu.rst,
 // written from the specification (never from the RTL): class lsu_tb_ref. The core model tells
-// it every memory op in program order (dispatch), its first pass (M1 cycle, DTLB answer), its
+// it every memory op in program order (dispatch), its first pass (M1 cycle, DTLB answer), every
+// DTLB answer of a translating replay (a load or store that waited for its walk), its
 // completion, kill and commit, and every cache write (done pulse), store drop and replay
 // request of the LSU. From these it decides, at the cycle they are due:
 // - which ordering-replay request a resolving store must raise (the oldest load that certainly
@@ -39,7 +40,7 @@ package lsu_tb_ref_pkg;
     RP_ORDER_DONE,       // ordering: the victim had completed
     RP_ORDER_EXEC,       // ordering: the victim had executed but not completed
     RP_ORDER_LATE_KILL,  // ordering: the victim was killed in the request cycle
-    RP_DTLB              // DTLB miss of the op's first pass
+    RP_DTLB              // DTLB miss of an atomic's first pass (loads and stores wait)
   } rp_e;
 
   typedef struct {
@@ -60,7 +61,10 @@ package lsu_tb_ref_pkg;
     int unsigned     sq_idx;
     int unsigned     sq_pos;         // SQ ring position (wrap, index) of the uop's sq_ptr
     longint          m1;             // first pass in M1 (-1: not yet)
-    bit              tlb_miss;
+    bit              tlb_miss;       // its first pass missed the DTLB
+    bit              tlb_wait;       // a load or store waiting for its translation
+    longint          tlb_park;       // M2 cycle of its last miss
+    longint          res;            // store: M1 cycle of the pass that gave its address
     longint          cpl;            // completion (-1: not yet)
     bit              cpl_exc;
     longint          kill;           // killed in this cycle (-1: not killed)
@@ -77,6 +81,7 @@ package lsu_tb_ref_pkg;
     int unsigned drain_q[$];  // committed cacheable stores not yet written, in order
     int unsigned killed_recent[$];  // killed in the last few cycles
     int unsigned m1_op[longint];
+    bit m1_tlb_miss[longint];  // the translating pass in M1 in that cycle missed the DTLB
     bit flush_at[longint];
     int unsigned last_st[longint unsigned];  // youngest committed store of each byte
     longint lwp_trained[64];
@@ -86,6 +91,12 @@ package lsu_tb_ref_pkg;
     // Statistics and coverage counters
     int unsigned n_order_req;
     int unsigned n_dtlb_req;
+    int unsigned n_tlb_wait;  // first passes of loads and stores that missed and waited
+    int unsigned n_tlb_rewait;  // translating replays that missed again
+    int unsigned n_tlb_st_res;  // stores whose address came from a translating replay
+    int unsigned n_tlb_done;  // waiting ops that completed
+    int unsigned n_tlb_killed;  // waiting ops killed (mispredict or flush) before completing
+    int unsigned n_tlb_fault;  // waiting ops that completed with a page fault
     int unsigned n_must;  // stores whose search had a certain victim
     int unsigned n_may_only;  // requests naming a load that had not completed
     int unsigned n_pred_wait;  // loads the trained predictor held, checked
@@ -155,6 +166,9 @@ package lsu_tb_ref_pkg;
       o.committed = 1'b0;
       o.victim = 1'b0;
       o.tlb_miss = 1'b0;
+      o.tlb_wait = 1'b0;
+      o.tlb_park = -1;
+      o.res = -1;
       o.dw = o.pa >> 3;
       o.mask = dw_mask(o.pa, o.size);
       o.lwp = o.lwp & 63;
@@ -166,24 +180,99 @@ package lsu_tb_ref_pkg;
       if (!ops.exists(uid)) return;
       ops[uid].m1 = cyc;
       m1_op[cyc]  = uid;
+      // a store's address resolves in this pass unless its DTLB lookup misses (dtlb_answer);
+      // a misaligned store makes no lookup and resolves with its exception
+      if (ops[uid].is_store) ops[uid].res = cyc;
     endfunction
 
-    // DTLB answer seen in M2 (cycle cyc) for the first pass issued in cyc-1
-    function void dtlb_answer(longint cyc, bit miss);
-      if (!m1_op.exists(cyc - 1)) return;
-      if (miss) ops[m1_op[cyc-1]].tlb_miss = 1'b1;
+    // DTLB answer seen in M2 (cycle cyc) for the translating pass in M1 in cyc-1: the first
+    // pass issued then, or else a replay of a load or store that waited (doc/lsu.rst, DTLB
+    // miss). A store's replay is the SQ's address replay of the oldest waiting store; it is
+    // matched by its virtual address and size to the oldest waiting store that has them. A
+    // load's replay changes nothing the model checks: the load's first pass stays its M1
+    // cycle (the spec's executed flag is clear until the replay), and its completion is
+    // seen at the port.
+    function void dtlb_answer(longint cyc, bit miss, bit store, longint unsigned va,
+                              int unsigned size);
+      int unsigned u;
+      bit found;
+      if (m1_op.exists(cyc - 1)) begin
+        u = m1_op[cyc-1];
+        m1_tlb_miss[cyc-1] = miss;
+        if (miss) ops[u].tlb_miss = 1'b1;
+        if (miss && !ops[u].is_atomic) begin
+          ops[u].res = -1;
+          ops[u].tlb_wait = 1'b1;
+          ops[u].tlb_park = cyc;
+          n_tlb_wait++;
+        end
+        return;
+      end
+      if (!store) begin
+        if (miss) n_tlb_rewait++;
+        return;
+      end
+      found = 1'b0;
+      foreach (live[i]) begin
+        u = live[i];
+        if (ops[u].is_store && ops[u].tlb_wait && ops[u].va == va && ops[u].size == size) begin
+          found = 1'b1;
+          break;
+        end
+      end
+      // a replay in its M2 cycle is not stopped by a kill of that cycle (the lookup is made)
+      if (!found) begin
+        foreach (killed_recent[i]) begin
+          u = killed_recent[i];
+          if (ops[u].is_store && ops[u].tlb_wait && ops[u].va == va && ops[u].size == size
+              && ops[u].kill >= cyc - 1) begin
+            ops[u].tlb_wait = 1'b0;
+            return;
+          end
+        end
+        fail(cyc, $sformatf("DTLB lookup of a store at %h that no waiting store has", va));
+        foreach (killed_recent[i]) begin
+          u = killed_recent[i];
+          if (ops[u].is_store && ops[u].va == va) begin
+            fail(cyc, $sformatf(
+                 "  killed store uid %0d at %h: killed %0d, waiting %0d",
+                 u,
+                 va,
+                 ops[u].kill,
+                 ops[u].tlb_wait
+                 ));
+          end
+        end
+        return;
+      end
+      m1_op[cyc-1] = u;
+      m1_tlb_miss[cyc-1] = miss;
+      if (miss) begin
+        ops[u].tlb_park = cyc;
+        n_tlb_rewait++;
+      end else begin
+        ops[u].tlb_wait = 1'b0;
+        ops[u].res = cyc - 1;
+        n_tlb_st_res++;
+      end
     endfunction
 
     function void complete(int unsigned uid, longint cyc, bit exc);
       if (!ops.exists(uid)) return;
       ops[uid].cpl = cyc;
       ops[uid].cpl_exc = exc;
+      if (ops[uid].tlb_miss && !ops[uid].is_atomic) begin
+        n_tlb_done++;
+        if (exc) n_tlb_fault++;
+      end
+      ops[uid].tlb_wait = 1'b0;
       if (ops[uid].is_load && !exc) check_pred_completion(uid, cyc);
     endfunction
 
     function void kill(int unsigned uid, longint cyc);
       if (!ops.exists(uid)) return;
       ops[uid].kill = cyc;
+      if (ops[uid].tlb_wait) n_tlb_killed++;
       while (killed_recent.size() > 0 && ops[killed_recent[0]].kill < cyc - 8) begin
         void'(killed_recent.pop_front());
       end
@@ -282,7 +371,7 @@ package lsu_tb_ref_pkg;
         int unsigned u;
         u = live[i];
         if (u >= uid) break;
-        if (ops[u].is_store && (ops[u].m1 < 0 || ops[u].m1 + 4 > cyc)) begin
+        if (ops[u].is_store && (ops[u].res < 0 || ops[u].res + 4 > cyc)) begin
           fail(cyc, $sformatf(
                "load uid %0d (lwp %0d trained at %0d) completed at %0d %s uid %0d (M1 %0d)",
                uid,
@@ -291,14 +380,17 @@ package lsu_tb_ref_pkg;
                cyc,
                "before the address of older store",
                u,
-               ops[u].m1
+               ops[u].res
                ));
         end
       end
     endfunction
 
-    // ---- Store-address search: the loads a store resolving in M1 cycle t must (must_q) or may
-    // (may_q) name, evaluated at its request cycle c = t+3 from the loads' state up to c-1
+    // ---- Store-address search: the loads a store resolving in M1 cycle t = c-3 (its first pass
+    // or its translating replay) must (must_q) or may (may_q) name, evaluated at its request
+    // cycle c from the loads' state up to c-1. A load that waits for its translation has its
+    // first pass (M1) as the start of its life: it may be named from then on, and it must be
+    // named only once it has completed (its translating replay had executed by then).
     function void search_sets(int unsigned s_uid, longint c, ref int unsigned must_q[$],
                               ref int unsigned may_q[$]);
       mop_t s;
@@ -321,9 +413,9 @@ package lsu_tb_ref_pkg;
         int unsigned u;
         u = cand[i];
         l = ops[u];
-        if (!l.is_load || l.dev || l.addr_fault || l.tlb_miss) continue;
+        if (!l.is_load || l.dev || l.addr_fault) continue;
         if (l.committed || !overlap(s, l)) continue;
-        if (l.m1 < 0 || l.m1 >= s.m1) continue;
+        if (l.m1 < 0 || l.m1 >= c - 3) continue;
         // a younger store that covers the load and resolved before the load's first pass:
         // every pass of the load saw it (forwarded from it or waited for its data)
         excluded = 1'b0;
@@ -333,8 +425,7 @@ package lsu_tb_ref_pkg;
           v = ops[cand[j]];
           if (!v.is_store) continue;
           if (overlap(v, l)) any_between = 1'b1;
-          if (!v.addr_fault && !v.tlb_miss && v.m1 >= 0 && v.m1 < l.m1 && covers(v, l))
-            excluded = 1'b1;
+          if (!v.addr_fault && v.res >= 0 && v.res < l.m1 && covers(v, l)) excluded = 1'b1;
         end
         if (excluded) continue;
         may_q.push_back(u);
@@ -354,14 +445,14 @@ package lsu_tb_ref_pkg;
       bit optional;
       have_store = m1_op.exists(c - 3);
       s_uid = have_store ? m1_op[c-3] : 0;
-      tlb_op = have_store && ops[s_uid].tlb_miss;
+      tlb_op = have_store && m1_tlb_miss.exists(c - 3) && m1_tlb_miss[c-3];
       searched = have_store && ops[s_uid].is_store && !ops[s_uid].addr_fault && !tlb_op
                  && !(ops[s_uid].kill >= 0 && ops[s_uid].kill < c) && !flush_at.exists(c - 1);
       optional = flush_at.exists(c) || (have_store && ops[s_uid].kill == c);
       if (searched) search_sets(s_uid, c, must_q, may_q);
       if (searched && must_q.size() > 0) n_must++;
       if (valid) begin
-        if (tlb_op && named == s_uid) begin
+        if (tlb_op && named == s_uid && ops[s_uid].is_atomic) begin
           n_dtlb_req++;
           last_rp = RP_DTLB;
           if (evt) fail(c, "DTLB-miss replay counted as an ordering replay");
@@ -394,7 +485,7 @@ package lsu_tb_ref_pkg;
           end
         end
         if (!evt) fail(c, "ordering replay without the order-replay event");
-        if (predicted_wait(ops[named], ops[s_uid].m1)) begin
+        if (predicted_wait(ops[named], c - 3)) begin
           fail(c, $sformatf(
                "ordering replay of uid %0d: its PC (lwp %0d) was trained at %0d, so it waits",
                named,
@@ -416,7 +507,8 @@ package lsu_tb_ref_pkg;
         end
       end else begin
         if (evt) fail(c, "order-replay event without a request");
-        if (tlb_op && !(ops[s_uid].kill >= 0 && ops[s_uid].kill <= c) && !optional)
+        if (tlb_op && ops[s_uid].is_atomic && !(ops[s_uid].kill >= 0 && ops[s_uid].kill <= c)
+            && !optional)
           fail(c, $sformatf("DTLB miss of uid %0d not replayed", s_uid));
         if (searched && must_q.size() > 0 && !optional) begin
           mop_t l;
@@ -429,7 +521,7 @@ package lsu_tb_ref_pkg;
                s_uid,
                ops[s_uid].pa,
                ops[s_uid].size,
-               ops[s_uid].m1,
+               c - 3,
                must_q[0],
                $sformatf(
                    "pa %h size %0d M1 %0d completed %0d; load sq_ptr %0d entries after the store%s",

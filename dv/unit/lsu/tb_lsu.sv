@@ -80,6 +80,8 @@ module tb_lsu;
   // ---- DTLB port
   wk_tlb_req_t                         dtlb_req;
   wk_tlb_rsp_t                         dtlb_rsp;
+  logic                                dtlb_oldest;
+  logic                                dtlb_wake;
   // ---- Bus side
   logic                                dc_biu_rd_valid;
   logic                                dc_biu_rd_ready;
@@ -103,10 +105,12 @@ module tb_lsu;
   int unsigned                         errors;
 
   lsu_tb_dtlb u_dtlb (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .lsu_mmu_dtlb_req_i(dtlb_req),
-      .mmu_lsu_dtlb_rsp_o(dtlb_rsp)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .lsu_mmu_dtlb_req_i   (dtlb_req),
+      .lsu_mmu_dtlb_oldest_i(dtlb_oldest),
+      .mmu_lsu_dtlb_rsp_o   (dtlb_rsp),
+      .mmu_lsu_dtlb_wake_o  (dtlb_wake)
   );
 
   wk_lsu u_lsu (
@@ -144,8 +148,9 @@ module tb_lsu;
       .lsu_pmu_dclean_done_o  (lsu_pmu_dclean_done),
       .lsu_pmu_busy_o         (lsu_pmu_busy),
       .lsu_mmu_dtlb_req_o     (dtlb_req),
-      .lsu_mmu_dtlb_oldest_o  (),
+      .lsu_mmu_dtlb_oldest_o  (dtlb_oldest),
       .mmu_lsu_dtlb_rsp_i     (dtlb_rsp),
+      .mmu_lsu_dtlb_wake_i    (dtlb_wake),
       .lsu_mmu_sfence_valid_o (),
       .lsu_mmu_sfence_o       (),
       .lsu_pmu_lsq_busy_o     (),
@@ -363,6 +368,15 @@ module tb_lsu;
     @(posedge clk);
     $display("lsu_tb: %0d store writes of the drain refused by the cache", n_drain_refused);
     if (n_drain_refused == 0) $fatal(1, "lsu_tb FAILED: no drain backpressure");
+    $display("lsu_tb: DTLB model: %0d walks, %0d answers (%0d faults), %0d dropped by a %s",
+             u_dtlb.n_walks, u_dtlb.n_answers, u_dtlb.n_faults, u_dtlb.n_drops,
+             "generation advance");
+    $display("lsu_tb: DTLB model: %0d advances with no walk, %0d evictions, %0d D waits",
+             u_dtlb.n_gen_idle, u_dtlb.n_evicts, u_dtlb.n_dwait);
+    if (u_dtlb.n_answers == 0 || u_dtlb.n_faults == 0 || u_dtlb.n_drops == 0
+        || u_dtlb.n_gen_idle == 0 || u_dtlb.n_evicts == 0 || u_dtlb.n_dwait == 0) begin
+      $fatal(1, "lsu_tb FAILED: a DTLB mechanism was not exercised (a count above is zero)");
+    end
     $display("lsu_tb: %0d line reads, %0d write-backs, %0d device accesses, %0d miss and %s",
              n_reads, n_writebacks, n_dev, n_miss_evt, "prefetch events");
     if (n_miss_evt < n_reads) begin
