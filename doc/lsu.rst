@@ -243,7 +243,8 @@ port                                 dir   meaning
 
 The device port keeps the ``dc_biu_dev_*`` names of the interface section; the LSU drives it.
 Combinational paths from inputs to outputs: ``exu_br_update_i`` and ``rob_flush_i`` to
-``lsu_isu_wb_o.valid`` and the ``lsu_rob_complete_o`` valids (a killed op's result is
+``lsu_isu_wb_o.valid`` (the other bus-3 fields are selected by registers) and the
+``lsu_rob_complete_o`` valids (a killed op's result is
 withheld), not to the cache access (``lsu_dc_req_*``, ``lsu_dc_kill_m2_o``) or to
 ``lsu_mmu_sfence_valid_o``; ``isu_lsu_req_i`` to ``lsu_dc_req_o``/``lsu_dc_req_valid_o`` (M1
 offer) and to ``lsu_mmu_sfence_valid_o``;
@@ -907,7 +908,11 @@ partial-overlap stalls, 10,066 loads held by the trained predictor, 5,796 stores
 dropped, 44 forwarded loads flushed by their store's trap, 16 quiesce cleans and a load-to-use of
 3 cycles on a hit; its DTLB model made 309 walks (265 answers, 125 of them faults, 44 dropped by
 a generation advance), 135 advances with no walk, 127 evictions and 43 D waits. 59 of its 60
-covergroup bins are hit (the DTLB-miss replay bin, now of atomics only, is not). The run takes a
+covergroup bins are hit (the DTLB-miss replay bin, now of atomics only, is not). Sensor-gateway
+seed 12 passes: 60,000 ops in 521,719 cycles, 27,666 commits, 223 ordering requests, 357 DTLB
+waits (289 completed, 153 with a page fault, 64 killed), 167 replays that missed again, 111
+store addresses from an address replay, 53 D waits of its DTLB model; 59 of 60 bins (the same
+one missing). The run takes a
 few seconds of simulation after a build of 8 to 15 minutes on a loaded machine (about 95 s
 idle). The seeds 3, 4, 5 (edge-application) and 6, 7, 8 (sensor-gateway) once run by hand
 were not run again with the DTLB waits.

@@ -102,5 +102,13 @@ switch -- $::env(WK_UNIT) {
     wk_budget in 250 [concat [wk_bits exu_csr_req_i 66 84] [wk_bits exu_csr_req_i 0 1]]
     wk_budget out 250 {csr_exu_rsp_o*}
   }
+  wk_lsu {
+    # Registers of their units, as for the FTQ and the fetch unit: the branch resolution
+    # (wk_exu) and the flush (wk_rob). The MMU's wake-up is a register of wk_mmu. Every other
+    # neighbour of the LSU (the issue unit's memory port and store data, the D-cache's M3
+    # response, the DTLB's combinational lookup, the ROB's commit counts and head) has no
+    # measured figure and keeps the default.
+    wk_budget in 250 {exu_br_update_i* rob_flush_i* mmu_lsu_dtlb_wake_i}
+  }
   default {}
 }

@@ -213,6 +213,7 @@ module wk_lsu
   logic                                         late_claim;
   wk_wb_t                                       pipe_wb;
   wk_wb_t                                       late_wb;
+  logic                                         late_wb_sel;
   logic                                         pipe_busy;
   logic                                         late_busy;
   logic                                         dev_busy;
@@ -446,14 +447,16 @@ module wk_lsu
       .sq_cp_take_o   (sq_cp_take),
       .wakeup_o       (lsu_isu_wakeup_o),
       .wb_o           (late_wb),
+      .wb_sel_o       (late_wb_sel),
       .complete_o     (lsu_rob_complete_o[1]),
       .busy_o         (late_busy)
   );
 
-  // Bus 3: the pipeline and the late path never write it in the same cycle (the late path
-  // claims its cycle against the issued load in M1).
+  // Bus 3: the pipeline and the late path never hold a value at W in the same cycle (the late
+  // path claims its cycle against the issued load in M1), so the late path's W register selects
+  // the fields; a kill in this cycle (a late input) reaches only the valid bit.
   always_comb begin
-    lsu_isu_wb_o = late_wb.valid ? late_wb : pipe_wb;
+    lsu_isu_wb_o = late_wb_sel ? late_wb : pipe_wb;
     lsu_isu_wb_o.valid = late_wb.valid || pipe_wb.valid;
   end
 

@@ -40,6 +40,7 @@ module wk_lsu_late
     // Outputs
     output wk_wakeup_t                   wakeup_o,
     output wk_wb_t                       wb_o,
+    output logic                         wb_sel_o,         // W holds a value (register, unkilled)
     output wk_complete_t                 complete_o,
     output logic                         busy_o
 );
@@ -205,6 +206,7 @@ module wk_lsu_late
   always_comb begin
     wb_o = w_wb_q;
     wb_o.valid = w_data_q && !w_killed;
+    wb_sel_o = w_data_q;
     complete_o = w_cpl_q;
     complete_o.valid = w_valid_q && !w_killed;
   end
