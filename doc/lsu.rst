@@ -176,6 +176,22 @@ register-to-register slack is +1,187 ps before and +1,260 ps after (measured on 
 before the pipeline was split into its stage modules; the split netlist gives the same
 port-path figures within 5 ps, its register-to-register paths were not reported).
 
+``make synth-unit UNIT=wk_lsu`` (edge-application, the flow's settings above, 1,000 ps on every
+port except the budgets of ``syn/wk_unit_budget.tcl``: 250 ps on ``exu_br_update_i``,
+``rob_flush_i`` and ``mmu_lsu_dtlb_wake_i``, registers of their units; the issue unit, the
+D-cache's request and M3 ports, the DTLB lookup and the ROB's commit and head ports have no
+measured neighbour figure and keep 1,000 ps). Before the DTLB waits (the committed LSU of that
+time, 79,157 cells): worst -147 ps, ``exu_br_update_i`` to ``lsu_isu_wb_o`` (the kill at W
+selected the bus-3 fields), total -10,714 ps. With the DTLB waits and bus 3's fields selected
+by the late path's W register (81,154 cells): the bus-3 path is gone; worst -53 ps, the LQ head
+through the oldest-first replay selection, the ROB-pointer age compare of the LQ and SQ replay
+candidates and the request multiplexer to ``lsu_dc_req_o`` (the cache's RAM index at the end of
+M1); ``lsu_dc_kill_m2_o`` -37 ps from the DTLB response (``mmu_lsu_dtlb_rsp_i`` through the
+exception, miss and PMA terms); total -660 ps over 16 endpoints. ``isu_lsu_req_i`` to
+``lsu_dc_req_o`` is no longer among the 20 worst endpoints (all of which are ``lsu_dc_req_o``
+bits and ``lsu_dc_kill_m2_o``, the 20th at +79 ps). The age compare is now a register (M1
+above); its run is below.
+
 A check of the unit alone (edge-application, without the cache): Yosys with the slang front end
 and ABC with the flow's speed script on the ASAP7 RVT slow-corner libraries, then OpenSTA with
 an ideal clock, no wires, no input or output delay and 2 fF on every output; 72,000 cells, 8,500
@@ -232,6 +248,7 @@ port                                 dir   meaning
 ``mmu_lsu_dtlb_rsp_i``               in    ``wk_tlb_rsp_t`` lookup result, same cycle
 ``mmu_lsu_dtlb_wake_i``              in    a walk answered the DTLB or the generation advanced
                                            (register of the MMU, one cycle later)
+``csr_lsu_adue_i``                   in    ``menvcfg.ADUE``: a DTLB miss replays from the ROB
 ``lsu_mmu_sfence_valid_o``           out   ``sfence.vma`` operands ``lsu_mmu_sfence_o`` (M1)
 ``lsu_dc_*``, ``dc_lsu_*``           o/i   D-cache access, events and clean (data cache
                                            section)
@@ -550,8 +567,9 @@ DTLB miss
 
 A translating pass (the first pass of a load, store, LR, SC or AMO, or the replay of a load or
 store that waited) whose DTLB lookup misses has no physical address. M2 kills its D-cache
-access and treats it as neither device nor cacheable. A load or a store then waits in its own
-entry; nothing is flushed:
+access and treats it as neither device nor cacheable. With ``menvcfg.ADUE`` clear (Svade, its
+reset value) a walk never writes a PTE, and a load or a store then waits in its own entry;
+nothing is flushed:
 
 * **Load.** M3 writes the LQ entry ``WAIT_TLB`` with its translate flag set (the executed flag
   clear: the load has no address, the store-address search cannot name it). The entry becomes
@@ -571,6 +589,15 @@ entry; nothing is flushed:
   candidate; the replay is an ``OP_STORE`` pass of the pipeline op: M2 translation, address write
   (or a new wait), M3 probe and store-address search, completion as for a first pass.
 * **Atomics** (LR, SC, AMO) keep the ROB replay above.
+* **menvcfg.ADUE set** (Svadu): the walk of a waiting op may write A, or D, into the PTE, and
+  the privileged specification has the local hart observe that update in program order: a
+  younger load of the PTE that has already executed would keep the old value (the store-address
+  search sees only the SQ's stores). So with ADUE set every load or store that misses is replayed
+  from the ROB as an atomic is (M3 marks its entry done without a completion, W requests the
+  replay; the op and every younger one are refetched after the walk). The store's head wait
+  above serves a DTLB that misses a store for D without a walk; the MMU's DTLB does that only
+  with ADUE set, where the miss replays instead, so in the core the head wait is not reached;
+  the unit test's DTLB model exercises it.
 
 The answer event. ``mmu_lsu_dtlb_wake_i`` is a register of the MMU, high in the cycle after a
 walk's answer (a fill, or a fault that sets the DTLB's fault register) reached the DTLB, or after
@@ -589,8 +616,9 @@ an answer that comes after the kill finds no entry; a replay chosen in the cycle
 dropped at M2 like every op killed in M1.
 
 Progress. The oldest waiting op always translates. Each event makes every waiting op a replay
-candidate, and M1 takes the older of the oldest LQ replay and the oldest SQ address replay, so
-the oldest waiting op translates before any younger waiting op can start a walk. Between the
+candidate, and M1 takes the older of the oldest LQ replay and the oldest SQ address replay (the
+age compare is registered, so for one cycle after the candidates change the younger may go
+first), so the oldest waiting op translates before a younger op's walk can answer. Between the
 event and that lookup no other fill reaches the DTLB: the walk that answered was the only
 outstanding miss, and a new one takes several cycles (L2 TLB lookup or walk) to answer. Issued
 first passes keep M1 ahead of replays, but they are finite (the ROB holds a bounded number of
@@ -899,20 +927,20 @@ value it read before the store and committed it (edge-application seed 11 at cyc
 The age compare of two ring pointers treated a distance of a full ring as "not older"; a full
 ring is a real distance for a load's ``sq_ptr`` and for the SQ head against a waiting load's
 store pointer (`Queues`_). With the DTLB waits (`DTLB miss`_), edge-application seed 11 runs
-60,000 ops in 153,974 cycles: 18,279 commits, 346 ordering requests (265 searches with a certain
-victim, 7 requests in consecutive cycles, 23 victims completed in the search cycle), 294 loads and
-stores that waited for their translation (186 completed, 103 of them with a page fault from the
-fault register, 105 killed while waiting), 99 translating replays that missed again, 68 store
-addresses resolved by an address replay, 419 forwards (115 from committed stores), 1,421
-partial-overlap stalls, 10,066 loads held by the trained predictor, 5,796 stores drained and 2
-dropped, 44 forwarded loads flushed by their store's trap, 16 quiesce cleans and a load-to-use of
-3 cycles on a hit; its DTLB model made 309 walks (265 answers, 125 of them faults, 44 dropped by
-a generation advance), 135 advances with no walk, 127 evictions and 43 D waits. 59 of its 60
-covergroup bins are hit (the DTLB-miss replay bin, now of atomics only, is not). Sensor-gateway
-seed 12 passes: 60,000 ops in 521,719 cycles, 27,666 commits, 223 ordering requests, 357 DTLB
-waits (289 completed, 153 with a page fault, 64 killed), 167 replays that missed again, 111
-store addresses from an address replay, 53 D waits of its DTLB model; 59 of 60 bins (the same
-one missing). The run takes a
+60,000 ops in 158,715 cycles: 18,862 commits, 318 ordering requests (259 searches with a certain
+victim, 7 requests in consecutive cycles, 13 victims completed in the search cycle), 309 loads and
+stores that waited for their translation (201 completed, 104 of them with a page fault from the
+fault register, 103 killed while waiting), 139 translating replays that missed again, 89 store
+addresses resolved by an address replay, 460 forwards (133 from committed stores), 1,650
+partial-overlap stalls, 10,343 loads held by the trained predictor, 6,066 stores drained and 2
+dropped, 34 forwarded loads flushed by their store's trap, 27 quiesce cleans and a load-to-use of
+3 cycles on a hit; its DTLB model made 345 walks (301 answers, 133 of them faults, 44 dropped by
+a generation advance), 125 advances with no walk, 142 evictions and 46 D waits. 58 of its 60
+covergroup bins are hit: not the DTLB-miss replay bin (now of atomics only) and not the ordering
+replay of a victim killed in the request cycle. Sensor-gateway seed 12 passes: 60,000 ops in
+523,296 cycles, 27,246 commits, 223 ordering requests, 343 DTLB waits (271 completed, 140 with a
+page fault, 68 killed), 133 replays that missed again, 108 store addresses from an address
+replay, 40 D waits of its DTLB model; 58 of 60 bins (the same two missing). The run takes a
 few seconds of simulation after a build of 8 to 15 minutes on a loaded machine (about 95 s
 idle). The seeds 3, 4, 5 (edge-application) and 6, 7, 8 (sensor-gateway) once run by hand
 were not run again with the DTLB waits.
@@ -949,9 +977,12 @@ Spike scoreboard (``make test-top_<cfg>_<program>``):
 Known limitations
 -----------------
 
-* An LR, SC or AMO that misses the DTLB is still replayed from the ROB (a flush of the atomic
-  alone, as it is alone in the ROB); the unit test keeps atomics out of the translated windows,
-  so that path is covered only by the top-level programs.
+* With ``menvcfg.ADUE`` set, every DTLB miss is still replayed from the ROB (a flush from the
+  op, again while the walk has not answered): a walk may then write A or D, and a younger op
+  that already executed is not otherwise made to see it. An LR, SC or AMO that misses is always
+  replayed from the ROB (it is alone in the ROB). The unit test ties ``csr_lsu_adue_i`` low and
+  keeps atomics out of the translated windows, so both ROB-replay cases are covered only by the
+  top-level programs (``mmu_ad`` sets ADUE).
 * A waiting load or store translates again after every DTLB answer event, not only after the
   answer for its own page (the DTLB does not say which page it answered); a replay that misses
   again costs a pipeline slot.

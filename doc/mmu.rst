@@ -77,7 +77,7 @@ permissions before A and D):
   a page is never held twice. A store, SC or AMO that needs D starts that walk only when it is
   the oldest op in the ROB (``lsu_mmu_dtlb_oldest_i``, from the LSU's M2 op and the ROB head):
   D must not be set for a store that may be squashed. A younger one misses without a walk and
-  waits in the LSU until it is the ROB head (doc/lsu.rst, DTLB miss), where it is the oldest.
+  is replayed from the ROB head, where it is the oldest.
 
 Each TLB also has a one-entry fault register: the VPN, ASID and kind (page or access fault) of
 the last walk that ended in a fault for it. A lookup of that page reports the fault without a
@@ -131,7 +131,10 @@ Loads and stores: a DTLB miss in M2 does not access the D-cache (the M2 kill); t
 waits in its LQ or SQ entry and looks the DTLB up again after the DTLB's next answer event,
 ``mmu_lsu_dtlb_wake_o``: a register, high in the cycle after a walk's answer (fill or fault)
 reached the DTLB or after a generation advance (doc/lsu.rst, DTLB miss). An LR, SC or AMO that
-misses is replayed from the ROB instead (``lsu_rob_replay_*``, ``FLUSH_REPLAY``).
+misses, and with ``menvcfg.ADUE`` set every op that misses (its walk may write A or D, which a
+younger op that has already executed must see), is replayed from the ROB instead
+(``lsu_rob_replay_*``, ``FLUSH_REPLAY``): when it is the oldest, the ROB flushes and refetches it,
+by which time the walk has usually filled the DTLB; if not, it misses and replays again.
 
 L2 TLB and walker allocation, in two stages:
 
@@ -249,7 +252,7 @@ told "written" when the word reaches its bank, so every later access sees the ne
 PTE changed meanwhile (a store of this hart), nothing is written and the walk starts again. As
 the privileged specification requires, A may be set for a speculative access (a walk from a
 load or fetch on a wrong path), but D is set only for the oldest op: a store, SC or AMO whose
-page needs D walks only when it is the ROB head (it waits in the LSU until then), and an answer
+page needs D walks only when it is the ROB head (it is replayed until then), and an answer
 without D for a younger store installs the leaf with D clear.
 
 Spike with ``_svadu`` behaves the same way for every retired access (its walk sets A, and D

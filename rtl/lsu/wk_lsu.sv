@@ -55,6 +55,7 @@ module wk_lsu
     input  wk_br_update_t                    exu_br_update_i,
     input  wk_flush_t                        rob_flush_i,
     input  wk_csr_state_t                    csr_lsu_state_i,
+    input  logic                             csr_lsu_adue_i,           // menvcfg.ADUE
     // Power controller
     input  logic                             pmu_lsu_dclean_req_i,
     output logic                             lsu_pmu_dclean_done_o,
@@ -354,6 +355,7 @@ module wk_lsu
       .br_i              (exu_br_update_i),
       .flush_i           (rob_flush_i),
       .csr_state_i       (csr_lsu_state_i),
+      .adue_i            (csr_lsu_adue_i),
       .lq_rp_i           (lq_rp),
       .lq_rp_take_o      (lq_rp_take),
       .sq_ar_i           (sq_ar),

@@ -122,10 +122,20 @@ module wk_lsu_m1
 
   // An issued LR, SC, AMO or sfence.vma needs no cache access but writes the LQ or SQ at M3; a
   // probe replay would share the SQ M3 write port with it, so none is chosen then.
-  // Of an LQ replay and an SQ address replay, the older op goes first (by ROB pointer, from
-  // registers only): after a DTLB answer every waiting op translates again, and the oldest must
-  // not lose the entry just filled to a younger op's walk.
-  assign rp_sq = sq_ar_i.valid && (!lq_rp_i.valid || rob_older(sq_ar_i.rob_ptr, lq_rp_i.rob_ptr));
+  // Of an LQ replay and an SQ address replay, the older op goes first: after a DTLB answer every
+  // waiting op translates again, and the oldest must not lose the entry just filled to a younger
+  // op's walk. The age compare of the two candidates' ROB pointers is registered (it follows the
+  // oldest-first selections of both queues, too late for the request multiplexer), so after a
+  // change of the candidates one cycle may take the younger one; no walk answers that fast.
+  logic sq_older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sq_older_q <= 1'b0;
+    else
+      sq_older_q <= sq_ar_i.valid && lq_rp_i.valid && rob_older(sq_ar_i.rob_ptr, lq_rp_i.rob_ptr);
+  end
+
+  assign rp_sq = sq_ar_i.valid && (!lq_rp_i.valid || sq_older_q);
 
   always_comb begin
     sel_busy = D_NONE;

@@ -27,6 +27,7 @@ module wk_lsu_m2
     input  logic                                         m2a_first_i,
     input  logic                                         m2a_xlate_i,
     input  logic                                         m2a_oldest_i,        // the ROB head op
+    input  logic                                         adue_i,              // menvcfg.ADUE
     input  logic                                         m2a_has_dc_i,
     input  logic                                         m2a_bus_lost_i,
     input  wk_lsu_uop_t                                  m2a_uop_i,
@@ -62,6 +63,7 @@ module wk_lsu_m2
     output logic             [ PADDR_W-1:0]              m3a_pa_o,
     output logic                                         m3a_exc_o,
     output logic                                         m3a_tlb_miss_o,
+    output logic                                         m3a_tlb_wait_o,
     output wk_exc_cause_e                                m3a_cause_o,
     output logic                                         m3a_device_o,
     output wk_srch_t                                     m3a_srch_o,
@@ -81,7 +83,8 @@ module wk_lsu_m2
   logic                        tlb_page_fault;
   logic                        tlb_miss;
   logic                        tlb_priv;
-  logic                        a_tlb_miss;  // DTLB miss: no access; the op waits
+  logic                        a_tlb_miss;  // DTLB miss: no access
+  logic                        a_tlb_wait;  // the missing load or store waits in its entry
   logic          [PADDR_W-1:0] a_pa_m2;
   logic                        a_kill_m2;
   logic                        a_misaligned;
@@ -122,6 +125,11 @@ module wk_lsu_m2
   assign a_device = !pma_cacheable(a_pa_m2) && !a_tlb_miss;
   assign a_tlb_miss = m2a_xlate_i && (a_is_ld || a_is_st || a_is_atomic) && !a_misaligned
       && tlb_miss;
+  // A load or store that misses waits in its entry, unless menvcfg.ADUE is set: then its walk
+  // may write A or D into the PTE, which a younger op that has already executed (a load of the
+  // PTE) must see, so the miss is replayed from the ROB (the op and every younger one refetched)
+  // as an atomic's. An atomic always replays from the ROB.
+  assign a_tlb_wait = a_tlb_miss && (a_is_ld || a_is_st) && !adue_i;
 
   always_comb begin
     a_exc   = 1'b0;
@@ -188,7 +196,7 @@ module wk_lsu_m2
   assign sq_m2_o.nomatch = a_exc || a_tlb_miss || a_is_atomic;
   assign sq_m2_o.device = a_device;
   // A store that misses waits in its entry (an SC or AMO is replayed from the ROB instead)
-  assign sq_m2_o.tlb_wait = a_tlb_miss && a_is_st;
+  assign sq_m2_o.tlb_wait = a_tlb_wait && a_is_st;
   assign sq_m2_o.head_wait = !m2a_oldest_i;
 
   logic unused_tlb_priv;
@@ -204,6 +212,7 @@ module wk_lsu_m2
   logic             [ PADDR_W-1:0] m3a_pa_q;
   logic                            m3a_exc_q;
   logic                            m3a_tlb_miss_q;
+  logic                            m3a_tlb_wait_q;
   wk_exc_cause_e                   m3a_cause_q;
   logic                            m3a_device_q;
   wk_srch_t                        m3a_srch_q;
@@ -234,6 +243,7 @@ module wk_lsu_m2
       m3a_pa_q <= a_pa_m2;
       m3a_exc_q <= a_exc;
       m3a_tlb_miss_q <= a_tlb_miss;
+      m3a_tlb_wait_q <= a_tlb_wait;
       m3a_cause_q <= a_cause;
       m3a_device_q <= a_device;
       m3a_srch_q <= srch;
@@ -254,6 +264,7 @@ module wk_lsu_m2
   assign m3a_pa_o = m3a_pa_q;
   assign m3a_exc_o = m3a_exc_q;
   assign m3a_tlb_miss_o = m3a_tlb_miss_q;
+  assign m3a_tlb_wait_o = m3a_tlb_wait_q;
   assign m3a_cause_o = m3a_cause_q;
   assign m3a_device_o = m3a_device_q;
   assign m3a_srch_o = m3a_srch_q;

@@ -2,9 +2,9 @@
 // and the cache response, forwarding (select registered at M2) and alignment, the load
 // speculation report, the LQ, SQ and atomic-sequencer updates, the store's LQ search request,
 // the drain's and the sequencer's cache responses. W: registered result bus 3 and completion
-// port 0, and the ROB replay request of an atomic's DTLB miss (a load or store that misses
-// waits in its LQ or SQ entry); a result is withheld in a cycle that kills its op. Latency: an
-// issued load hit is on bus 3 one cycle after its M3.
+// port 0, and the ROB replay request of a DTLB miss that does not wait in its LQ or SQ entry
+// (an atomic's, or any with menvcfg.ADUE set); a result is withheld in a cycle that kills its
+// op. Latency: an issued load hit is on bus 3 one cycle after its M3.
 module wk_lsu_m3
   import wk_pkg::*;
   import wk_lsu_pkg::*;
@@ -30,6 +30,7 @@ module wk_lsu_m3
     input  logic             [ PADDR_W-1:0] m3a_pa_i,
     input  logic                            m3a_exc_i,
     input  logic                            m3a_tlb_miss_i,
+    input  logic                            m3a_tlb_wait_i,      // the miss waits in its entry
     // DTLB answer event (registered, from the MMU): a miss in M3 then replays at once
     input  logic                            tlb_wake_i,
     input  wk_exc_cause_e                   m3a_cause_i,
@@ -173,7 +174,9 @@ module wk_lsu_m3
       end else if (m3a_tlb_miss_i) begin
         // DTLB miss: the load waits for the DTLB's answer. An answer in this cycle was not
         // seen by the M2 lookup of the cycle before but is visible to the next one: replay.
-        lq_m3_o.state = tlb_wake_i ? LQ_REPLAY : LQ_WAIT_TLB;
+        // A miss that does not wait (menvcfg.ADUE) is replayed from the ROB by the W stage.
+        if (!m3a_tlb_wait_i) lq_m3_o.state = LQ_DONE;
+        else lq_m3_o.state = tlb_wake_i ? LQ_REPLAY : LQ_WAIT_TLB;
       end else if (m3a_device_i) begin
         lq_m3_o.state = LQ_DEV_WAIT;
       end else if (m3a_srch_i.kind == SRCH_WAIT) begin
@@ -224,9 +227,12 @@ module wk_lsu_m3
         sq_m3_o.line = SL_OK;
         sq_m3_o.complete = 1'b1;
       end else if (m3a_tlb_miss_i) begin
-        // DTLB miss: the SQ entry took its wait at M2; no probe, no completion
-        sq_m3_o.we = 1'b0;
-        w_mem_we   = 1'b0;
+        // DTLB miss: the SQ entry took its wait at M2 (no probe, no completion), or, replayed
+        // from the ROB (menvcfg.ADUE), the entry is marked done without a completion
+        w_mem_we = 1'b0;
+        sq_m3_o.we = !m3a_tlb_wait_i;
+        sq_m3_o.line = SL_OK;
+        sq_m3_o.complete = !m3a_tlb_wait_i;
       end else if (m3a_device_i) begin
         sq_m3_o.line = SL_OK;
       end else if (!a_dc) begin
@@ -337,8 +343,9 @@ module wk_lsu_m3
   logic w_killed;
   assign w_killed = op_killed(w_mask_q, br_kill, flush_i.valid);
 
-  // ROB replay request of an atomic's DTLB miss (LR, SC and AMOs are alone in the ROB: the
-  // replay refetches only the atomic), registered like a completion and killed with its op
+  // ROB replay request of a DTLB miss that does not wait in its entry (an atomic, alone in the
+  // ROB; a load or store with menvcfg.ADUE set), registered like a completion and killed with
+  // its op
   logic        w_replay_q;
   wk_rob_ptr_t w_replay_ptr_q;
   wk_br_mask_t w_replay_mask_q;
@@ -347,7 +354,8 @@ module wk_lsu_m3
     if (!rst_ni) begin
       w_replay_q <= 1'b0;
     end else begin
-      w_replay_q <= m3a_alive && m3a_first_i && m3a_tlb_miss_i && m3a_is_atomic;
+      w_replay_q <= m3a_alive && m3a_xlate_i && m3a_tlb_miss_i && !m3a_tlb_wait_i
+          && (m3a_is_ld || m3a_is_st || (m3a_first_i && m3a_is_atomic));
     end
   end
 

@@ -24,6 +24,7 @@ module wk_lsu_pipe
     input  wk_flush_t                                   flush_i,
     input  wk_csr_state_t                               csr_state_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                        adue_i,              // menvcfg.ADUE
     // LQ replay candidate
     input  wk_lsu_lq_rp_t                               lq_rp_i,
     output logic                                        lq_rp_take_o,
@@ -132,6 +133,7 @@ module wk_lsu_pipe
   logic             [ PADDR_W-1:0] m3a_pa;
   logic                            m3a_exc;
   logic                            m3a_tlb_miss;
+  logic                            m3a_tlb_wait;
   wk_exc_cause_e                   m3a_cause;
   logic                            m3a_device;
   wk_srch_t                        m3a_srch;
@@ -202,6 +204,7 @@ module wk_lsu_pipe
       .m2a_first_i       (m2a_first),
       .m2a_xlate_i       (m2a_xlate),
       .m2a_oldest_i      (dtlb_oldest_o),
+      .adue_i            (adue_i),
       .m2a_has_dc_i      (m2a_has_dc),
       .m2a_bus_lost_i    (m2a_bus_lost),
       .m2a_uop_i         (m2a_uop),
@@ -233,6 +236,7 @@ module wk_lsu_pipe
       .m3a_pa_o          (m3a_pa),
       .m3a_exc_o         (m3a_exc),
       .m3a_tlb_miss_o    (m3a_tlb_miss),
+      .m3a_tlb_wait_o    (m3a_tlb_wait),
       .m3a_cause_o       (m3a_cause),
       .m3a_device_o      (m3a_device),
       .m3a_srch_o        (m3a_srch),
@@ -257,6 +261,7 @@ module wk_lsu_pipe
       .m3a_pa_i          (m3a_pa),
       .m3a_exc_i         (m3a_exc),
       .m3a_tlb_miss_i    (m3a_tlb_miss),
+      .m3a_tlb_wait_i    (m3a_tlb_wait),
       .tlb_wake_i        (tlb_wake_i),
       .m3a_cause_i       (m3a_cause),
       .m3a_device_i      (m3a_device),

@@ -680,6 +680,7 @@ module wk_core
       .lsu_mmu_dtlb_oldest_o  (lsu_mmu_dtlb_oldest),
       .mmu_lsu_dtlb_rsp_i     (mmu_lsu_dtlb_rsp),
       .mmu_lsu_dtlb_wake_i    (mmu_lsu_dtlb_wake),
+      .csr_lsu_adue_i         (csr_mmu_adue),
       .lsu_mmu_sfence_valid_o (lsu_mmu_sfence_valid),
       .lsu_mmu_sfence_o       (lsu_mmu_sfence),
       .lsu_pmu_lsq_busy_o     (lsu_pmu_lq_sq_busy),

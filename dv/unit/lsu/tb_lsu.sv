@@ -151,6 +151,7 @@ module tb_lsu;
       .lsu_mmu_dtlb_oldest_o  (dtlb_oldest),
       .mmu_lsu_dtlb_rsp_i     (dtlb_rsp),
       .mmu_lsu_dtlb_wake_i    (dtlb_wake),
+      .csr_lsu_adue_i         (1'b0),
       .lsu_mmu_sfence_valid_o (),
       .lsu_mmu_sfence_o       (),
       .lsu_pmu_lsq_busy_o     (),
