@@ -189,8 +189,14 @@ candidates and the request multiplexer to ``lsu_dc_req_o`` (the cache's RAM inde
 M1); ``lsu_dc_kill_m2_o`` -37 ps from the DTLB response (``mmu_lsu_dtlb_rsp_i`` through the
 exception, miss and PMA terms); total -660 ps over 16 endpoints. ``isu_lsu_req_i`` to
 ``lsu_dc_req_o`` is no longer among the 20 worst endpoints (all of which are ``lsu_dc_req_o``
-bits and ``lsu_dc_kill_m2_o``, the 20th at +79 ps). The age compare is now a register (M1
-above); its run is below.
+bits and ``lsu_dc_kill_m2_o``, the 20th at +79 ps). With the age compare registered (M1 above)
+and the ADUE rule (81,600 cells): no failing endpoint (worst and total negative slack 0); the
+worst are ``lsu_dc_kill_m2_o`` at +2 ps from ``mmu_lsu_dtlb_rsp_i`` (the same logic as the
+-37 ps of the run before: the margin moves by tens of ps from one synthesis to the next) and
+``isu_lsu_req_i`` to ``lsu_dc_req_o`` at +30 ps (the issued op's request through the last
+multiplexer of the M1 choice). Both ports keep the uniform 1,000 ps on each end, so they hold
+only while the DTLB's lookup and the issue port arrive within 1 ns and the cache needs its
+request within 1 ns of the end of the cycle; none of the three has been timed alone.
 
 A check of the unit alone (edge-application, without the cache): Yosys with the slang front end
 and ABC with the flow's speed script on the ASAP7 RVT slow-corner libraries, then OpenSTA with
