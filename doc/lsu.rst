@@ -981,8 +981,9 @@ Spike scoreboard (``make test-top_<cfg>_<program>``):
   DTLB waits; 2.999 on sensor-gateway, measured before them, the rounding of the two-run
   difference).
 * ``mmu_thrash`` (edge-application, its fixed seed): 16,509 records retired in 32,334 core cycles
-  with the DTLB misses replayed from the ROB, in 29,091 with the DTLB waits (before the ADUE rule
-  and the registered replay-age compare; the program keeps ``menvcfg.ADUE`` clear).
+  with the DTLB misses replayed from the ROB, in 29,091 with the DTLB waits (10 % fewer; the
+  program keeps ``menvcfg.ADUE`` clear). ``mmu_ad`` (ADUE set: misses replay from the ROB) retires
+  13,228 records in 18,611 cycles.
 
 Known limitations
 -----------------
