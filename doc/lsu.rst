@@ -982,8 +982,9 @@ Spike scoreboard (``make test-top_<cfg>_<program>``):
   difference).
 * ``mmu_thrash`` (edge-application, its fixed seed): 16,509 records retired in 32,334 core cycles
   with the DTLB misses replayed from the ROB, in 29,091 with the DTLB waits (10 % fewer; the
-  program keeps ``menvcfg.ADUE`` clear). ``mmu_ad`` (ADUE set: misses replay from the ROB) retires
-  13,228 records in 18,611 cycles.
+  program keeps ``menvcfg.ADUE`` clear); sensor-gateway: 16,521 records in 45,548 cycles before,
+  16,519 in 42,687 with the waits (6 % fewer). ``mmu_ad`` (ADUE set: misses replay from the ROB)
+  retires 13,228 records in 18,611 cycles on edge-application.
 
 Known limitations
 -----------------
