@@ -977,9 +977,8 @@ Spike scoreboard (``make test-top_<cfg>_<program>``):
 * ``lsu_store_err``: a store dropped at its drain after a transient refill error; wkbuserr,
   wkbuserraddr and the interrupt level are checked, and later stores drain.
 * ``rand_alias_1``: the random aliasing stream (late store addresses over 128 bytes).
-* ``perf_ptrchase`` keeps the load-to-use of three cycles (3.000 on edge-application with the
-  DTLB waits; 2.999 on sensor-gateway, measured before them, the rounding of the two-run
-  difference).
+* ``perf_ptrchase`` keeps the load-to-use of three cycles with the DTLB waits (3.000 on
+  edge-application, 2.999 on sensor-gateway, the rounding of the two-run difference).
 * ``mmu_thrash`` (edge-application, its fixed seed): 16,509 records retired in 32,334 core cycles
   with the DTLB misses replayed from the ROB, in 29,091 with the DTLB waits (10 % fewer; the
   program keeps ``menvcfg.ADUE`` clear); sensor-gateway: 16,521 records in 45,548 cycles before,
