@@ -81,7 +81,11 @@ permissions before A and D):
 
 Each TLB also has a one-entry fault register: the VPN, ASID and kind (page or access fault) of
 the last walk that ended in a fault for it. A lookup of that page reports the fault without a
-walk. The register is cleared by any flush other than a replay (so a trap handler that repairs
+walk, with one exception: an access fault that ended an A/D update (PMP refused the PTE write,
+or the update's line fill failed) holds only for the access it was walked for, so the register
+also keeps that walk's access kind, privilege, SUM and MXR, and a lookup that differs in any of
+them misses and walks again (its own permission checks, which come before the update in the
+privileged specification's walk, then decide). The register is cleared by any flush other than a replay (so a trap handler that repairs
 the PTE is seen by the retried access) and by a generation advance.
 
 ITLB in the fetch pipeline: ``wk_tlb`` with two lookup ports and registered results. F1: the
@@ -491,10 +495,7 @@ write of the PTE with S privilege, which is an access fault; D is updated only f
 op. A ``DCW_FAULT`` of the D-cache outside the bus-error ranges (a failed fill of an update)
 allows an access fault for every walk through that PTE until the next flush other than a
 replay or generation advance (which clear the fault registers). The fault register answers
-every lookup of its page, whatever its kind, so a fault of an A/D update is allowed for any
-lookup of that page while its leaf needs the update; the privileged specification would give a
-lookup whose own permissions fail its page fault first (a corner the core reaches only with an
-older access to the same page still to be looked up, see `Not built`_).
+an A/D update's access fault only to a lookup of the same kind and context as the walk's.
 
 A/D update checker (``tb_mmu_adchk.svh``): every ``DCW_AD`` offered must set a clear bit (A, or
 D with ``set_d``), with ``menvcfg.ADUE`` set, on a PTE that PMP lets S mode write, and the
@@ -597,12 +598,6 @@ Not built
   co-simulation's Spike, which would not fault. The MMU unit testbench's directed A/D update
   fault trials and the D-cache unit test's walker trials reach it; the bound checker
   ``a_dc_ad_fault`` checks the walker's answer.
-* A TLB's fault register answers every lookup of its page with its fault. After a walk for an
-  A/D update ends in an access fault (PMP refuses the PTE write, or ``DCW_FAULT``), a lookup of
-  the same page whose own permissions fail gets that access fault, where the privileged
-  specification's order gives its page fault, until the next flush. Only an access older than
-  the faulting one and still to be looked up can meet it (the fault itself traps and flushes);
-  the unit testbench allows it.
 
 What was run for the D-cache walker path, the A/D update and the exact fetch PMP: the nine
 ``mmu_*`` programs (``mmu_ad``, ``mmu_ptstore`` and ``mmu_pmp_fetch`` among them) and

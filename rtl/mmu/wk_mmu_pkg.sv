@@ -102,6 +102,11 @@ package wk_mmu_pkg;
     logic [N_REQ-1:0] dest;
     logic             fault;  // no leaf: the fault register is set
     logic access;             // the fault is an access fault (else a page fault)
+    // The access fault ended the A/D update of a leaf (its PTE write refused by PMP, or its
+    // line fill failed): it holds only for an access of the walk's kind and context, whose
+    // permissions passed; another access to the page walks again (its own checks come first).
+    logic             upd;
+    wk_walk_req_t     req;    // the walk's request (kind and context for upd)
     wk_tlb_entry_t    entry;  // the leaf; vpn and asid also name the faulting page
   } wk_walk_ans_t;
 

@@ -181,6 +181,7 @@ module wk_mmu_ptw
   logic         ans_load;  // ans_q takes ans_d
   logic         ans_fault;
   logic         ans_access;
+  logic         ans_upd;  // the access fault ends an A/D update
   wk_walk_ans_t ans_d;
 
   always_comb begin
@@ -189,6 +190,8 @@ module wk_mmu_ptw
     ans_d.entry.asid = cur_q.asid;
     ans_d.fault = ans_fault;
     ans_d.access = ans_access;
+    ans_d.upd = ans_upd;
+    ans_d.req = cur_q;
     ans_d.entry.g = g_q || pte[PteG];
     ans_d.entry.size = wk_pg_size_e'(level_q);
     ans_d.entry.ppn = pte_ppn;
@@ -228,6 +231,7 @@ module wk_mmu_ptw
     ans_load   = 1'b0;
     ans_fault  = 1'b0;
     ans_access = 1'b0;
+    ans_upd    = 1'b0;
     case (state_q)
       ST_IDLE: if (req_take) state_d = ST_CHK;
       ST_CHK: begin
@@ -280,6 +284,7 @@ module wk_mmu_ptw
           ans_load   = 1'b1;
           ans_fault  = 1'b1;
           ans_access = 1'b1;
+          ans_upd    = 1'b1;
         end else state_d = ST_UREQ;
       end
       ST_UREQ: if (dc_ready_i) state_d = ST_URSP;
@@ -299,6 +304,7 @@ module wk_mmu_ptw
               ans_load   = 1'b1;
               ans_fault  = 1'b1;
               ans_access = 1'b1;
+              ans_upd    = 1'b1;
             end
             default: state_d = stale ? ST_ANS : ST_UREQ;  // DCW_RETRY
           endcase

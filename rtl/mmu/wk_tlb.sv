@@ -72,6 +72,8 @@ module wk_tlb
   wk_vpn_t                                  flt_vpn_q;
   wk_asid_t                                 flt_asid_q;
   logic                                     flt_access_q;
+  logic                                     flt_upd_q;  // an A/D update's access fault
+  wk_walk_req_t                             flt_req_q;  // ... and the access it holds for
 
   // ---------------------------------------------------------------------------------------
   // Lookups
@@ -107,7 +109,13 @@ module wk_tlb
       end
     end
     assign any_hit[p] = |hit[p];
-    assign flt_hit = flt_valid_q && (flt_vpn_q == vpn) && (flt_asid_q == ctx_i.asid);
+    // A fault of the page's walk answers every access to the page, but an A/D update's access
+    // fault only an access of the same kind and context (the permissions it passed).
+    logic flt_same_acc;
+    assign flt_same_acc = (flt_req_q.kind == req_i[p].kind) && (flt_req_q.priv == ctx_i.priv)
+        && (flt_req_q.sum == ctx_i.sum) && (flt_req_q.mxr == ctx_i.mxr);
+    assign flt_hit = flt_valid_q && (flt_vpn_q == vpn) && (flt_asid_q == ctx_i.asid)
+        && (!flt_upd_q || flt_same_acc);
 
     // U pages: U mode only, or S mode loads and stores with SUM; S pages never from U.
     always_comb begin
@@ -406,12 +414,17 @@ module wk_tlb
   // Only port 0 starts walks; a probe port's miss is reported and dropped by its user.
   logic unused_walk_needed;
   assign unused_walk_needed = ^{walk_needed, ad_upd};
+  // The held request's page, ASID and D permission are those of the fault register already.
+  logic unused_flt_req;
+  assign unused_flt_req = ^{flt_req_q.vpn, flt_req_q.asid, flt_req_q.exact};
 
   always_ff @(posedge clk_i) begin
     if (ans_take && ans_i.fault) begin
       flt_vpn_q    <= ans_i.entry.vpn;
       flt_asid_q   <= ans_i.entry.asid;
       flt_access_q <= ans_i.access;
+      flt_upd_q    <= ans_i.upd;
+      flt_req_q    <= ans_i.req;
     end
   end
 
