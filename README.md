@@ -53,7 +53,7 @@ feature not yet built, every failing test and every missed target, each with its
 ## Test command
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 `.ci/run` installs what the checks use on a new Debian machine (the RISC-V GCC tool chain
