@@ -3,6 +3,7 @@
 #   make lint test elab    the CI checks (.ci/run adds -k and -j), then: make summary
 #   make test-<name>       one registered test (likewise lint-verilator-edge, elab-sensor, ...)
 #   make summary           every check's result, last line "N passed, N failed"
+#   make coverage          every test, then line, branch and cover-point coverage of the RTL
 #   make synth             synthesis and pre-placement timing of edge-application (outside CI;
 #                          needs FLOW_HOME, the OpenROAD flow's folder)
 #   make synth-unit UNIT=m the same for one unit as its own top (doc/synthesis.rst)
@@ -46,10 +47,20 @@ run_check = dv/run_check.sh $(RESULTS) $(1) $(BUILD_DIR)/$(1)/$(1).log "$(2)"
 # are intended, hence no ZERODLY warning), assertions on, random initial state.
 VERILATOR_TB_FLAGS := --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-ZERODLY \
                       -j 2 --x-assign unique --x-initial unique
+# Line and branch coverage of the RTL (doc/testbench.rst, Coverage): every testbench build that
+# compiles RTL adds VERILATOR_COV_FLAGS (dv/coverage/wk_cov.vlt leaves dv/ uninstrumented), and
+# every run of it writes its own data file into its check folder (verilator_cov_file: the
+# check's name, and a run's name where a check has several runs). A check first removes its
+# old data files (verilator_cov_clean), since a failing run writes none.
+VERILATOR_COV_FLAGS := --coverage-line dv/coverage/wk_cov.vlt
+verilator_cov_file = +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage$(if $(2),_$(2)).dat
+verilator_cov_clean = rm -f $(BUILD_DIR)/$(1)/coverage*.dat
 # $(call verilator_test,name,top module,sources and options,run arguments)
-verilator_test = $(call run_check,$(1),$(VERILATOR) $(VERILATOR_TB_FLAGS) \
+verilator_test = $(call run_check,$(1),$(call verilator_cov_clean,$(1)) && $(VERILATOR) \
+                 $(VERILATOR_TB_FLAGS) $(VERILATOR_COV_FLAGS) \
                  --Mdir $(BUILD_DIR)/$(1)/obj --top-module $(2) $(3) \
-                 && $(BUILD_DIR)/$(1)/obj/V$(2) +verilator+rand+reset+2 $(4))
+                 && $(BUILD_DIR)/$(1)/obj/V$(2) +verilator+rand+reset+2 \
+                 $(call verilator_cov_file,$(1)) $(4))
 
 # Sources of a testbench of the common cells: the macro package, the cells found by module
 # name, and their checkers.
@@ -60,6 +71,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(shell find dv -name test.mk))
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+include dv/coverage/coverage.mk
 
 SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
@@ -67,7 +79,7 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(CONFIGS))
 LINT_SLANG := $(addprefix lint-slang-,$(CONFIGS))
 LINT_CHECKS := $(LINT_VERILATOR) $(LINT_SLANG) lint-format
 ELAB_CHECKS := $(addprefix elab-,$(CONFIGS))
-ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS)
+ALL_CHECKS := $(LINT_CHECKS) $(TESTS) $(ELAB_CHECKS) coverage
 
 .PHONY: lint test elab summary clean $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix test-,$(TESTS))
 

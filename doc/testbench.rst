@@ -15,7 +15,8 @@ folder              contents
 ``dv/monitor``      retire monitor, its bind into ``wk_rob``, monitor self-test
 ``dv/scoreboard``   DPI-C C++ co-simulation (ELF loader, address map, Spike hart, lockstep
                     scoreboard, reference core), its SystemVerilog imports, scoreboard self-test
-``dv/coverage``     retire-trace covergroups
+``dv/coverage``     retire-trace and pipeline covergroups; the coverage check: its make file,
+                    report script, exclusion list and Verilator configuration
 ``dv/gen``          random instruction program generator
 ``dv/tests``        ``test.mk`` (test registry), ``wk_progs.py`` (standalone Spike runs, the
                     cross-check, the judge of the PERF lines), ``cases/`` (programs, start-up
@@ -324,10 +325,67 @@ is ``top_<edge|sensor>_<program>`` plus ``axi_stress_ldst``, ``axi_stress_mem``,
 in ``<dir>/top_<cfg>_<test>/``. Plusargs: ``+elf``, ``+seed``, ``+isa``, ``+axi_profile`` and
 the single AXI knobs, ``+axi_slverr``, ``+axi_decerr``, ``+reset_at``, ``+max_cycles``,
 ``+max_idle``, ``+time_div``, ``+qch_req_at``, ``+qch_hold``, ``+qch_timeout``,
-``+retire_log``, ``+spike_log``, ``+allow_bus_error``. Coverage: build with
-``--coverage-user`` (Verilator writes ``coverage.dat``).
+``+retire_log``, ``+spike_log``, ``+allow_bus_error``; coverage data file:
+``+verilator+coverage+file+<file>`` (see Coverage below).
 
 The FPU unit test (``dv/unit/fpu``, ``make test-fpu``, ``make test-fpu_sensor``) uses the same
 venv: its DPI-C reference is compiled against the SoftFloat headers of the Spike package and
 linked with the package's ``libriscv.so``, which contains SoftFloat (``doc/testplan.rst``, FPU
 unit test).
+
+Coverage
+--------
+
+``make coverage`` is the check ``coverage`` (``dv/coverage/coverage.mk``): it runs every test
+(it depends on each ``test-<name>``, so it alone runs the tests), then judges the line and
+branch coverage of ``rtl/`` and the covergroup bins with ``dv/coverage/wk_cov_report.py``. The
+test plan's rules and figures are in ``testplan.rst``, Coverage.
+
+*Collection.* Every testbench build that compiles RTL (each unit test and both top-level
+builds) is Verilated with ``--coverage-line`` (the Makefile's ``VERILATOR_COV_FLAGS``), and
+those with covergroups also with ``--coverage-user`` (the top level, the LSU and MMU unit
+tests): one build per testbench, the same build that the test runs. The configuration file
+``dv/coverage/wk_cov.vlt`` turns coverage off for every file under ``dv/``, so line and branch
+points are placed in the RTL only; covergroup bins are kept. Every run writes its own data
+file into its check folder: ``<dir>/<check>/coverage.dat``, or ``coverage_<run>.dat`` for a
+check of several runs (``alu_bru``, ``muldiv``, ``decoder``, ``ifu_fetch``: one per
+configuration or build). A check removes its old data files first; a run that ends in an
+error writes none.
+
+*Points.* Verilator's data file holds one record per point and instance, its keys separated
+by ``\x01`` and ``\x02``: ``f`` file, ``l`` line, ``n`` column, ``t`` type, ``o`` kind,
+``S`` the source lines the point counts, ``h`` hierarchy (for a bin: covergroup, coverpoint
+and bin). Type ``line`` is a statement block (kind ``block``) or one arm of an if/else chain
+or a case (``if``, ``elsif``, ``else``, ``case``); type ``branch`` is an if without an else
+(``if`` and the implicit ``else``, which has no lines) or an arm of ``?:`` (``cond_then``,
+``cond_else``); type ``covergroup`` is a bin. The report counts:
+
+* lines: each source line of ``rtl/`` named in the ``S`` key of a line or branch point; a
+  line is hit if a point that counts it was hit;
+* branches: each decision outcome, that is every point of kind ``if``, ``elsif``, ``else``,
+  ``case``, ``cond_then`` or ``cond_else`` in ``rtl/``;
+* cover points: every covergroup bin, named ``<file>:<covergroup>.<coverpoint>.<bin>``.
+
+*Merging.* ``verilator_coverage --write`` merges the data files of all checks into
+``<dir>/coverage/merged.dat`` (also written as lcov ``merged.info``). The report then merges
+points by source location (file, line, column, kind), over instances, tests and the two
+configurations: a point counts once, and is hit if any run of either configuration hit it.
+Both configurations compile the same files, so the union judges the source; a line that only
+one configuration elaborates (a parameter's other branch) is counted once and is hit if that
+configuration's runs hit it. Code that no build elaborates has no point and is not counted.
+
+*Exclusions.* ``dv/coverage/wk_cov_exclude.txt``: a line range of a file under ``rtl/`` (its
+line and branch points) or one bin, each with its reason. Only what no test of either
+configuration can reach belongs there. An entry that matches no point fails the check (stale),
+and so does an entry whose points a run reached.
+
+*Judgement.* The check fails when lines or branches, in total after the exclusions, are below
+90 % (the requirements' figure), when a bin was never hit, when a covergroup that the test
+plan names (``dv/...sv:cg_...`` in a ``testplan*.rst``) has no bin in the data, when a check
+that passed left no data file, or when there is no data. A check that failed and left no data
+is listed (``NOTE``); its own failure is counted by that check. The log
+(``<dir>/coverage/coverage.log``) gives lines and branches per unit folder of ``rtl/`` and in
+total, the largest uncovered areas (file and line range) and the bins per covergroup;
+``<dir>/coverage/uncovered.txt`` lists every uncovered line range and branch point.
+``make coverage-top`` still lists the covergroup bins of the top-level runs alone.
+

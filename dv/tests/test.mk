@@ -150,13 +150,14 @@ WK_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv)
 # Every unit's checkers and bind files, compiled into the top-level testbench.
 WK_SVA_DEPS := $(wildcard dv/assertions/*.f dv/assertions/*/*.f dv/assertions/*/*.sv)
 WK_VLT_TB := $(VERILATOR_TB_FLAGS) -Wno-lint -Wno-style -Idv/agents
-# The top-level testbench also collects the covergroups of dv/coverage (--coverage-user).
-WK_VLT_TB_TOP := $(WK_VLT_TB) --coverage-user
+# The top-level testbench also collects the covergroups of dv/coverage (--coverage-user) and the
+# line and branch coverage of the RTL.
+WK_VLT_TB_TOP := $(WK_VLT_TB) --coverage-user $(VERILATOR_COV_FLAGS)
 
 define wk_tb_build
 WK_TB_BIN_$(1) := $(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top
 $(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top: $(WK_COSIM_LIB) $(WK_TB_SV) $(WK_MON_SV) $(WK_RTL_DEPS) \
-    $(WK_SVA_DEPS)
+    $(WK_SVA_DEPS) dv/coverage/wk_cov.vlt
 	@$$(call run_check,tb_$(1),$(VERILATOR) $(WK_VLT_TB_TOP) --Mdir $(BUILD_DIR)/tb_$(1)/obj \
 	  --top-module wk_tb_top -f rtl/wk_$(1).f -f dv/assertions/wk_core_sva.f $(WK_TB_SV) \
 	  $(WK_TB_BIND) \
@@ -176,9 +177,10 @@ WK_TEST_SEED = $(shell echo $$(( $$(printf '%s' '$(1)' | cksum | cut -d' ' -f1) 
 define wk_top_test
 TOP_TESTS += top_$(1)_$(2)
 test-top_$(1)_$(2): $$(WK_TB_BIN_$(1)) $(call WK_ELF,$(3))
-	@$$(call run_check,top_$(1)_$(2),$(WK_PROGS_PY) top --cfg $(1) -- $$(WK_TB_BIN_$(1)) \
+	@$$(call run_check,top_$(1)_$(2),$(call verilator_cov_clean,top_$(1)_$(2)) \
+	  && $(WK_PROGS_PY) top --cfg $(1) -- $$(WK_TB_BIN_$(1)) \
 	  $$(call WK_TOP_ARGS,$(1),$(call WK_TEST_SEED,top_$(1)_$(2))) +elf=$(call WK_ELF,$(3)) \
-	  +verilator+coverage+file+$(BUILD_DIR)/top_$(1)_$(2)/coverage.dat \
+	  $(call verilator_cov_file,top_$(1)_$(2)) \
 	  +retire_log=$(BUILD_DIR)/top_$(1)_$(2)/retire.log \
 	  +spike_log=$(BUILD_DIR)/top_$(1)_$(2)/spike.log $(4))
 endef

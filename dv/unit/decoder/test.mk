@@ -11,14 +11,15 @@ DECODER_RTL = rtl/pkg/wk_cfg_pkg_$(CFG).sv rtl/pkg/wk_pkg.sv rtl/dec/wk_rvc_expa
               rtl/dec/wk_decoder.sv
 
 # $(call decoder_run,FPU_PRESENT)
-decoder_run = $(VERILATOR) $(VERILATOR_TB_FLAGS) --Mdir $(DECODER_DIR)/obj_fpu$(1) \
+decoder_run = $(VERILATOR) $(VERILATOR_TB_FLAGS) $(VERILATOR_COV_FLAGS) \
+  --Mdir $(DECODER_DIR)/obj_fpu$(1) \
   --top-module tb_decoder -GFPU_PRESENT=$(1) $(DECODER_RTL) $(DECODER_SRC)/tb_decoder.sv \
   $(DECODER_SRC)/wk_ref_legal.cc \
   && $(DECODER_DIR)/obj_fpu$(1)/Vtb_decoder +verilator+rand+reset+2 +verilator+seed+5 \
-  +vectors=$(DECODER_DIR)/vectors.txt
+  +vectors=$(DECODER_DIR)/vectors.txt $(call verilator_cov_file,decoder,fpu$(1))
 
 test-decoder:
-	@$(call run_check,decoder,mkdir -p $(DECODER_DIR) \
+	@$(call run_check,decoder,$(call verilator_cov_clean,decoder) && mkdir -p $(DECODER_DIR) \
 	  && python3 $(DECODER_SRC)/gen_decoder_cases.py rtl/pkg/wk_pkg.sv $(DECODER_DIR)/cases.S \
 	     $(DECODER_DIR)/expect.txt 7 \
 	  && $(RISCV_PREFIX)as -march=rv64gc -mabi=lp64d -o $(DECODER_DIR)/cases.o \

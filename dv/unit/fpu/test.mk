@@ -21,9 +21,11 @@ fpu_sources = rtl/pkg/wk_cfg_pkg_$(1).sv rtl/pkg/wk_pkg.sv rtl/isu/wk_isu_pkg.sv
               -CFLAGS '-I$(FPU_SF_DIR)/include/softfloat' -LDFLAGS '$(FPU_SF_LDFLAGS)'
 
 # $(call fpu_run,test name,cfg,seed)
-fpu_run = $(call run_check,$(1),$(FPU_SF_CHECK); $(VERILATOR) $(VERILATOR_TB_FLAGS) \
+fpu_run = $(call run_check,$(1),$(FPU_SF_CHECK); $(call verilator_cov_clean,$(1)) \
+          && $(VERILATOR) $(VERILATOR_TB_FLAGS) $(VERILATOR_COV_FLAGS) \
           --Mdir $(BUILD_DIR)/$(1)/obj --top-module tb_fpu $(call fpu_sources,$(2)) \
-          && $(BUILD_DIR)/$(1)/obj/Vtb_fpu +verilator+rand+reset+2 +verilator+seed+$(3))
+          && $(BUILD_DIR)/$(1)/obj/Vtb_fpu +verilator+rand+reset+2 +verilator+seed+$(3) \
+          $(call verilator_cov_file,$(1)))
 
 test-fpu: $(WK_SPIKE_STAMP)
 	@$(call fpu_run,fpu,edge,51)

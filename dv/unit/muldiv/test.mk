@@ -9,10 +9,12 @@ muldiv_sources = rtl/pkg/wk_cfg_pkg_$(1).sv rtl/pkg/wk_pkg.sv rtl/isu/wk_isu_pkg
                  dv/unit/muldiv/wk_muldiv_ref.cc
 
 # $(call muldiv_run,cfg,seed)
-muldiv_run = $(VERILATOR) $(VERILATOR_TB_FLAGS) --Mdir $(BUILD_DIR)/muldiv/obj_$(1) \
+muldiv_run = $(VERILATOR) $(VERILATOR_TB_FLAGS) $(VERILATOR_COV_FLAGS) \
+             --Mdir $(BUILD_DIR)/muldiv/obj_$(1) \
              --top-module tb_muldiv $(call muldiv_sources,$(1)) \
              && $(BUILD_DIR)/muldiv/obj_$(1)/Vtb_muldiv +verilator+rand+reset+2 \
-             +verilator+seed+$(2)
+             +verilator+seed+$(2) $(call verilator_cov_file,muldiv,$(1))
 
 test-muldiv:
-	@$(call run_check,muldiv,$(call muldiv_run,edge,31) && $(call muldiv_run,sensor,32))
+	@$(call run_check,muldiv,$(call verilator_cov_clean,muldiv) && $(call muldiv_run,edge,31) \
+	  && $(call muldiv_run,sensor,32))
