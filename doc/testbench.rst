@@ -366,6 +366,11 @@ or a case (``if``, ``elsif``, ``else``, ``case``); type ``branch`` is an if with
   ``case``, ``cond_then`` or ``cond_else`` in ``rtl/``;
 * cover points: every covergroup bin, named ``<file>:<covergroup>.<coverpoint>.<bin>``.
 
+Verilator places line points in procedural blocks (``always_ff``, ``always_comb``, functions,
+tasks); a continuous assignment has none unless it holds a ``?:``, whose arms are branch
+points. So the line figure measures the procedural logic, and the branch figure also the
+selections of the continuous assignments.
+
 *Merging.* ``verilator_coverage --write`` merges the data files of all checks into
 ``<dir>/coverage/merged.dat`` (also written as lcov ``merged.info``). The report then merges
 points by source location (file, line, column, kind), over instances, tests and the two

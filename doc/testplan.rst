@@ -523,27 +523,66 @@ difference, fixed in the LSU: the store-address search missed a younger load dis
 full SQ (its ``sq_ptr`` SQ_ENTRIES past the oldest store), which then committed a stale value.
 The unit test replaces the earlier bring-up test of the LSU.
 
-Cover points
-------------
+Coverage
+--------
 
-Defined now on the retire trace (``dv/coverage/wk_retire_cov.sv``): instruction class by
-privilege, compressed quadrant, exception cause by privilege, interrupt cause, memory access
-kind by size, records retired per cycle. Built in with ``--coverage-user``; Verilator writes
-``coverage.dat``.
+The requirement: 90 % of the RTL's lines and branches, every exclusion with a reason, and the
+test plan's cover points. ``make coverage`` (the check ``coverage``, counted by ``make
+summary``; how it collects and merges: ``testbench.rst``, Coverage) runs every unit and
+top-level test; every build that compiles RTL collects Verilator's line and branch coverage of
+the RTL (and its covergroups), and every run writes its data file into its check folder. The
+check merges all of them and fails when:
 
-On the pipeline (``dv/coverage/wk_pipe_cov.sv``, bound into ``wk_core``): integer issue
-ports used per cycle (0 to 3) crossed with memory issue, each issue port, divider busy; flush
-kind (trap, xret, replay, refetch, fence.i); mispredict by branch type; decode-time resteer by
-branch type; override squash; load speculation hit and cancel; occupancy of ROB, integer and
-memory issue queues, LQ and SQ in six levels from empty to full. Every top-level test writes
-``$(BUILD_DIR)/top_<cfg>_<test>/coverage.dat``; ``make coverage-top`` merges them and lists
-every bin with its count and the bins never hit.
+* the lines or the branches of ``rtl/``, in total after exclusions, are below 90 %, the points
+  of both configurations, of every instance and every test merged by source location (a
+  point is hit if any run hit it); per unit folder the figures are reported, not judged;
+* a bin of a covergroup below was never hit, or a covergroup below has no bin in the data;
+* an exclusion (``dv/coverage/wk_cov_exclude.txt``: a line range or a bin, each with its
+  reason) matches no point or was reached by a run;
+* a check that passed left no data file, or there is no data at all.
 
-The prefetcher's queue, chain table, engine and buffer events are cover points of the unit
-test ``test-btbpf`` (``testplan_bpu.rst``). Store-to-load forwarding, partial-overlap stalls,
-ordering and DTLB replays and fences are cover points of the LSU unit test (below). Not yet
-covered (they come with their units or with more probes): FTQ, MSHRs in use, walker
-concurrency, clock-gate enables during idle, Q-Channel states.
+Cover points: every bin of these covergroups must be hit, in either configuration.
+
+============================================ ======================================================
+covergroup                                   bins
+============================================ ======================================================
+``dv/coverage/wk_retire_cov.sv:cg_insn``     instruction class (ALU, immediate, word, mul, div,
+                                             lui/auipc, load, store, branch, jal, jalr, CSR,
+                                             system, fence, AMO, LR/SC, compressed) by privilege
+``dv/coverage/wk_retire_cov.sv:cg_rvc``      compressed quadrant 0 to 2
+``dv/coverage/wk_retire_cov.sv:cg_trap``     exception cause by privilege, interrupt cause
+``dv/coverage/wk_retire_cov.sv:cg_mem``      memory access kind (load, store) by size
+``dv/coverage/wk_retire_cov.sv:cg_group``    records retired per cycle, 1 to COMMIT_W
+``dv/coverage/wk_pipe_cov.sv:cg_issue``      integer issue ports used per cycle (0 to 3) by
+                                             memory issue, each issue port, divider busy
+``dv/coverage/wk_pipe_cov.sv:cg_flush``      flush kind (trap, xret, replay, refetch, fence.i),
+                                             mispredict by branch type, decode-time resteer by
+                                             branch type, override squash
+``dv/coverage/wk_pipe_cov.sv:cg_load``       load speculation hit and cancel
+``dv/coverage/wk_pipe_cov.sv:cg_occupancy``  occupancy of ROB, integer and memory issue
+                                             queues, LQ and SQ in six levels, empty to full
+``dv/unit/lsu/lsu_tb_cov.sv:cg_load``        LSU unit test: load source (cache, forwarded,
+                                             forwarded from a committed store, covered while
+                                             waiting, stalled) by size, kind and map
+``dv/unit/lsu/lsu_tb_cov.sv:cg_replay``      LSU unit test: replay kind (ordering, late kill,
+                                             DTLB)
+``dv/unit/lsu/lsu_tb_cov.sv:cg_store``       LSU unit test: store size by map, dropped or written
+``dv/unit/lsu/lsu_tb_cov.sv:cg_fence``       LSU unit test: fence kind
+``dv/unit/mmu/tb_mmu_cov.sv:cg_result``      MMU unit test: port by result kind, result reason
+``dv/unit/mmu/tb_mmu_cov.sv:cg_size``        MMU unit test: page size of a fill
+``dv/unit/mmu/tb_mmu_cov.sv:cg_walk``        MMU unit test: PTE reads per walk, walk-cache hit
+``dv/unit/mmu/tb_mmu_cov.sv:cg_event``       MMU unit test: walk merge, generation drop, both
+                                             walkers busy, out-of-order fill, bus error,
+                                             walk-cache hit, each sfence.vma form, satp write,
+                                             second fence during a walk
+============================================ ======================================================
+
+``dv/coverage/wk_retire_cov.sv`` is sampled by the retire monitor, ``wk_pipe_cov.sv`` is bound
+into ``wk_core``; both are in every top-level test. The prefetcher's queue, chain table, engine
+and buffer events, the prediction unit's and the D-cache's cover points are counters of their
+unit tests, each with a minimum that the test itself judges (``testplan_bpu.rst``,
+``testplan_dcache.rst``). Not yet covered (they come with their units or with more probes):
+FTQ, MSHRs in use, walker concurrency, clock-gate enables during idle, Q-Channel states.
 
 FPU unit test
 -------------
