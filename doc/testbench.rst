@@ -388,9 +388,20 @@ and so does an entry whose points a run reached.
 90 % (the requirements' figure), when a bin was never hit, when a covergroup that the test
 plan names (``dv/...sv:cg_...`` in a ``testplan*.rst``) has no bin in the data, when a check
 that passed left no data file, or when there is no data. A check that failed and left no data
-is listed (``NOTE``); its own failure is counted by that check. The log
+is listed (``NOTE``); its own failure is counted by that check. So is every file under ``rtl/``
+without any point in the data: no run elaborated it, or it holds no procedural code and no
+``?:``; such a file is not in the figures. The log
 (``<dir>/coverage/coverage.log``) gives lines and branches per unit folder of ``rtl/`` and in
 total, the largest uncovered areas (file and line range) and the bins per covergroup;
 ``<dir>/coverage/uncovered.txt`` lists every uncovered line range and branch point.
 ``make coverage-top`` still lists the covergroup bins of the top-level runs alone.
+
+*Cost.* Measured on a shared machine at a load average of 25 to 40 on 8 cores (wall times are
+inflated by the load; CPU times are the better guide). ``alu_bru`` (edge-application build):
+Verilation and C++ build 24.6 s user CPU without coverage, 30.9 s with it (+26 %, wall 92.6 s
+and 108.9 s); its run 0.42 s and 0.49 s CPU. Top-level edge-application testbench: without
+line coverage (covergroups only) the build took 2,741 s wall; with line coverage it had not
+finished after 3,600 s, when the check's time limit (``CHECK_TIMEOUT``) stopped it, with one of
+its four large C++ files still compiling. A top-level program without line coverage: ``isa_alu``
+0.69 s CPU, ``rand_mix_1`` 6.25 s CPU; with it not measured (no build finished).
 

@@ -216,7 +216,8 @@ def judge(args):
     for name, count in bins.items():
         if any(e[2] is None and e[1] == name for e in entries):
             continue
-        g = groups[name.split(".")[0]]
+        fname, _, point = name.partition(":")
+        g = groups["%s:%s" % (fname, point.split(".")[0])]
         g[0] += 1 if count else 0
         g[1] += 1
         if not count:
@@ -234,6 +235,12 @@ def judge(args):
     for what, pct_now in (("lines", lines_pct), ("branches", branches_pct)):
         if pct_now < args.min:
             errors.append("%s: %.1f %% covered, target %.0f %%" % (what, pct_now, args.min))
+    # A file without any point was not elaborated by any run, or has no procedural code and
+    # no ?: (Verilator gives a plain continuous assignment no point): listed, not counted.
+    seen = {f for f, _ in line_hit} | {k[0] for k in branch_hit}
+    for fname in sorted(glob.glob("rtl/**/*.sv", recursive=True)):
+        if fname not in seen:
+            notes.append("%s: no line or branch point in the data" % fname)
     for text in notes:
         print("NOTE " + text)
     for text in errors:
