@@ -584,6 +584,20 @@ unit tests, each with a minimum that the test itself judges (``testplan_bpu.rst`
 ``testplan_dcache.rst``). Not yet covered (they come with their units or with more probes):
 FTQ, MSHRs in use, walker concurrency, clock-gate enables during idle, Q-Channel states.
 
+What ran: ``make coverage`` itself was not run in full. The unit tests ``alu_bru`` to
+``mmu_tlb`` (25 checks, both configurations where a test has two), all passing, were judged by
+the report script by hand; their data elaborate only the units they compile, so the figures
+below are of that code, not of the whole RTL: 98.5 % of the lines (5,940 of 6,029) and 97.4 %
+of the branches (2,582 of 2,650). The MMU, power-controller, rename and multiply/divide unit
+tests, every top-level test and the cover points of the top level were not in it; the
+top-level coverage build did not finish within the check's time limit on the loaded machine
+(``testbench.rst``, Coverage, cost). Largest uncovered areas in that data: the D-cache pipe
+(``wk_dc_pipe.sv`` 425-432, 357-361, 947-950), the AMO unit's paths (``wk_lsu_amo.sv`` 185-205),
+the fetch aligner (``wk_ifu_align.sv`` 288-292, 369-376, 507-514), the TLB (``wk_tlb.sv``
+154-157), the PMP check (``wk_pmp_check.sv`` 30-32), the L2-BTB prefetch-read grant and queue
+(``wk_bpu_l2btb.sv`` 242-244, 289-290; the prediction unit's test leaves the prefetcher ports
+unconnected) and TAGE graceful aging (``wk_bpu_tage.sv`` 278-280).
+
 FPU unit test
 -------------
 
