@@ -1,6 +1,7 @@
 # Wicklow-CPU build, lint and test driver. Run from the repository root.
 #
-#   make lint test elab formal   the CI checks (.ci/run adds -k and -j), then: make summary
+#   make lint test elab formal coverage
+#                          the CI checks (.ci/run adds -k and -j), then: make summary
 #   make formal            SymbiYosys proofs of small control blocks (dv/formal/formal.mk)
 #   make test-<name>       one registered test (likewise lint-verilator-edge, elab-sensor, ...)
 #   make summary           every check's result, last line "N passed, N failed"

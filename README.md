@@ -53,7 +53,7 @@ feature not yet built, every failing test and every missed target, each with its
 ## Test command
 
 ```
-make lint test elab formal
+make lint test elab formal coverage
 ```
 
 `.ci/run` installs what the checks use on a new Debian machine (the RISC-V GCC tool chain
