@@ -35,17 +35,20 @@ Features not built yet
 =================================== ===========================================================
 feature                             what the core does instead
 =================================== ===========================================================
-MMU unit testbench: D-cache path    ``test-mmu_<cfg>`` answers the walkers' D-cache port as a
-and A/D update                      cache that holds no PTE line (every PTE read goes to its
-                                    AXI agent) and keeps ``menvcfg.ADUE`` at 0: PTE reads served
-                                    by the D-cache, the write-back-buffer wait and the Svadu
-                                    update are covered only by the top-level programs
-                                    (``mmu_ad``, ``mmu_ptstore``, the ``mmu_*`` programs).
-closure targets                     ``make coverage``, ``formal``, ``mutants`` and ``pnr`` are
-                                    not in the Makefile. ``make synth`` synthesizes
-                                    edge-application but its timing step has not completed (see
-                                    timing below). ``make coverage-top`` lists the covergroup
-                                    bins of the top-level tests only.
+pnr                                 make pnr (the layout of sensor-gateway, unit by unit past
+                                    40,000 cells, with the netlist check from X in Icarus) is not
+                                    in the Makefile; make synth synthesizes edge-application but
+                                    its timing step has not completed (see timing below).
+mutants outside CI                  make mutants (30 planted faults, doc/testbench.rst) runs
+                                    outside CI: the runs of this landing took about 80 minutes at a
+                                    load average of 15 to 48 on eight cores (two top-level builds
+                                    for mutants 15 and 24, the prediction-unit testbench builds),
+                                    beyond CI's time. Its table records the last run of each
+                                    mutant, made on the tree before the D-cache, LSU, issue-unit
+                                    and prediction-unit changes of the same landing (the planted
+                                    lines still apply). Mutant 23 (the dispatch offset's reset
+                                    value) is waived by reasoning, not proved: the rename output
+                                    register is empty in the first cycle out of reset.
 =================================== ===========================================================
 
 Requirement figures not met or not measured
@@ -60,24 +63,24 @@ bandwidth                           (``make test-top_edge_perf_stream``; 60.1 % 
                                     this landing); 74.8 % and 2.65 with an always-ready slave
                                     (``perf_stream_fast``). Sensor-gateway, one MSHR: 23.4 %
                                     (printed).
-timing at 2.5 ns and 5 ns           Not measured on the whole core. ``make synth`` now completes
-                                    the synthesis of edge-application (hierarchical, ABC area
-                                    script: 1,515,865 cells, 108 RAM macros, 77 minutes, 5.2 GB
-                                    peak per process), but its timing step
-                                    (``syn/wk_sta.tcl``) was stopped by the out-of-memory killer
-                                    in ``repair_design`` once and was still running after 29
-                                    minutes at 7.3 GB the second time: no slack per clock, no
-                                    worst path and no crossing check of the core exist.
-                                    Per unit (``make synth-unit UNIT=<module>``, port budgets
-                                    from the neighbours' measured delays plus 150 ps of wire,
-                                    ``synthesis.rst``): the fetch unit's squash (+1,252 ps),
-                                    the FTQ's redirect (+434 ps) and the ROB's CSR response
-                                    (+1,019 ps) pass; the P4 squash into the FTQ pointers
-                                    failed by 7 ps and was fixed (+695 ps). Not timed per unit:
-                                    the issue unit (its synthesis did not finish), the
-                                    execution units, the LSU and D-cache in the committed form.
-                                    The area script gives longer paths than the speed script
-                                    (which would take about four hours at this size).
+timing at 2.5 ns and 5 ns           Not measured on the whole core: make synth completes the
+                                    synthesis of edge-application (1,515,865 cells, 108 RAM macros,
+                                    77 minutes) but its timing step was stopped by the
+                                    out-of-memory killer in repair_design once and was still
+                                    running after 29 minutes at 7.3 GB the second time; no slack
+                                    per clock, worst path or crossing check of the core exists (not
+                                    tried again this landing). Per unit (make synth-unit
+                                    UNIT=<module>, neighbour budgets, synthesis.rst), with no
+                                    failing path: the fetch unit's squash, the FTQ, the ROB's CSR
+                                    response, wk_exu (+314 ps), the integer and FP issue queues
+                                    (wakeup, select and payload 928 ps in the integer queue),
+                                    wk_isu_pipe, the integer register file, wk_fpu (after the
+                                    leading-zero counts became trees: was -358 ps) and wk_lsu (+2
+                                    ps). Not timed: the memory issue queue, the FP register file,
+                                    wk_isu's own glue logic, the D-cache, the MMU and
+                                    sensor-gateway; the 400 ps wakeup-bus budget of the issue
+                                    queues is an allowance (a register and three gates), not a
+                                    measurement.
 =================================== ===========================================================
 
 Weaknesses found by review
@@ -86,8 +89,15 @@ Weaknesses found by review
 =================================== ===========================================================
 where                               weakness
 =================================== ===========================================================
-DTLB miss                           A DTLB miss replays the op from the ROB (a full flush from
-                                    that op) and replays again if the walk has not answered.
+DTLB miss                           A load or store that misses the DTLB waits in its LQ/SQ entry
+                                    and translates again after each DTLB answer, not only the
+                                    answer for its own page (a retry that misses again costs a
+                                    pipeline slot). With menvcfg.ADUE set, and for LR, SC and AMOs,
+                                    a miss still replays from the ROB: a walk may write A or D,
+                                    which a younger load that already executed would not see
+                                    (searching the LQ with the PTE address of each A/D write would
+                                    remove it). The LSU unit test ties ADUE low, so that replay
+                                    path is covered by the top-level programs only (mmu_ad).
 L2 TLB                              An ``sfence.vma`` with rs1 = x0 flushes the whole L2 TLB,
                                     one with rs1 = VA the VA's set and every superpage entry
                                     (the ASIDs are in RAM, so no form selects by ASID);
@@ -119,16 +129,17 @@ FPU                                 The FMA pipeline has 6 stages (the architect
                                     point is 4 to 5), argued per stage in ``doc/fpu.rst``;
                                     divide and square root have a fixed latency (19 single, 34
                                     double cycles), no early finish for special operands.
-LSU and D-cache file sizes          ``wk_dc_pipe.sv`` (968 lines), ``wk_dcache.sv`` (712) and
-                                    ``wk_lsu.sv`` (617, mostly wiring) are past the coding
-                                    standard's 600 lines and are not split.
-LSU timed alone                     With 1 ns on every port (an input-to-output path gets 0.5
-                                    ns), before the merge with the walker port: the issue port
-                                    to the M1 cache request -280 ps (the offer is combinational
-                                    from the issue port), the DTLB response to
-                                    ``lsu_dc_kill_m2_o`` -72 ps, ``lsu_isu_wb_o`` -157 ps; the
-                                    branch-kill path (-340 ps) is gone. Not timed with the
-                                    neighbours' budgets.
+LSU and D-cache file sizes          wk_dc_pipe.sv (726 lines, about 290 of them port declarations
+                                    and submodule connections) and wk_dcache.sv (714, wiring: 363
+                                    lines of port connections) are past the coding standard's 600
+                                    lines.
+LSU timed alone                     make synth-unit UNIT=wk_lsu (edge-application): no failing
+                                    path, worst slack +2 ps (lsu_dc_kill_m2_o from the DTLB
+                                    response) and +30 ps (isu_lsu_req_i to lsu_dc_req_o), both at
+                                    the default 1,000 ps port budget because the issue unit's
+                                    memory port, the D-cache's M3 response, the DTLB lookup and the
+                                    ROB head have no measured figure; the margin moved by tens of
+                                    ps between syntheses of the same logic.
 walker wait bound                   The D-cache's bound on a walker op's wait (MSHRS + MSHRS/2
                                     + 2 cycles, asserted) assumes no MSHR becomes urgent during
                                     the wait; argued in ``dcache.rst``, not proven.
@@ -164,16 +175,37 @@ indirect target predictor           Two tables (path histories of 16 and 32 bits
                                     that misses the L1-BTB has no way hint, so an old L2-BTB
                                     copy of a changed branch stays until it is replaced; a
                                     prefetch in flight may still install the old kind once.
-Fletcher IPC on sensor-gateway      1.078 after the streaming D-cache landed (1.723 before;
-                                    2.792 on edge-application, unchanged; printed only, the
-                                    target is edge-application's). Not traced; the likely
-                                    cause is the one-MSHR cache, where a prefetch of a line
-                                    already cached holds the only MSHR for a memory read
-                                    before its presence check drops it.
+Fletcher IPC on sensor-gateway      1.314 (make test-top_sensor_perf_fletcher; 1.723 before the
+                                    streaming D-cache, 1.078 before unused prefetched lines stopped
+                                    becoming most recent; 2.792 on edge-application, printed only
+                                    on sensor). A stream prefetch of a line already cached still
+                                    holds the only MSHR for a memory read before its presence check
+                                    drops it; a tag check before the allocation gave 1.798 but made
+                                    test-lsu_sensor (seed 12) hang, so it is not in the design
+                                    (next row).
+hang seen with a design variant     With the D-cache variant above (one MSHR, tag check before a
+                                    prefetch allocates), test-lsu_sensor seed 12 stopped committing
+                                    for 20,000 cycles with an empty ROB; the same RTL with other
+                                    random initial values passed. Not traced: it may be an
+                                    LSU/D-cache ordering dependence that the shipped timing does
+                                    not reach.
 TAGE-class tags                     The TAGE and indirect tags take no bits of the block's
                                     start parcel, though the index folds it (the L2-BTB partial
                                     tag now carries it in its high bits).
 netlist size                        ``wk_rob_entries`` (303,894 cells) and the integer register
                                     file (177,321 cells) are multi-ported flop arrays, 31 % of
                                     the 1.5 million cells of ``make synth``.
+formal proofs                       make formal proves nine small blocks by k-induction
+                                    (doc/testplan.rst, Formal proofs) in the parameters the core
+                                    uses; not proved: synchronizer metastability, the CDC FIFO in
+                                    scan mode, any liveness property, the bus interface's
+                                    outstanding-request tracking. The twins of the combinational
+                                    cells' properties are deferred immediate assertions (those
+                                    cells have no clock), and cover statements have no SVA twin.
+A/D update with a failing fill      The D-cache answers the walker's retried update DCW_FAULT and
+                                    the walker ends the walk in the access fault of the original
+                                    access; the D-cache and MMU unit tests reach it, no top-level
+                                    program does (the testbench's error windows fail the walk's own
+                                    PTE read first, and an error on one line of normal memory is
+                                    not known to the co-simulation's Spike).
 =================================== ===========================================================
