@@ -319,16 +319,23 @@ module wk_tlb
   logic               fill;
   logic [ENTRIES-1:0] sf_inval;
 
-  function automatic logic [IdxW-1:0] onehot_idx(logic [ENTRIES-1:0] oh);
-    logic [IdxW-1:0] idx;
-    idx = '0;
-    for (int unsigned e = 0; e < ENTRIES; e++) if (oh[e]) idx = idx | IdxW'(e);
-    return idx;
-  endfunction
-
   assign fill = ans_take && !ans_i.fault;
-  assign victim_idx = onehot_idx(victim);
-  assign hit_idx = onehot_idx(hit[0]);
+
+  // The victim is one-hot; port 0 hits at most one entry, as a fill invalidates every entry
+  // its page overlaps in an address space both can match.
+  wk_onehot_to_bin #(
+      .N(ENTRIES)
+  ) u_victim_idx (
+      .onehot_i(victim),
+      .bin_o   (victim_idx)
+  );
+
+  wk_onehot_to_bin #(
+      .N(ENTRIES)
+  ) u_hit_idx (
+      .onehot_i(hit[0]),
+      .bin_o   (hit_idx)
+  );
   // An answer to an A/D update replaces the entry that hit, so no page is held twice; it is
   // the same entry at the answer: only this TLB's own answer or an sfence.vma (which drops the
   // miss by the generation advance) writes the entries meanwhile.
