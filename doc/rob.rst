@@ -27,8 +27,16 @@ module                       function
                              flagged entry) with its cause and ``tval``
 ``wk_rob_commit``            commit selection, the head state machine, flush generation,
                              commit, LSU and trace output registers
-``wk_csr``                   CSR file: read and legality, held write, trap entry, ``mret`` and
-                             ``sret``, custom CSRs, broadcast state
+``wk_csr``                   CSR file top: legality of an access, the OR of the modules' read
+                             values, the read-modify-write value, the held write and its
+                             commit, broadcast state; wiring of the ``wk_csr_*`` modules below
+``wk_csr_pkg``               field positions, WARL masks and the stored ``mstatus`` fields
+``wk_csr_status``            privilege, ``mstatus``/``sstatus``, trap entry (delegation,
+                             vector, ``xepc``, ``xcause``, ``xtval``), ``mret`` and ``sret``
+``wk_csr_regs``              ``medeleg``, ``mideleg``, ``mie``/``sie``, software ``mip`` bits,
+                             ``xtvec``, ``xscratch``, ``satp``, ``menvcfg``, counter enables,
+                             ``wkctrl``, FP CSRs, identification registers, ``misa``, ``time``
+``wk_csr_buserr``            the bus-error record ``wkbuserr``/``wkbuserraddr`` and its interrupt
 ``wk_csr_irq``               interrupt synchronizers, ``mip``, pending-and-enabled, priority
 ``wk_csr_counters``          ``mcycle``, ``minstret``, ``mhpmcounter3`` upward and their events
 ``wk_csr_pmp``               ``pmpcfg`` and ``pmpaddr`` storage with the lock and WARL rules
@@ -378,6 +386,12 @@ operand, where the old value of ``mip.SEIP`` is its software bit only) and held 
 address; it is applied at commit with the CSR's WARL rules, and dropped by a flush. The held
 value is computed from the state in EX1; only counters, ``mip`` line bits and the bus-error
 status can change before commit, and for them this is the value the op read.
+
+Each register module (``wk_csr_status``, ``wk_csr_regs``, ``wk_csr_buserr``,
+``wk_csr_counters``, ``wk_csr_pmp``) decodes the addresses it holds and reads zero with no hit
+for any other; ``wk_csr`` ORs the read values and the hits, and applies the access rules
+above to the address. The held write reaches every module on one write port (valid at
+commit, address, value); each applies the WARL rules of its own registers.
 
 ``csr_state_o`` (``wk_csr_state_t``) is registered state: privilege, the effective load/store
 privilege (``MPP`` when ``MPRV``, else the privilege), ``SUM``, ``MXR``, ``satp``, ``FS``,

@@ -52,6 +52,7 @@ rtl/exu/wk_exu_pkg.sv
 rtl/dcache/wk_dc_pkg.sv
 rtl/lsu/wk_lsu_pkg.sv
 rtl/rob/wk_rob_pkg.sv
+rtl/rob/wk_csr_pkg.sv
 rtl/mmu/wk_mmu_pkg.sv
 rtl/fpu/wk_fpu_pkg.sv
 
@@ -148,6 +149,9 @@ rtl/dcache/wk_dcache.sv
 rtl/rob/wk_csr_irq.sv
 rtl/rob/wk_csr_counters.sv
 rtl/rob/wk_csr_pmp.sv
+rtl/rob/wk_csr_status.sv
+rtl/rob/wk_csr_regs.sv
+rtl/rob/wk_csr_buserr.sv
 rtl/rob/wk_csr.sv
 rtl/rob/wk_rob_entries.sv
 rtl/rob/wk_rob_event.sv
