@@ -58,11 +58,14 @@ make lint test elab formal coverage
 
 `.ci/run` installs what the checks use on a new Debian machine (the RISC-V GCC tool chain
 from Debian, Spike from PyPI into a virtual environment in the build folder), runs that
-command and prints `N passed, N failed`. One check: `make test-<name>`, `make lint-slang-edge`,
-`make elab-sensor`; all results: `make summary`. Outside CI, `make synth` runs the OpenROAD
-flow's synthesis of edge-application and OpenSTA before placement, and
-`make synth-unit UNIT=<module>` times one unit with its neighbours' budgets (`FLOW_HOME` set;
-`doc/synthesis.rst`).
+command and prints `N passed, N failed`. `make formal` proves small control blocks with
+SymbiYosys; `make coverage` merges the line and branch coverage that every testbench build
+collects and judges it, with the test plan's cover points, against 90 %. One check:
+`make test-<name>`, `make lint-slang-edge`, `make formal-fifo`; all results: `make summary`.
+Outside CI, `make mutants` plants 30 one-line faults into copies of the tree and runs the test
+that must catch each (`doc/testbench.rst`), `make synth` runs the OpenROAD flow's synthesis of
+edge-application and OpenSTA before placement, and `make synth-unit UNIT=<module>` times one
+unit with its neighbours' budgets (`FLOW_HOME` set; `doc/synthesis.rst`).
 
 ## What works now
 
@@ -82,13 +85,16 @@ flow's synthesis of edge-application and OpenSTA before placement, and
   divide and square root; every rounding mode, flags and subnormals in hardware).
 - Memory: loads issue past older unknown store addresses, with ordering-violation replay and a
   load-wait predictor; store-to-load forwarding; LR/SC and AMOs; fences by their predecessor
-  and successor sets; a committed store whose drain refill fails is dropped and reported;
-  the write-back D-cache with four MSHRs, a stream prefetcher and a write-back buffer.
+  and successor sets; a committed store whose drain refill fails is dropped and reported; a
+  DTLB miss waits in its LQ/SQ entry for the walk (with `menvcfg.ADUE` clear; with it set, the
+  miss replays from the ROB); the write-back D-cache with four MSHRs, a stream prefetcher and a
+  write-back buffer.
 - MMU: Sv39 ITLB and DTLB, shared L2 TLB, two walkers with a walk cache and merging, PMP on
-  fetch, load, store, AMO and walk, sfence.vma (selective in the MMU; in the core each one
-  acts as `sfence.vma x0, x0`, see the known issues), a generation count that drops a walk
-  across satp writes and fences, PTE reads through the D-cache (AXI on a miss), and
-  hardware A/D update (Svadu, `menvcfg.ADUE`) compared with Spike run with `_svadu`.
+  fetch, load, store, AMO and walk, sfence.vma in all four forms (selective in the ITLB, DTLB
+  and walk cache, by set in the L2 TLB for an address), a generation count that drops a walk
+  across satp writes and fences, PTE reads through the D-cache (AXI on a miss), and hardware
+  A/D update (Svadu, `menvcfg.ADUE`) compared with Spike run with `_svadu`; an update whose
+  line fill fails ends in the access fault of the original access.
 - Power: every unit on a gated clock from `wk_pmu`; the FPU, prefetcher, walker and LQ/SQ
   gates open only while their unit has work; WFI light idle gates the whole core and wakes in
   6 to 7 cycles; the AMBA LPI Q-Channel drains, cleans the D-cache, waits for AXI and accepts,
