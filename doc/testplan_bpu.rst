@@ -463,4 +463,5 @@ Not covered
 * The fetch unit, decoder and branch unit are behavioural here; their own behaviour is
   checked by their unit tests and at the top level.
 * An indirect call that also pops (``jalr`` with both link registers) is not generated.
-* Code coverage of the RTL is not collected by this test.
+* Its line and branch coverage of the RTL goes into ``make coverage`` with every other test's
+  (``doc/testbench.rst``, Coverage); it is not judged on its own.

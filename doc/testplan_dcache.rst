@@ -381,7 +381,8 @@ Not covered
   design leaves out, is seen only in the figures.
 * The load-store unit itself is not in this test: its use of the interface (ordering,
   forwarding, replay) is modelled by the testbench and checked in the load-store unit's test.
-* Code coverage is not part of the make target. Built once by hand with
+* Its line and branch coverage goes into ``make coverage`` with every other test's
+  (``doc/testbench.rst``, Coverage), not judged on its own. Built once by hand earlier with
   ``--coverage-line --coverage-toggle`` (edge-application, seed 61) and annotated with
   ``verilator_coverage``, the run left no line of ``rtl/dcache`` or ``rtl/biu`` with an
   unexercised point, and in the crossing's FIFOs only the scan-mode inputs. On sensor-gateway
