@@ -460,11 +460,15 @@ falling edge):
   wake-ups besides. A read is answered ``DCW_DATA``, ``DCW_MEM``, ``DCW_ALIAS`` (edge
   configuration only: sensor-gateway's cache has no synonym bit), ``DCW_WAIT``, ``DCW_FAULT``
   (only for lines of the bus-error ranges, or of a fill that fails once: another requester's,
-  or one an update allocated) or, at random, ``DCW_RETRY``; an update ``DCW_DONE`` (A, and D with ``set_d``, written into the
-  image), ``DCW_CHANGED`` (the image differs from the PTE the walk read; at random the model
-  first rewrites the PTE, as a store of this hart would), ``DCW_WAIT`` (absent, in 15 % to 50 %
-  of a phase's updates because the line was evicted since the walk read it, or in the other
-  set: an MSHR is allocated, whose fill fails in 15 % to 50 % of a phase's allocations), then
+  or one an update allocated; in every phase with ``menvcfg.ADUE`` clear that is not memory
+  only, each walker's PTE reads find another requester's failed fill until one of them is
+  answered ``DCW_FAULT``, so that each walker's read ``DCW_FAULT`` is reached with ADUE clear)
+  or, at random, ``DCW_RETRY``; an update ``DCW_DONE`` (A, and D with ``set_d``, written into
+  the image), ``DCW_CHANGED`` (the image differs from the PTE the walk read; at random the
+  model first rewrites the PTE, as a store of this hart would), ``DCW_WAIT`` (absent, in
+  15 % to 50 % of a phase's updates because the line was evicted since the walk read it, or in
+  the other set: an MSHR is allocated, whose fill fails in 15 % to 50 % of a phase's
+  allocations), then
   ``DCW_FAULT`` for the update offered again after a failed fill, or ``DCW_RETRY``. One phase
   in twelve answers every read ``DCW_MEM``. The model checks the walker side: an op only from a
   walker with none in flight, aligned; after ``DCW_ALIAS`` the read offered again with ``syn``
@@ -492,10 +496,16 @@ changes happen only between phases, followed by ``sfence.vma`` x0, x0 as the spe
 requires. With ``menvcfg.ADUE`` set (Svadu) a leaf with A clear, or D clear for a store, gives
 no result (the lookup must miss: its walk sets the bit) unless PMP refuses the update's 8-byte
 write of the PTE with S privilege, which is an access fault; D is updated only for the oldest
-op. A ``DCW_FAULT`` of the D-cache outside the bus-error ranges (a failed fill of an update)
-allows an access fault for every walk through that PTE until the next flush other than a
-replay or generation advance (which clear the fault registers). The fault register answers
-an A/D update's access fault only to a lookup of the same kind and context as the walk's.
+op. A ``DCW_FAULT`` of the D-cache outside the bus-error ranges (a failed fill) allows an access
+fault for every walk through that PTE until the first flush other than a replay, or
+generation advance, after the walk's answer (these clear the fault registers; the answer
+comes in the cycle after the outcome and is written at the end of its cycle, so a clear in
+either cycle leaves the fault held). The fault register answers an A/D update's access fault
+only to a lookup of the same kind and context as the walk's, so PMP refusing the update's
+write allows the access fault only for a lookup that passes the leaf's permission checks and
+needs the update (A clear, or D clear for a store; a store that is not the oldest op too,
+answered from the register of the oldest one's walk); any other lookup of the page walks
+again and its own checks decide.
 
 A/D update checker (``tb_mmu_adchk.svh``): every ``DCW_AD`` offered must set a clear bit (A, or
 D with ``set_d``), with ``menvcfg.ADUE`` set, on a PTE that PMP lets S mode write, and the

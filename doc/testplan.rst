@@ -458,12 +458,13 @@ target            checks
                   SLVERR/DECERR by range) and the D-cache's walker port (``tb_mmu_dc.svh``: a
                   model of the cache's lines over the same memory image, every outcome the
                   interface defines at random: ``DCW_DATA``, ``DCW_MEM``, ``DCW_ALIAS`` (edge),
-                  ``DCW_RETRY``, ``DCW_WAIT`` with a later wake-up, ``DCW_FAULT``; for the
-                  Svadu update ``DCW_DONE``, ``DCW_CHANGED``, ``DCW_WAIT``, ``DCW_RETRY`` and
-                  ``DCW_FAULT`` of the update offered again after a failed fill; random ready
-                  and result latency, both walkers), against the reference model
-                  ``tb_mmu_ref.svh``: the set of results a TLB may give from any PTE value held
-                  since the last fence that covers it, Svade or Svadu by ``menvcfg.ADUE``
+                  ``DCW_RETRY``, ``DCW_WAIT`` with a later wake-up, ``DCW_FAULT`` (also a
+                  directed one on the first read of each walker in every ADUE 0 phase that
+                  is not memory only); for the Svadu update ``DCW_DONE``, ``DCW_CHANGED``,
+                  ``DCW_WAIT``, ``DCW_RETRY`` and ``DCW_FAULT`` of the update offered again
+                  after a failed fill; random ready and result latency, both walkers),
+                  against the reference model ``tb_mmu_ref.svh``: the set of results a TLB
+                  may give from any PTE value held since the last fence that covers it, Svade or Svadu by ``menvcfg.ADUE``
                   (``mmu.rst``, Unit testbench). Eight random phases of 40 000 requests in all
                   over random tables (all page sizes, reserved and misaligned encodings, A/D
                   states, global pages), ADUE 0 or 1 per phase, PTE rewrites, fences and

@@ -826,6 +826,9 @@ module tb_mmu;
     ctx.adue = ad;
     dc.forget_lines();
     dc.randomize_phase();
+    // With ADUE clear, the first PTE read of each walker finds a failed fill of another
+    // requester (DCW_FAULT), so every read outcome is reached on every walker in such a phase
+    for (int unsigned w = 0; w < tb_mmu_dc::MaxW; w++) dc.force_rd_fault[w] = !ad && (w < NWalk);
     gen.gen_pmp(c, noread);
     ref_m.pmp = c;
     drive_pmp();

@@ -8,12 +8,13 @@
 // goes into the image. A read: DATA (held in the probed set, or the MSHR's beat arrived), MEM
 // (absent), ALIAS (held in the other set), WAIT (MSHR without its beat, write-back buffer), FAULT
 // (the MSHR's beat has a bus error: a line of the image's bus-error ranges, or a fill that fails
-// once), RETRY at random. An update: DONE (held in the probed set and equal to the PTE the walk
-// read: A, and D with set_d, written), CHANGED (differs; at random the model first rewrites the
-// PTE, as a store of this hart would), WAIT (absent or in the other set: an MSHR is allocated;
-// MSHR or write-back buffer), FAULT (the fill it waited for ended with a bus error), RETRY at
-// random. Fills and write-backs end after a random time
-// with a wake-up; spurious wake-ups besides. Lines change state at random (evictions, fills).
+// once; a phase may ask for one on each walker's next read), RETRY at random. An update: DONE
+// (held in the probed set and equal to the PTE the walk read: A, and D with set_d, written),
+// CHANGED (differs; at random the model first rewrites the PTE, as a store of this hart would),
+// WAIT (absent or in the other set: an MSHR is allocated; MSHR or write-back buffer), FAULT
+// (the fill it waited for ended with a bus error), RETRY at random. Fills and write-backs end
+// after a random time with a wake-up; spurious wake-ups besides. Lines change state at random
+// (evictions, fills).
 // Checks of the walker side: an op only from a walker with none in flight, aligned; after
 // ALIAS the same read offered with syn toggled; after WAIT the same op not offered before a
 // wake-up; after FAULT of an update no further update of that walk.
@@ -77,6 +78,10 @@ class tb_mmu_dc;
   u64_t lines[$];  // every line seen (for the random state changes)
   u64_t pend[$];  // lines in LFill or LWbb
   int unsigned force_fail;  // the next fills an update allocates end with a bus error
+  // Per walker: its next read finds the line in another requester's fill that ends with a
+  // bus error, whose beat has arrived (a DCW_FAULT of a read on each walker in every phase
+  // that asks for it; the flag stays until the read is answered DCW_FAULT)
+  bit force_rd_fault[MaxW];
 
   // Ops in flight, one per walker
   bit fl_valid[MaxW];
@@ -122,10 +127,11 @@ class tb_mmu_dc;
     trace_from = 1;
     trace_to = 0;
     for (int unsigned w = 0; w < MaxW; w++) begin
-      fl_valid[w]   = 1'b0;
+      fl_valid[w] = 1'b0;
       alias_pend[w] = 1'b0;
-      wait_pend[w]  = 1'b0;
+      wait_pend[w] = 1'b0;
       fault_pend[w] = 1'b0;
+      force_rd_fault[w] = 1'b0;
     end
     last_wake  = 0;
     last_gen   = 0;
@@ -216,6 +222,17 @@ class tb_mmu_dc;
   // often as the fills of updates
   function bit fill_fails();
     return $urandom_range(299) < fail_pct;
+  endfunction
+
+  // Line l is in a fill of another requester that ends with a bus error, its beat arrived
+  function void fail_fill(u64_t l, u64_t now, bit syn);
+    if (!lst.exists(l)) lines.push_back(l);
+    lst[l]   = LFill;
+    lerr[l]  = 1'b1;
+    lsyn[l]  = syn;
+    ldue[l]  = now + 2 + 64'($urandom_range(fill_max - 2));
+    lbeat[l] = now;
+    pend.push_back(l);
   endfunction
 
   function void start_wbb(u64_t l, u64_t now);
@@ -383,7 +400,10 @@ class tb_mmu_dc;
       if (fl_valid[w] && fl_due[w] == now) begin
         u64_t d;
         int unsigned o;
+        if (force_rd_fault[w] && !mem_only && fl_op[w].kind == DcOpRd)
+          fail_fill(fl_op[w].paddr >> 6, now, fl_op[w].syn);
         o = outcome(fl_op[w], now, d);
+        if (o == OFAULT && fl_op[w].kind == DcOpRd) force_rd_fault[w] = 1'b0;
         fl_valid[w] = 1'b0;
         rsp_valid[w] = 1'b1;
         rsp_out[w] = o;

@@ -23,9 +23,15 @@
 // privilege, 8 bytes): then an access fault. A bus error the D-cache answered for a PTE read
 // or an A/D update (tb_mmu_dc, not in the image's error ranges) allows an access fault for
 // every walk through that PTE until the TLBs' fault registers are cleared (a flush other than
-// a replay, a generation advance). The fault register answers every lookup of its page, of any
-// kind (doc/mmu.rst, TLB entry and lookup), so a fault of the A/D update is allowed for every
-// lookup of a page whose leaf needs an update.
+// a replay, a generation advance) after the walk's answer: the walk answers in the cycle after
+// the outcome (doc/mmu.rst, Walks) and the fault register is written at the end of that cycle,
+// so a clear in the outcome's cycle or the answer's does not end it. The fault register holds
+// an A/D update's access fault only for a lookup of the walk's kind, privilege, SUM and MXR
+// (doc/mmu.rst, TLB entry and lookup): such a lookup passed the leaf's permission checks and
+// needs the update (A clear, or D clear for a store); PMP refusing the update's PTE write then
+// allows the access fault, also for a store that is not the oldest op (a younger op of the
+// same kind and context is answered from the register; it would fault as the oldest). Any
+// other lookup of the page walks again, so its own checks decide.
 class tb_mmu_ref;
 
   tb_mmu_image img;
@@ -37,10 +43,13 @@ class tb_mmu_ref;
   u64_t prev_full;  // and of the one before (lookups are checked up to a cycle late)
   int unsigned walks;  // walk enumerations (statistics)
   int unsigned paths;
+  // Cycles from a D-cache outcome to the end of the walk's answer cycle, in which the fault
+  // register is written: a clear up to then does not clear that fault
+  localparam u64_t AnsCycles = 1;
   // Bus errors the D-cache answered outside the error ranges: PTE address and cycle window
-  u64_t inj_pa[$];
+  u64_t inj_pa  [$];
   u64_t inj_from[$];
-  u64_t inj_to[$];
+  u64_t inj_to  [$];
 
   function new(tb_mmu_image image);
     img = image;
@@ -105,12 +114,14 @@ class tb_mmu_ref;
     inj_to.push_back(~64'd0);
   endfunction
 
-  // The fault registers are cleared at cycle now: the errors injected so far end (the lookups
-  // of this cycle and, for the registered ITLB result, of the next one may still see them)
+  // The fault registers are cleared at cycle now: the errors injected so far whose walks have
+  // answered end (the lookups of this cycle and, for the registered ITLB result, of the next
+  // one may still see them); an error whose answer is this cycle or later stays
   function void inj_clear(u64_t now);
     for (int i = int'(inj_pa.size()) - 1; i >= 0; i--) begin
-      if (inj_to[i] == ~64'd0) inj_to[i] = now + 2;
-      else if (inj_to[i] + 16 < now) begin
+      if (inj_to[i] == ~64'd0) begin
+        if (now > inj_from[i] + AnsCycles) inj_to[i] = now + 2;
+      end else if (inj_to[i] + 16 < now) begin
         inj_pa.delete(i);
         inj_from.delete(i);
         inj_to.delete(i);
@@ -314,6 +325,7 @@ class tb_mmu_ref;
     res_t r;
     walk_t ws[$];
     u64_t vpn;
+    bit upd_refused;
     allowed.delete();
     priv = (kind == KindFetch) ? ctx.priv : ctx.ld_st_priv;
     sv39 = (ctx.satp_mode == SatpSv39) && (priv != PrivM);
@@ -352,10 +364,11 @@ class tb_mmu_ref;
     foreach (ws[i]) begin
       if (ws[i].kind == WalkLeaf) begin
         r = leaf_result(ws[i], va, kind, size, priv, ctx);
-        // The fault register: a refused A/D write of this page answers every kind
-        if (ctx.adue && (!ws[i].pte[PteA] || !ws[i].pte[PteD]) && !pte_write_pmp_ok(
-                ws[i].last_pa
-            )) begin
+        // The fault register: a refused A/D write of this page answers a lookup of the walk's
+        // kind and context, which passed the permission checks and needs the update
+        upd_refused = (!ws[i].pte[PteA] || (kind == KindStore && !ws[i].pte[PteD])) &&
+            !pte_write_pmp_ok(ws[i].last_pa);
+        if (ctx.adue && upd_refused && perm_ok(ws[i].pte, kind, priv, ctx.sum, ctx.mxr)) begin
           res_t f;
           f = '{ResAccessFault, 0, 1'b0, WhyAdPmp, ws[i].level, ws[i].g};
           push_res(allowed, f);
