@@ -574,24 +574,23 @@ trials, every directed trial checked (a satp write and each ``sfence.vma`` form 
 trials); 53.0 % of requests answered at their first lookup, 38.1 cycles from a miss to its
 answer on average. ``make test-mmu_sensor`` (seed 43) runs the same trials.
 
-With the D-cache walker-port model and the A/D update (``make test-mmu_edge``, seed 41): FAIL.
-40,001 requests in 188,381 cycles over eight phases (ADUE 0, 1, then random), 434,294 checked
-lookups, no result outside the model's set, no A/D update or updated PTE refused by the
-checker (464 updates, 281 of them with D; 26,913 D-cache ops, 6,712 PTE reads answered from
-the cache), no coverage hole (every read and update outcome on both walkers in both phases),
-all 700 directed trials checked (the undisturbed walk answers 28 cycles after the first lookup
-over the memory path, 16 over the D-cache path, 20 with the A/D update). The 10 errors are one
-fault: a walker offers its A/D update again after ``DCW_FAULT`` (8 times in the random phases)
-and both A/D update fault trials get no access fault (see `Not built`_). ``make
-test-mmu_sensor`` (seed 43): FAIL, 40,002 requests in 217,348 cycles, 497,009 checks, 700
-directed trials checked, no model or A/D checker error; 51 errors: both A/D update fault trials
-and 49 of the walker-port checker (the 20 printed are all the update offered again after
-``DCW_FAULT``; the print limit hides the rest), and one coverage hole: no lookup answered by a
-refused A/D write (``PMP of A/D update``: no phase of this seed has a PMP region refusing S
-writes to a page-table page whose leaves need an update). The same testbench (before its last
-stimulus change), built with a copy of the RTL whose walker ends the walk in an access fault on
-``DCW_FAULT`` of an update, ran seed 41 on edge-application with no error (three coverage holes
-of that stimulus, closed since).
+With the D-cache walker-port model, the A/D update, the walker ending the walk on an update's
+``DCW_FAULT`` and the fault-register rule for A/D update faults: ``make test-mmu_edge`` (seed
+41) PASS, 40,001 requests in 210,624 random-phase cycles, 482,344 checks, no error, no
+coverage hole (a read ``DCW_FAULT`` with ADUE clear 11 times on walker 0 and 8 on walker 1),
+all 700 directed trials checked, 499 A/D updates checked (286 with D), 30,847 D-cache ops
+(8,218 PTE reads answered from the cache), 52.1 % of requests answered at their first lookup,
+48.3 cycles from a miss to its answer on average. ``make test-mmu_sensor`` (seed 43) PASS,
+40,002 requests in 262,978 cycles, 594,601 checks, no error, no coverage hole, 700 directed
+trials, 465 A/D updates checked (268 with D), 69.5 % at the first lookup, 95.6 cycles from a
+miss to its answer. The undisturbed directed walk answers 28 cycles after the first lookup
+over the memory path, 16 over the D-cache path and 20 with the A/D update on both. Seed 43
+reaches a case the model allows: an update's ``DCW_FAULT``, a trap flush in the walk's answer
+cycle, and a load of the same kind and context answered from the fault register after the
+flush (the answer is written at the end of its cycle; the walk was not stale). Off the fixed
+seeds (edge, seeds 1
+to 3, by hand): no model error on any; seeds 2 and 3 leave update bins of walker 1 (and on seed
+3 ``DCW_RETRY`` of walker 0) with ADUE set unreached.
 
 Not covered: the real D-cache (its walker port is a model written from doc/dcache.rst; the
 cache's own side of the port is checked by ``test-dcache`` and the top-level programs);

@@ -464,20 +464,21 @@ target            checks
                   ``DCW_WAIT``, ``DCW_RETRY`` and ``DCW_FAULT`` of the update offered again
                   after a failed fill; random ready and result latency, both walkers),
                   against the reference model ``tb_mmu_ref.svh``: the set of results a TLB
-                  may give from any PTE value held since the last fence that covers it, Svade or Svadu by ``menvcfg.ADUE``
-                  (``mmu.rst``, Unit testbench). Eight random phases of 40 000 requests in all
-                  over random tables (all page sizes, reserved and misaligned encodings, A/D
-                  states, global pages), ADUE 0 or 1 per phase, PTE rewrites, fences and
-                  ``satp`` writes at random; every A/D update checked (``tb_mmu_adchk.svh``: a
-                  clear bit set, PMP lets S write the PTE, some missed access's walk reaches
-                  that leaf and passes its permissions, D only for the oldest store) and the
-                  image of updated PTEs after each phase (only A and D added to the software
-                  value); directed trials of a ``satp`` write and each fence form at every
-                  cycle of a walk up to one after its answer, DTLB and ITLB, each over the
-                  memory path, the D-cache path and a walk that ends in an A/D update; an A/D
-                  update fault trial per TLB (the first answer after ``DCW_FAULT`` of the
-                  retried update must be an access fault); an overlap trial per TLB (a 1 GiB
-                  leaf filled over a held 4 KiB entry after a PTE rewrite without a fence).
+                  may give from any PTE value held since the last fence that covers it, Svade
+                  or Svadu by ``menvcfg.ADUE`` (``mmu.rst``, Unit testbench). Eight random
+                  phases of 40 000 requests in all over random tables (all page sizes,
+                  reserved and misaligned encodings, A/D states, global pages), ADUE 0 or 1
+                  per phase, PTE rewrites, fences and ``satp`` writes at random; every A/D
+                  update checked (``tb_mmu_adchk.svh``: a clear bit set, PMP lets S write the
+                  PTE, some missed access's walk reaches that leaf and passes its
+                  permissions, D only for the oldest store) and the image of updated PTEs
+                  after each phase (only A and D added to the software value); directed
+                  trials of a ``satp`` write and each fence form at every cycle of a walk up
+                  to one after its answer, DTLB and ITLB, each over the memory path, the
+                  D-cache path and a walk that ends in an A/D update; an A/D update fault
+                  trial per TLB (the first answer after ``DCW_FAULT`` of the retried update
+                  must be an access fault); an overlap trial per TLB (a 1 GiB leaf filled
+                  over a held 4 KiB entry after a PTE rewrite without a fence).
                   Fails on a result the model does not allow, a miss in Bare mode or for a
                   non-canonical VA, a request unanswered for 4000 cycles, a clock enable low
                   with a read or D-cache op outstanding or stuck high, a walker-port rule
@@ -488,12 +489,9 @@ target            checks
                   them, printed as ``COVER dcache`` counts). Results: see below
 ================= ===========================================================================
 
-``test-mmu_edge`` (seed 41) and ``test-mmu_sensor`` (seed 43) fail since the D-cache walker
-port and the A/D update are in the testbench: the walker offers an A/D update again after
-``DCW_FAULT`` instead of ending the walk in an access fault (the random phases' walker-port
-checker and both A/D update fault trials), and ``test-mmu_sensor`` has one coverage hole (no
-lookup answered by a refused A/D write on seed 43); everything else the test checks passes on
-both (``mmu.rst``, Unit testbench, for the figures). Their first runs, before the D-cache port
+``test-mmu_edge`` (seed 41) and ``test-mmu_sensor`` (seed 43) pass: no result outside the
+model's set, no walker-port or A/D checker error, every coverage bin reached (``mmu.rst``,
+Unit testbench, for the figures). Their first runs, before the D-cache port
 was modelled, found two TLB entries matching one lookup after a 1 GiB fill over a held 4 KiB
 entry (``a_hit_onehot``); a fill now invalidates the entries its page overlaps.
 
