@@ -588,9 +588,11 @@ over the memory path, 16 over the D-cache path and 20 with the A/D update on bot
 reaches a case the model allows: an update's ``DCW_FAULT``, a trap flush in the walk's answer
 cycle, and a load of the same kind and context answered from the fault register after the
 flush (the answer is written at the end of its cycle; the walk was not stale). Off the fixed
-seeds (edge, seeds 1
-to 3, by hand): no model error on any; seeds 2 and 3 leave update bins of walker 1 (and on seed
-3 ``DCW_RETRY`` of walker 0) with ADUE set unreached.
+seeds (the same builds run by hand on seeds 1 to 3): no model or checker error on any; edge
+seeds 2 and 3 leave update bins with ADUE set unreached (walker 1's ``DCW_CHANGED``; on seed 3
+also walker 1's ``DCW_WAIT`` and ``DCW_FAULT`` and both walkers' ``DCW_RETRY``), sensor seed 2
+the result ``PMP of A/D update``; seed 1 on both and sensor seed 3 have no hole. The ADUE 0
+read bins are reached on all of them.
 
 Not covered: the real D-cache (its walker port is a model written from doc/dcache.rst; the
 cache's own side of the port is checked by ``test-dcache`` and the top-level programs);
