@@ -460,11 +460,15 @@ falling edge):
   wake-ups besides. A read is answered ``DCW_DATA``, ``DCW_MEM``, ``DCW_ALIAS`` (edge
   configuration only: sensor-gateway's cache has no synonym bit), ``DCW_WAIT``, ``DCW_FAULT``
   (only for lines of the bus-error ranges, or of a fill that fails once: another requester's,
-  or one an update allocated) or, at random, ``DCW_RETRY``; an update ``DCW_DONE`` (A, and D with ``set_d``, written into the
-  image), ``DCW_CHANGED`` (the image differs from the PTE the walk read; at random the model
-  first rewrites the PTE, as a store of this hart would), ``DCW_WAIT`` (absent, in 15 % to 50 %
-  of a phase's updates because the line was evicted since the walk read it, or in the other
-  set: an MSHR is allocated, whose fill fails in 15 % to 50 % of a phase's allocations), then
+  or one an update allocated; in every phase with ``menvcfg.ADUE`` clear that is not memory
+  only, each walker's PTE reads find another requester's failed fill until one of them is
+  answered ``DCW_FAULT``, so that each walker's read ``DCW_FAULT`` is reached with ADUE clear)
+  or, at random, ``DCW_RETRY``; an update ``DCW_DONE`` (A, and D with ``set_d``, written into
+  the image), ``DCW_CHANGED`` (the image differs from the PTE the walk read; at random the
+  model first rewrites the PTE, as a store of this hart would), ``DCW_WAIT`` (absent, in
+  15 % to 50 % of a phase's updates because the line was evicted since the walk read it, or in
+  the other set: an MSHR is allocated, whose fill fails in 15 % to 50 % of a phase's
+  allocations), then
   ``DCW_FAULT`` for the update offered again after a failed fill, or ``DCW_RETRY``. One phase
   in twelve answers every read ``DCW_MEM``. The model checks the walker side: an op only from a
   walker with none in flight, aligned; after ``DCW_ALIAS`` the read offered again with ``syn``
@@ -492,10 +496,16 @@ changes happen only between phases, followed by ``sfence.vma`` x0, x0 as the spe
 requires. With ``menvcfg.ADUE`` set (Svadu) a leaf with A clear, or D clear for a store, gives
 no result (the lookup must miss: its walk sets the bit) unless PMP refuses the update's 8-byte
 write of the PTE with S privilege, which is an access fault; D is updated only for the oldest
-op. A ``DCW_FAULT`` of the D-cache outside the bus-error ranges (a failed fill of an update)
-allows an access fault for every walk through that PTE until the next flush other than a
-replay or generation advance (which clear the fault registers). The fault register answers
-an A/D update's access fault only to a lookup of the same kind and context as the walk's.
+op. A ``DCW_FAULT`` of the D-cache outside the bus-error ranges (a failed fill) allows an access
+fault for every walk through that PTE until the first flush other than a replay, or
+generation advance, after the walk's answer (these clear the fault registers; the answer
+comes in the cycle after the outcome and is written at the end of its cycle, so a clear in
+either cycle leaves the fault held). The fault register answers an A/D update's access fault
+only to a lookup of the same kind and context as the walk's, so PMP refusing the update's
+write allows the access fault only for a lookup that passes the leaf's permission checks and
+needs the update (A clear, or D clear for a store; a store that is not the oldest op too,
+answered from the register of the oldest one's walk); any other lookup of the page walks
+again and its own checks decide.
 
 A/D update checker (``tb_mmu_adchk.svh``): every ``DCW_AD`` offered must set a clear bit (A, or
 D with ``set_d``), with ``menvcfg.ADUE`` set, on a PTE that PMP lets S mode write, and the
@@ -564,24 +574,25 @@ trials, every directed trial checked (a satp write and each ``sfence.vma`` form 
 trials); 53.0 % of requests answered at their first lookup, 38.1 cycles from a miss to its
 answer on average. ``make test-mmu_sensor`` (seed 43) runs the same trials.
 
-With the D-cache walker-port model and the A/D update (``make test-mmu_edge``, seed 41): FAIL.
-40,001 requests in 188,381 cycles over eight phases (ADUE 0, 1, then random), 434,294 checked
-lookups, no result outside the model's set, no A/D update or updated PTE refused by the
-checker (464 updates, 281 of them with D; 26,913 D-cache ops, 6,712 PTE reads answered from
-the cache), no coverage hole (every read and update outcome on both walkers in both phases),
-all 700 directed trials checked (the undisturbed walk answers 28 cycles after the first lookup
-over the memory path, 16 over the D-cache path, 20 with the A/D update). The 10 errors are one
-fault: a walker offers its A/D update again after ``DCW_FAULT`` (8 times in the random phases)
-and both A/D update fault trials get no access fault (see `Not built`_). ``make
-test-mmu_sensor`` (seed 43): FAIL, 40,002 requests in 217,348 cycles, 497,009 checks, 700
-directed trials checked, no model or A/D checker error; 51 errors: both A/D update fault trials
-and 49 of the walker-port checker (the 20 printed are all the update offered again after
-``DCW_FAULT``; the print limit hides the rest), and one coverage hole: no lookup answered by a
-refused A/D write (``PMP of A/D update``: no phase of this seed has a PMP region refusing S
-writes to a page-table page whose leaves need an update). The same testbench (before its last
-stimulus change), built with a copy of the RTL whose walker ends the walk in an access fault on
-``DCW_FAULT`` of an update, ran seed 41 on edge-application with no error (three coverage holes
-of that stimulus, closed since).
+With the D-cache walker-port model, the A/D update, the walker ending the walk on an update's
+``DCW_FAULT`` and the fault-register rule for A/D update faults: ``make test-mmu_edge`` (seed
+41) PASS, 40,001 requests in 210,624 random-phase cycles, 482,344 checks, no error, no
+coverage hole (a read ``DCW_FAULT`` with ADUE clear 11 times on walker 0 and 8 on walker 1),
+all 700 directed trials checked, 499 A/D updates checked (286 with D), 30,847 D-cache ops
+(8,218 PTE reads answered from the cache), 52.1 % of requests answered at their first lookup,
+48.3 cycles from a miss to its answer on average. ``make test-mmu_sensor`` (seed 43) PASS,
+40,002 requests in 262,978 cycles, 594,601 checks, no error, no coverage hole, 700 directed
+trials, 465 A/D updates checked (268 with D), 69.5 % at the first lookup, 95.6 cycles from a
+miss to its answer. The undisturbed directed walk answers 28 cycles after the first lookup
+over the memory path, 16 over the D-cache path and 20 with the A/D update on both. Seed 43
+reaches a case the model allows: an update's ``DCW_FAULT``, a trap flush in the walk's answer
+cycle, and a load of the same kind and context answered from the fault register after the
+flush (the answer is written at the end of its cycle; the walk was not stale). Off the fixed
+seeds (the same builds run by hand on seeds 1 to 3): no model or checker error on any; edge
+seeds 2 and 3 leave update bins with ADUE set unreached (walker 1's ``DCW_CHANGED``; on seed 3
+also walker 1's ``DCW_WAIT`` and ``DCW_FAULT`` and both walkers' ``DCW_RETRY``), sensor seed 2
+the result ``PMP of A/D update``; seed 1 on both and sensor seed 3 have no hole. The ADUE 0
+read bins are reached on all of them.
 
 Not covered: the real D-cache (its walker port is a model written from doc/dcache.rst; the
 cache's own side of the port is checked by ``test-dcache`` and the top-level programs);
