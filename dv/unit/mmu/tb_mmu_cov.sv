@@ -31,7 +31,9 @@ module tb_mmu_cov
 
   covergroup cg_result;
     cp_port: coverpoint port {bins itlb = {0}; bins probe = {1}; bins dtlb = {2};}
-    cp_kind: coverpoint kind;
+    cp_kind: coverpoint kind {
+      bins ok = {ResOk}; bins pf = {ResPageFault}; bins af = {ResAccessFault};
+    }
     cp_why: coverpoint why {bins w[] = {[WhyOk : WhyBareUpper]};}
     x_port_kind: cross cp_port, cp_kind;
   endgroup
