@@ -85,8 +85,10 @@ walk, with one exception: an access fault that ended an A/D update (PMP refused 
 or the update's line fill failed) holds only for the access it was walked for, so the register
 also keeps that walk's access kind, privilege, SUM and MXR, and a lookup that differs in any of
 them misses and walks again (its own permission checks, which come before the update in the
-privileged specification's walk, then decide). The register is cleared by any flush other than a replay (so a trap handler that repairs
-the PTE is seen by the retried access) and by a generation advance.
+privileged specification's walk, then decide). The register is cleared by any flush other
+than a replay (so a trap handler that repairs the PTE is seen by the retried access) and by a
+generation advance. A walk's answer in the cycle of such a flush is still written (the answer
+wins), so the next lookups of the page may see it until the next clear.
 
 ITLB in the fetch pipeline: ``wk_tlb`` with two lookup ports and registered results. F1: the
 F1 access's PC (a register of the sequencer) is compared with every entry, the permissions and
