@@ -151,9 +151,10 @@ WK_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv)
 # Every unit's checkers and bind files, compiled into the top-level testbench.
 WK_SVA_DEPS := $(wildcard dv/assertions/*.f dv/assertions/*/*.f dv/assertions/*/*.sv)
 WK_VLT_TB := $(VERILATOR_TB_FLAGS) -Wno-lint -Wno-style -Idv/agents
-# The top-level testbench also collects the covergroups of dv/coverage (--coverage-user) and the
-# line and branch coverage of the RTL.
-WK_VLT_TB_TOP := $(WK_VLT_TB) --coverage-user $(VERILATOR_COV_FLAGS)
+# The top-level testbench also collects the covergroups of dv/coverage (--coverage-user), but not
+# the line and branch coverage of the RTL: with it, one compile of the edge-application build
+# took over 30 minutes (doc/testbench.rst, Coverage), beyond CI's time.
+WK_VLT_TB_TOP := $(WK_VLT_TB) --coverage-user
 
 define wk_tb_build
 WK_TB_BIN_$(1) := $(BUILD_DIR)/tb_$(1)/obj/Vwk_tb_top

@@ -113,7 +113,7 @@ only). Unit figures are the unit test's `FIGURE` lines.
 
 | figure | target | edge-application | sensor-gateway | make target |
 |---|---|---|---|---|
-| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.078 | `test-top_<cfg>_perf_fletcher` |
+| IPC, Fletcher-64 over 4 KiB resident in L1 | >= 1.6 | 2.792 | 1.314 | `test-top_<cfg>_perf_fletcher` |
 | cycles per taken branch, L1-BTB taken hits | 1 (no bubble) | 1.000 | 0.996 | `test-top_<cfg>_perf_branch` |
 | predictions per cycle on L1-BTB taken hits (unit) | 1 | 1.00 | 1.00 | `test-bpu`, `test-bpu_sensor` |
 | bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.000 | 3.000 | `test-top_<cfg>_perf_l2btb` |
@@ -136,9 +136,12 @@ program by the bound checkers (`dv/assertions/pmu`); the power-controller unit t
 gated-clock edge in light idle or stopped (`test-pmu`).
 
 Not measured: timing of the whole core at 2.5 ns and 5 ns. `make synth` synthesizes
-edge-application (1,515,865 cells, 108 RAM macros) but its timing step has not completed;
+edge-application (1,515,865 cells, 108 RAM macros) but its timing step has not completed.
 `make synth-unit UNIT=<module>` times single units with their neighbours' measured budgets
-(`doc/synthesis.rst`).
+(`doc/synthesis.rst`): the FTQ, the fetch unit's squash, the ROB's CSR response, `wk_exu`, the
+integer and FP issue queues (single-cycle wakeup and select), `wk_isu_pipe`, the integer
+register file, `wk_fpu` and `wk_lsu` have no failing path at the slow corner; the D-cache, the
+MMU, the memory issue queue and the FP register file are not timed alone.
 
 ## Known issues
 
@@ -146,8 +149,8 @@ edge-application (1,515,865 cells, 108 RAM macros) but its timing step has not c
 
 - Failing checks, listed so that they do not fail CI: `top_edge_perf_stream` and
   `top_edge_perf_stream_fast` (streaming read below 80 % of the AXI read bandwidth).
-- Not built: the MMU unit test's D-cache and A/D paths (covered at the top level only); the
-  closure targets coverage, formal, mutants and pnr.
+- Not built: `make pnr`. `make mutants` runs outside CI (about 80 minutes here); its table
+  holds the results of runs made before the last unit changes of this landing.
 - Timing is not signed off: the whole-core timing step of `make synth` has not completed (it
   needs more memory and time than the 1.5-million-cell netlist got here); no slack figure for
-  the core exists.
+  the core exists. The units timed alone with budgets have no failing path.
