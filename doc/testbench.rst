@@ -462,10 +462,14 @@ Coverage
 branch coverage of ``rtl/`` and the covergroup bins with ``dv/coverage/wk_cov_report.py``. The
 test plan's rules and figures are in ``testplan.rst``, Coverage.
 
-*Collection.* Every testbench build that compiles RTL (each unit test and both top-level
-builds) is Verilated with ``--coverage-line`` (the Makefile's ``VERILATOR_COV_FLAGS``), and
-those with covergroups also with ``--coverage-user`` (the top level, the LSU and MMU unit
-tests): one build per testbench, the same build that the test runs. The configuration file
+*Collection.* Every unit-test build is Verilated with ``--coverage-line`` (the Makefile's
+``VERILATOR_COV_FLAGS``), and those with covergroups also with ``--coverage-user`` (the LSU and
+MMU unit tests): one build per testbench, the same build that the test runs. The two top-level
+builds collect their covergroups (``--coverage-user``) but no line or branch points: with
+``--coverage-line`` one compile unit of the edge-application build ran for over 39 minutes (the
+whole build without it takes about 10), which a CI run cannot afford. So the line and branch
+figures measure the RTL that the unit tests elaborate; a file that only the top-level tests
+elaborate has no point and is listed as such (below), not counted. The configuration file
 ``dv/coverage/wk_cov.vlt`` turns coverage off for every file under ``dv/``, so line and branch
 points are placed in the RTL only; covergroup bins are kept. Every run writes its own data
 file into its check folder: ``<dir>/<check>/coverage.dat``, or ``coverage_<run>.dat`` for a

@@ -568,9 +568,10 @@ Coverage
 The requirement: 90 % of the RTL's lines and branches, every exclusion with a reason, and the
 test plan's cover points. ``make coverage`` (the check ``coverage``, counted by ``make
 summary``; how it collects and merges: ``testbench.rst``, Coverage) runs every unit and
-top-level test; every build that compiles RTL collects Verilator's line and branch coverage of
-the RTL (and its covergroups), and every run writes its data file into its check folder. The
-check merges all of them and fails when:
+top-level test; every unit-test build collects Verilator's line and branch coverage of the RTL
+it elaborates (and its covergroups), the top-level builds their covergroups only (line
+coverage there costs a compile beyond CI's time), and every run writes its data file into its
+check folder. The check merges all of them and fails when:
 
 * the lines or the branches of ``rtl/``, in total after exclusions, are below 90 %, the points
   of both configurations, of every instance and every test merged by source location (a
