@@ -624,25 +624,13 @@ unit tests, each with a minimum that the test itself judges (``testplan_bpu.rst`
 ``testplan_dcache.rst``). Not yet covered (they come with their units or with more probes):
 FTQ, MSHRs in use, walker concurrency, clock-gate enables during idle, Q-Channel states.
 
-What ran: ``make coverage`` itself was not run in full. All 32 unit tests (every
-``UNIT_TESTS`` check, both configurations where a test has two) passed and were judged by the
-report script by hand. Their data elaborate only the units they compile, so the figures are
-of that code, not of the whole RTL: 97.8 % of the lines (6,725 of 6,874) and 96.4 % of the
-branches (2,922 of 3,032); per unit folder from 90.1 % of the lines and 80.2 % of the branches
-(``rtl/mmu``) to 100 %. No top-level test was in it (so neither the top level's own RTL nor
-its covergroups): the top-level coverage build did not finish within the check's time limit
-on the loaded machine (``testbench.rst``, Coverage, cost). In the MMU unit test's
-``cg_result``, ``cp_kind`` has no bins of its own, so Verilator makes 64 automatic bins
-(``auto_0`` to ``auto_63``) and their crosses; 62 of them and their crosses were never hit,
-and the check fails on them until the coverpoint names its bins. Largest uncovered areas in
-that data: the page-table walker (``wk_mmu_ptw.sv`` 219-221, 245-258, 275-294, 332-335,
-347-348: the D-cache PTE path and A/D update, which that test does not drive), the multiplier
-(``wk_mul.sv`` 38-49, 59-67), the AMO unit (``wk_lsu_amo.sv`` 185-205), the fetch aligner
-(``wk_ifu_align.sv`` 288-292, 369-376, 507-514), the D-cache pipe (``wk_dc_pipe.sv`` 357-361,
-425-432, 947-950), the TLB (``wk_tlb.sv`` 154-157), the PMP check (``wk_pmp_check.sv``
-30-32), the L2-BTB prefetch-read grant and queue (``wk_bpu_l2btb.sv`` 242-244, 289-290; the
-prediction unit's test leaves the prefetcher ports unconnected) and TAGE graceful aging
-(``wk_bpu_tage.sv`` 278-280).
+What ran: ``make coverage`` in the full run of ``.ci/run`` of this landing (every unit and
+top-level test, 214 data files): lines 98.6 % (6,767 of 6,864) and branches 97.7 % (2,992 of
+3,063) of the RTL that the unit tests elaborate, per unit folder from 91.4 % of the lines
+(``rtl/exu``: the multiplier's partial-product rows, ``wk_mul.sv`` 38-49 and 59-67) to 100 %;
+353 of 361 cover points hit after the exclusions. The check fails on the eight bins never hit
+(``known_issues.rst``, failing checks). Largest uncovered areas: ``wk_mul.sv`` 38-49 and 59-67,
+``wk_lsu_amo.sv`` 179-201, ``wk_ifu_align.sv`` 288-292 and 369-376, ``wk_dc_walk.sv`` 173-177.
 
 FPU unit test
 -------------

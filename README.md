@@ -105,7 +105,7 @@ Not built, simplified or failing: `doc/known_issues.rst`, a line and a reason ea
 ## Measured results
 
 Measured in cycles by the programs and unit tests named, in the full run of
-`make lint test elab`; the requirements' acceptance is on edge-application. Top-level figures
+`make lint test elab formal coverage`; the requirements' acceptance is on edge-application. Top-level figures
 come from `make test-top_<cfg>_<program>`: the program (or the wake monitor) prints
 `PERF <name> <figure> <unit> target <relation> <target>` and the test flow fails an
 edge-application run whose figure misses its target (sensor-gateway figures are printed
@@ -119,15 +119,20 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | bubbles per L1-BTB miss that hits the L2-BTB | <= 3 | 3.000 | 3.000 | `test-top_<cfg>_perf_l2btb` |
 | bubbles per L2-BTB hit (unit) | <= 3 | 3 | 3 | `test-bpu`, `test-bpu_sensor` |
 | L1-BTB demand misses removed by the prefetcher | >= 25 % | 52 % | 24 % | `test-top_<cfg>_perf_region` |
-| mispredicts with the TAGE-class predictor / without | <= 0.5 | 0.245 | 0.243 | `test-top_<cfg>_perf_tage` |
+| mispredicts with the TAGE-class predictor / without | <= 0.5 | 0.245 | 0.235 | `test-top_<cfg>_perf_tage` |
 | interpreter-loop indirect jumps predicted right | >= 90 % | 99.4 % | 36.9 % | `test-top_<cfg>_perf_indirect` |
 | load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
 | streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 76.1 % (missed) | 23.4 % | `test-top_<cfg>_perf_stream` |
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.56 | 0.97 | `test-top_<cfg>_perf_stream` |
 | fetch after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 6 | 7 | `test-top_<cfg>_pm_wfi_wake` |
+| RTL lines / branches covered (unit-test builds) | >= 90 % | 98.6 % / 97.7 % (both configurations merged) | | `coverage` |
 | FMA latency / throughput (unit) | pipelined | 6 cycles / 1.000 per cycle | same | `test-fpu`, `test-fpu_sensor` |
 | integer issues per cycle, independent ops (unit) | 3 | 3.000 | 2.000 (two-wide dispatch) | `test-iq`, `test-iq_sensor` |
 | issues per cycle along a dependent chain (unit) | 1 | 1.000 | 1.000 | `test-iq`, `test-iq_sensor` |
+
+`make formal` proves nine control blocks by k-induction (the FIFO, both arbiters, the encoders,
+the asynchronous FIFO, the Q-Channel sequencer, the prefetch queue) and requires a planted bug
+in a copy of the FIFO to fail its proof (`doc/testplan.rst`, Formal proofs).
 
 The branch, pointer-chase, L2-BTB and stream programs report the difference of a run of N and
 one of 2N, so fixed costs cancel; that difference carries a few cycles of noise. Every gated
@@ -148,7 +153,9 @@ MMU, the memory issue queue and the FP register file are not timed alone.
 `doc/known_issues.rst` holds the full list, a line and a reason each. In short:
 
 - Failing checks, listed so that they do not fail CI: `top_edge_perf_stream` and
-  `top_edge_perf_stream_fast` (streaming read below 80 % of the AXI read bandwidth).
+  `top_edge_perf_stream_fast` (streaming read below 80 % of the AXI read bandwidth), and
+  `coverage` (eight cover points never hit; lines and branches are measured on the RTL the
+  unit tests elaborate, since the top-level builds collect covergroups only).
 - Not built: `make pnr`. `make mutants` runs outside CI (about 80 minutes here); its table
   holds the results of runs made before the last unit changes of this landing.
 - Timing is not signed off: the whole-core timing step of `make synth` has not completed (it
