@@ -105,8 +105,8 @@ Not built, simplified or failing: `doc/known_issues.rst`, a line and a reason ea
 ## Measured results
 
 Measured in cycles by the programs and unit tests named, in the full run of
-`make lint test elab formal coverage`; the requirements' acceptance is on edge-application. Top-level figures
-come from `make test-top_<cfg>_<program>`: the program (or the wake monitor) prints
+`make lint test elab formal coverage`; the requirements' acceptance is on edge-application.
+Top-level figures come from `make test-top_<cfg>_<program>`: the program (or the wake monitor) prints
 `PERF <name> <figure> <unit> target <relation> <target>` and the test flow fails an
 edge-application run whose figure misses its target (sensor-gateway figures are printed
 only). Unit figures are the unit test's `FIGURE` lines.
