@@ -949,5 +949,6 @@ Known limitations
   only an M-mode stream prefetches across.
 * A prefetched line whose PMP decision differs between its words (a region bound inside the
   line) is never prefetched, even where the stream's mode may read it.
-* A committed store whose line is refetched at drain time and whose fill then fails keeps
-  retrying: the store is never dropped, but a line whose fills fail forever blocks the SQ.
+* A committed store whose line is refetched at drain time and whose fill then fails is dropped
+  and reported (``wkbuserr`` DRAIN, the line in ``wkbuserraddr``, ``bus_error_irq_o``;
+  doc/lsu.rst, Drain): the SQ never waits on a line whose fills fail.

@@ -76,9 +76,9 @@ tck_i       20 MHz    50 ns   the debug transport module (TAP, DTMCS, DMI) and t
             (maximum)         TCK side of its two DMI crossings
 =========== ========= ======= =================================================
 
-The three clocks are asynchronous; ``syn/wk_core.sdc`` bounds every path between the core and
-the AXI clock with its own exception (``synthesis.rst``), and every path between TCK and the
-core clock likewise. The AXI crossing is one ``wk_cdc_fifo`` per AXI channel, the DMI crossing
+The three clocks are asynchronous. Any ratio between them works; the bandwidth figures assume
+400 and 200 MHz. ``syn/wk_core.sdc`` bounds every path between the core and the AXI clock with
+its own exception (``synthesis.rst``), and every path between TCK and the core clock likewise. The AXI crossing is one ``wk_cdc_fifo`` per AXI channel, the DMI crossing
 one ``wk_cdc_fifo`` per direction (doc/debug.rst). At 128 bits per AXI beat the bus matches
 one 64-bit access per core cycle. TCK may be stopped at any time and run at any frequency up to
 20 MHz; the core clock must run (``dmactive_o`` asks the SoC to keep it running) for the Debug

@@ -283,7 +283,9 @@ SC without a reservation            An SC with no reservation to an error window
                                     a bus access; Spike raises a store access fault.
 CSR differences from Spike          The core stores mhpmevent selectors and reports
                                     ``marchid`` 0; Spike keeps mhpmevent at 0 and reports
-                                    ``marchid`` 5. The programs avoid these.
+                                    ``marchid`` 5. The op that writes ``mcountinhibit`` is
+                                    counted under the old value, by Spike under the new one.
+                                    The programs avoid these.
 trigger differences from Spike      The trigger registers and matching agree with the
                                     co-simulation's Spike (given the trigger count, ``tinfo``
                                     and ``tcontrol``) except: in M mode with ``tcontrol.mte``

@@ -50,8 +50,9 @@ address    name             access meaning
 ========== ================ ====== =====================================================
 
 A write to ``fflags``, ``frm`` or ``fcsr`` sets ``mstatus.FS`` to Dirty. All reset to 0. The
-flags of every committed FP op are ORed into ``fflags``; such an op, and every op that writes an
-FP register (FP loads and moves included), sets ``mstatus.FS`` to Dirty.
+flags of every committed FP op are ORed into ``fflags``. An FP op that raises a flag, and every
+op that writes an FP register (FP loads and moves included), sets ``mstatus.FS`` to Dirty; other
+FP ops leave FS as it is.
 
 Supervisor level
 ----------------
@@ -276,6 +277,7 @@ light idle and of the Q-Channel stopped state are not counted (the back-end cloc
 and neither are the events. ``minstret`` counts every retired instruction (a trap, including
 ``ecall`` and ``ebreak``, retires nothing). An explicit write takes precedence over the
 increment of the same instruction. Each counter stops while its ``mcountinhibit`` bit is set.
+The op that writes ``mcountinhibit`` is counted under the old value.
 
 Ordering of CSR reads. Every CSR instruction executes at the ROB head, after every older
 instruction has retired, so a counter read is exact for the instructions before it. A read of
