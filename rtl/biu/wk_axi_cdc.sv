@@ -2,8 +2,11 @@
 // master port (AXI clock). One wk_cdc_fifo per channel: AW, W and AR toward the AXI clock, R
 // and B back. The FIFOs' valid/ready sides are the AXI handshakes: AxVALID is a read-side
 // valid that never depends on AxREADY and holds with its payload until taken.
-// Latency: two to three destination-clock edges per crossing. Reset of either domain empties
-// every FIFO on both sides (see the common cells); the AXI reset is asserted with the core's.
+// Latency: two to three destination-clock edges per crossing.
+// Reset: rst_axi_ni alone resets both sides of every FIFO (each side releases on its own clock,
+// see the common cells). The core reset does not reach the crossing: the bus interface, on the
+// same reset, finishes every transaction that it has started across a core reset, so the AXI
+// side keeps its handshakes while the interconnect and the memory run on.
 module wk_axi_cdc
   import wk_pkg::*;
 #(
@@ -15,7 +18,6 @@ module wk_axi_cdc
     input  logic               test_en_i,
     // Core clock side
     input  logic               clk_core_i,
-    input  logic               rst_core_ni,
     input  logic               biu_axi_aw_valid_i,
     output logic               axi_biu_aw_ready_o,
     input  wk_axi_ax_t         biu_axi_aw_i,
@@ -91,7 +93,7 @@ module wk_axi_cdc
   ) u_aw_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_core_i),
-      .wr_rst_ni  (rst_core_ni),
+      .wr_rst_ni  (rst_axi_ni),
       .wr_valid_i (biu_axi_aw_valid_i),
       .wr_ready_o (axi_biu_aw_ready_o),
       .wr_data_i  (biu_axi_aw_i),
@@ -108,7 +110,7 @@ module wk_axi_cdc
   ) u_w_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_core_i),
-      .wr_rst_ni  (rst_core_ni),
+      .wr_rst_ni  (rst_axi_ni),
       .wr_valid_i (biu_axi_w_valid_i),
       .wr_ready_o (axi_biu_w_ready_o),
       .wr_data_i  (biu_axi_w_i),
@@ -125,7 +127,7 @@ module wk_axi_cdc
   ) u_ar_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_core_i),
-      .wr_rst_ni  (rst_core_ni),
+      .wr_rst_ni  (rst_axi_ni),
       .wr_valid_i (biu_axi_ar_valid_i),
       .wr_ready_o (axi_biu_ar_ready_o),
       .wr_data_i  (biu_axi_ar_i),
@@ -155,7 +157,7 @@ module wk_axi_cdc
       .wr_ready_o (m_axi_bready),
       .wr_data_i  (b_axi),
       .rd_clk_i   (clk_core_i),
-      .rd_rst_ni  (rst_core_ni),
+      .rd_rst_ni  (rst_axi_ni),
       .rd_valid_o (axi_biu_b_valid_o),
       .rd_ready_i (biu_axi_b_ready_i),
       .rd_data_o  (axi_biu_b_o)
@@ -172,7 +174,7 @@ module wk_axi_cdc
       .wr_ready_o (m_axi_rready),
       .wr_data_i  (r_axi),
       .rd_clk_i   (clk_core_i),
-      .rd_rst_ni  (rst_core_ni),
+      .rd_rst_ni  (rst_axi_ni),
       .rd_valid_o (axi_biu_r_valid_o),
       .rd_ready_i (biu_axi_r_ready_i),
       .rd_data_o  (axi_biu_r_o)

@@ -1022,7 +1022,6 @@ module wk_core
   wk_axi_cdc u_axi_cdc (
       .test_en_i         (test_en_i),
       .clk_core_i        (clk_core_i),
-      .rst_core_ni       (rst_n),
       .biu_axi_aw_valid_i(biu_axi_aw_valid),
       .axi_biu_aw_ready_o(axi_biu_aw_ready),
       .biu_axi_aw_i      (biu_axi_aw),
