@@ -31,6 +31,9 @@ module wk_tb_top;
   logic clk_axi;
   logic rst_core_n;
   logic rst_axi_n;
+  logic rst_dm_n;
+  int unsigned axi_outstanding;  // AXI transactions the memory agent took and has not answered
+  logic sba_r_taken;  // an R handshake of the Debug Module's system bus read ID
   // Interrupts and time
   logic irq_m_ext;
   logic irq_s_ext;
@@ -98,11 +101,18 @@ module wk_tb_top;
   string check_fail = "";  // set by a check outside the retire path; ends the test
 
   wk_tb_clk_rst u_clk_rst (
-      .clk_core_o (clk_core),
-      .clk_axi_o  (clk_axi),
+      .clk_core_o(clk_core),
+      .clk_axi_o(clk_axi),
       .rst_core_no(rst_core_n),
-      .rst_axi_no (rst_axi_n)
+      .rst_axi_no(rst_axi_n),
+      .rst_dm_no(rst_dm_n),
+      .axi_outstanding_i(axi_outstanding),
+      .sba_r_i(sba_r_taken)
   );
+
+  assign axi_outstanding = int'(u_axi_mem.n_aw - u_axi_mem.n_b + u_axi_mem.n_ar
+                                - u_axi_mem.n_r_bursts);
+  assign sba_r_taken = rvalid && rready && (rid == 4'd9);
 
   wk_core u_core (
       .clk_core_i(clk_core),
@@ -123,14 +133,15 @@ module wk_tb_top;
       .qdeny_o(qdeny),
       .qactive_o(qactive),
       // Debug port: the debugger's JTAG agent (TRST_N low and TCK stopped until a program
-      // asks for the debugger); the Debug Module reset with the core's
+      // asks for the debugger); the Debug Module reset of its own (released with the core's at
+      // start, not by a reset of the core alone)
       .tck_i(jtag_tck),
       .tms_i(jtag_tms),
       .tdi_i(jtag_tdi),
       .trst_ni(jtag_trst_n),
       .tdo_o(jtag_tdo),
       .tdo_en_o(jtag_tdo_en),
-      .rst_dm_ni(rst_core_n),
+      .rst_dm_ni(rst_dm_n),
       .ndmreset_o(ndmreset),
       .dmactive_o(dmactive),
       .stoptime_o(stoptime),

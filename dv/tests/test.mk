@@ -84,6 +84,18 @@ $(foreach p,$(WK_DBG_PROGS),$(eval WK_ARGS_$(p) := +jtag_tck_ns=50 +max_cycles=8
 # only the trigger count differs (the dbg_trig programs run on both).
 WK_DBG_PROGS_sensor := $(WK_DBG_PROGS)
 WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak
+# A reset of the core alone (rst_core_ni; rst_axi_ni and the Debug Module reset stay high):
+# core_reset_<a|b|c> under the streaming program's traffic, each at a core cycle of its own (the
+# reset falls at the first core edge from it with two AXI transactions outstanding, held 5 to 34
+# core cycles by the seed); dbg_sba_reset_<d> d core edges after the R beat of a system bus read
+# started while the hart waits in wfi, held 20 core cycles (three delays on sensor-gateway, one on
+# edge-application for CI time).
+WK_CORE_RESET_AT_a := 2500
+WK_CORE_RESET_AT_b := 4000
+WK_CORE_RESET_AT_c := 6000
+WK_ARGS_dbg_sba_reset := +jtag_tck_ns=50 +max_cycles=8000000 +max_idle=200000
+WK_SBA_RESET_DELAYS_sensor := 0 1 2
+WK_SBA_RESET_DELAYS_edge := 1
 # The Debug Module's window outside debug mode: every access faults in the core, none is read
 # on AXI.
 WK_ARGS_dbg_win_fault := +axi_ar_forbid=0-FFF
@@ -261,6 +273,10 @@ $(eval $(call wk_top_test,$(1),axi_stress_mem,rand_mem_1,+axi_profile=stress))
 $(eval $(call wk_top_test,$(1),perf_stream_fast,perf_stream,+axi_profile=fast +axi_period_ps=5000))
 $(eval $(call wk_top_test,$(1),axi_slow_err,axi_err,+axi_profile=slow))
 $(eval $(call wk_top_test,$(1),reset_traffic,rand_mem_2,+reset_at=3000))
+$(foreach r,a b c,$(eval $(call wk_top_test,$(1),core_reset_$(r),core_reset_traffic, \
+  +core_reset_at=$(WK_CORE_RESET_AT_$(r)))))
+$(foreach d,$(WK_SBA_RESET_DELAYS_$(1)),$(eval $(call wk_top_test,$(1),dbg_sba_reset_$(d), \
+  dbg_sba_reset,$(WK_ARGS_dbg_sba_reset) +core_reset_sba_r=$(d) +core_reset_hold=20)))
 $(eval $(call wk_top_test,$(1),qch_traffic,rand_mem_1,+qch_period=2500 +qch_hold=150))
 $(eval $(call wk_top_test,$(1),qch_reset_a,rand_mem_2,+qch_period=700 +qch_hold=100 +reset_at=2300))
 $(eval $(call wk_top_test,$(1),qch_reset_b,rand_mix_1,+qch_period=500 +qch_hold=80 +reset_at=3100))

@@ -1,0 +1,74 @@
+/* A reset of the core alone under traffic (+core_reset_at): the first pass marks the
+ * testbench device's SCRATCH register, which neither the core's reset nor the memory's state
+ * clears, and streams loads and stores over a 64 KiB buffer (D-cache misses, write-backs and
+ * I-cache fills on AXI) until the testbench resets the core. The second pass, from the reset
+ * vector, finds the mark and streams over the buffer again: it loads only words that neither
+ * pass stores (they read zero in Spike's fresh image and in memory) and reads back only what
+ * it stored itself, so its results do not depend on how much of the first pass reached
+ * memory. It passes with the sum of its read-backs. */
+#include "wk_test.h"
+
+#define MARK 0x5EED0000C0C0C0C0
+#define BUF_BYTES 65536
+
+  .bss
+  .balign 64
+traffic_buf:
+  .space BUF_BYTES
+
+  .text
+  .globl main
+main:
+  addi sp, sp, -16
+  sd ra, 0(sp)
+  li t6, WK_TBDEV_BASE
+  ld t0, WK_TBDEV_SCRATCH(t6)
+  li t1, MARK
+  beq t0, t1, pass2
+  sd t1, WK_TBDEV_SCRATCH(t6)
+  /* First pass: a load and a store per 64-byte line, over and over, until the reset. */
+  li s2, 0
+1:
+  la t0, traffic_buf
+  li t1, BUF_BYTES
+  add t1, t0, t1
+2:
+  ld t2, 0(t0)
+  add t2, t2, s2
+  sd t2, 32(t0)
+  addi t0, t0, 64
+  bltu t0, t1, 2b
+  addi s2, s2, 1
+  j 1b
+pass2:
+  sd zero, WK_TBDEV_SCRATCH(t6)
+  /* Second pass: store a value per line at offset 48 (after a load of offset 0), then read
+   * the stored values back and sum them. */
+  la t0, traffic_buf
+  li t1, BUF_BYTES
+  add t1, t0, t1
+  li t3, 0x1357
+3:
+  ld t2, 0(t0)
+  add t2, t2, t3
+  sd t2, 48(t0)
+  addi t3, t3, 3
+  addi t0, t0, 64
+  bltu t0, t1, 3b
+  la t0, traffic_buf
+  li s3, 0
+4:
+  ld t2, 48(t0)
+  add s3, s3, t2
+  addi t0, t0, 64
+  bltu t0, t1, 4b
+  /* 1024 lines: sum of 0x1357 + 3 i for i < 1024 */
+  li t4, (1024 * 0x1357 + 3 * 1023 * 1024 / 2)
+  beq s3, t4, 5f
+  li a0, 1
+  j wk_fail
+5:
+  ld ra, 0(sp)
+  addi sp, sp, 16
+  li a0, 0
+  ret
