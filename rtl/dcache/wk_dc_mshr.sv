@@ -301,13 +301,20 @@ module wk_dc_mshr
   assign dc_biu_rd_req_o.instr = 1'b0;
   assign dc_biu_rd_req_o.priv = priv_q[rd_idx_q];
 
+  // The request's valid is one flop and its payload is held in flops without reset: a core
+  // reset, asserted asynchronously, only lowers the valid, so the bus interface (which runs on
+  // across it) samples the whole request or none.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_pres_q <= 1'b0;
-      rd_idx_q  <= '0;
     end else if (!rd_pres_q || dc_biu_rd_ready_i) begin
       rd_pres_q <= rd_next || alloc_direct;
-      rd_idx_q  <= rd_next ? rd_next_idx : alloc_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rd_pres_q || dc_biu_rd_ready_i) begin
+      rd_idx_q <= rd_next ? rd_next_idx : alloc_idx;
     end
   end
 

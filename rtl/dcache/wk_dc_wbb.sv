@@ -97,15 +97,21 @@ module wk_dc_wbb
   assign dc_biu_wr_req_o.wbb = pres_idx_q;
   assign dc_biu_wr_req_o.data = data_q[pres_idx_q];
 
+  // The request's valid is one flop; the entry index and the entries' address and data are
+  // flops without reset: a core reset, asserted asynchronously, only lowers the valid, and the
+  // bus interface (which runs on across it) still reads the line of a write-back it started
+  // until it sees the reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pres_valid_q <= 1'b0;
-      pres_idx_q   <= '0;
     end else if (!pres_valid_q || dc_biu_wr_ready_i) begin
       // the entry taken at this edge is marked sent below, so it is not chosen again
       pres_valid_q <= next_valid && !(pres_valid_q && next_idx == pres_idx_q);
-      pres_idx_q   <= next_idx;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!pres_valid_q || dc_biu_wr_ready_i) pres_idx_q <= next_idx;
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry

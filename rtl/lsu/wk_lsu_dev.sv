@@ -53,18 +53,22 @@ module wk_lsu_dev
   logic                      drop_q;  // the op was flushed: drop the response
   logic       [LQ_IDX_W-1:0] idx_q;
   logic       [ PADDR_W-1:0] paddr_q;
+  logic                      priv_q;
   logic       [         1:0] size_q;
   wk_xlen_t                  data_q;
 
   assign ld_take_o = (state_q == DV_IDLE) && ld_valid_i && !flush_i.valid;
   assign st_take_o = (state_q == DV_IDLE) && st_valid_i && !ld_valid_i && !flush_i.valid;
 
+  // Toward the bus interface, which runs on across a core reset: the valid is a compare that
+  // only falls when the state's bits fall to DV_IDLE (DV_WAIT cannot pass through DV_REQ), and
+  // the payload is in flops without reset, taken with the access.
   assign dc_biu_dev_valid_o = (state_q == DV_REQ);
   assign dc_biu_dev_req_o.we = we_q;
   assign dc_biu_dev_req_o.paddr = paddr_q;
   assign dc_biu_dev_req_o.size = size_q;
   assign dc_biu_dev_req_o.wdata = data_q;
-  assign dc_biu_dev_req_o.priv = priv_i;
+  assign dc_biu_dev_req_o.priv = priv_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,6 +97,7 @@ module wk_lsu_dev
       we_q <= st_take_o;
       idx_q <= ld_idx_i;
       paddr_q <= ld_take_o ? ld_paddr_i : st_paddr_i;
+      priv_q <= priv_i;
       size_q <= ld_take_o ? ld_size_i : st_size_i;
       data_q <= size_mask(st_data_i, st_size_i);
     end

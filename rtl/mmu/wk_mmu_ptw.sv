@@ -320,11 +320,18 @@ module wk_mmu_ptw
     endcase
   end
 
+  // rd_valid_q is state_q == ST_REQ in a flop of its own: a core reset, asserted
+  // asynchronously, lowers it and cannot make the compare pass through ST_REQ (ST_UCHK losing
+  // one bit first) toward the bus interface, which runs on across the reset.
+  logic rd_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ST_IDLE;
+      state_q    <= ST_IDLE;
+      rd_valid_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q    <= state_d;
+      rd_valid_q <= (state_d == ST_REQ);
     end
   end
 
@@ -393,7 +400,7 @@ module wk_mmu_ptw
     dc_req_o.set_d = cur_q.exact;
   end
 
-  assign rd_valid_o = (state_q == ST_REQ);
+  assign rd_valid_o = rd_valid_q;
   assign rd_paddr_o = pte_addr;
 
   assign wc_fill_o = down_take && (level_q == 2'd1);
