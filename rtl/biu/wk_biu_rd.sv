@@ -11,6 +11,9 @@
 // The offer toward the FIFO may change while the FIFO is full. R is ready unless r_stall_i
 // (the I-cache fill port is taken by a Debug Module window line); fill beats and responses
 // have no ready and must be taken. One transaction per ID at a time.
+// Core reset (core_reset_i, a bus-domain flop): no core requester is granted while it is high;
+// an ID of a core requester outstanding then is orphaned: its beats are taken and not routed,
+// and its requester is not granted until the last one. The system bus read is never orphaned.
 module wk_biu_rd
   import wk_pkg::*;
   import wk_dbg_pkg::*;
@@ -18,7 +21,8 @@ module wk_biu_rd
     parameter int unsigned N_WALK = wk_cfg_pkg::WALKERS
 ) (
     input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                          rst_ni,                // bus reset
+    input  logic                          core_reset_i,          // core side in reset
     // I-cache line reads
     input  logic                          ic_biu_rd_valid_i,
     output logic                          ic_biu_rd_ready_o,
@@ -75,6 +79,8 @@ module wk_biu_rd
   localparam int unsigned SRC_IC = N_WALK + 3;
   localparam int unsigned N_SRC = N_WALK + 4;
   localparam int unsigned N_ID = 16;
+  // IDs of the core's requesters: every read ID but the Debug Module's system bus read
+  localparam logic [N_ID-1:0] CORE_IDS = ~(N_ID'(1) << AXI_RID_SBA);
 
   localparam logic [7:0] LEN_LINE = 8'd3;
   localparam logic [2:0] SIZE_BEAT = 3'd4;
@@ -93,14 +99,25 @@ module wk_biu_rd
   logic ar_load;
   wk_axi_ax_t ar_next;
 
+  // A core requester waits while the core side is in reset and while its ID is orphaned (the
+  // answer of a transaction issued before the reset is still owed).
+  logic [N_ID-1:0] rd_orphan_q;
+  logic [AXI_ID_W-1:0] dc_id;
+  logic [AXI_ID_W-1:0] ic_id;
+  logic core_go;
+  assign dc_id   = AXI_RID_DMSHR0 + AXI_ID_W'(dc_biu_rd_req_i.mshr);
+  assign ic_id   = AXI_RID_IMSHR0 + AXI_ID_W'(ic_biu_rd_req_i.mshr);
+  assign core_go = !core_reset_i;
+
   always_comb begin : p_src_valid
     src_valid = '0;
-    src_valid[SRC_DEV] = dev_rd_valid_i;
+    src_valid[SRC_DEV] = dev_rd_valid_i && core_go && !rd_orphan_q[AXI_RID_DEV];
     src_valid[SRC_SBA] = sba_rd_valid_i;
-    src_valid[SRC_DC] = dc_biu_rd_valid_i;
-    src_valid[SRC_IC] = ic_biu_rd_valid_i;
+    src_valid[SRC_DC] = dc_biu_rd_valid_i && core_go && !rd_orphan_q[dc_id];
+    src_valid[SRC_IC] = ic_biu_rd_valid_i && core_go && !rd_orphan_q[ic_id];
     for (int unsigned w = 0; w < N_WALK; w++) begin
-      src_valid[SRC_WALK0+w] = mmu_biu_walk_valid_i[w];
+      src_valid[SRC_WALK0+w] = mmu_biu_walk_valid_i[w] && core_go
+          && !rd_orphan_q[AXI_RID_WALK0+AXI_ID_W'(w)];
     end
   end
 
@@ -222,14 +239,35 @@ module wk_biu_rd
     end
   end
 
+  // Orphaned IDs: outstanding while the core side is in reset; cleared by the last beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rd_orphan
+    if (!rst_ni) begin
+      rd_orphan_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N_ID; i++) begin
+        if (r_valid && r_beat.last && (rsp_id == AXI_ID_W'(i))) begin
+          rd_orphan_q[i] <= 1'b0;
+        end else if (core_reset_i && rd_busy_q[i] && CORE_IDS[i]) begin
+          rd_orphan_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // ---- R beat routing ----------------------------------------------------------------------
   // The crossing's R output is taken in the cycle it is valid: its payload is a registered FIFO
   // entry selected by the read pointer (a register), its valid a compare of registers, so the
   // ID decode and the per-ID beat counter below are the only logic before the requesters. While
   // r_stall_i (a register) is high no beat is taken: the beats wait in the crossing's FIFO.
+  // A beat of a core requester's ID is taken and dropped while the core side is in reset or
+  // the ID is orphaned: its requester was reset and never sees it.
+  logic r_drop;
+  logic r_route;
   assign biu_axi_r_ready_o = !r_stall_i;
   assign r_valid = axi_biu_r_valid_i && !r_stall_i;
   assign r_beat = axi_biu_r_i;
+  assign r_drop = (core_reset_i || rd_orphan_q[rsp_id]) && CORE_IDS[rsp_id];
+  assign r_route = r_valid && !r_drop;
 
   logic r_err;
   logic [XLEN-1:0] r_lane_data;
@@ -241,14 +279,14 @@ module wk_biu_rd
   end
 
   always_comb begin : p_r_route
-    biu_dc_rd_valid_o = r_valid && (rsp_id < AXI_RID_IMSHR0);
+    biu_dc_rd_valid_o = r_route && (rsp_id < AXI_RID_IMSHR0);
     biu_dc_rd_beat_o.mshr = rsp_id[1:0];
     biu_dc_rd_beat_o.beat = rd_beat_q[rsp_id];
     biu_dc_rd_beat_o.data = r_beat.data;
     biu_dc_rd_beat_o.err = r_err;
     biu_dc_rd_beat_o.last = r_beat.last;
 
-    biu_ic_rd_valid_o = r_valid && (rsp_id >= AXI_RID_IMSHR0) && (rsp_id < AXI_RID_WALK0);
+    biu_ic_rd_valid_o = r_route && (rsp_id >= AXI_RID_IMSHR0) && (rsp_id < AXI_RID_WALK0);
     biu_ic_rd_beat_o.mshr = {1'b0, rsp_id[0]};
     biu_ic_rd_beat_o.beat = rd_beat_q[rsp_id];
     biu_ic_rd_beat_o.data = r_beat.data;
@@ -256,16 +294,16 @@ module wk_biu_rd
     biu_ic_rd_beat_o.last = r_beat.last;
 
     for (int unsigned w = 0; w < N_WALK; w++) begin
-      biu_mmu_walk_valid_o[w] = r_valid && (rsp_id == AXI_RID_WALK0 + 4'(w));
+      biu_mmu_walk_valid_o[w] = r_route && (rsp_id == AXI_RID_WALK0 + 4'(w));
       biu_mmu_walk_rsp_o[w].err = r_err;
       biu_mmu_walk_rsp_o[w].rdata = r_lane_data;
     end
 
-    dev_rd_rsp_valid_o = r_valid && (rsp_id == AXI_RID_DEV);
+    dev_rd_rsp_valid_o = r_route && (rsp_id == AXI_RID_DEV);
     dev_rd_rsp_o.err   = r_err;
     dev_rd_rsp_o.rdata = r_lane_data;
 
-    sba_rd_rsp_valid_o = r_valid && (rsp_id == AXI_RID_SBA);
+    sba_rd_rsp_valid_o = r_route && (rsp_id == AXI_RID_SBA);
     sba_rd_rsp_o.resp  = r_beat.resp;
     sba_rd_rsp_o.rdata = r_lane_data;
   end

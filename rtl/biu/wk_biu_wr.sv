@@ -6,12 +6,18 @@
 // beat: the line is never copied. B responses are registered and routed by ID; a write-back
 // error is reported to the CSR file with the line address kept for that ID.
 // Latency: AW one cycle after the engine starts; W beats one per cycle while W is ready.
+// Core reset (core_reset_i, a bus-domain flop): no core requester starts while it is high; a
+// burst of a core requester in progress then sends its remaining W beats with no strobe (the
+// line buffer is the requester's, which was reset) and gives no ready; a core ID outstanding
+// then is orphaned: its B is taken and not routed, and its requester waits for it. The system
+// bus write is never cut or orphaned.
 module wk_biu_wr
   import wk_pkg::*;
   import wk_dbg_pkg::*;
 (
     input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                           rst_ni,                  // bus reset
+    input  logic                           core_reset_i,            // core side in reset
     // D-cache write-back lines
     input  logic                           dc_biu_wr_valid_i,
     output logic                           dc_biu_wr_ready_o,
@@ -64,6 +70,8 @@ module wk_biu_wr
   localparam int unsigned BEATS = LINE_W / AXI_DATA_W;
   localparam logic [7:0] LEN_LINE = 8'(BEATS - 1);
   localparam logic [2:0] SIZE_BEAT = 3'd4;
+  // IDs of the core's requesters: every write ID but the Debug Module's system bus write
+  localparam logic [N_WID-1:0] CORE_WIDS = ~(N_WID'(1) << AXI_WID_SBA);
 
   if (wk_cfg_pkg::WBB_ENTRIES > 2) begin : g_check_wbb
     $error("wk_biu_wr: the AXI ID map has two write-back IDs; WBB_ENTRIES must be 1 or 2");
@@ -88,7 +96,15 @@ module wk_biu_wr
   wk_axi_ax_t aw_next;
   wk_axi_w_t w_next;
 
-  assign src_valid = {sba_wr_valid_i, dev_wr_valid_i, dc_biu_wr_valid_i};
+  // A core requester waits while the core side is in reset and while its ID is orphaned.
+  logic [N_WID-1:0] wr_orphan_q;
+  logic [1:0] wbb_wid;
+  logic dev_go;
+  logic wbb_go;
+  assign wbb_wid = 2'(AXI_WID_WBB0) + 2'(dc_biu_wr_req_i.wbb);
+  assign dev_go = !core_reset_i && !wr_orphan_q[2'(AXI_WID_DEV)];
+  assign wbb_go = !core_reset_i && !wr_orphan_q[wbb_wid];
+  assign src_valid = {sba_wr_valid_i, dev_wr_valid_i && dev_go, dc_biu_wr_valid_i && wbb_go};
   assign aw_free = !aw_valid_q || axi_biu_aw_ready_i;
   assign w_free = !w_valid_q || axi_biu_w_ready_i;
   // A new request starts when the engine is idle and the AW register can take it.
@@ -147,9 +163,16 @@ module wk_biu_wr
   assign dev_lane = act_req.paddr[3:0];
   assign dev_strb = AXI_STRB_W'((16'h1 << (1 << act_req.size)) - 16'h1) << dev_lane;
 
+  // A core requester's burst cut by a core reset: the rest of its beats carry no strobe.
+  logic cut_q;
+  logic cut;
+  assign cut = (cut_q || core_reset_i) && (src_q != SRC_W'(SRC_SBA));
+
   always_comb begin : p_w_next
     w_next = '0;
-    if (src_q != SRC_W'(SRC_WBB)) begin
+    if (cut) begin
+      w_next.last = (src_q != SRC_W'(SRC_WBB)) || (beat_q == 2'(BEATS - 1));
+    end else if (src_q != SRC_W'(SRC_WBB)) begin
       w_next.data = AXI_DATA_W'(act_req.wdata) << {dev_lane, 3'b000};
       w_next.strb = dev_strb;
       w_next.last = 1'b1;
@@ -164,8 +187,8 @@ module wk_biu_wr
   assign w_load_last = w_load && w_next.last;
 
   // The requester's ready rises with its last beat; its payload was stable until then.
-  assign dc_biu_wr_ready_o = w_load_last && (src_q == SRC_W'(SRC_WBB));
-  assign dev_wr_ready_o = w_load_last && (src_q == SRC_W'(SRC_DEV));
+  assign dc_biu_wr_ready_o = w_load_last && (src_q == SRC_W'(SRC_WBB)) && !cut;
+  assign dev_wr_ready_o = w_load_last && (src_q == SRC_W'(SRC_DEV)) && !cut;
   assign sba_wr_ready_o = w_load_last && (src_q == SRC_W'(SRC_SBA));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_engine
@@ -180,6 +203,16 @@ module wk_biu_wr
     end else if (w_load) begin
       active_q <= !w_next.last;
       beat_q   <= beat_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_cut
+    if (!rst_ni) begin
+      cut_q <= 1'b0;
+    end else if (start) begin
+      cut_q <= 1'b0;
+    end else if (active_q && core_reset_i) begin
+      cut_q <= 1'b1;
     end
   end
 
@@ -241,6 +274,21 @@ module wk_biu_wr
     end
   end
 
+  // Orphaned IDs: outstanding while the core side is in reset; cleared by their B.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_wr_orphan
+    if (!rst_ni) begin
+      wr_orphan_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N_WID; i++) begin
+        if (b_valid_q && (b_q.id == AXI_ID_W'(i))) begin
+          wr_orphan_q[i] <= 1'b0;
+        end else if (core_reset_i && wr_busy_q[i] && CORE_WIDS[i]) begin
+          wr_orphan_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // ---- B register and routing -------------------------------------------------------------
   assign biu_axi_b_ready_o = 1'b1;
 
@@ -256,25 +304,31 @@ module wk_biu_wr
     if (axi_biu_b_valid_i) b_q <= axi_biu_b_i;
   end
 
+  // A B of a core requester's ID is dropped while the core side is in reset or the ID is
+  // orphaned (a write-back error then is not recorded: the core's reset cleared the record).
   logic b_err;
   logic b_wbb;
+  logic b_drop;
+  logic b_route;
   assign b_err = b_q.resp[1];
   assign b_wbb = (b_q.id < AXI_WID_DEV);
+  assign b_drop = (core_reset_i || wr_orphan_q[b_q.id[1:0]]) && CORE_WIDS[b_q.id[1:0]];
+  assign b_route = b_valid_q && !b_drop;
 
-  assign biu_dc_wr_valid_o = b_valid_q && b_wbb;
+  assign biu_dc_wr_valid_o = b_route && b_wbb;
   assign biu_dc_wr_rsp_o.wbb = WBB_IDX_W'(b_q.id);
   assign biu_dc_wr_rsp_o.err = b_err;
   assign biu_dc_wr_rsp_o.resp = b_q.resp;
 
-  assign dev_wr_rsp_valid_o = b_valid_q && (b_q.id == AXI_WID_DEV);
+  assign dev_wr_rsp_valid_o = b_route && (b_q.id == AXI_WID_DEV);
   assign dev_wr_rsp_o.err = b_err;
   assign dev_wr_rsp_o.rdata = '0;
 
-  assign sba_wr_rsp_valid_o = b_valid_q && (b_q.id == AXI_WID_SBA);
+  assign sba_wr_rsp_valid_o = b_route && (b_q.id == AXI_WID_SBA);
   assign sba_wr_rsp_o.resp = b_q.resp;
   assign sba_wr_rsp_o.rdata = '0;
 
-  assign biu_csr_buserr_valid_o = b_valid_q && b_wbb && b_err;
+  assign biu_csr_buserr_valid_o = b_route && b_wbb && b_err;
   assign biu_csr_buserr_resp_o = b_q.resp;
   assign biu_csr_buserr_id_o = b_q.id;
   assign biu_csr_buserr_addr_o = wbb_addr_q[WBB_IDX_W'(b_q.id)];

@@ -113,12 +113,18 @@ module wk_core
   // ==========================================================================================
   // Resets: asynchronous assertion, release synchronized in each domain
   // ==========================================================================================
+  // rst_n, the core's reset, is also sampled as data by the bus domain (u_core_biu_reset_sync,
+  // an intended crossing into the bus interface's reset domain)
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic rst_axi_n;
   logic rst_dm_n;  // Debug Module reset, synchronized in the core clock
   logic rst_core_dm_n;  // core reset port and the Debug Module's hart reset, as data
   logic dm_core_reset;  // the Debug Module resets the hart (ndmreset or hartreset), a flop
   logic core_dm_in_reset;  // the hart is held in reset, synchronized for the Debug Module
+  logic rst_biu_n;  // bus reset domain: rst_axi_ni released in the core clock
+  logic core_biu_reset;  // the core side is in reset, synchronized as data into the bus domain
 
   // The Debug Module's hart reset is a synchronous request into the core's reset synchronizer
   // (its clr_i): rst_n falls at the edge after the DM's flop rises and is released like the
@@ -158,6 +164,31 @@ module wk_core
       .rst_ni(rst_dm_n),
       .d_i   (!rst_core_dm_n),
       .q_o   (core_dm_in_reset)
+  );
+
+  // The bus interface is in the AXI reset domain, on the core clock: a reset of the core side
+  // alone (the port, hartreset, ndmreset) leaves its record of outstanding transactions, its
+  // write engine and the AXI crossing running. The core's reset reaches it only as data: the
+  // core reset synchronizer's output, which stays low for at least two core edges after any
+  // assertion, sampled by two flops of the bus domain (core_biu_reset reads "in reset" out of
+  // the bus reset until it has sampled).
+  wk_rst_sync u_biu_rst_sync (
+      .clk_i      (clk_core_i),
+      .rst_ni     (rst_axi_ni),
+      .clr_i      (1'b0),
+      .test_mode_i(test_en_i),
+      .rst_no     (rst_biu_n)
+  );
+
+  wk_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b1)
+  ) u_core_biu_reset_sync (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_biu_n),
+      .d_i   (!rst_n),
+      .q_o   (core_biu_reset)
   );
 
   wk_rst_sync u_axi_rst_sync (
@@ -956,7 +987,8 @@ module wk_core
       .N_WALK(N_WALK)
   ) u_biu (
       .clk_i                       (clk_core_i),
-      .rst_ni                      (rst_n),
+      .rst_ni                      (rst_biu_n),
+      .core_reset_i                (core_biu_reset),
       .ic_biu_rd_valid_i           (ic_biu_rd_valid),
       .ic_biu_rd_ready_o           (biu_ic_rd_ready),
       .ic_biu_rd_req_i             (ic_biu_rd_req),

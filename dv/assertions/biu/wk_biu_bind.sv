@@ -2,6 +2,13 @@
 bind wk_biu wk_biu_sva u_wk_biu_sva (
     .clk_i                       (clk_i),
     .rst_ni                      (rst_ni),
+    .core_reset_i                (core_reset_i),
+    .biu_dc_rd_valid_o           (biu_dc_rd_valid_o),
+    .biu_ic_rd_valid_o           (biu_ic_rd_valid_o),
+    .biu_mmu_walk_any_o          (|biu_mmu_walk_valid_o),
+    .biu_dc_dev_valid_o          (biu_dc_dev_valid_o),
+    .biu_dc_wr_valid_o           (biu_dc_wr_valid_o),
+    .biu_csr_buserr_valid_o      (biu_csr_buserr_valid_o),
     .biu_axi_ar_valid_o          (biu_axi_ar_valid_o),
     .axi_biu_ar_ready_i          (axi_biu_ar_ready_i),
     .biu_axi_ar_o                (biu_axi_ar_o),

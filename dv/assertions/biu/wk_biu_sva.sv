@@ -5,12 +5,25 @@
 // for the system bus access, responses and beats only while outstanding, four beats per
 // window line, no R beat taken while a window line is outstanding, and no window address on
 // AXI except from the system bus access.
+// Reset: the checker is in the bus interface's reset domain (the AXI reset), so its record of
+// outstanding IDs lives across a reset of the core side (core_reset_i). Then: no core
+// requester's read is issued and no answer reaches a core requester while the core side is in
+// reset; an ID outstanding in that time is orphaned until its last beat or its B, which is
+// taken and not passed on; an orphaned ID is not issued again before that answer (a_ar_id_free).
 module wk_biu_sva
   import wk_pkg::*;
   import wk_dbg_pkg::*;
 (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             core_reset_i,
+    // Answers toward the core's requesters
+    input logic             biu_dc_rd_valid_o,
+    input logic             biu_ic_rd_valid_o,
+    input logic             biu_mmu_walk_any_o,
+    input logic             biu_dc_dev_valid_o,
+    input logic             biu_dc_wr_valid_o,
+    input logic             biu_csr_buserr_valid_o,
     input logic             biu_axi_ar_valid_o,
     input logic             axi_biu_ar_ready_i,
     input wk_axi_ax_t       biu_axi_ar_o,
@@ -97,6 +110,47 @@ module wk_biu_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       biu_axi_w_valid_o && axi_biu_w_ready_i |->
       (w_pending_q > 0) || (biu_axi_aw_valid_o && axi_biu_aw_ready_i));
+
+  // ---- Reset of the core side -----------------------------------------------------------
+  // Read and write IDs outstanding while the core side is in reset, but the system bus's
+  logic [15:0] rd_orphan_q;
+  logic [15:0] wr_orphan_q;
+  logic b_orphan_q;  // the B taken at the last edge was of an orphaned write-back ID
+  logic [15:0] rd_core;
+  logic [15:0] wr_core;
+  assign rd_core = ~(16'h1 << AXI_RID_SBA);
+  assign wr_core = ~(16'h1 << AXI_WID_SBA);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_orphan_q <= '0;
+      wr_orphan_q <= '0;
+      b_orphan_q  <= 1'b0;
+    end else begin
+      if (core_reset_i) rd_orphan_q <= rd_orphan_q | (rd_out_q & rd_core);
+      if (r_take && axi_biu_r_i.last) rd_orphan_q[axi_biu_r_i.id] <= 1'b0;
+      if (core_reset_i) wr_orphan_q <= wr_orphan_q | (wr_out_q & wr_core);
+      if (axi_biu_b_valid_i) wr_orphan_q[axi_biu_b_i.id] <= 1'b0;
+      b_orphan_q <= axi_biu_b_valid_i && (axi_biu_b_i.id < AXI_WID_DEV)
+          && (wr_orphan_q[axi_biu_b_i.id] || core_reset_i);
+    end
+  end
+
+  a_no_core_answer_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_reset_i |-> !biu_dc_rd_valid_o && !biu_ic_rd_valid_o && !biu_mmu_walk_any_o
+      && !biu_dc_dev_valid_o && !biu_dc_wr_valid_o && !biu_csr_buserr_valid_o);
+  a_no_core_read_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      biu_axi_ar_valid_o && axi_biu_ar_ready_i && core_reset_i |-> biu_axi_ar_o.id == AXI_RID_SBA);
+  // A beat of an orphaned line fill or PTE read reaches no requester.
+  a_r_orphan_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_take && rd_orphan_q[axi_biu_r_i.id] && (axi_biu_r_i.id < AXI_RID_DEV)
+      |-> !biu_dc_rd_valid_o && !biu_ic_rd_valid_o && !biu_mmu_walk_any_o);
+  a_b_orphan_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_orphan_q |-> !biu_dc_wr_valid_o && !biu_csr_buserr_valid_o);
 
   // ---- Debug Module ports -----------------------------------------------------------------
   logic win_dev_out_q;

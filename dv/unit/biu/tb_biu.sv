@@ -73,6 +73,7 @@ module tb_biu;
   ) u_dut (
       .clk_i                       (clk),
       .rst_ni                      (rst_n),
+      .core_reset_i                (1'b0),
       .ic_biu_rd_valid_i           (ic_valid),
       .ic_biu_rd_ready_o           (ic_ready),
       .ic_biu_rd_req_i             (ic_req),

@@ -104,6 +104,30 @@ module tb_dcache;
       .rst_no     (rst_axi_n)
   );
 
+  // The bus interface's reset domain, as in wk_core: the AXI reset in the core clock, and the
+  // core's reset as data.
+  logic rst_biu_n;
+  logic core_biu_reset;
+
+  wk_rst_sync u_biu_rst_sync (
+      .clk_i      (clk_core),
+      .rst_ni     (rst_axi_ext_n),
+      .clr_i      (1'b0),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_biu_n)
+  );
+
+  wk_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b1)
+  ) u_core_biu_reset_sync (
+      .clk_i (clk_core),
+      .rst_ni(rst_biu_n),
+      .d_i   (!rst_core_n),
+      .q_o   (core_biu_reset)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Design: wk_dcache, wk_biu, wk_axi_cdc
   // ---------------------------------------------------------------------------------------
@@ -289,7 +313,8 @@ module tb_dcache;
       .N_WALK(WALKERS)
   ) u_biu (
       .clk_i                       (clk_core),
-      .rst_ni                      (rst_core_n),
+      .rst_ni                      (rst_biu_n),
+      .core_reset_i                (core_biu_reset),
       .ic_biu_rd_valid_i           (ic_biu_rd_valid),
       .ic_biu_rd_ready_o           (biu_ic_rd_ready),
       .ic_biu_rd_req_i             (ic_biu_rd_req),
