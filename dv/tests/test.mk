@@ -274,9 +274,9 @@ $(eval $(call wk_top_test,$(1),perf_stream_fast,perf_stream,+axi_profile=fast +a
 $(eval $(call wk_top_test,$(1),axi_slow_err,axi_err,+axi_profile=slow))
 $(eval $(call wk_top_test,$(1),reset_traffic,rand_mem_2,+reset_at=3000))
 $(foreach r,a b c,$(eval $(call wk_top_test,$(1),core_reset_$(r),core_reset_traffic, \
-  +core_reset_at=$(WK_CORE_RESET_AT_$(r)))))
-$(foreach d,$(WK_SBA_RESET_DELAYS_$(1)),$(eval $(call wk_top_test,$(1),dbg_sba_reset_$(d), \
-  dbg_sba_reset,$(WK_ARGS_dbg_sba_reset) +core_reset_sba_r=$(d) +core_reset_hold=20)))
+  +core_reset_at=$(WK_CORE_RESET_AT_$(r)) +max_cycles=400000)))
+$(foreach d,$(WK_SBA_RESET_DELAYS_$(1)),$(eval $(call wk_top_test,$(1),dbg_sba_reset_$(d),dbg_sba_reset, \
+  $(WK_ARGS_dbg_sba_reset) +core_reset_sba_r=$(d) +core_reset_hold=20)))
 $(eval $(call wk_top_test,$(1),qch_traffic,rand_mem_1,+qch_period=2500 +qch_hold=150))
 $(eval $(call wk_top_test,$(1),qch_reset_a,rand_mem_2,+qch_period=700 +qch_hold=100 +reset_at=2300))
 $(eval $(call wk_top_test,$(1),qch_reset_b,rand_mix_1,+qch_period=500 +qch_hold=80 +reset_at=3100))

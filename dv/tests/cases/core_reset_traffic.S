@@ -1,7 +1,9 @@
 /* A reset of the core alone under traffic (+core_reset_at): the first pass marks the
- * testbench device's SCRATCH register, which neither the core's reset nor the memory's state
- * clears, and streams loads and stores over a 64 KiB buffer (D-cache misses, write-backs and
- * I-cache fills on AXI) until the testbench resets the core. The second pass, from the reset
+ * testbench device's SCRATCH register, which the core's reset does not clear, and streams
+ * loads and stores over a 64 KiB buffer (D-cache misses, write-backs and I-cache fills on AXI)
+ * until the testbench resets the core. The buffer lies outside the image (the start-up code
+ * would take long to clear it in .bss, and the reset must come after the mark); unwritten
+ * memory reads zero, in Spike as in the memory agent. The second pass, from the reset
  * vector, finds the mark and streams over the buffer again: it loads only words that neither
  * pass stores (they read zero in Spike's fresh image and in memory) and reads back only what
  * it stored itself, so its results do not depend on how much of the first pass reached
@@ -11,10 +13,7 @@
 #define MARK 0x5EED0000C0C0C0C0
 #define BUF_BYTES 65536
 
-  .bss
-  .balign 64
-traffic_buf:
-  .space BUF_BYTES
+  .equ traffic_buf, 0x80400000
 
   .text
   .globl main
@@ -29,7 +28,7 @@ main:
   /* First pass: a load and a store per 64-byte line, over and over, until the reset. */
   li s2, 0
 1:
-  la t0, traffic_buf
+  li t0, traffic_buf
   li t1, BUF_BYTES
   add t1, t0, t1
 2:
@@ -44,7 +43,7 @@ pass2:
   sd zero, WK_TBDEV_SCRATCH(t6)
   /* Second pass: store a value per line at offset 48 (after a load of offset 0), then read
    * the stored values back and sum them. */
-  la t0, traffic_buf
+  li t0, traffic_buf
   li t1, BUF_BYTES
   add t1, t0, t1
   li t3, 0x1357
@@ -55,7 +54,7 @@ pass2:
   addi t3, t3, 3
   addi t0, t0, 64
   bltu t0, t1, 3b
-  la t0, traffic_buf
+  li t0, traffic_buf
   li s3, 0
 4:
   ld t2, 48(t0)
