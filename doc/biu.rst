@@ -155,8 +155,8 @@ pending bit drives the bus-error interrupt output until software clears it.
 Idle and quiesce
 ----------------
 
-``biu_pmu_idle_o`` is high when no transaction is outstanding on any ID (system bus accesses
-included), no window access is outstanding and no request is held in an output register or the
+``biu_pmu_idle_o`` is high when no transaction is outstanding on any ID (system bus accesses and
+orphaned IDs included), no window access is outstanding and no request is held in an output register or the
 write engine. The power controller waits for it before accepting
 a quiesce request; a write-back already on AXI therefore always completes and its response is
 accounted before the core stops.
@@ -171,9 +171,98 @@ AXI handshakes themselves: ``AxVALID`` is the FIFO's read-side valid, which does
 and W covers the round trip of the Gray pointers (about six cycles at equal clocks), so a
 four-beat burst streams without gaps.
 
-Reset: each FIFO is emptied on both sides when either side's reset is asserted (the protocol of
-the common cells). The AXI reset must therefore be asserted only together with the core reset:
-transactions outstanding at a reset of either domain are lost.
+Reset: ``rst_axi_ni`` alone resets both sides of every FIFO (each side releases on its own
+clock, as the common cell specifies); the core's reset does not reach the crossing (`Reset
+domains`_).
+
+Reset domains
+-------------
+
+The bus interface and both sides of the crossing are in the bus reset domain: ``wk_biu`` runs
+on the core clock with ``rst_axi_ni`` released in that clock (``u_biu_rst_sync`` in
+``wk_core``). A reset of the core side alone (``rst_core_ni``, or the Debug Module's
+``hartreset`` or ``ndmreset``, which enter the core reset synchronizer by its ``clr_i``) does
+not reset it: the core reset synchronizer's output reaches it only as data, through two flops
+of the bus domain (``u_core_biu_reset_sync``, input ``core_reset_i``, reading "in reset" out of
+the bus reset until it has sampled). That output stays low for at least two core edges after
+any assertion, so every core reset is seen; ``core_reset_i`` rises two or three core edges
+after the core's reset asserts and falls two edges after the core leaves reset. The Debug
+Module, which the core's reset does not reset either, keeps its window and system bus
+accesses across it.
+
+While ``core_reset_i`` is high:
+
+* No core requester is granted (read arbiter, write engine, window ports); the system bus
+  access goes on.
+* No answer reaches a core requester: R beats and B responses of the core's IDs are taken and
+  dropped, and so are the window's device response and line beats.
+* Every ID of a core requester outstanding then (``rd_orphan_q``, ``wr_orphan_q``, and one bit
+  per window port) is orphaned: its answer is still owed by the interconnect, which is not
+  reset. The record of outstanding IDs (``rd_busy_q``, ``wr_busy_q``) is bus-domain state and
+  survives the core's reset.
+
+Orphaned answers and ID reuse: the beats of an orphaned read ID and the B of an orphaned write
+ID are taken (R and B stay ready) and passed to no requester, so no fill, PTE or device data of
+a transaction issued before the reset reaches a requester reset since; a write-back error in
+such a B is not recorded (the core's reset cleared the bus-error status). After the core leaves
+reset, a requester whose ID is orphaned is not granted (its ready stays low) until the last
+beat or the B of the old transaction has arrived and been dropped, so no ID is issued again
+while the interconnect still owes its answer, and responses in order per ID cannot hand the old
+answer to the new request. The power controller's ``biu_pmu_idle_o`` counts orphaned IDs as
+outstanding.
+
+Write bursts: the AXI side of the crossing is not reset, so an AW or AR in its FIFO keeps its
+VALID and payload until its handshake. The write engine does not hold the line of a write-back
+(its W beats come from the write-back buffer's entry, which the core's reset empties), so a
+burst of a core requester in progress when ``core_reset_i`` rises sends its remaining W beats
+with WSTRB zero and data zero, WLAST on the last; the requester's ready is not raised for it.
+Up to ``core_reset_i`` (two or three core edges after the reset's assertion) its beats still
+come from the buffer's entry, whose index and data are flops without reset, so they are the
+line's own. The memory therefore holds the beats sent before the cut and keeps its old data in
+the rest of the line: the dirty data of a core being reset is lost, as every core state is, and
+no other line is written. A device write cut the same way writes no byte. A system bus write is
+never cut.
+
+Isolation at the reset's assertion: the core's reset asserts asynchronously, so every
+core-domain register it resets changes at an arbitrary instant relative to the bus domain's
+clock edge, and registers reset by it do not all change at once. The bus interface samples its
+requesters' valids and payloads combinationally (the AR offer is written into the AR FIFO in
+the cycle of its grant; the write engine loads AW from the granted request and W from its
+payload). The rule for every path from a core-domain register into a bus-domain register:
+each request's valid is one flop (or a compare that can only fall when the reset clears its
+bits), reset to 0, and its payload is in flops without reset, written only while the valid is
+low or with it. At the reset a valid can then only fall, and a payload does not change, so a
+bus-domain register samples a complete request or none; the arbiter's grant among several
+falling valids selects one complete request or none. Per requester:
+
+=========================== ==================================== ==============================
+path                        valid                                payload
+=========================== ==================================== ==============================
+I-cache line read           ``req_valid_q`` (``wk_icache_mshr``) ``req_q``, no reset
+D-cache line read           ``rd_pres_q`` (``wk_dc_mshr``)       ``line_q``, ``crit_q``,
+                                                                 ``priv_q`` by ``rd_idx_q``, no
+                                                                 reset
+D-cache write-back (AW, W)  ``pres_valid_q`` (``wk_dc_wbb``)     ``line_q``, ``data_q`` by
+                                                                 ``pres_idx_q``, no reset
+device access (AR, AW, W,   ``state_q == DV_REQ``                ``we_q``, ``paddr_q``,
+window)                     (``wk_lsu_dev``; 2 bits, DV_WAIT     ``size_q``, ``data_q``,
+                            cannot pass through DV_REQ)          ``priv_q``, no reset
+walker PTE read             ``rd_valid_q`` (``wk_mmu_ptw``, the  ``cur_q``, ``level_q``,
+                            state compare in a flop of its own)  ``ptr_q``, no reset
+=========================== ==================================== ==============================
+
+The walker's valid is a flop of its own because its state compare (``ST_REQ``, 4'd5) would pass
+through ``ST_REQ`` from ``ST_UCHK`` (4'd7) if bit 1 fell first; the device access's privilege is
+taken with the access instead of from the CSR file, whose reset would change it under a
+presented request. What stays is the asynchronous nature of the assertion: a reset edge within
+a bus-domain flop's setup and hold window of a clock edge can leave that flop metastable, as
+for any asynchronous reset crossing; a reset asserted synchronously (the Debug Module's, at a
+core clock edge) has no such window. The answers toward the core's requesters go into
+registers that the core's reset holds, and are dropped from ``core_reset_i`` on.
+
+The AXI reset: ``rst_axi_ni`` resets the bus interface, the crossing and every transaction in
+them, so it is asserted only while the core's reset is asserted as well (doc/integration.rst,
+Resets); a system bus access outstanding at an AXI reset loses its answer.
 
 Miss latency budget
 -------------------
@@ -235,8 +324,12 @@ and the R routing: the FIFO's read multiplexer (one of eight entries by the read
 beat's ID decode selecting one of a few destination valids and the per-ID beat counter (16:1
 of 2 bits), into the D-cache's fill path (its fill write choice and the LSU's fill event). The
 D-cache writes a beat in its arrival cycle, so the read multiplexer and the ID decode (about
-0.3 ns) now come in front of its fill path; that sum was not timed after synthesis. The device
-write lane placement is a 16-way byte shift of a 64-bit value, under 1 ns.
+0.3 ns) now come in front of its fill path; that sum was not timed after synthesis. The bus
+reset domain adds a 16:1 look-up of the orphaned IDs by the beat's ID, in parallel with the beat
+counter's, and an AND into the routed valid; on the read arbiter's inputs, a look-up of the
+orphaned IDs by each requester's MSHR field and an AND with ``core_reset_i`` (a flop). Neither
+has been synthesized yet. The device write lane placement is a 16-way byte shift of a 64-bit
+value, under 1 ns.
 
 Ports of wk_biu
 ---------------
@@ -244,6 +337,9 @@ Ports of wk_biu
 ================================== ===== ========================================================
 port                               dir   meaning
 ================================== ===== ========================================================
+``rst_ni``                         in    bus reset: ``rst_axi_ni`` released in the core clock
+``core_reset_i``                   in    the core side is in reset (the core's reset as data,
+                                         a flop of the bus domain, `Reset domains`_)
 ``ic_biu_rd_valid_i/ready_o``      in/o  I-cache line read, ``ic_biu_rd_req_i``
 ``biu_ic_rd_valid_o``              out   I-cache fill beat ``biu_ic_rd_beat_o``
 ``dc_biu_rd_valid_i/ready_o``      in/o  D-cache line read, ``dc_biu_rd_req_i``

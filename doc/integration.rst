@@ -16,8 +16,9 @@ port                         dir   domain       meaning
 ``rst_core_ni``              in    async        core reset, active low; asserted asynchronously,
                                                 released through a reset synchronizer
 ``clk_axi_i``                in    AXI          AXI clock, 200 MHz, asynchronous to the core clock
-``rst_axi_ni``               in    async        AXI reset, active low; assert it only together
-                                                with the core reset (see Resets)
+``rst_axi_ni``               in    async        AXI reset (bus interface and crossing), active
+                                                low; assert it only together with the core
+                                                reset (see Resets)
 ``test_en_i``                in    static       scan mode: clock gates transparent, reset
                                                 synchronizers bypassed
 ``hart_id_i[63:0]``          in    static       ``mhartid``
@@ -139,10 +140,22 @@ Resets
 ------
 
 Each domain has its own active-low reset, asserted asynchronously and released through
-``wk_rst_sync`` in its clock. The AXI crossing's FIFOs are emptied on both sides by a reset of
-either domain, so a transaction outstanding at a reset is lost: assert ``rst_axi_ni`` only
-while ``rst_core_ni`` is asserted as well. After release the core fetches from
-``boot_addr_i`` in M mode with translation off.
+``wk_rst_sync`` in its clock.
+
+* ``rst_axi_ni`` resets the bus reset domain: the AXI crossing (both sides of every FIFO) and
+  the bus interface, which runs on the core clock with this reset released in it. Every
+  transaction in them is lost, so assert ``rst_axi_ni`` only while ``rst_core_ni`` is asserted
+  as well, and together with the interconnect and the memory behind the port.
+* ``rst_core_ni`` alone (``rst_axi_ni`` high) resets the hart and not the bus interface, which
+  keeps every AXI4 rule at the port across it: each VALID stays high with a stable payload
+  until its handshake, every write burst sends all its beats (the rest of a write-back cut by
+  the reset with WSTRB zero), the answers of the transactions issued before the reset are taken
+  and dropped, and no ID is issued again before the answer it still owes has arrived. The
+  dirty data of the D-cache and the lines of write-backs not yet sent are lost with the core's
+  state; memory keeps what had been written. Hold ``rst_core_ni`` low for at least two core
+  clock cycles. The Debug Module's system bus accesses complete across it.
+* After the core's release it fetches from ``boot_addr_i`` in M mode with translation off
+  (the first fetch waits while an answer owed to its I-cache ID is outstanding).
 
 Debug resets:
 
@@ -153,14 +166,16 @@ Debug resets:
   it to ``ndmreset_o``.
 * ``rst_core_ni`` resets the hart and not the Debug Module.
 * The Debug Module resets the hart itself for ``dmcontrol.ndmreset`` and
-  ``dmcontrol.hartreset``: its request (a flop) is combined with ``rst_core_ni`` before the
-  core's reset synchronizer (asynchronous assertion, synchronized release). In scan mode
-  (``test_en_i``) the request is ignored. The hart's reset state goes back to the Debug Module
+  ``dmcontrol.hartreset``: its request (a flop) enters the core's reset synchronizer as a
+  synchronous request (assertion at a core clock edge, synchronized release). It is a reset of
+  the core side alone, with the AXI rules above. In scan mode (``test_en_i``) the request is
+  ignored. The hart's reset state goes back to the Debug Module
   through a two-flop synchronizer (``dmstatus.allunavail``).
 * ``ndmreset_o`` is ``dmcontrol.ndmreset``, from a flop in the core clock: the SoC resets its
-  other blocks (and, if it wants, the AXI side with ``rst_axi_ni``) while it is high. Because the
-  hart's reset already follows it, a SoC need not feed it back into ``rst_core_ni``; if it does,
-  it must hold the AXI reset with the core reset as above.
+  other blocks (and, if it wants, the AXI side with ``rst_axi_ni``, then with the interconnect
+  and the memory) while it is high. Because the hart's reset already follows it, a SoC need not
+  feed it back into ``rst_core_ni``; if it does, it must hold the AXI reset with the core reset
+  as above.
 * ``trst_ni`` resets the TAP (as does the Test-Logic-Reset state, five TCK cycles with TMS
   high); a SoC without a debugger ties ``trst_ni`` low, ``tck_i`` low, ``tms_i`` high and
   ``tdi_i`` low. The DMI crossing's FIFOs are emptied by the TCK-side reset or the Debug Module

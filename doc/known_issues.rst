@@ -27,28 +27,6 @@ top_edge_perf_stream_fast         The same kernel with an always-ready slave: 99
                                   cycles, so 3.5 busy MSHRs would need a line every 8.3 cycles
                                   (96 % of the bus) from one load port; the kernel already
                                   consumes a line per 8.06 cycles, its eight loads per line.
-top_sensor_dbg_hartreset          A hart reset under AXI traffic breaks the AXI handshakes: the
-                                  Debug Module's hart reset (``dm_core_reset`` into
-                                  ``rst_core_dm_n``) resets the core side of the bus interface
-                                  and of its AXI crossing while the AXI side (``rst_axi_ni``) runs
-                                  on. dmcontrol.hartreset while the program streams loads and
-                                  stores (seed 38795): a B response of a write issued before the
-                                  reset reaches the reset bus interface at 200,574 ns
-                                  (``wk_biu_sva`` ``a_b_outstanding``: ``axi_biu_b_valid_i`` for an
-                                  ID with no write outstanding); on an earlier integration tree
-                                  the same run cut a write burst in the cycle the reset arrived
-                                  (``wk_axi4_sva`` ``a_w_stable``, core cycle 68,741). The bus
-                                  interface would have to finish or hold off its AXI
-                                  transactions before a hart reset takes it (not built; the
-                                  hart reset is still applied at once).
-top_sensor_dbg_resethalt          The same cause, hartreset with resethaltreq (seed 70435):
-                                  ``a_b_outstanding`` at 149,479 ns; on the earlier tree an R beat
-                                  of a read issued before the reset (``a_r_outstanding``, 1,689
-                                  core cycles after the reset).
-top_sensor_dbg_ndmreset           The same cause, ndmreset with resethaltreq (seed 84063):
-                                  ``a_b_outstanding`` at 204,906 ns. On the earlier
-                                  tree the halt on reset worked there (cause 5, dpc the boot
-                                  address, resumed into the second pass).
 ================================= =============================================================
 
 Features not built yet
@@ -378,4 +356,25 @@ DM/DTM unit test                    The JTAG agent never takes the TAP through P
                                     not exercised (``wk_dbg_tap`` branches 70 % in ``test-dbg``);
                                     FP register access with ``mstatus.FS`` off and commands to a
                                     nonexistent hart are not issued (doc/testplan_dbg.rst).
+System bus access at an AXI reset   ``rst_axi_ni`` resets the bus interface and the AXI
+                                    crossing, and with them a system bus access outstanding
+                                    there, while the Debug Module runs on: its engine
+                                    (``wk_dbg_dm_sba``) leaves ``SB_WAIT`` only on a response,
+                                    so ``sbbusy`` then stays set until ``rst_dm_ni``. The Debug
+                                    Module would need the bus reset as data (through a
+                                    synchronizer of its domain) to end the access with sberror
+                                    7; a core reset alone no longer loses the access.
+Core reset assertion                ``rst_core_ni`` asserts asynchronously while the bus
+                                    interface runs on: a request valid that falls inside the
+                                    setup and hold window of the bus domain's clock edge can
+                                    leave a bus-domain flop metastable, as for any asynchronous
+                                    reset crossing (doc/biu.rst, Reset domains); the Debug
+                                    Module's hart reset asserts at a clock edge and has no such
+                                    window. Not covered by simulation.
+wk_biu timing and layout            The orphan look-ups added to the AR arbiter's inputs (the
+                                    requester's ID into a 16-bit register) and to the R routing
+                                    (the beat's ID into the same register, beside the beat
+                                    counter) have not been synthesized or laid out again; the
+                                    layout figures of wk_biu above are of the bus interface
+                                    before the bus reset domain.
 =================================== ===========================================================

@@ -789,7 +789,10 @@ violation (22 minutes of the run, 4.1 GB). Its core is at 12.7 % utilization, si
 them), 15.0 % after the flow's buffering and repair. Its worst setup path is combinational
 from port to port, the D-cache's device request ``dc_biu_dev_valid_i`` to its ready
 ``dc_biu_dev_ready_o`` (343 ps in the unit between the two 1,000 ps defaults); its worst
-register-to-register path has +1,661 ps; its reset recovery +2,101 ps.
+register-to-register path has +1,661 ps; its reset recovery +2,101 ps. These figures are of
+the bus interface before its bus reset domain (doc/biu.rst, Reset domains): the orphaned-ID
+registers, the burst cut and the ``core_reset_i`` gating on the arbiter's inputs and the R
+routing have not been synthesized or laid out yet (``known_issues.rst``).
 
 Every net of ``wk_axi_cdc`` is routed (17,556 of 17,556), with no violation after the detailed
 router's passes (2,494 left by its first pass, then 120, 44 and none; 47 minutes of the run,

@@ -56,9 +56,19 @@ period drawn from ``+seed`` between 1.5 and 3 times the core's (in picoseconds),
 phase, so the two are asynchronous and their ratio changes from test to test. Both resets
 fall just after time zero (every asynchronous reset sees an edge) and are released at random,
 different times: the AXI reset first, the core reset later, since the AXI reset may only be
-asserted while the core reset is (Integration, Resets). ``+reset_at=<core cycle>`` asserts
-them again under traffic, core reset first, and releases them as at start. The testbench
-counts core cycles (``wk_tb_pkg::core_cycle``) for the device, the agents and the watchdog.
+asserted while the core reset is (Integration, Resets). The Debug Module reset
+(``rst_dm_ni``) is a reset of its own, released with the core reset at start.
+``+reset_at=<core cycle>`` asserts all three again under traffic, core reset first, and
+releases them as at start. A reset of the core alone (``rst_axi_ni`` and ``rst_dm_ni`` stay
+high): ``+core_reset_at=<core cycle>`` asserts ``rst_core_ni`` at the first core edge from that
+cycle on at which the memory agent holds at least two AXI transactions unanswered, and
+``+core_reset_sba_r=<d>`` d core edges after the first R handshake of the system bus read ID
+(9); either falls at a random instant inside a core cycle and is held for
+``+core_reset_hold=<core cycles>``, else for 5 to 34 drawn from the seed (a random stream of
+its own, so the other runs keep their timing). The memory agent and the testbench device are
+not reset by it: programs run under it keep their pass mark in the device's SCRATCH register
+(``core_reset_traffic``, ``dbg_sba_reset``). The testbench counts core cycles
+(``wk_tb_pkg::core_cycle``) for the device, the agents and the watchdog.
 
 AXI4 memory agent
 -----------------

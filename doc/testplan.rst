@@ -165,6 +165,13 @@ entry that hit (no other page
 misses afterwards)
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
+reset of the core alone under    ``core_reset_a``, ``_b``, ``_c``              -
+traffic: every AXI4 rule kept at (``core_reset_traffic``, ``rst_core_ni`` low
+the port (protocol checker),     5 to 34 core cycles from core cycle 2,500,
+answers of older transactions    4,000 or 6,000 with two AXI transactions
+dropped, no ID reused before its outstanding, ``rst_axi_ni`` high); the
+answer (``wk_biu_sva``), the     program runs again from the reset vector
+second pass as Spike's           against Spike
 retire width                     every test                                    records per
                                                                                cycle 1..W
 ================================ ============================================= ===============
@@ -432,6 +439,12 @@ other program.
 ``dbg_qch`` (sequence 14)
     a quiesce request while halted is denied; a quiesce and a halt request together are answered
     once and the hart halts; a further request while halted is denied; the program checks QCOUNT
+``dbg_sba_reset_<d>`` (sequence 15, program ``dbg_sba_reset``)
+    the hart waits in wfi with nothing of its own on AXI; a 64-bit system bus read with
+    sbreadonaddr, and ``rst_core_ni`` low for 20 core cycles from d = 0, 1 or 2 core edges after
+    its R beat was taken on AXI: sbcs reads sbbusy clear within 10,000 core cycles of the
+    access's start, no error bit, sbdata Spike's word; a write and two reads afterwards work; the
+    program's second pass finds its mark
 
 Run on sensor-gateway (``make test-top_sensor_dbg_<name>``, each with its own seed, TCK
 50 ns, the SDC's fastest) on the tree with every debug unit integrated; core cycles and CPU
@@ -451,6 +464,24 @@ three hart-reset programs fail as above; edge-application ``dbg_examine``, ``dbg
 ``dbg_bkpt`` and ``dbg_ebreak`` pass. Also run on the earlier tree, passing: ``isa_alu``,
 ``trap_sync``, ``irq_wfi``, ``pm_qch_deny``, ``pm_qch_accept``, ``dbg_trig_exec``,
 ``dbg_win_fault`` (sensor-gateway), ``sb_selftest`` and ``monitor_selftest_sensor``.
+
+Reset of the core alone (``make test-top_<cfg>_core_reset_<a|b|c>`` and
+``test-top_<cfg>_dbg_sba_reset_<d>``; the AXI protocol checker, ``wk_biu_sva`` and the
+scoreboard on). On the tree with the AXI crossing reset by ``rst_axi_ni`` alone but the bus
+interface still in the core's reset, ``top_sensor_core_reset_a`` (seed 50861, reset at core
+cycle 3,682 for 5 cycles with two transactions outstanding) fails with ``a_r_outstanding`` (an
+R beat of a read issued before the reset) at 9,304,000 ps; the system bus read across the reset
+passes there (``dbg_sba_reset_0``, seed 56140), since the crossing's R FIFO already keeps the
+beat. After the bus reset domain, sensor-gateway: ``core_reset_a``, ``_b`` and ``_c`` pass
+(resets at core cycles 3,682, 4,001 and 6,045, held 5, 28 and 23 core cycles, each with two
+transactions outstanding; 1,030 to 1,057 write bursts and 2,139 to 2,176 read bursts all
+answered, the second pass compared with Spike), ``dbg_sba_reset_0``, ``_1`` and ``_2`` pass
+(resets at core cycles 17,147, 17,246 and 17,194), and ``dbg_hartreset``, ``dbg_resethalt``
+and ``dbg_ndmreset`` pass. Also passing after it on sensor-gateway: ``reset_traffic``,
+``qch_reset_a``, ``qch_reset_b``, ``pm_qch_accept``, ``pm_qch_deny``, ``pm_wfi_wake``,
+``axi_err``, ``axi_slow_err``, ``axi_stress_mem``, ``dev_access``, ``perf_stream``,
+``rand_mem_1``, ``rand_mix_1``, ``rand_mmu_1``, ``rand_int_1``, ``mmu_ad``, ``dbg_sba``,
+``dbg_qch``, and the unit tests ``biu``, ``dcache`` and ``dcache_sensor``.
 
 Power-controller unit test
 --------------------------

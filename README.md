@@ -132,8 +132,11 @@ sensor-gateway netlist: a program to its exit code in Verilator, and from X in I
   own reference model and hart model (`make test-dbg`, `test-dbg_sensor`) and by top-level
   programs driven over JTAG by a debugger sequence library with Spike kept in step
   (`make test-top_<cfg>_dbg_<name>`: fourteen on sensor-gateway, four of them on
-  edge-application for CI time). A hart reset under AXI traffic breaks the AXI handshakes
-  (failing, listed).
+  edge-application for CI time, and a system bus read across a reset of the core alone,
+  `dbg_sba_reset_<d>`, three times on sensor-gateway and once on edge-application). A reset of the core side alone (`rst_core_ni`,
+  `hartreset`, `ndmreset`) keeps every AXI4 rule at the port: the bus interface is in the AXI
+  reset domain, finishes what it issued, drops the older answers and reuses no ID before its
+  answer; system bus accesses complete across it (`doc/biu.rst`, Reset domains).
 
 Not built, simplified or failing: `doc/known_issues.rst`, a line and a reason each.
 
