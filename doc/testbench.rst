@@ -88,6 +88,10 @@ AXI4 memory agent
   outstanding, ``balanced_o`` while every accepted request got exactly one response. The
   testbench fails a test that does not end idle and balanced.
 * ``+axi_fault=rlast|bid|rstable`` plants one slave-side protocol fault (checker self-test).
+* ``+axi_rhold=lo-hi:N`` (hexadecimal inclusive range, decimal N): every read burst that
+  touches the range is answered no earlier than N AXI cycles after its AR handshake (its
+  first beat is driven after that edge); the device register RHOLD counts such reads
+  accepted and answered (``mmu_stale_walk``: a page-table walk held in flight).
 
 The protocol checker ``wk_axi4_sva`` is bound to the agent (``wk_axi4_bind.sv``). Its
 concurrent assertions: VALID held with a stable payload until READY on all five channels;
@@ -128,6 +132,8 @@ offset   name        acc  function
 0x78     DBG_SEQ     W    starts debugger sequence [7:0] with the argument [63:8] (Debugger,
                           below); requests run one at a time, in order
 0x80     DBG_DONE    R    number of debugger sequences finished
+0x88     RHOLD       R    reads held by ``+axi_rhold``: answered in [63:32], accepted in
+                          [31:0]
 ======== =========== ==== =================================================================
 
 Line bits: 0 ``irq_m_ext_i``, 1 ``irq_s_ext_i``, 2 ``irq_m_timer_i``, 3 ``irq_m_soft_i``.

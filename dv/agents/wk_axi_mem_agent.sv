@@ -11,6 +11,7 @@
 // 8 AXI cycles after its AR handshake (fixed latency), the burst's beats back to back.
 // +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
 // +axi_ar_forbid=lo-hi (hex, inclusive): a read burst that touches the range is fatal.
+// +axi_rhold=lo-hi:N (decimal N): such a read burst waits N AXI cycles (device RHOLD counts).
 // The device's RDERR registers arm one SLVERR read burst of a chosen line after a number of
 // normal ones (a transient read error, for the store-drain error program); DBG_SEQ queues a
 // debugger sequence, DBG_DONE reads how many have finished.
@@ -90,6 +91,7 @@ module wk_axi_mem_agent
     longint unsigned due;
     int unsigned beat;
     logic [1:0] resp;
+    bit held;  // a read of the +axi_rhold range
   } burst_t;
 
   // Memory: 16-byte lines by line address.
@@ -107,6 +109,12 @@ module wk_axi_mem_agent
   bit ar_forbid = 0;
   longint unsigned ar_forbid_lo = 0;
   longint unsigned ar_forbid_hi = 0;
+  bit rhold = 0;
+  longint unsigned rhold_lo = 0;
+  longint unsigned rhold_hi = 0;
+  longint unsigned rhold_cycles = 0;
+  longint unsigned n_rhold_acc = 0;  // reads of the range accepted
+  longint unsigned n_rhold_ans = 0;  // ... and answered (last beat)
 
   burst_t aw_q[$];
   burst_t b_q[$];
@@ -211,6 +219,23 @@ module wk_axi_mem_agent
       ar_forbid = 1;
       $display("[axi mem] no read may touch %h-%h", ar_forbid_lo, ar_forbid_hi);
     end
+    if ($value$plusargs("axi_rhold=%s", slverr)) begin
+      if ($sscanf(slverr, "%h-%h:%d", rhold_lo, rhold_hi, rhold_cycles) != 3) begin
+        $fatal(1, "[axi mem] bad +axi_rhold=%s", slverr);
+      end
+      rhold = 1;
+      $display("[axi mem] reads of %h-%h held for %0d cycles", rhold_lo, rhold_hi, rhold_cycles);
+    end
+  endfunction
+
+  // The bytes a read burst covers touch the range [lo, hi]
+  function automatic bit ar_touches(longint unsigned addr, int unsigned len, int unsigned size,
+                                    logic [1:0] burst, longint unsigned lo, longint unsigned hi);
+    longint unsigned total;
+    longint unsigned base;
+    total = 64'(len + 1) << size;
+    base  = (burst == BurstWrap) ? (addr & ~(total - 1)) : addr;
+    return base <= hi && base + total - 1 >= lo;
   endfunction
 
   // The bytes a read burst covers touch the forbidden range (+axi_ar_forbid)
@@ -288,6 +313,7 @@ module wk_axi_mem_agent
       RegBusErrIrq: return 64'(bus_error_irq);
       RegQcount: return {q_denies[31:0], q_accepts[31:0]};
       RegDbgDone: return dbg_done;
+      RegRhold: return {n_rhold_ans[31:0], n_rhold_acc[31:0]};
       default: return '0;
     endcase
   endfunction
@@ -487,6 +513,11 @@ module wk_axi_mem_agent
         nb.beat = 0;
         nb.due = cycle + latency();
         nb.resp = resp_of(64'(s_axi_araddr));
+        nb.held = rhold && ar_touches(nb.addr, nb.len, nb.size, nb.burst, rhold_lo, rhold_hi);
+        if (nb.held) begin
+          if (nb.due < cycle + rhold_cycles) nb.due = cycle + rhold_cycles;
+          n_rhold_acc++;
+        end
         if (ar_forbidden(nb.addr, nb.len, nb.size, nb.burst)) begin
           $fatal(1, "[axi mem] read burst at %h touches the forbidden range %h-%h", nb.addr,
                  ar_forbid_lo, ar_forbid_hi);
@@ -509,6 +540,7 @@ module wk_axi_mem_agent
         if (ar_q[r_sel].beat > ar_q[r_sel].len) begin
           if (r_sel != 0) n_reordered++;
           if (ar_q[r_sel].resp != RespOkay) n_err_resp++;
+          if (ar_q[r_sel].held) n_rhold_ans++;
           ar_q.delete(r_sel);
           n_r_bursts++;
         end

@@ -27,6 +27,8 @@ package wk_tb_pkg;
   localparam int unsigned RegDbgSeq = 'h78;  // W: starts debugger sequence data[7:0] with the
                                              // argument data[63:8] (dv/tests/dbg)
   localparam int unsigned RegDbgDone = 'h80;  // R: debugger sequences finished
+  localparam int unsigned RegRhold = 'h88;  // R: {answered[31:0], accepted[31:0]} reads that
+                                            // +axi_rhold holds
 
   // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
   localparam int unsigned IrqLines = 4;
