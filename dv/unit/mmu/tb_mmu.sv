@@ -174,6 +174,7 @@ module tb_mmu;
   bit             act_satp;
   int unsigned    act_satp_asid;
   int unsigned    act_satp_mode;
+  u64_t           act_satp_root;  // a root other than the ASID's own (0: the ASID's root)
   // sfence.vma in flight: operands sent, commit pending
   int unsigned    sf_pend;
   fence_t         sf_q                                                                      [    $];
@@ -690,6 +691,8 @@ module tb_mmu;
     // A satp write: the new value is seen from this cycle, with the refetch flush
     if (act_satp) begin
       set_satp(act_satp_asid, act_satp_mode);
+      if (act_satp_root != 0) ctx.root_ppn = act_satp_root;
+      act_satp_root = 0;
       flush = '{1'b1, FLUSH_REFETCH, 64'h8000_0000};
       gen_drop_event();
       u_cov.sample_event(EvSatp);
@@ -1049,6 +1052,192 @@ module tb_mmu;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Directed: a walk whose level-2 PTE read the memory holds across N generation advances
+  // (doc/mmu.rst, generation rule: a walk in flight at an advance writes nothing, whatever
+  // the number of advances). Page HoldVa of ASID 0 maps to HoldPaOld through the level-1 and
+  // level-0 tables t1a, t0a; the new state maps it to HoldPaNew through t1b, t0b. A lookup of
+  // HoldVa misses and walks; its level-2 read is held by the memory; meanwhile either a satp
+  // write to a second root of the same ASID and N - 1 sfence.vma with rs1 = x0 (by_satp), or
+  // a rewrite of the level-2 PTE and N sfence.vma with rs1 = x0, advance the generation. The
+  // lookups go on until the held read has been answered, every walk has ended and 60 more
+  // cycles have passed: every answer must be the model's (only HoldPaNew), at least one must
+  // come after the held read's answer, and the held read must have been answered after the
+  // last advance (the walk was in flight across all of them).
+  // ---------------------------------------------------------------------------------------
+  localparam u64_t HoldVa = (64'h0CC << 30) | (64'h066 << 21) | (64'h044 << 12) | 64'h230;
+  localparam u64_t HoldPaOld = 64'h8246_8000;
+  localparam u64_t HoldPaNew = 64'h8ACE_0000;
+  localparam int unsigned HoldSlot = 32'h0CC;  // a root slot the random tables leave unused
+  u64_t hold_root_new;  // second root of ASID 0: HoldVa through t1b
+  u64_t hold_ptr_old;  // root slot HoldSlot: pointer to t1a ...
+  u64_t hold_ptr_new;  // ... or to t1b
+
+  function automatic void setup_hold_tables();
+    u64_t t1a;
+    u64_t t0a;
+    u64_t t1b;
+    u64_t t0b;
+    hold_root_new = gen.new_table();
+    t1a = gen.new_table();
+    t0a = gen.new_table();
+    t1b = gen.new_table();
+    t0b = gen.new_table();
+    mem.table_level[hold_root_new] = 2;
+    mem.table_level[t1a] = 1;
+    mem.table_level[t0a] = 0;
+    mem.table_level[t1b] = 1;
+    mem.table_level[t0b] = 0;
+    hold_ptr_old = (t1a << 10) | 64'h1;
+    hold_ptr_new = (t1b << 10) | 64'h1;
+    img.write(t1a * PageBytes + 64'h066 * PteBytes, (t0a << 10) | 64'h1, cyc);
+    img.write(t0a * PageBytes + 64'h044 * PteBytes, dir_leaf(HoldPaOld), cyc);
+    img.write(t1b * PageBytes + 64'h066 * PteBytes, (t0b << 10) | 64'h1, cyc);
+    img.write(t0b * PageBytes + 64'h044 * PteBytes, dir_leaf(HoldPaNew), cyc);
+    img.write(hold_root_new * PageBytes + 64'(HoldSlot) * PteBytes, hold_ptr_new, cyc);
+  endfunction
+
+  // One sfence.vma with rs1 = x0: rs2 = x0, or rs2 = the ASID (asid_form)
+  task automatic hold_fence(bit asid_form);
+    act_sf_ops = 1'b1;
+    act_sf_val = '0;
+    act_sf_val.all_va = 1'b1;
+    act_sf_val.all_asid = !asid_form;
+    act_sf_val.asid = gen.asid[0][15:0];
+    step();
+    act_commit = 1'b1;
+    step();
+  endtask
+
+  task automatic hold_trial(bit fetch, bit by_satp, int unsigned n_adv);
+    pmp_model_cfg_t c;
+    u64_t root_pa;
+    u64_t last_adv;
+    u64_t quiet_from;
+    bit got_after;
+    int unsigned err_before;
+    int unsigned n;
+    string what;
+    string how;
+    drain();
+    mem.ready_pct = 100;
+    mem.lat_min   = 3;
+    mem.lat_max   = 3;
+    mem.lat_long  = 3;
+    for (int unsigned i = 0; i < ModelEntries; i++) begin
+      c.cfg[i]  = 8'h00;
+      c.addr[i] = 0;
+    end
+    c.cfg[7]  = 8'h1F;
+    c.addr[7] = (64'd1 << ModelWordW) - 1;
+    ref_m.pmp = c;
+    drive_pmp();
+    img.clear_err();
+    directed_mode(0);
+    root_pa = gen.root[0] * PageBytes + 64'(HoldSlot) * PteBytes;
+    img.write(root_pa, hold_ptr_old, cyc + 1);
+    ctx.priv = PrivS;
+    mprv = 1'b0;
+    ctx.sum = 1'b0;
+    ctx.mxr = 1'b0;
+    update_ld_st_priv();
+    set_satp(0, SatpSv39);
+    set_ctx_csr();
+    full_fence();
+    // String variables: a conditional of two literals pads the shorter one
+    if (by_satp) how = "satp write to a second root of the ASID, then sfence.vma x0,asid";
+    else how = "level-2 PTE rewrite, then sfence.vma x0,x0";
+    what = $sformatf("%s, %0d generation advances (%s)", fetch ? "ITLB" : "DTLB", n_adv, how);
+    dir_text = $sformatf(" (directed held walk, %s)", what);
+    err_before = errors;
+    mem.hold_pa = root_pa;
+    mem.hold_cycles = 200 + 64'(8 * n_adv);
+    mem.hold_armed = 1'b1;
+    mem.hold_taken = 1'b0;
+    dir_fetch = fetch;
+    dir_both = 1'b0;
+    dir_va = HoldVa;
+    dir_on = 1'b1;
+    sf_manual = 1'b1;
+    // The first lookup misses; its walk's level-2 read is accepted and held
+    for (n = 0; n < 100 && !mem.hold_taken; n++) step();
+    if (!mem.hold_taken) begin
+      errors++;
+      $display("%0d: ERROR directed held walk, %s: the level-2 read was not made", cyc, what);
+    end
+    // The advances, one to three cycles apart
+    for (int unsigned a = 0; a < n_adv; a++) begin
+      if (a == 0 && by_satp) begin
+        act_satp = 1'b1;
+        act_satp_asid = 0;
+        act_satp_mode = SatpSv39;
+        act_satp_root = hold_root_new;
+        step();
+      end else begin
+        if (a == 0) img.write(root_pa, hold_ptr_new, cyc + 1);
+        hold_fence(by_satp && a[0]);
+      end
+      repeat ($urandom_range(2)) step();
+    end
+    last_adv   = cyc;
+    // Lookups until the held read is answered, no walk is in flight and 60 cycles have passed
+    got_after  = 1'b0;
+    quiet_from = 0;
+    for (n = 0; n < 2000; n++) begin
+      dir_got = 1'b0;
+      step();
+      if (dir_got && mem.hold_answered && dir_got_cycle > mem.hold_ans) got_after = 1'b1;
+      if (!(mem.hold_answered && mem.idle() && dc.idle() && !busy)) quiet_from = cyc;
+      else if (cyc - quiet_from >= 60 && got_after) break;
+    end
+    dir_on = 1'b0;
+    sf_manual = 1'b0;
+    step();
+    if (!mem.hold_answered || mem.hold_ans <= last_adv) begin
+      errors++;
+      $display("%0d: ERROR directed held walk, %s: the held read %s", cyc, what,
+               mem.hold_answered ? "was answered before the last advance" : "was never answered");
+    end
+    if (!got_after) begin
+      errors++;
+      $display("%0d: ERROR directed held walk, %s: no answer after the held read's answer", cyc,
+               what);
+    end
+    // Self-check of the model: only the new translation is allowed
+    begin
+      res_t allowed [$];
+      bit   miss_ok;
+      ref_m.expect_lookup(HoldVa, KindLoad, 3, ctx, cyc, allowed, miss_ok);
+      if (allowed.size() != 1 || allowed[0].kind != ResOk ||
+          allowed[0].paddr != (HoldPaNew | (HoldVa & 64'hFFF))) begin
+        errors++;
+        $display("%0d: ERROR directed held walk, %s: the model allows %0d results", cyc, what,
+                 allowed.size());
+        foreach (allowed[i]) $display("      allowed: %s", res_text(allowed[i]));
+      end
+    end
+    if (errors != err_before)
+      $display("%0d: ERROR directed held walk, %s: %0d errors", cyc, what, errors - err_before);
+  endtask
+
+  task automatic directed_hold();
+    int unsigned counts[9];
+    string forms[2];
+    counts = '{1, 2, 7, 8, 9, 15, 16, 17, 24};
+    forms  = '{"fences", "satp write and fences"};
+    setup_hold_tables();
+    for (int f = 0; f < 2; f++) begin
+      for (int s = 0; s < 2; s++) begin
+        foreach (counts[i]) hold_trial(f[0], s[0], counts[i]);
+        $display("DIRECTED %s walk held across 1 to 24 generation advances (%s): checked",
+                 f ? "ITLB" : "DTLB", forms[s]);
+      end
+    end
+    drain();
+    set_satp(0, SatpSv39);
+    set_ctx_csr();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Directed: a superpage filled over a smaller page that the TLB still holds. A 4 KiB page of
   // ASID 0 is looked up; then its root PTE is rewritten into a 1 GiB leaf without a fence (the
   // specification then allows either translation) and another page of that 1 GiB range,
@@ -1234,6 +1423,7 @@ module tb_mmu;
     act_commit = 0;
     act_flush = 0;
     act_satp = 0;
+    act_satp_root = 0;
     flush_next = 0;
     sf_manual = 0;
     last_itlb_res_cycle = 1;
@@ -1276,6 +1466,7 @@ module tb_mmu;
     adchk.check_image(cyc);
     $display("RANDOM %0d requests in %0d phases, %0d cycles", n_requests, phases, cyc);
     directed();
+    directed_hold();
     drain();
     // Figures
     cpl = mem.walk_levels ? real'(mem.walk_cycles) / real'(mem.walk_levels) : 0.0;

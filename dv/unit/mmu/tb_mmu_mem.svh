@@ -2,7 +2,9 @@
 // request, one response per read with no ready). Each port has random backpressure (ready
 // low with probability 100 - ready_pct in any cycle, independent of valid) and answers each
 // read after a random latency (lat_min to lat_max cycles, one read in twenty up to lat_long),
-// so the answers of the two walkers come back out of order. The read returns the word of the
+// so the answers of the two walkers come back out of order. A hold (hold_armed) answers the
+// next read of the word hold_pa hold_cycles after it is accepted, on whichever port, and
+// records when it was accepted and answered. The read returns the word of the
 // memory image at the cycle the read is accepted; an address in an error range of the image is
 // answered with err set (SLVERR/DECERR). A second read on a port before the first is answered
 // is a protocol error. It also follows the walks on each port from the tables' levels: a walk is
@@ -31,6 +33,17 @@ class tb_mmu_mem;
   bit ready_q[MaxPorts];
   u64_t valid_since[MaxPorts];
   bit valid_seen[MaxPorts];
+
+  // Hold of one read (directed trials): the next read of hold_pa is answered hold_cycles after
+  // its acceptance
+  bit hold_armed;
+  u64_t hold_pa;
+  u64_t hold_cycles;
+  bit hold_taken;  // the held read was accepted ...
+  u64_t hold_acc;  // ... in this cycle
+  int unsigned hold_port;  // ... on this port
+  bit hold_answered;  // and answered ...
+  u64_t hold_ans;  // ... in this cycle
 
   // Walk tracking per port
   bit walk_active[MaxPorts];
@@ -71,6 +84,9 @@ class tb_mmu_mem;
     lat_long = 40;
     trace_from = 1;
     trace_to = 0;
+    hold_armed = 0;
+    hold_taken = 0;
+    hold_answered = 0;
     for (int unsigned w = 0; w < MaxPorts; w++) begin
       out_valid[w] = 0;
       walk_active[w] = 0;
@@ -105,6 +121,10 @@ class tb_mmu_mem;
         rdata[w] = out_data[w];
         rerr[w] = out_err[w];
         out_valid[w] = 1'b0;
+        if (hold_taken && !hold_answered && w == hold_port && out_acc[w] == hold_acc) begin
+          hold_answered = 1'b1;
+          hold_ans = now;
+        end
         for (int unsigned o = 0; o < n_port; o++)
         if (o != w && out_valid[o] && out_acc[o] < out_acc[w]) ooo_rsps++;
         respond(w, now);
@@ -209,6 +229,14 @@ class tb_mmu_mem;
     out_due[w] = now + lat_min + 64'($urandom_range(lat_max - lat_min));
     if ($urandom_range(19) == 0)
       out_due[w] = now + lat_min + 64'($urandom_range(lat_long - lat_min));
+    if (hold_armed && paddr == hold_pa) begin
+      out_due[w] = now + hold_cycles;
+      hold_armed = 1'b0;
+      hold_taken = 1'b1;
+      hold_acc = now;
+      hold_port = w;
+      hold_answered = 1'b0;
+    end
     walk_wait_now = int'(out_due[w] - valid_since[w]);
     // A new walk starts unless this read is the next level of the walk in progress
     lvl = table_level.exists(paddr >> 12) ? table_level[paddr>>12] : -1;
