@@ -163,6 +163,13 @@ new code page (S mode); a
 hardware D update replaces the
 entry that hit (no other page
 misses afterwards)
+a walk started by a wrong-path   ``mmu_stale_walk`` (core only: it reads the   -
+load and held on AXI across a    testbench's count of held reads; AXI reads
+``satp`` write to a second table of the first table held 700 AXI cycles by
+of the same ASID and 7, then 15  ``+axi_rhold``)
+``sfence.vma``: the load after
+them reads the second table's
+page
 reset under traffic              ``reset_traffic`` (``rand_mem_2``, resets     -
                                  at core cycle 3000)
 retire width                     every test                                    records per
@@ -327,7 +334,10 @@ satp write or sfence.vma during a walk           generation rule checked by the 
                                                  from memory, from the D-cache, and with the
                                                  walk ending in an A/D update:
                                                  ``test-mmu_edge``, ``test-mmu_sensor``
-                                                 (directed trials)
+                                                 (directed trials); a walk held by the
+                                                 memory across 1 to 24 advances (held-walk
+                                                 trials of the same tests, and
+                                                 ``mmu_stale_walk`` on the core)
 prefetch-buffer reservation in flight with a     ``test-btbpf``/``test-btbpf_sensor`` phase
 demand miss for the same block and a mispredict  "corner": the P1 probe of a block granted one
 flush                                            or two cycles before (reserved), its P3 check
@@ -588,8 +598,12 @@ target            checks
                   to one after its answer, DTLB and ITLB, each over the memory path, the
                   D-cache path and a walk that ends in an A/D update; an A/D update fault
                   trial per TLB (the first answer after ``DCW_FAULT`` of the retried update
-                  must be an access fault); an overlap trial per TLB (a 1 GiB leaf filled
-                  over a held 4 KiB entry after a PTE rewrite without a fence).
+                  must be an access fault); held-walk trials per TLB (the level-2 read held
+                  across 1 to 24 generation advances, by a ``satp`` write to a second root of
+                  the ASID and fences or by a PTE rewrite and fences: every answer the new
+                  page's, the held read answered after the last advance); an overlap trial
+                  per TLB (a 1 GiB leaf filled over a held 4 KiB entry after a PTE rewrite
+                  without a fence).
                   Fails on a result the model does not allow, a miss in Bare mode or for a
                   non-canonical VA, a request unanswered for 4000 cycles, a clock enable low
                   with a read or D-cache op outstanding or stuck high, a walker-port rule

@@ -64,10 +64,12 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM) $(WK_DBG_TRIG)
 # testbench's Q-Channel and interrupt agents and wake monitor (the power-controller programs),
 # or the AXI memory agent's check of the core's own reads (pmp_stream: no read burst, prefetches
 # included, may touch the lines its PMP region denies; WK_ARGS_<program> are a program's
-# plusargs).
+# plusargs), or the agent's count of the reads it holds (mmu_stale_walk: the PTE reads of its
+# first page table wait 700 AXI cycles, so a walk is in flight across a satp write and fences).
 WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
-               mmu_sfence_sel mmu_tlb_events pmp_stream
+               mmu_sfence_sel mmu_tlb_events pmp_stream mmu_stale_walk
 WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
+WK_ARGS_mmu_stale_walk := +axi_rhold=80803080-80805FFF:700
 # Debug programs (doc/testplan.rst, Debug): each asks the testbench's debugger for sequences
 # through the device register DBG_SEQ (dv/tests/dbg) and checks their effects; Spike follows
 # through each halt (the debugger's writes are applied to it). On the core only: they need
