@@ -28,11 +28,12 @@ walk cache     8 / 4 entries     level-1 non-leaf PTEs (pointer to the last-leve
 PMP            8 regions         ``wk_pmp``: TOR, NA4, NAPOT, lock; 4-byte granularity;
                                  one ``wk_pmp_check`` per TLB lookup port and walker,
                                  four more on the ITLB's demand port (fetch window)
-generation     3-bit counter     advanced by ``sfence.vma`` and ``satp`` writes
+stale flag     one per walker    set by a generation advance (``sfence.vma`` commit,
+                                 ``satp`` change) during the walk (generation rule)
 ============== ================= =====================================================
 
 Modules: ``wk_mmu`` (top: the two TLBs, request arbitration, the L2 TLB stages, merging,
-walkers, walk cache, generation, ``sfence.vma`` capture, events, busy), ``wk_tlb``,
+walkers, walk cache, generation advance, ``sfence.vma`` capture, events, busy), ``wk_tlb``,
 ``wk_tlb_plru`` (tree pseudo-LRU of one TLB), ``wk_mmu_l2tlb`` (L2 TLB), ``wk_mmu_ptw`` (one
 walker), ``wk_mmu_wcache`` (walk cache), ``wk_pmp`` (decoded regions) and ``wk_pmp_check``
 (one check port). Parameters: ``ITLB_ENTRIES``, ``DTLB_ENTRIES``, ``L2TLB_ENTRIES``,
@@ -182,7 +183,7 @@ L1     the four ways are compared (VPN by page size, ASID or G): a hit answers t
        clear, or its D bit for a store walk that may set D (the oldest op): then the lookup
        is a miss, and the entry is invalidated when its walk starts (the walk's leaf, with
        the bit set, replaces it); a miss merges into a walk in flight whose 4 KiB page and
-       ASID are the same and whose generation is current (the walk answers both TLBs), else
+       ASID are the same and that is not stale (the walk answers both TLBs), else
        reads the walk cache and starts the lowest-numbered free walker, else waits in L1 (the
        read data and valid bits stay as read; nothing else reads the arrays meanwhile)
 ====== ===================================================================================
@@ -218,8 +219,8 @@ the walk may set D (a store, SC or AMO that is the oldest op):
 ====== =================================================================================
 state  action
 ====== =================================================================================
-IDLE   takes a request from L1: VPN, ASID, access, requester mask, the current generation,
-       and the start from the walk cache read in L1 with VPN[26:9] and the ASID (a hit:
+IDLE   takes a request from L1: VPN, ASID, access, requester mask (the stale flag is
+       cleared), and the start from the walk cache read in L1 with VPN[26:9] and the ASID (a hit:
        level 0 with the cached pointer; a miss: level 2 with ``satp.PPN``); the start is
        kept, for a walk that starts again
 CHK    PTE address = pointer x 4096 + VPN[level] x 8; PMP check of the 8-byte read with S
@@ -256,7 +257,7 @@ clear, is a page fault; bits [63:54] not zero (no Svnapot or Svpbmt) is a page f
 is a leaf: at level 1 or 2 the PPN bits below the page size must be zero (misaligned superpage:
 page fault); R, W and X all clear is a pointer: a pointer at level 0, or with D, A or U set, is a
 page fault; else the walk goes down one level with the PTE's PPN (to CHK). A level-1 pointer is
-written into the walk cache (VPN[26:9], ASID, PPN) unless the walk's generation is stale.
+written into the walk cache (VPN[26:9], ASID, PPN) unless the walk is stale.
 
 A leaf is answered as read, except that with ``menvcfg.ADUE`` set it is updated first (UCHK)
 when its A bit is clear, or its D bit is clear and the walk may set D, and its permissions
@@ -358,13 +359,18 @@ sees it as a change of the MODE, ASID or PPN broadcast in ``csr_state_i`` in the
 advances the generation; it flushes nothing, since entries carry their ASID. The CSR write
 refetches the next instruction.
 
-Generation rule: a walker records the generation when it takes a request. When the generation
-advances, every walk in flight becomes stale: it finishes its memory read (an AXI read cannot be
-cancelled) but writes nothing into any TLB, fault register or the walk cache, and does not take
-merges. The generation advance also clears both TLBs' outstanding-miss and fault registers, so
-the access that caused the walk misses again with the new state and starts a new walk: the
-instruction that started the stale walk has been flushed by the fence or CSR write and is
-refetched (fetch) or reissued (load/store) after it. This is the corner case of a fill that
+Generation rule: the commit of an ``sfence.vma`` and a change of ``satp`` are generation
+advances. Each walker has a stale flag: taking a request clears it (sets it when an advance comes
+in that cycle), and an advance in any later cycle of the walk sets it; it stays set until the
+walker takes its next request. So every walk in flight at an advance is stale, whatever the
+number of advances before its end: no generation count is kept, so none can wrap. A stale walk
+finishes its memory read (an AXI read cannot be cancelled) but writes nothing into any TLB,
+fault register or the walk cache, and does not take merges; in the advance's own cycle the
+walk's answer, walk-cache fill and merge are already blocked. The generation advance also
+clears both TLBs' outstanding-miss and fault registers, so the access that caused the walk
+misses again with the new state and starts a new walk: the instruction that started the stale
+walk has been flushed by the fence or CSR write and is refetched (fetch) or reissued
+(load/store) after it. This is the corner case of a fill that
 returns after a ``satp`` write or an ``sfence.vma``: the stale walk's answer is dropped at any
 cycle of the walk.
 
@@ -446,6 +452,8 @@ lookup; the PLRU victim is one-hot; the arbiter grant is one-hot, only to a requ
 when L1 can take it; an L1 miss that leaves goes to exactly one walker, a free one; a TLB gets
 at most one answer per cycle and only while its miss is outstanding; no lookup, walk or answer
 starts in a generation-advance cycle and a stale walk never answers or fills the walk cache;
+a walk allocated before any number of advances neither answers nor takes a merge (followed on
+the MMU's clock, not the walkers' gated one);
 ``mmu_pmu_busy_o`` is low only with every walker idle, no miss outstanding and L1 empty; a
 walker's D-cache op holds its payload until taken, has at most one op in flight and a result
 only for it, an idle walker offers nothing, and an A/D update is offered only under
@@ -570,6 +578,18 @@ latencies; the event is forced at every relative cycle from the first lookup to 
 answer of the undisturbed walk. Then an A/D update fault trial per TLB: ADUE set, the leaf's A
 clear and its line absent, the update's fill fails (``DCW_WAIT``, then ``DCW_FAULT`` for the
 update offered again after the wake-up): the first answer must be an access fault.
+
+Held-walk trials (generation rule, any number of advances): for the DTLB and the ITLB, a page of
+ASID 0x0001 maps to one physical page through one pair of level-1 and level-0 tables; the new
+state maps it to another through a second pair. The page is looked up and the memory agent holds
+its walk's level-2 read for 200 + 8 N cycles while N generation advances are made: either a
+``satp`` write to a second root of the same ASID (new tables) and N - 1 ``sfence.vma`` x0, rs2
+(rs2 x0 and the ASID alternately), or a rewrite of the level-2 PTE and N ``sfence.vma`` x0, x0,
+one to three cycles apart, for N = 1, 2, 7, 8, 9, 15, 16, 17 and 24. The lookups go on until the
+held read has been answered, no walk is in flight and 60 more cycles have passed: every answer
+must be one the model allows (only the new page), one must come after the held read's answer,
+and the held read must have been answered after the last advance (the walk was in flight across
+all of them).
 
 Checks besides the model: a watchdog fails a request unanswered for 4000 cycles and a clock
 enable that stays high 3000 cycles after the requests stop; ``mmu_pmu_busy_o`` must be high

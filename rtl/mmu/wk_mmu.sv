@@ -1,7 +1,7 @@
 // wk_mmu: the memory management unit (doc/mmu.rst): ITLB (two lookup ports, registered F1 to
 // F2), DTLB (one combinational M2 port), the shared L2 TLB, merging of same-page misses,
 // N_WALK walkers, the walk cache, the decoded PMP regions, sfence.vma capture and flush, and
-// the generation count that drops walks in flight across a satp write or an sfence.vma.
+// the generation advance (a satp write or an sfence.vma) that makes every walk in flight stale.
 // Handshakes: TLB walk requests and PTE reads are valid/ready; walk answers, PTE responses,
 // the sfence.vma operands and its commit pulse have no ready. Latency: a TLB miss is granted
 // into the L2 TLB read (L0) and compared in L1: a hit answers in L1; a miss starts a walk
@@ -145,18 +145,10 @@ module wk_mmu
   end
   assign sf_commit = rob_mmu_sfence_i;
 
-  wk_gen_t gen_q;
-  logic    gen_adv;
+  // Generation advance: each walker marks the walk it has in flight stale
+  logic gen_adv;
 
   assign gen_adv = sf_commit || satp_chg;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q <= '0;
-    end else if (gen_adv) begin
-      gen_q <= gen_q + GEN_W'(1);
-    end
-  end
 
   logic fault_clr;
   assign fault_clr = rob_flush_i.valid && (rob_flush_i.kind != FLUSH_REPLAY);
@@ -504,7 +496,6 @@ module wk_mmu
         .merge_i      (ptw_merge[w]),
         .mergeable_o  (ptw_mergeable[w]),
         .cur_o        (ptw_cur[w]),
-        .gen_i        (gen_q),
         .gen_adv_i    (gen_adv),
         .adue_i       (csr_mmu_adue_i),
         .pmp_i        (pmp),

@@ -9,12 +9,10 @@ package wk_mmu_pkg;
   localparam int unsigned PPN_W = 44;
   localparam int unsigned ASID_W = 16;
   localparam int unsigned PMP_WORD_W = PADDR_W - 2;  // PMP compares 4-byte words
-  localparam int unsigned GEN_W = 3;  // generation count
 
   typedef logic [VPN_W-1:0] wk_vpn_t;
   typedef logic [PPN_W-1:0] wk_ppn_t;
   typedef logic [ASID_W-1:0] wk_asid_t;
-  typedef logic [GEN_W-1:0] wk_gen_t;
   typedef logic [PMP_WORD_W-1:0] wk_pmp_word_t;
 
   // Page size of a leaf, also the level of the walk that found it

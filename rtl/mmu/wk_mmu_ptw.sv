@@ -1,5 +1,5 @@
 // wk_mmu_ptw: one Sv39 page-table walker (doc/mmu.rst, Walks). IDLE takes a request (valid,
-// ready = idle) with its start level and table pointer, requester mask and generation. Per
+// ready = idle) with its start level and table pointer and its requester mask. Per
 // level: CHK checks the PTE address against PMP (S privilege, 8-byte read); DREQ offers the
 // read to the D-cache (valid/ready), DRSP takes its outcome two cycles after the grant: the PTE,
 // or a read of memory over the AXI walk port (REQ valid/ready, RSP), or an offer again (at once,
@@ -7,9 +7,10 @@
 // leaf that needs A (or D for the oldest store) under menvcfg.ADUE, and whose permissions allow the
 // access, is updated: UCHK checks PMP write permission, UREQ offers the atomic update, URSP
 // takes its result (written: answer; changed: walk again from the start; its line fill failed:
-// access fault). ANS offers the answer for one cycle unless the walk is stale. A level-1
-// pointer is offered to the walk cache when it is read. Requests that merge add their requester
-// bit to the mask while the walk is running.
+// access fault). ANS offers the answer for one cycle unless the walk is stale (a generation
+// advance came since the request was taken). A level-1 pointer is offered to the walk cache
+// when it is read. Requests that merge add their requester bit to the mask while the walk is
+// running.
 module wk_mmu_ptw
   import wk_pkg::*;
   import wk_mmu_pkg::*;
@@ -32,8 +33,7 @@ module wk_mmu_ptw
     // Status for merging
     output logic                             mergeable_o,
     output wk_walk_req_t                     cur_o,
-    // Generation, menvcfg.ADUE and PMP regions
-    input  wk_gen_t                          gen_i,
+    // Generation advance (satp write or sfence.vma), menvcfg.ADUE and PMP regions
     input  logic                             gen_adv_i,
     input  logic                             adue_i,
     input  wk_pmp_region_t [PMP_REGIONS-1:0] pmp_i,
@@ -91,7 +91,7 @@ module wk_mmu_ptw
   state_e                        state_q;
   wk_walk_req_t                  cur_q;
   logic         [     N_REQ-1:0] dest_q;
-  wk_gen_t                       gen_q;
+  logic                          stale_q;  // a generation advance came during this walk
   logic         [           1:0] level_q;
   wk_ppn_t                       ptr_q;
   logic         [           1:0] start_level_q;  // where a walk starts again
@@ -219,7 +219,7 @@ module wk_mmu_ptw
 
   assign req_ready_o = (state_q == ST_IDLE);
   assign req_take = req_valid_i && req_ready_o;
-  assign stale = (gen_q != gen_i) || gen_adv_i;
+  assign stale = stale_q || gen_adv_i;
   assign dc_rsp = dc_rsp_i.valid && ((state_q == ST_DRSP) || (state_q == ST_URSP));
   assign dc_out = dc_rsp_i.outcome;
 
@@ -339,7 +339,6 @@ module wk_mmu_ptw
   always_ff @(posedge clk_i) begin
     if (req_take) begin
       cur_q         <= req_i;
-      gen_q         <= gen_i;
       level_q       <= req_level_i;
       ptr_q         <= req_ptr_i;
       start_level_q <= req_level_i;
@@ -356,6 +355,21 @@ module wk_mmu_ptw
     end
     if (pte_take) pte_q <= pte;
     if (ans_load) ans_q <= ans_d;
+  end
+
+  // Stale flag: a generation advance in any cycle from the one that takes the request to the
+  // answer makes the walk stale, however many advances follow; only taking the next request
+  // clears it (an advance in that cycle makes the new walk stale at once). The walker's clock
+  // runs in all these cycles: mmu_pmu_busy_o is high from the L2 TLB lookup that allocates the
+  // walk until the walker is idle again. Timing: one flop into the OR with gen_adv_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+    end else if (req_take) begin
+      stale_q <= gen_adv_i;
+    end else if (gen_adv_i) begin
+      stale_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -2,8 +2,10 @@
 // requests, and only when the L2 TLB's compare stage can take it; an L2 miss that leaves the
 // compare stage goes to exactly one walker (a merge or one allocation), only to a free one;
 // each TLB receives at most one answer per cycle; no lookup or walk starts and no answer is
-// delivered in a generation-advance cycle (the generation rule); the walkers' clock enable is
-// low only with every walker idle, no TLB miss outstanding and no lookup in flight.
+// delivered in a generation-advance cycle, and a walk that saw any number of advances since
+// its allocation neither answers nor takes a merge (the generation rule, followed here on the
+// MMU's own clock, not the walkers' gated one); the walkers' clock enable is low only with
+// every walker idle, no TLB miss outstanding and no lookup in flight.
 module wk_mmu_sva
   import wk_pkg::*;
   import wk_mmu_pkg::*;
@@ -50,6 +52,23 @@ module wk_mmu_sva
       gen_adv |-> (arb_gnt == '0) && (alloc == '0));
   a_no_ans_on_adv :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_adv |-> (tlb_ans_valid == '0));
+
+  // Per walker: a generation advance came since the walk was allocated (an advance in the
+  // allocation cycle counts)
+  logic [N_WALK-1:0] adv_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) adv_seen_q <= '0;
+    else adv_seen_q <= (adv_seen_q & ~alloc) | {N_WALK{gen_adv}};
+  end
+
+  for (genvar w = 0; w < N_WALK; w++) begin : g_walk
+    a_stale_no_ans :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ptw_ans_valid[w] |-> !adv_seen_q[w] && !gen_adv);
+    a_stale_no_merge :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gnt_merge[w] && s1_miss |-> !adv_seen_q[w]);
+  end
 
   for (genvar t = 0; t < N_REQ; t++) begin : g_tlb
     logic [N_WALK:0] to_t;

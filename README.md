@@ -109,8 +109,8 @@ sensor-gateway netlist: a program to its exit code in Verilator, and from X in I
   counted by cause (events 23 to 30).
 - MMU: Sv39 ITLB and DTLB, shared L2 TLB, two walkers with a walk cache and merging, PMP on
   fetch, load, store, AMO and walk, sfence.vma in all four forms (selective in the ITLB, DTLB
-  and walk cache, by set in the L2 TLB for an address), a generation count that drops a walk
-  across satp writes and fences, PTE reads through the D-cache (AXI on a miss), and hardware
+  and walk cache, by set in the L2 TLB for an address), a stale flag per walker that drops a
+  walk in flight at any satp write or fence, PTE reads through the D-cache (AXI on a miss), and hardware
   A/D update (Svadu, `menvcfg.ADUE`) compared with Spike run with `_svadu`; an update whose
   line fill fails ends in the access fault of the original access.
 - Power: every unit on a gated clock from `wk_pmu`; the FPU, prefetcher, walker and LQ/SQ
