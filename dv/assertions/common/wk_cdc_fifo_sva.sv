@@ -8,10 +8,13 @@
 // tracked word (the first one written while no word is tracked since the last reset) stays in
 // its slot and is read out in order and unchanged. These are the concurrent twins of the
 // SymbiYosys harness's properties (dv/formal/cdc_fifo, same names after the prefix), which the
-// proof checks at every step and this checker at the edges of the named clock.
+// proof checks at every step and this checker at the edges of the named clock. With
+// RST_HANDSHAKE a reset input clears only its own side, and the cross-domain checks pause
+// while either side holds itself empty or is in reset.
 module wk_cdc_fifo_sva #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 8,
+    parameter bit RST_HANDSHAKE = 1'b0,
     localparam int unsigned AddrWidth = $clog2(DEPTH),
     localparam int unsigned PtrWidth = AddrWidth + 1
 ) (
@@ -35,6 +38,8 @@ module wk_cdc_fifo_sva #(
     input logic [PtrWidth-1:0] rd_wr_gray,
     // Storage and synchronizer stages of the instance
     input logic [WIDTH-1:0] mem_q[DEPTH],
+    input logic wr_hold,
+    input logic rd_hold,
     input logic [1:0][PtrWidth-1:0] wr_sync_q,  // read pointer into the write domain
     input logic [1:0][PtrWidth-1:0] rd_sync_q  // write pointer into the read domain
 );
@@ -94,6 +99,11 @@ module wk_cdc_fifo_sva #(
   assign both_rst_n = wr_rst_ni & rd_rst_ni;
   assign reset_seen = wr_reset_edge & rd_reset_edge;
 
+  // With the reset handshake the two sides reset at different times: the cross-domain checks
+  // hold only while both sides are up.
+  logic xdom_off;
+  assign xdom_off = RST_HANDSHAKE && (wr_hold || rd_hold || wr_off || rd_off);
+
   always @(posedge wr_clk_i) if (!wr_side_rst_n) wr_reset_edge <= 1'b1;
   always @(posedge rd_clk_i) if (!rd_side_rst_n) rd_reset_edge <= 1'b1;
 
@@ -142,7 +152,7 @@ module wk_cdc_fifo_sva #(
 
   // Both domains, sampled at write edges (the trackers' order at read edges)
   a_rst_both :
-  assert property (@(posedge wr_clk_i) disable iff (!reset_seen)
+  assert property (@(posedge wr_clk_i) disable iff (!reset_seen || RST_HANDSHAKE)
                    !both_rst_n |-> !wr_side_rst_n && !rd_side_rst_n);
 
   a_wr_gray :
@@ -156,29 +166,29 @@ module wk_cdc_fifo_sva #(
   ));
 
   a_occupancy :
-  assert property (@(posedge wr_clk_i) disable iff (!reset_seen)
+  assert property (@(posedge wr_clk_i) disable iff (!reset_seen || xdom_off)
                    32'(ptr_t'(wr_ptr_q - rd_ptr_q)) <= DEPTH);
 
   a_rd_sync_order :
-  assert property (@(posedge rd_clk_i) disable iff (!reset_seen)
+  assert property (@(posedge rd_clk_i) disable iff (!reset_seen || xdom_off)
                    ptr_t'(rd_wr_ptr - rd_ptr_q) <= ptr_t'(rd_wr_ptr_0 - rd_ptr_q) &&
                    ptr_t'(rd_wr_ptr_0 - rd_ptr_q) <= ptr_t'(wr_ptr_q - rd_ptr_q));
 
   a_wr_sync_order :
-  assert property (@(posedge wr_clk_i) disable iff (!reset_seen)
+  assert property (@(posedge wr_clk_i) disable iff (!reset_seen || xdom_off)
                    ptr_t'(wr_rd_ptr_0 - wr_rd_ptr) <= ptr_t'(rd_ptr_q - wr_rd_ptr) &&
                    ptr_t'(rd_ptr_q - wr_rd_ptr) <= ptr_t'(wr_ptr_q - wr_rd_ptr));
 
   a_trk_inside :
-  assert property (@(posedge wr_clk_i) disable iff (!reset_seen)
+  assert property (@(posedge wr_clk_i) disable iff (!reset_seen || xdom_off)
                    trk_live |-> ptr_t'(trk_ptr_q - rd_ptr_q) < ptr_t'(wr_ptr_q - rd_ptr_q));
 
   a_trk_stored :
-  assert property (@(posedge wr_clk_i) disable iff (!reset_seen)
+  assert property (@(posedge wr_clk_i) disable iff (!reset_seen || xdom_off)
                    trk_live |-> mem_q[trk_ptr_q[AddrWidth-1:0]] == trk_data_q);
 
   a_trk_order :
-  assert property (@(posedge rd_clk_i) disable iff (!reset_seen)
+  assert property (@(posedge rd_clk_i) disable iff (!reset_seen || xdom_off)
                    trk_live && rd_valid_o && rd_ptr_q == trk_ptr_q |-> rd_data_o == trk_data_q);
 
   // Write domain

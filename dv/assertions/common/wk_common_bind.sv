@@ -54,8 +54,9 @@ bind wk_rst_sync wk_rst_sync_sva u_wk_rst_sync_sva (
 );
 
 bind wk_cdc_fifo wk_cdc_fifo_sva #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH        (WIDTH),
+    .DEPTH        (DEPTH),
+    .RST_HANDSHAKE(RST_HANDSHAKE)
 ) u_wk_cdc_fifo_sva (
     .wr_clk_i     (wr_clk_i),
     .wr_rst_ni    (wr_rst_ni),
@@ -76,8 +77,10 @@ bind wk_cdc_fifo wk_cdc_fifo_sva #(
     .rd_gray_q    (rd_gray_q),
     .rd_wr_gray   (rd_wr_gray),
     .mem_q        (mem_q),
-    .wr_sync_q    (u_rd_ptr_sync.sync_q),
-    .rd_sync_q    (u_wr_ptr_sync.sync_q)
+    .wr_hold      (wr_hold),
+    .rd_hold      (rd_hold),
+    .wr_sync_q    (u_rd_ptr_sync.sync_q[1:0]),
+    .rd_sync_q    (u_wr_ptr_sync.sync_q[1:0])
 );
 
 bind wk_fifo wk_fifo_sva #(
