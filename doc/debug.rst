@@ -27,14 +27,60 @@ Structure and clocks
 
 * The DTM runs on TCK, reset by ``trst_ni`` and by the TAP's Test-Logic-Reset state. Its DMI
   requests and responses cross to the core clock through two ``wk_cdc_fifo`` (the common
-  asynchronous FIFO, Gray pointers through ``wk_sync``); nothing else crosses. The SDC
-  declares TCK asynchronous to both other clocks (``syn/wk_core.sdc``).
+  asynchronous FIFO, Gray pointers through ``wk_sync``, with its reset handshake); nothing
+  else crosses. The SDC declares TCK asynchronous to both other clocks (``syn/wk_core.sdc``).
 * The DM runs on ``clk_core_i`` before any clock gate, reset only by ``rst_dm_ni`` (a
-  power-on reset of its own, synchronized by ``wk_rst_sync``). It keeps its state across the
-  core's reset; ``dmcontrol.dmactive`` low holds the rest of the DM in its reset state.
+  power-on reset of its own, asserted and released at core clock edges by ``wk_dbg_dm_rst``).
+  It keeps its state across the core's reset; ``dmcontrol.dmactive`` low holds the rest of
+  the DM in its reset state. Its window ports are reset with their requester, the bus
+  interface.
 * ``ndmreset`` and ``hartreset`` reset the hart: the DM drives a reset request from a flop,
   ORed into the core's reset before the core's reset synchronizer (asynchronous assertion,
   synchronized release). ``ndmreset`` is also an output for the SoC's other blocks.
+
+Resets across domains
+~~~~~~~~~~~~~~~~~~~~~
+
+Three resets meet here: ``trst_ni`` (TCK domain), the DM's reset (``rst_dm_ni``) and the
+core's reset (the hart and the bus interface). A flop of one reset set clears at a slightly
+different instant from its neighbours, so a reset's asynchronous assertion must not reach a
+register of another reset domain as data: a combinational output of half-cleared flops can
+pulse, and a flop that samples a change between clock edges can go metastable. Each place:
+
+===================================== ======================================================
+path                                  isolation
+===================================== ======================================================
+DMI requests, TCK to the DM           ``wk_cdc_fifo`` with ``RST_HANDSHAKE``: ``trst_ni``
+                                      clears only the TCK side; the core side sees the TCK
+                                      side's request through two flops, empties itself at a
+                                      core clock edge and holds ``dmi_req_valid_o`` low
+                                      meanwhile. The pointer synchronizers have three
+                                      stages, so the request is always seen before any bit
+                                      of the cleared pointer.
+DMI answers, DM to TCK; ready into    the same handshake in both crossings and both
+the DM and the TCK-side DMI state     directions: the DM's reset clears only the core sides,
+                                      the TCK side empties itself at TCK edges and holds
+                                      its valid and ready low (``rsp_rd_valid``,
+                                      ``req_wr_ready`` of the DTM), and ``trst_ni`` never
+                                      clears the response crossing's ``wr_ready_o`` into the
+                                      DM.
+DM outputs into the hart, the bus     the DM's reset is asserted at a clock edge
+interface and the SoC (``haltreq``,   (``wk_dbg_dm_rst``: ``rst_dm_ni`` through a two-flop
+``resethaltreq``, the hart reset,     synchronizer into the synchronous request of a
+``ndmreset``, ``dmactive``, the SBA   ``wk_rst_sync``), so every DM flop changes only at an
+request, FLAGS and buffer reads of    edge and its outputs are ordinary synchronous paths
+the window)                           into the receiving flops. The reset needs the running
+                                      core clock (three cycles at least).
+Window answers to the LSU and the     the ports' handshake state is reset with the bus
+I-cache                               interface (``rst_win_ni``), not by the DM's reset:
+                                      requester and responder reset together, and every
+                                      access taken is answered, also across a DM reset.
+===================================== ======================================================
+
+While the TCK side of a crossing has no clock (TCK stopped), the core side stays empty and
+refuses (no request reaches the DM, no answer is written) until TCK runs again and the
+handshake completes, a few TCK cycles, well within the scan that precedes the next DMI
+update. A SoC that ties ``trst_ni`` low leaves the DMI crossing empty for good.
 
 Ports of ``wk_core`` (doc/integration.rst):
 
@@ -95,15 +141,15 @@ register), the data registers, the two crossings and a small core-clock side.
   ``abits`` 7, ``version`` 1. ``dmireset`` (bit 16) clears the sticky status;
   ``dmihardreset`` (bit 17, ``dtmhardreset`` in 1.0) clears it, forgets the outstanding access
   and clears the last answer.
-* ``idle``: a request written at an update edge reaches the DM within three core cycles, the
-  DM answers in two, and the answer is written into the response crossing one cycle later:
-  at 400 MHz at most 15 ns, less than one TCK period at the fastest TCK that the SDC states
-  (20 MHz, 50 ns). The answer is then visible on the TCK side two or three TCK edges after it
-  was written, so the capture must come at least four TCK edges after the update; without
-  idle cycles it comes two edges after, so two Run-Test/Idle cycles suffice. ``idle`` reads
-  3, one more, which still holds at 50 MHz (one TCK period of 20 ns above the 15 ns of the
-  core side). At a slower TCK they are more than needed; a capture that comes too early
-  reports busy and costs a ``dmireset`` and a retry, never a lost access.
+* ``idle``: a request written at an update edge reaches the DM within four core cycles (the
+  crossings' three-stage pointer synchronizers), the DM answers in two, and the answer is
+  written into the response crossing one cycle later: at 400 MHz at most 17.5 ns, less than
+  one TCK period at the fastest TCK that the SDC states (20 MHz, 50 ns) and at 50 MHz (20
+  ns). The answer is then visible on the TCK side three or four TCK edges after it was
+  written, so the capture must come at least five TCK edges after the update; without idle
+  cycles it comes two edges after, so three Run-Test/Idle cycles suffice, and ``idle`` reads
+  3. At a slower TCK they are more than needed; a capture that comes too early reports busy
+  and costs a ``dmireset`` and a retry, never a lost access.
 * Request tags. Each request carries a 3-bit tag, the count of requests sent, through the
   request crossing. The core-clock side keeps the tag of every request the DM has accepted in
   a two-entry FIFO (``wk_fifo``) and attaches it to the DM's answer, which the DM gives in
@@ -121,17 +167,18 @@ register), the data registers, the two crossings and a small core-clock side.
   sent. Op 0 (nop) and op 3 send nothing.
 * Crossings: the request crossing (``wk_cdc_fifo``, depth 4, 44 bits: tag and
   ``wk_dmi_req_t``) is written on TCK and read on the core clock; the response crossing
-  (depth 4, 37 bits: tag and ``wk_dmi_rsp_t``) the other way. Their TCK-side reset is
-  ``trst_ni``, their core-side reset ``rst_ni``; a reset of either side empties both, as the
-  cell specifies. These are the only signals between the two domains.
+  (depth 4, 37 bits: tag and ``wk_dmi_rsp_t``) the other way, both with ``RST_HANDSHAKE``.
+  Their TCK-side reset is ``trst_ni``, their core-side reset ``rst_ni``; each clears only its
+  own side, and a reset of either side empties both through the handshake (resets across
+  domains, above). These are the only signals between the two domains.
 * Core-clock side: ``dmi_req_valid_o`` is the request crossing's valid while the tag FIFO has
   room (taken from its registered ``full_o``, so no path runs from the answer back to the
   request); ``dmi_rsp_ready_o`` is the response crossing's ``wr_ready_o``. A reset of the DM
   side (``rst_ni``) also empties the tag FIFO; requests and answers lost in it leave the TCK
   side busy until the debugger writes ``dmihardreset``.
 * Across ``trst_ni``, an answer that the DM held while the crossings were in reset arrives
-  within a few TCK cycles of the release and is dropped (no access is outstanding then); a
-  new access needs at least 40 TCK cycles of scanning first.
+  within a few TCK cycles after the handshake ends and is dropped (no access is outstanding
+  then); a new access needs at least 40 TCK cycles of scanning first.
 
 Debug Module (``wk_dbg_dm``)
 ----------------------------
@@ -244,15 +291,19 @@ Microarchitecture
   that word) become one-cycle events; writes to data0-1 write their byte lanes; every other
   write is ignored. Reads of offsets that hold nothing return 0. A device request is always
   accepted and answered in the next cycle from a register (data shifted to the low bytes as
-  ``wk_dev_rsp_t`` requires, ``err`` 0). A line request is accepted when no line read is in
-  progress (or its last beat is out) and answered by four registered beats in the next four
-  cycles, critical beat first and wrapping, ``err`` 0. Each read is a mux of 64-bit words of
-  the window (about 30 words with content) into a register.
+  ``wk_dev_rsp_t`` requires, ``err`` 0), also during and across a DM reset (the ports'
+  handshake flops are reset with the bus interface; in the DM's reset FLAGS read 0 and the
+  hart's event writes are lost, which the park loop repeats). A line request is accepted when no
+  line read is in progress (or its last beat is out) and answered by four registered beats in the
+  next four cycles, critical beat first and wrapping, ``err`` 0. Each read is a mux of 64-bit
+  words of the window (about 30 words with content) into a register.
 * ``wk_dbg_dm_sba``: ``sbcs``, ``sbaddress0``-``1``, ``sbdata0``-``1`` and the bus engine
   (idle, request: valid held until ready, wait: response). The engine latches the request
   (address, size, write data) when it starts, so clearing the registers never changes a
   request on the bus. Only ``rst_ni`` resets the engine; a response that arrives while it is
-  idle (after a DM reset) is ignored. A DM reset with an access on the bus is safe only if
+  idle (after a DM reset) is ignored; a DM reset drops the request valid at a clock edge, and a
+  write the bus interface has already granted completes from the request registers, which
+  no reset clears. A DM reset with an access on the bus is safe only if
   that response arrives before the debugger can start another access (many TCK cycles
   later) or the bus interface is reset with the DM; the DM cannot tell an old response from
   a new one.
@@ -312,7 +363,7 @@ HALTED or on EXCEPTION.
 
 The DM answers the window's accesses (64-bit device accesses from the LSU, 64-byte line reads
 from the I-cache, four 128-bit beats) in its own cycle after the request, with no wait
-states. The ROM is a constant table in ``wk_dbg_dm``.
+states, whatever the DM's reset does meanwhile. The ROM is a constant table in ``wk_dbg_dm``.
 
 The ROM (``wk_dbg_dm_win``, one 64-byte line):
 
@@ -349,8 +400,9 @@ Debug mode in the core
 
 Debug mode lives in the commit unit (``rtl/rob``, ``doc/rob.rst``) and the power controller
 (``rtl/pmu``, ``doc/pmu.rst``); decode knows ``dret``. The DM's hart-control levels
-``dm_core_haltreq`` and ``dm_core_resethaltreq`` come from DM flops on the same core clock:
-the CSR file registers them once (no synchronizer), the power controller uses them directly.
+``dm_core_haltreq`` and ``dm_core_resethaltreq`` come from DM flops on the same core clock,
+whose reset is asserted at a clock edge (``wk_dbg_dm_rst``): the CSR file registers them once
+(no synchronizer), the power controller uses them directly.
 
 CSRs
 ~~~~
@@ -574,10 +626,12 @@ Verification
 * Unit testbench of the DTM and the DM (``dv/unit/dbg``): a JTAG bus-functional model drives
   the DTM with TCK asynchronous to the core clock; random DMI sequences are checked against
   a transaction-level model of the DM written from the specification; busy and error cases;
-  reset of either side during an access; a model of the hart's window accesses.
+  reset of either side during an access; the crossings' reset with a skew of their register
+  sets; the DM's reset with the hart parked and a window access in flight; a model of the
+  hart's window accesses.
 * Top-level tests (``dv/tests``): the same JTAG model on the core; a debugger-side sequence
   library (examine, halt, register access, program buffer, system bus access, step,
   triggers, ebreak, halt on reset, ndmreset and hartreset under AXI traffic, haltreq during
-  WFI and during a Q-Channel request). The Spike scoreboard stays on around each debug
-  session: register and memory writes that the debugger made are applied to the reference
-  before the hart resumes.
+  WFI and during a Q-Channel request, ``rst_dm_ni`` with the hart parked). The Spike scoreboard
+  stays on around each debug session: register and memory writes that the debugger made are
+  applied to the reference before the hart resumes.

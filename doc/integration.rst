@@ -45,9 +45,10 @@ port                         dir   domain       meaning
                                                 edge
 ``tdo_en_o``                 out   TCK          ``tdo_o`` is driven (Shift-IR or Shift-DR): the
                                                 enable of the SoC's TDO pad
-``rst_dm_ni``                in    async        Debug Module reset, active low; asserted
-                                                asynchronously, released through a reset
-                                                synchronizer in the core clock (see Resets)
+``rst_dm_ni``                in    async        Debug Module reset, active low; sampled by a
+                                                synchronizer in the running core clock,
+                                                held low for three cycles at least (see
+                                                Resets)
 ``ndmreset_o``               out   core         ``dmcontrol.ndmreset``: reset request for the rest
                                                 of the SoC, from a flop
 ``dmactive_o``               out   core         ``dmcontrol.dmactive``: the debugger uses the
@@ -146,11 +147,12 @@ while ``rst_core_ni`` is asserted as well. After release the core fetches from
 
 Debug resets:
 
-* ``rst_dm_ni`` resets the Debug Module only (a power-on reset of its own, synchronized by
-  ``wk_rst_sync`` in the core clock). The Debug Module keeps its state across the core's
-  reset, so a debugger can halt the hart on reset and see ``havereset``. A SoC without a
-  separate debug reset connects ``rst_dm_ni`` to the core's power-on reset; it must not connect
-  it to ``ndmreset_o``.
+* ``rst_dm_ni`` resets the Debug Module only (a power-on reset of its own). Both its edges
+  take effect at core clock edges, three to five cycles later (``wk_dbg_dm_rst``,
+  doc/debug.rst), so the core clock must run while it is low. The Debug Module keeps its
+  state across the core's reset, so a debugger can halt the hart on reset and see
+  ``havereset``. A SoC without a separate debug reset connects ``rst_dm_ni`` to the core's
+  power-on reset; it must not connect it to ``ndmreset_o``.
 * ``rst_core_ni`` resets the hart and not the Debug Module.
 * The Debug Module resets the hart itself for ``dmcontrol.ndmreset`` and
   ``dmcontrol.hartreset``: its request (a flop) is combined with ``rst_core_ni`` before the

@@ -71,6 +71,10 @@ Checks
 * Hart side of the window protocol: the four beats of a line read critical first and
   wrapping, each once, ``last`` on the fourth, the MSHR index echoed; no exception inside the
   debug ROM.
+* Resets (``wk_dbg_dm_sva``, also at the top level): the hart-control outputs, ``ndmreset``,
+  ``dmactive`` and the SBA request valid change only in the time step of a rising core clock
+  edge; so do the window ports' valid and ready, except at their requester's own reset; the
+  window answers every access taken, across a DM reset too.
 
 Ordering of events. The specification does not fix in which cycle a DMI access takes effect
 relative to a hart write or a bus response that arrive a few cycles apart. The model keeps
@@ -90,59 +94,71 @@ test and the DTM reset cases; the fastest TCK the SDC states, 50 ns with 10 % ji
 often and the agent retries); TCK 20 ns against a 10 ns core clock (ratio 2) with every
 test.
 
-=================== =========================================================================
-test                what it does
-=================== =========================================================================
-``t_examine``       TRST and TMS reset, IDCODE, IR capture, BYPASS, DTMCS, every register
-                    read, ``hartsel`` all ones (20 bits read back, nonexistent), other
-                    addresses read 0
-``t_halt_resume``   halt request (``dcsr.cause`` 3), resume and ``resumeack``, ``resumereq``
-                    together with ``haltreq`` not taken, ``haltreq`` kept through the halt,
-                    ``resumereq`` while running
-``t_regs``          every GPR and FPR read and written at 32 and 64 bits (x0 ignored, 32-bit
-                    GPR writes sign-extended, FPR writes NaN-boxed), sixteen CSRs read at both
-                    sizes and seven written, ``dpc`` and ``dcsr``, a CSR that does not exist
-                    and a read-only one (``cmderr`` 3)
-``t_cmderr``        quick access and access memory, aarsize 1 and 4, aarpostincrement, regno
-                    0x1040 and 0xC000 (``cmderr`` 2), commands ignored while ``cmderr`` is
-                    set, write-1-to-clear per bit, a command with neither transfer nor
-                    postexec, a command while running (``cmderr`` 4)
-``t_busy``          a program buffer counting down 5000: ``busy``, every access that sets
-                    ``cmderr`` 1 (data read and write, command, abstractauto, progbuf,
-                    abstractcs) and none of them taking effect, ``resumereq`` ignored
-``t_progbuf``       program buffers with loads and stores of every size to the hart's RAM,
-                    CSR access, compressed instructions, fence, fence.i, wfi, jumps, FP loads,
-                    stores and moves, transfer then postexec; access fault, illegal
-                    instruction and ecall (``cmderr`` 3, the registers before the fault
-                    kept); an ``ebreak`` in the middle; data0-1 through the window; eight
-                    words ended by the impebreak
-``t_autoexec``      autoexecdata streaming writes and reads through data0, autoexecprogbuf
-``t_sba``           every size written and read back (``sbreadonaddr``), autoincrement with
-                    ``sbreadondata``, 64-bit autoincremented writes, DECERR (``sberror`` 2),
-                    SLVERR (7), misaligned (3), 128-bit (4), accesses ignored while
-                    ``sberror``, ``sbbusyerror`` with a slow slave, write-1-to-clear
-``t_reset``         ``ndmreset`` (``ndmresetpending``, unavailable, ``havereset``,
-                    ``ackhavereset``), ``hartreset``, ``setresethaltreq`` (halt before the
-                    first instruction, cause 5, ``dpc`` the reset PC), clear winning over set,
-                    a hart reset during a command (``cmderr`` 4)
-``t_dmi_busy``      a 400 ns core clock and no Run-Test/Idle cycles: busy answers,
-                    ``dmireset`` and capture again without repeating the access; raw scans:
-                    busy right after an update,
-                    sticky, a request refused while sticky never reaching the DM,
-                    ``dmistat`` 3, the answer after ``dmireset``
-``t_hardreset``     ``dmihardreset`` with a read outstanding (core clock 3 us): the answer is
-                    dropped, the last answer cleared, the next read correct
-``t_trst``          TRST with a read outstanding, then TRST at a random time inside a scan;
-                    the next accesses correct, no stale answer
-``t_dm_reset``      ``rst_dm_ni`` with a read outstanding: ``dmihardreset`` recovers the DTM,
-                    the DM reads its reset values
-``t_random``        400, 300, 150 and 250 random DMI accesses (weighted: halt, resume, ack,
-                    status reads, commands of every class and size with random transfer,
-                    write and postexec, unsupported commands, data, program buffer words from
-                    a menu of instructions, abstractauto, system-bus configuration, addresses
-                    in memory and both error windows, data, hart reset with and without the
-                    reset-halt request, ``ndmreset``, any address), checked by the model only
-=================== =========================================================================
+====================== ======================================================================
+test                   what it does
+====================== ======================================================================
+``t_examine``          TRST and TMS reset, IDCODE, IR capture, BYPASS, DTMCS, every register
+                       read, ``hartsel`` all ones (20 bits read back, nonexistent), other
+                       addresses read 0
+``t_halt_resume``      halt request (``dcsr.cause`` 3), resume and ``resumeack``, ``resumereq``
+                       together with ``haltreq`` not taken, ``haltreq`` kept through the halt,
+                       ``resumereq`` while running
+``t_regs``             every GPR and FPR read and written at 32 and 64 bits (x0 ignored, 32-bit
+                       GPR writes sign-extended, FPR writes NaN-boxed), sixteen CSRs read at both
+                       sizes and seven written, ``dpc`` and ``dcsr``, a CSR that does not exist
+                       and a read-only one (``cmderr`` 3)
+``t_cmderr``           quick access and access memory, aarsize 1 and 4, aarpostincrement, regno
+                       0x1040 and 0xC000 (``cmderr`` 2), commands ignored while ``cmderr`` is
+                       set, write-1-to-clear per bit, a command with neither transfer nor
+                       postexec, a command while running (``cmderr`` 4)
+``t_busy``             a program buffer counting down 5000: ``busy``, every access that sets
+                       ``cmderr`` 1 (data read and write, command, abstractauto, progbuf,
+                       abstractcs) and none of them taking effect, ``resumereq`` ignored
+``t_progbuf``          program buffers with loads and stores of every size to the hart's RAM,
+                       CSR access, compressed instructions, fence, fence.i, wfi, jumps, FP loads,
+                       stores and moves, transfer then postexec; access fault, illegal
+                       instruction and ecall (``cmderr`` 3, the registers before the fault
+                       kept); an ``ebreak`` in the middle; data0-1 through the window; eight
+                       words ended by the impebreak
+``t_autoexec``         autoexecdata streaming writes and reads through data0, autoexecprogbuf
+``t_sba``              every size written and read back (``sbreadonaddr``), autoincrement with
+                       ``sbreadondata``, 64-bit autoincremented writes, DECERR (``sberror`` 2),
+                       SLVERR (7), misaligned (3), 128-bit (4), accesses ignored while
+                       ``sberror``, ``sbbusyerror`` with a slow slave, write-1-to-clear
+``t_reset``            ``ndmreset`` (``ndmresetpending``, unavailable, ``havereset``,
+                       ``ackhavereset``), ``hartreset``, ``setresethaltreq`` (halt before the
+                       first instruction, cause 5, ``dpc`` the reset PC), clear winning over set,
+                       a hart reset during a command (``cmderr`` 4)
+``t_dmi_busy``         a 400 ns core clock and no Run-Test/Idle cycles: busy answers,
+                       ``dmireset`` and capture again without repeating the access; raw scans:
+                       busy right after an update,
+                       sticky, a request refused while sticky never reaching the DM,
+                       ``dmistat`` 3, the answer after ``dmireset``
+``t_hardreset``        ``dmihardreset`` with a read outstanding (core clock 3 us): the answer is
+                       dropped, the last answer cleared, the next read correct
+``t_trst``             TRST with a read outstanding, then TRST at a random time inside a scan;
+                       the next accesses correct, no stale answer
+``t_dm_reset``         ``rst_dm_ni`` with a read outstanding: ``dmihardreset`` recovers the DTM,
+                       the DM reads its reset values
+``t_xing_skew``        reset skew in the DMI crossings (a harness in ``tb_dbg`` holds a
+                       crossing's read-pointer registers 1.3 clock periods after the rest of its
+                       read side has cleared): TRST with the crossings empty at a pointer other
+                       than 0 and a core clock edge in the skew, the DM must take no request;
+                       ``rst_dm_ni`` with a TCK edge in the skew, the TCK side must see no
+                       answer
+``t_dm_reset_parked``  ``rst_dm_ni`` at a random phase of the core clock,
+                       20 cycles, with the hart parked, ``haltreq`` set and a window device
+                       access (then a line read) in flight: every window access answered (else
+                       the test stops), every DM output into another reset domain changing only at
+                       a core clock edge (``wk_dbg_dm_sva``); then ``dmactive``, the hart seen
+                       halted, a register read equal to the hart model's, resume
+``t_random``           400, 300, 150 and 250 random DMI accesses (weighted: halt, resume, ack,
+                       status reads, commands of every class and size with random transfer,
+                       write and postexec, unsupported commands, data, program buffer words from
+                       a menu of instructions, abstractauto, system-bus configuration, addresses
+                       in memory and both error windows, data, hart reset with and without the
+                       reset-halt request, ``ndmreset``, any address), checked by the model only
+====================== ======================================================================
 
 Model of the specification
 --------------------------
@@ -204,7 +220,9 @@ covergroup                                          bins
 ``dv/unit/dbg/dbg_tb_cov.sv:cg_hart``               running, halted, unavailable,
                                                     nonexistent (dmstatus)
 ``dv/unit/dbg/dbg_tb_cov.sv:cg_dtm``                examine, busy retry, sticky busy and
-                                                    dmireset, dmihardreset, TRST, DM reset
+                                                    dmireset, dmihardreset, TRST, DM reset,
+                                                    DM reset with the hart parked, TRST and
+                                                    DM reset with skew
 ``dv/unit/dbg/dbg_tb_cov.sv:cg_clk``                TCK to core clock ratio below 4, 4 to
                                                     10, above 10
 =================================================== =========================================

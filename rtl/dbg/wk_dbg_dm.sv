@@ -5,14 +5,16 @@
 // DMI: one request at a time, answered in the cycle after it is taken, held until taken.
 // Window: device requests always ready, answered in the next cycle; line reads answered by
 // four beats in the next four cycles. SBA: one access at a time, request held until ready.
-// Hart-control outputs come from flops.
+// Hart-control outputs come from flops. rst_ni comes from wk_dbg_dm_rst (asserted at a clock
+// edge); the window ports' handshakes are reset with their requester (rst_win_ni).
 module wk_dbg_dm
   import wk_pkg::*;
   import wk_dbg_pkg::*;
   import wk_dbg_dm_pkg::*;
 (
     input  logic             clk_i,                   // core clock, free-running
-    input  logic             rst_ni,                  // Debug Module reset, synchronized
+    input  logic             rst_ni,                  // Debug Module reset (wk_dbg_dm_rst)
+    input  logic             rst_win_ni,              // reset of the window's requester (BIU)
     // DMI (core clock side of the DTM's crossing); one response per request, in order
     input  logic             dmi_req_valid_i,
     output logic             dmi_req_ready_o,
@@ -116,7 +118,7 @@ module wk_dbg_dm
 
   wk_dbg_dm_win u_win (
       .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
+      .rst_win_ni           (rst_win_ni),
       .dm_clear_i           (dm_clear),
       .acc_i                (acc),
       .buf_we_i             (buf_we),

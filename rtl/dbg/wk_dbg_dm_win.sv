@@ -7,13 +7,16 @@
 // no line read is in progress or its last beat is out; the four 128-bit beats follow in the
 // next four cycles from a register, critical beat first, wrapping. Offsets that hold nothing
 // read 0 and ignore writes. DMI accesses reach data0-1 and progbuf0-7 (rdata_o, buf_we_i).
+// The two ports' handshake state is reset with their requester (rst_win_ni, the bus
+// interface's reset), not by the DM's reset: every access taken is answered, also across a
+// DM reset, in which the FLAGS read 0 and the hart's writes make no event that the DM keeps.
 module wk_dbg_dm_win
   import wk_pkg::*;
   import wk_dbg_pkg::*;
   import wk_dbg_dm_pkg::*;
 (
     input logic clk_i,  // core clock, free-running
-    input logic rst_ni,  // Debug Module reset, synchronized
+    input logic rst_win_ni,  // reset of the window's requester (the bus interface)
     input logic dm_clear_i,  // dmactive is 0: clear the buffers
     // DMI access of data0-1 and progbuf0-7
     input wk_dm_acc_t acc_i,
@@ -228,8 +231,8 @@ module wk_dbg_dm_win
   logic     dev_rsp_valid_q;
   wk_xlen_t dev_rdata_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) dev_rsp_valid_q <= 1'b0;
+  always_ff @(posedge clk_i or negedge rst_win_ni) begin
+    if (!rst_win_ni) dev_rsp_valid_q <= 1'b0;
     else dev_rsp_valid_q <= dev_take;
   end
 
@@ -264,8 +267,8 @@ module wk_dbg_dm_win
   assign rd_line = line_take ? win_line_req_i.paddr[DBG_WIN_OFF_W-1:LINE_OFF_W] : line_q;
   assign rd_beat = line_take ? win_line_req_i.paddr[LINE_OFF_W-1:4] : line_beat_q + 2'd1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_win_ni) begin
+    if (!rst_win_ni) begin
       line_valid_q <= 1'b0;
       line_cnt_q   <= '0;
     end else if (line_take) begin

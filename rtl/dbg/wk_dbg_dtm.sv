@@ -6,7 +6,8 @@
 // in order, one answer per request) and returns each answer with its tag, so that the TCK
 // side takes only the answer of its outstanding access and drops answers of accesses
 // abandoned by dmihardreset or Test-Logic-Reset. Busy (3) and failed (2) are sticky until
-// dmireset. TDO and its enable come from falling-edge flops.
+// dmireset. TDO and its enable come from falling-edge flops. A reset of either side empties
+// both crossings through their reset handshake (wk_cdc_fifo RST_HANDSHAKE).
 // Core-clock handshakes: dmi_req valid/ready (valid from the request crossing and a flop),
 // dmi_rsp valid/ready (ready is the response crossing's wr_ready_o).
 module wk_dbg_dtm
@@ -23,7 +24,7 @@ module wk_dbg_dtm
     output logic        tdo_en_o,         // Shift-IR or Shift-DR
     // Core clock side of the DMI crossing
     input  logic        clk_i,            // core clock, free-running
-    input  logic        rst_ni,           // Debug Module reset (synchronized rst_dm_ni)
+    input  logic        rst_ni,           // Debug Module reset (wk_dbg_dm_rst)
     output logic        dmi_req_valid_o,  // request to the DM
     input  logic        dmi_req_ready_i,  // the DM takes it
     output wk_dmi_req_t dmi_req_o,        // address, data, op
@@ -260,7 +261,10 @@ module wk_dbg_dtm
   assign tdo_en_o = tdo_en_q;
 
   // ==========================================================================================
-  // Crossings
+  // Crossings: trst_ni and the DM's reset each clear only their own side of a crossing; the
+  // other side learns of it by the crossing's reset handshake and empties itself at its own
+  // clock edges, holding its valid and ready low, so neither reset reaches a register of the
+  // other domain (the DM, the TCK-side DMI state) as data.
   // ==========================================================================================
   logic     req_rd_valid;  // core side: a request is waiting
   logic     req_rd_ready;
@@ -269,8 +273,9 @@ module wk_dbg_dtm
   tag_rsp_t rsp_wdata;
 
   wk_cdc_fifo #(
-      .WIDTH($bits(tag_req_t)),
-      .DEPTH(CdcDepth)
+      .WIDTH        ($bits(tag_req_t)),
+      .DEPTH        (CdcDepth),
+      .RST_HANDSHAKE(1'b1)
   ) u_req_cdc (
       .test_mode_i(test_mode_i),
       .wr_clk_i   (tck_i),
@@ -286,8 +291,9 @@ module wk_dbg_dtm
   );
 
   wk_cdc_fifo #(
-      .WIDTH($bits(tag_rsp_t)),
-      .DEPTH(CdcDepth)
+      .WIDTH        ($bits(tag_rsp_t)),
+      .DEPTH        (CdcDepth),
+      .RST_HANDSHAKE(1'b1)
   ) u_rsp_cdc (
       .test_mode_i(test_mode_i),
       .wr_clk_i   (clk_i),

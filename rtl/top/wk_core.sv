@@ -136,11 +136,12 @@ module wk_core
       .rst_no     (rst_n)
   );
 
-  // The Debug Module keeps its state across the core's reset: its own reset only.
-  wk_rst_sync u_dm_rst_sync (
+  // The Debug Module keeps its state across the core's reset: its own reset only, asserted and
+  // released at core clock edges (wk_dbg_dm_rst), so that its outputs into the hart, the bus
+  // interface and the SoC never change asynchronously.
+  wk_dbg_dm_rst u_dm_rst (
       .clk_i      (clk_core_i),
       .rst_ni     (rst_dm_ni),
-      .clr_i      (1'b0),
       .test_mode_i(test_en_i),
       .rst_no     (rst_dm_n)
   );
@@ -1081,7 +1082,8 @@ module wk_core
 
   // ==========================================================================================
   // Debug: JTAG transport (TCK domain, DMI crossing inside) and Debug Module, on the
-  // free-running core clock, reset by the Debug Module reset only (doc/debug.rst)
+  // free-running core clock, reset by the Debug Module reset only (doc/debug.rst); the DM's
+  // window ports are reset with their requester, the bus interface (rst_win_ni)
   // ==========================================================================================
   wk_dbg_dtm u_dbg_dtm (
       .test_mode_i    (test_en_i),
@@ -1104,6 +1106,7 @@ module wk_core
   wk_dbg_dm u_dbg_dm (
       .clk_i                 (clk_core_i),
       .rst_ni                (rst_dm_n),
+      .rst_win_ni            (rst_n),
       .dmi_req_valid_i       (dtm_dm_dmi_req_valid),
       .dmi_req_ready_o       (dm_dtm_dmi_req_ready),
       .dmi_req_i             (dtm_dm_dmi_req),

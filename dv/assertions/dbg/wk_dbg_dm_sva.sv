@@ -7,13 +7,16 @@
 // until ready, one access at a time, a response only for an outstanding access. The hart's
 // window events come one at a time, go implies busy, a command ends only on HALTED after
 // GOING, on EXCEPTION or on a hart reset, and the hart reset output follows ndmreset and
-// hartreset one cycle later.
+// hartreset one cycle later. Every output into another reset domain (hart control, window
+// answers, the SBA request) changes only in the time step of a rising clock edge, never at an
+// asynchronous reset assertion.
 module wk_dbg_dm_sva
   import wk_pkg::*;
   import wk_dbg_pkg::*;
 (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             rst_win_ni,
     // DMI
     input logic             dmi_req_valid_i,
     input logic             dmi_req_ready_o,
@@ -41,12 +44,16 @@ module wk_dbg_dm_sva
     input logic             win_exception,
     input logic             busy,
     input logic             go,
-    input logic             abs_run,                // sequencer in RUN (after GOING)
+    input logic             abs_run,                 // sequencer in RUN (after GOING)
     input logic             unavail,
     input logic             ndmreset_q,
     input logic             hartreset_q,
     input logic             dm_clear,
-    input logic             dm_core_reset_o
+    input logic             dm_core_reset_o,
+    input logic             dm_core_haltreq_o,
+    input logic             dm_core_resethaltreq_o,
+    input logic             ndmreset_o,
+    input logic             dmactive_o
 );
 
   default clocking cb @(posedge clk_i);
@@ -75,12 +82,15 @@ module wk_dbg_dm_sva
   assert property ((dmi_req_valid_i && dmi_req_ready_o) |=> dmi_rsp_valid_o)
   else $error("wk_dbg_dm: DMI request not answered in the next cycle");
 
-  // ---- Window, device port
+  // ---- Window, device port (reset with the requester: the rules hold across a DM reset)
   a_dev_rsp :
-  assert property ((win_dev_valid_i && win_dev_ready_o) |=> win_dev_rsp_valid_o)
+  assert property (disable iff (!rst_win_ni)
+      (win_dev_valid_i && win_dev_ready_o) |=> win_dev_rsp_valid_o)
   else $error("wk_dbg_dm: window device request not answered in the next cycle");
   a_dev_rsp_only :
-  assert property (win_dev_rsp_valid_o |-> $past(win_dev_valid_i && win_dev_ready_o))
+  assert property (disable iff (!rst_win_ni) win_dev_rsp_valid_o |-> $past(
+      win_dev_valid_i && win_dev_ready_o
+  ))
   else $error("wk_dbg_dm: window device answer without a request");
 
   // ---- Window, line port
@@ -88,7 +98,7 @@ module wk_dbg_dm_sva
   assign line_take = win_line_valid_i && win_line_ready_o;
 
   a_line_beats :
-  assert property (line_take |=>
+  assert property (disable iff (!rst_win_ni) line_take |=>
       (win_line_beat_valid_o && !win_line_beat_o.last &&
        (win_line_beat_o.beat == $past(
       win_line_req_i.paddr[5:4]
@@ -103,7 +113,8 @@ module wk_dbg_dm_sva
   ) + 2'd1)))
   else $error("wk_dbg_dm: a window line read did not give four wrapping beats in order");
   a_line_one :
-  assert property ((win_line_beat_valid_o && !win_line_beat_o.last) |-> !win_line_ready_o)
+  assert property (disable iff (!rst_win_ni)
+      (win_line_beat_valid_o && !win_line_beat_o.last) |-> !win_line_ready_o)
   else $error("wk_dbg_dm: a window line read taken before the last beat of the previous");
   a_line_no_err :
   assert property (win_line_beat_valid_o |-> !win_line_beat_o.err)
@@ -134,6 +145,27 @@ module wk_dbg_dm_sva
   a_sba_rsp_open :
   assert property (biu_dm_sba_valid_i |-> sba_open_q)
   else $error("wk_dbg_dm: SBA response without an outstanding access");
+
+  // ---- Outputs into other reset domains: only at a clock edge (a zero-delay simulation shows
+  // an asynchronous reset assertion as a change at any other time).
+  realtime edge_t = 0;
+
+  always @(posedge clk_i) edge_t = $realtime;
+
+  always @(dm_core_haltreq_o or dm_core_resethaltreq_o or dm_core_reset_o or ndmreset_o or
+           dmactive_o or dm_biu_sba_valid_o) begin
+    a_ctl_at_edge :
+    assert ($realtime == edge_t || $realtime == 0)
+    else $error("wk_dbg_dm: a hart-control or SBA output changed between clock edges");
+  end
+
+  // The window ports share their requester's reset: only that reset's own assertion may
+  // change them between edges.
+  always @(win_dev_rsp_valid_o or win_line_ready_o or win_line_beat_valid_o) begin
+    a_win_at_edge :
+    assert ($realtime == edge_t || $realtime == 0 || !rst_win_ni)
+    else $error("wk_dbg_dm: a window output changed between clock edges");
+  end
 
   // ---- Hart events and the abstract command sequencer
   a_events_one :

@@ -82,6 +82,9 @@ module dbg_tb_cov;
       bins dmihardreset = {4};
       bins trst = {5};
       bins dm_reset = {6};
+      bins dm_reset_parked = {7};
+      bins skew_trst_req = {8};
+      bins skew_dm_reset_rsp = {9};
     }
   endgroup
 

@@ -168,6 +168,18 @@ package dbg_tb_model_pkg;
       inactive();
     endfunction
 
+    // The DM's reset (rst_dm_ni) while the hart runs on: the DM starts again, the hart keeps
+    // its registers (the copy in arch and golden).
+    function void dm_reset();
+      dbg_iss a;
+      dbg_iss g;
+      a = arch;
+      g = golden;
+      por();
+      arch   = a;
+      golden = g;
+    endfunction
+
     // dmactive 0: every register but dmactive at its reset value.
     function void inactive();
       orphan = busy || phase != 0;
@@ -1063,11 +1075,11 @@ package dbg_tb_model_pkg;
       out_from = upto;
     endfunction
 
-    // The DM's power-on reset (rst_dm_ni): every hypothesis starts again.
+    // The DM's reset (rst_dm_ni): every hypothesis starts again; the hart is not reset.
     function void por();
       dm_hyp h;
       h = hyps[0];
-      h.por();
+      h.dm_reset();
       hyps.delete();
       hyps.push_back(h);
     endfunction

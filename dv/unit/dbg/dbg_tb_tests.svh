@@ -702,6 +702,13 @@ task automatic t_trst();
   u_cov.sample_tdtm(5);
 endtask
 
+// The DM's reset reaches the DM (the generator's output falls): the model starts again.
+task automatic dm_reset_enter();
+  @(negedge rst_dm_n);
+  model.dm_reset(cycle);
+  dmi_pending.delete();
+endtask
+
 task automatic t_dm_reset();
   logic [31:0] v;
   logic [ 1:0] s;
@@ -709,11 +716,11 @@ task automatic t_dm_reset();
   wr(DmData0, 32'h7777_7777);
   u_jtag.dmi_scan(2'd1, DmData0, '0, s, v);
   @(posedge clk);
-  rst_dm_n <= 1'b0;
-  model.dm_reset(cycle);
-  dmi_pending.delete();
+  rst_dm_raw_n <= 1'b0;
+  dm_reset_enter();
   core_cycles(5);
-  rst_dm_n <= 1'b1;
+  rst_dm_raw_n <= 1'b1;
+  @(posedge rst_dm_n);
   core_cycles(5);
   u_jtag.idle(20);
   u_jtag.dmi_scan(2'd0, '0, '0, s, v);
@@ -725,6 +732,126 @@ task automatic t_dm_reset();
   rd(DmData0, v);
   check(v == 0, "data0 after the DM's reset");
   u_cov.sample_tdtm(6);
+endtask
+
+// rst_dm_ni with the hart parked in the ROM (doc/debug.rst: the park loop writes HALTED in
+// every pass): asserted at a random phase of the core clock while a window device access
+// (on_line 0) or a line read (on_line 1) is in flight, low for 20 core cycles. Every access
+// the hart made must be answered (the hart model would wait for ever), and every output of
+// the DM into another reset domain changes only at a core clock edge (wk_dbg_dm_sva). Then,
+// with dmactive set again, dmstatus shows the hart halted, a register read returns the hart's
+// value and the hart resumes.
+task automatic t_dm_reset_parked(bit on_line);
+  logic [31:0] v;
+  logic [63:0] r;
+  logic [2:0] e;
+  int unsigned n;
+  phase_name = on_line ? "dm_reset_parked_line" : "dm_reset_parked_dev";
+  halt();
+  // haltreq stays set across the reset, so that its output falls with the reset
+  wr(DmControl, Active | (32'h1 << DcHaltreq));
+  n = 0;
+  while (!(on_line ? (win_line_valid && win_line_ready) : (win_dev_valid && win_dev_ready)) &&
+         n < 20000) begin
+    @(posedge clk);
+    n++;
+  end
+  check(n < 20000, "no window access of the parked hart");
+  #(clk_ns * real'(trange(5, 95)) / 100.0);
+  rst_dm_raw_n = 1'b0;
+  dm_reset_enter();
+  core_cycles(20);
+  #(clk_ns * real'(trange(5, 95)) / 100.0);
+  rst_dm_raw_n = 1'b1;
+  @(posedge rst_dm_n);
+  // The parked hart keeps reading the window; a lost answer leaves it waiting for ever, so
+  // the count of owed answers never returns to 0.
+  n = 0;
+  while ((dev_owed != 0 || beats_owed != 0) && n < 200) begin
+    @(posedge clk);
+    n++;
+  end
+  if (n == 200) begin
+    $fatal(1, "[tb_dbg] %s: the window left %0d device answers and %0d line beats unanswered",
+           phase_name, dev_owed, beats_owed);
+  end
+  u_jtag.dmi_scan(2'd0, '0, '0, e[1:0], v);
+  u_jtag.dmi_hard_reset();
+  port_log.delete();
+  wr(DmControl, Active);
+  poll(DmStatus, 32'h200, 32'h200, 200, v);
+  wr(DmControl, Active | (32'h1 << DcAckhavereset));
+  reg_read(RegS1, 1, r, e);
+  expect_err(e, 0, "register read after the DM's reset");
+  check(r == hart_reg(RegS1), $sformatf(
+        "s1 0x%016h after the DM's reset, the hart holds 0x%016h", r, hart_reg(RegS1)));
+  resume();
+  u_cov.sample_tdtm(7);
+endtask
+
+// Reset skew in the DMI crossings: a crossing's read-pointer registers clear skew_ns after
+// the register of the synchronized write pointer (tb_dbg's skew harness), so for that time
+// they differ although the crossing is empty. xing 0: TRST, the request crossing, at a phase
+// where a core clock edge falls in the skew; the DM must take no request. xing 1: the DM's
+// reset, the response crossing, at a phase where a TCK edge falls in it; the TCK side must
+// see no answer (none was written). Both crossings are at a pointer other than 0 first.
+task automatic t_xing_skew(bit xing);
+  logic [31:0] v;
+  logic [1:0] s;
+  int unsigned takes;
+  phase_name = xing ? "xing_skew_rsp" : "xing_skew_req";
+  for (
+      int unsigned i = 0;
+      i < 4 && (u_dtm.u_req_cdc.rd_ptr_q == 0 || u_dtm.u_rsp_cdc.rd_ptr_q == 0);
+      i++
+  ) begin
+    wr(DmData0, 32'h0BAD_0000 | 32'(i));
+  end
+  check(u_dtm.u_req_cdc.rd_ptr_q != 0 && u_dtm.u_rsp_cdc.rd_ptr_q != 0,
+        "the crossings' pointers are still 0");
+  core_cycles(20);
+  skew_ns = xing ? u_jtag.tck_ns * 1.3 : clk_ns * 1.3;
+  skew_on = 1;
+  takes   = dm_takes;
+  if (!xing) begin
+    @(posedge clk);
+    #(clk_ns * 0.7);
+    u_jtag.trst_pulse(200.0);
+    core_cycles(40);
+    check(dm_takes == takes, $sformatf(
+          "the DM took %0d requests across TRST with skew", dm_takes - takes));
+    skew_on = 0;
+    u_jtag.jtag_reset();
+  end else begin
+    rsp_quiet    = 1;
+    rsp_spurious = 0;
+    // between core clock edges (the skew spans a TCK edge at any phase)
+    @(posedge clk);
+    #(clk_ns * 0.3);
+    rst_dm_raw_n = 1'b0;
+    dm_reset_enter();
+    core_cycles(20);
+    #(clk_ns * 0.3);
+    rst_dm_raw_n = 1'b1;
+    @(posedge rst_dm_n);
+    u_jtag.idle(40);
+    check(
+        rsp_spurious == 0, $sformatf(
+        "the TCK side saw an answer at %0d TCK edges across the DM's reset with skew", rsp_spurious
+        ));
+    rsp_quiet = 0;
+    skew_on   = 0;
+    u_jtag.dmi_scan(2'd0, '0, '0, s, v);
+    u_jtag.dmi_hard_reset();
+    port_log.delete();
+    wr(DmControl, Active);
+  end
+  core_cycles(50);
+  port_log.delete();
+  wr(DmData1, 32'h600D_0001);
+  rd(DmData1, v);
+  check(v == 32'h600D_0001, "access after the reset with skew");
+  u_cov.sample_tdtm(xing ? 9 : 8);
 endtask
 
 // ---- Random DMI sequence, checked by the model only
@@ -902,6 +1029,10 @@ task automatic run_all();
       t_hardreset();
       t_trst();
       t_dm_reset();
+      t_xing_skew(0);
+      t_xing_skew(1);
+      t_dm_reset_parked(0);
+      t_dm_reset_parked(1);
     end
   end
   clk_ns = 2.5;

@@ -20,7 +20,8 @@ module tb_dbg;
   // ---- Clocks and resets
   logic clk = 1'b0;
   real  clk_ns = 2.5;
-  logic rst_dm_n;  // the DM's reset (synchronized rst_dm_ni)
+  logic rst_dm_raw_n;  // rst_dm_ni: the DM's reset as the SoC drives it
+  logic rst_dm_n;  // the DM's reset from the core's reset generator for it
   logic rst_hart_n;  // the core's own reset
 
   initial begin
@@ -29,6 +30,14 @@ module tb_dbg;
       #(clk_ns / 2.0) clk = ~clk;
     end
   end
+
+  // The Debug Module's reset generator of wk_core.
+  wk_dbg_dm_rst u_dm_rst (
+      .clk_i      (clk),
+      .rst_ni     (rst_dm_raw_n),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_dm_n)
+  );
 
   // ---- JTAG
   logic tck;
@@ -100,6 +109,7 @@ module tb_dbg;
   wk_dbg_dm u_dm (
       .clk_i                 (clk),
       .rst_ni                (rst_dm_n),
+      .rst_win_ni            (rst_hart_n),
       .dmi_req_valid_i       (dmi_req_valid),
       .dmi_req_ready_o       (dmi_req_ready),
       .dmi_req_i             (dmi_req),
@@ -176,6 +186,78 @@ module tb_dbg;
   string phase_name = "start";
 
   initial model = new();
+
+  // Port counts of the reset tests (dbg_tb_tests.svh): DMI requests the DM took, window
+  // device requests and line beats owed to the hart.
+  int unsigned dm_takes = 0;
+  int          dev_owed = 0;
+  int          beats_owed = 0;
+
+  always @(posedge clk) begin
+    if (dmi_req_valid && dmi_req_ready && rst_dm_n) dm_takes++;
+    if (win_dev_valid && win_dev_ready) dev_owed++;
+    if (win_dev_rsp_valid) dev_owed--;
+    if (win_line_valid && win_line_ready) beats_owed += 4;
+    if (win_line_beat_valid) beats_owed--;
+    if (!rst_hart_n) begin
+      dev_owed   = 0;
+      beats_owed = 0;
+    end
+  end
+
+  // Reset skew of the DMI crossings (t_xing_skew): with skew_on, the read-pointer registers
+  // of a crossing's read side keep their value for skew_ns after that side's reset falls, as
+  // if their reset arrived that much later than the reset of the synchronized write pointer.
+  // The shadows follow the registers while the side is out of reset.
+  bit         skew_on = 0;
+  real        skew_ns = 0.0;
+  logic [2:0] req_gray_sh;
+  logic [2:0] req_ptr_sh;
+  logic [2:0] rsp_gray_sh;
+  logic [2:0] rsp_ptr_sh;
+
+  always @(u_dtm.u_req_cdc.rd_gray_q or u_dtm.u_req_cdc.rd_ptr_q) begin
+    if (u_dtm.u_req_cdc.rd_side_rst_n) begin
+      req_gray_sh = u_dtm.u_req_cdc.rd_gray_q;
+      req_ptr_sh  = u_dtm.u_req_cdc.rd_ptr_q;
+    end
+  end
+
+  always @(u_dtm.u_rsp_cdc.rd_gray_q or u_dtm.u_rsp_cdc.rd_ptr_q) begin
+    if (u_dtm.u_rsp_cdc.rd_side_rst_n) begin
+      rsp_gray_sh = u_dtm.u_rsp_cdc.rd_gray_q;
+      rsp_ptr_sh  = u_dtm.u_rsp_cdc.rd_ptr_q;
+    end
+  end
+
+  always @(negedge u_dtm.u_req_cdc.rd_side_rst_n) begin
+    if (skew_on) begin
+      force u_dtm.u_req_cdc.rd_gray_q = req_gray_sh;
+      force u_dtm.u_req_cdc.rd_ptr_q = req_ptr_sh;
+      #(skew_ns);
+      release u_dtm.u_req_cdc.rd_gray_q;
+      release u_dtm.u_req_cdc.rd_ptr_q;
+    end
+  end
+
+  always @(negedge u_dtm.u_rsp_cdc.rd_side_rst_n) begin
+    if (skew_on) begin
+      force u_dtm.u_rsp_cdc.rd_gray_q = rsp_gray_sh;
+      force u_dtm.u_rsp_cdc.rd_ptr_q = rsp_ptr_sh;
+      #(skew_ns);
+      release u_dtm.u_rsp_cdc.rd_gray_q;
+      release u_dtm.u_rsp_cdc.rd_ptr_q;
+    end
+  end
+
+  // Answers seen at the TCK side of the response crossing while rsp_quiet is set (no answer
+  // written into it meanwhile).
+  bit          rsp_quiet = 0;
+  int unsigned rsp_spurious = 0;
+
+  always @(posedge tck) begin
+    if (rsp_quiet && u_dtm.rsp_rd_valid) rsp_spurious++;
+  end
 
   always @(posedge clk) begin
     cycle++;
@@ -388,11 +470,11 @@ module tb_dbg;
   `include "dbg_tb_tests.svh"
 
   initial begin
-    rst_dm_n   = 1'b0;
-    rst_hart_n = 1'b0;
+    rst_dm_raw_n = 1'b0;
+    rst_hart_n   = 1'b0;
     #20;
     @(posedge clk);
-    rst_dm_n <= 1'b1;
+    rst_dm_raw_n <= 1'b1;
     core_cycles(3);
     rst_hart_n <= 1'b1;
     core_cycles(10);
