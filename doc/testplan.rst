@@ -432,6 +432,12 @@ other program.
 ``dbg_qch`` (sequence 14)
     a quiesce request while halted is denied; a quiesce and a halt request together are answered
     once and the hart halts; a further request while halted is denied; the program checks QCOUNT
+``dbg_dmreset`` (sequence 15)
+    rst_dm_ni low for 20 core cycles (a pulse of the debugger, ANDed into the port) with the hart
+    parked at an ebreak, once at a time unrelated to the window accesses and once while a window
+    line read is in flight: with dmactive set again dmstatus shows the hart halted (havereset
+    set), GPRs, mstatus and dpc read by abstract commands equal Spike's, dpc moved past the ebreak,
+    resume; the program checks its registers (sensor-gateway only, for CI time)
 
 Run on sensor-gateway (``make test-top_sensor_dbg_<name>``, each with its own seed, TCK
 50 ns, the SDC's fastest) on the tree with every debug unit integrated; core cycles and CPU

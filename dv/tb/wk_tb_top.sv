@@ -91,6 +91,7 @@ module wk_tb_top;
   logic ndmreset;
   logic dmactive;
   logic stoptime;
+  logic dbg_rst_dm_n;  // the debugger's Debug Module reset pulse, ANDed into rst_dm_ni
   // Testbench control
   logic drain;
   logic axi_idle;
@@ -123,14 +124,15 @@ module wk_tb_top;
       .qdeny_o(qdeny),
       .qactive_o(qactive),
       // Debug port: the debugger's JTAG agent (TRST_N low and TCK stopped until a program
-      // asks for the debugger); the Debug Module reset with the core's
+      // asks for the debugger); the Debug Module reset with the core's, and the debugger's
+      // pulse (dbg_rst_dm_n)
       .tck_i(jtag_tck),
       .tms_i(jtag_tms),
       .tdi_i(jtag_tdi),
       .trst_ni(jtag_trst_n),
       .tdo_o(jtag_tdo),
       .tdo_en_o(jtag_tdo_en),
-      .rst_dm_ni(rst_core_n),
+      .rst_dm_ni(rst_core_n && dbg_rst_dm_n),
       .ndmreset_o(ndmreset),
       .dmactive_o(dmactive),
       .stoptime_o(stoptime),
@@ -246,7 +248,9 @@ module wk_tb_top;
       .ndmreset_i(ndmreset),
       .dmactive_i(dmactive),
       .stoptime_i(stoptime),
-      .wfi_idle_i(u_core.rob_pmu_wfi_idle)
+      .wfi_idle_i(u_core.rob_pmu_wfi_idle),
+      .win_beat_i(u_core.dm_biu_win_line_beat_valid),
+      .rst_dm_no (dbg_rst_dm_n)
   );
 
   // ---------------------------------------------------------------------------------------

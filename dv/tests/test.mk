@@ -74,7 +74,7 @@ WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
 # the JTAG port. TCK at the fastest rate the SDC states (20 MHz); the sessions take many
 # JTAG cycles, hence the longer limits.
 WK_DBG_PROGS := dbg_examine dbg_gpr dbg_fpr dbg_csr dbg_progbuf dbg_sba dbg_step dbg_bkpt \
-                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch
+                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch dbg_dmreset
 $(foreach p,$(WK_DBG_PROGS),$(eval WK_ARGS_$(p) := +jtag_tck_ns=50 +max_cycles=8000000 \
   +max_idle=200000))
 # Every debug program runs on sensor-gateway; edge-application, whose simulation is about

@@ -7,6 +7,8 @@
 // resumed). The sequences are in dv/tests/dbg/seq, one per file. Before the first request
 // the JTAG pins stay in the agent's idle state (TRST_N low, TCK stopped), so programs that do
 // not debug run as without a debugger. A failed check ends the test (wk_tb_pkg::dbg_fail).
+// rst_dm_no is high except in a sequence that resets the Debug Module: the testbench ANDs it
+// into the core's rst_dm_ni.
 module wk_dbg_seq
   import wk_dbg_tb_pkg::*;
   import wk_cosim_pkg::*;
@@ -24,7 +26,11 @@ module wk_dbg_seq
     input  logic dmactive_i,
     input  logic stoptime_i,
     // The commit unit's wfi wait (rob_pmu_wfi_idle), observed
-    input  logic wfi_idle_i
+    input  logic wfi_idle_i,
+    // A beat of a line read on the Debug Module's window port, observed
+    input  logic win_beat_i,
+    // Debug Module reset pulse (active low), into the core's rst_dm_ni
+    output logic rst_dm_no
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -53,6 +59,33 @@ module wk_dbg_seq
     return (64'hA5A5_0000_0000_0000 ^ (64'(r) * 64'h0001_0203_0405_0607)) ^ salt;
   endfunction
 
+  // rst_dm_ni low for dm_reset_cycles core cycles, from a fraction of a core cycle after an
+  // edge (asynchronous to the clock). on_line: the pulse starts in a cycle in which the window
+  // gives a line beat (a line read of the park loop in flight), else a fixed time after the
+  // call, whatever the hart's window accesses.
+  int unsigned dm_reset_cycles = 20;
+  initial rst_dm_no = 1'b1;
+
+  task automatic dm_reset_pulse(input bit on_line);
+    int unsigned n;
+    n = 0;
+    if (on_line) begin
+      while (!win_beat_i && n < 100000) begin
+        @(posedge clk_i);
+        n++;
+      end
+      u_lib.check(win_beat_i, "no line read of the window while the hart is parked");
+    end else begin
+      repeat (37) @(posedge clk_i);
+    end
+    #(0.4ns);
+    u_lib.note($sformatf("rst_dm_ni low for %0d core cycles", dm_reset_cycles));
+    rst_dm_no = 1'b0;
+    repeat (dm_reset_cycles) @(posedge clk_i);
+    #(0.4ns);
+    rst_dm_no = 1'b1;
+  endtask
+
   `include "seq/wk_dbg_seq_examine.svh"
   `include "seq/wk_dbg_seq_gpr.svh"
   `include "seq/wk_dbg_seq_fpr.svh"
@@ -66,6 +99,7 @@ module wk_dbg_seq
   `include "seq/wk_dbg_seq_reset.svh"
   `include "seq/wk_dbg_seq_halt_wfi.svh"
   `include "seq/wk_dbg_seq_halt_qch.svh"
+  `include "seq/wk_dbg_seq_dm_reset.svh"
 
   initial begin
     longint unsigned req;
@@ -92,6 +126,7 @@ module wk_dbg_seq
           SeqReset: seq_reset(arg[0], 1'b0);
           SeqHaltWfi: seq_halt_wfi();
           SeqHaltQch: seq_halt_qch();
+          SeqDmReset: seq_dm_reset(arg[0]);
           default: u_lib.fail($sformatf("unknown debugger sequence %0d", req[7:0]));
         endcase
         u_lib.note($sformatf("sequence %0d done", req[7:0]));
