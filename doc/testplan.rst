@@ -455,6 +455,12 @@ other program.
     its R beat was taken on AXI: sbcs reads sbbusy clear within 10,000 core cycles of the
     access's start, no error bit, sbdata Spike's word; a write and two reads afterwards work; the
     program's second pass finds its mark
+``dbg_dmreset`` (sequence 16)
+    rst_dm_ni low for 20 core cycles (a pulse of the debugger, ANDed into the port) with the hart
+    parked at an ebreak, once at a time unrelated to the window accesses and once while a window
+    line read is in flight: with dmactive set again dmstatus shows the hart halted (havereset
+    set), GPRs, mstatus and dpc read by abstract commands equal Spike's, dpc moved past the ebreak,
+    resume; the program checks its registers (sensor-gateway only, for CI time)
 
 Run on sensor-gateway (``make test-top_sensor_dbg_<name>``, each with its own seed, TCK
 50 ns, the SDC's fastest) on the tree with every debug unit integrated; core cycles and CPU
