@@ -88,6 +88,17 @@ AXI4 memory agent
   outstanding, ``balanced_o`` while every accepted request got exactly one response. The
   testbench fails a test that does not end idle and balanced.
 * ``+axi_fault=rlast|bid|rstable`` plants one slave-side protocol fault (checker self-test).
+* Write errors only: ``+axi_wr_slverr=lo-hi`` and ``+axi_wr_decerr=lo-hi`` (one inclusive
+  hexadecimal range each): a write burst that starts in the range answers SLVERR or DECERR and
+  leaves memory unchanged; reads of the range are memory. A program can so fill and dirty a
+  line whose write-back fails.
+* ``+axi_errb_lag=lo:hi`` (AXI cycles, ``lo`` at least 1): the erroring write responses leave
+  one at a time. Each waits for the handshake of a testbench-device write response whose AW
+  was accepted after its own AW and after the previous erroring response, and is handshaken
+  exactly *N* AXI cycles after it; *N* is ``lo``, ``lo`` + 1, ..., ``hi``, then ``lo`` again
+  for the successive erroring responses. In the end-of-test drain they leave at once. The
+  bus-error programs (``buserr_swap``, ``buserr_take``) sweep an error's arrival against the
+  CSR ops around a device store with it.
 
 The protocol checker ``wk_axi4_sva`` is bound to the agent (``wk_axi4_bind.sv``). Its
 concurrent assertions: VALID held with a stable payload until READY on all five channels;
@@ -735,7 +746,8 @@ run creates ``<dir>/venv`` with Spike and builds the co-simulation library). A t
 is ``top_<edge|sensor>_<program>`` plus ``axi_stress_ldst``, ``axi_stress_mem``,
 ``axi_slow_err``, ``reset_traffic`` and ``spike_xcheck``. A test's retire log and Spike log are
 in ``<dir>/top_<cfg>_<test>/``. Plusargs: ``+elf``, ``+seed``, ``+isa``, ``+axi_profile`` and
-the single AXI knobs, ``+axi_slverr``, ``+axi_decerr``, ``+reset_at``, ``+max_cycles``,
+the single AXI knobs, ``+axi_slverr``, ``+axi_decerr``, ``+axi_wr_slverr``,
+``+axi_wr_decerr``, ``+axi_errb_lag``, ``+reset_at``, ``+max_cycles``,
 ``+max_idle``, ``+time_div``, ``+qch_req_at``, ``+qch_hold``, ``+qch_timeout``,
 ``+retire_log``, ``+spike_log``, ``+allow_bus_error``, the JTAG agent's ``+jtag_tck_ns``
 (the debug programs run at 50, the SDC's fastest TCK), ``+jtag_phase_ns``, ``+jtag_jitter_pct``; coverage data file:

@@ -9,8 +9,9 @@
 // +axi_gap_pct, +axi_lat_min, +axi_lat_max, +axi_interleave (read beats of different IDs
 // interleaved). lat8: always ready, no gaps, the first R beat of every read handshaken exactly
 // 8 AXI cycles after its AR handshake (fixed latency), the burst's beats back to back.
-// +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
-// +axi_ar_forbid=lo-hi (hex, inclusive): a read burst that touches the range is fatal.
+// +axi_fault=rlast|bid|rstable: one slave-side protocol fault; +axi_ar_forbid=lo-hi: a read
+// touching the range is fatal; +axi_wr_slverr, +axi_wr_decerr=lo-hi: write-only error windows;
+// +axi_errb_lag=lo:hi: erroring write responses one by one, swept after device write responses.
 // The device's RDERR registers arm one SLVERR read burst of a chosen line after a number of
 // normal ones (a transient read error, for the store-drain error program); DBG_SEQ queues a
 // debugger sequence, DBG_DONE reads how many have finished.
@@ -90,6 +91,7 @@ module wk_axi_mem_agent
     longint unsigned due;
     int unsigned beat;
     logic [1:0] resp;
+    longint unsigned seq;  // AW or AR count at the address handshake
   } burst_t;
 
   // Memory: 16-byte lines by line address.
@@ -121,6 +123,22 @@ module wk_axi_mem_agent
   longint unsigned rderr_line = 0;
   longint unsigned rderr_skip = 0;
   longint unsigned bhold_until = 0;  // write responses wait until this AXI cycle (BHOLD)
+  // Write-only error windows (+axi_wr_slverr, +axi_wr_decerr) and the erroring write
+  // responses' lag behind a device write response (+axi_errb_lag).
+  bit wr_slverr_on = 0;
+  bit wr_decerr_on = 0;
+  longint unsigned wr_slverr_lo = 0;
+  longint unsigned wr_slverr_hi = 0;
+  longint unsigned wr_decerr_lo = 0;
+  longint unsigned wr_decerr_hi = 0;
+  bit errb_lag_on = 0;
+  int unsigned errb_lag_lo = 0;
+  int unsigned errb_lag_hi = 0;
+  int unsigned errb_lag = 0;  // lag of the next erroring response
+  bit errb_anchored = 0;  // the oldest erroring response has its anchor
+  longint unsigned errb_at = 0;  // the cycle whose edge selects it
+  longint unsigned errb_seq = 0;  // AW count at the last erroring response
+  longint unsigned n_errb_lagged = 0;
   string console_line = "";
 
   // Transaction counts.
@@ -210,6 +228,36 @@ module wk_axi_mem_agent
       end
       ar_forbid = 1;
       $display("[axi mem] no read may touch %h-%h", ar_forbid_lo, ar_forbid_hi);
+    end
+    configure_wr_err();
+  endfunction
+
+  function automatic void configure_wr_err();
+    string arg;
+    int n;
+    if ($value$plusargs("axi_wr_slverr=%s", arg)) begin
+      if ($sscanf(arg, "%h-%h", wr_slverr_lo, wr_slverr_hi) != 2) begin
+        $fatal(1, "[axi mem] bad +axi_wr_slverr=%s", arg);
+      end
+      wr_slverr_on = 1;
+      $display("[axi mem] writes to %h-%h answer SLVERR", wr_slverr_lo, wr_slverr_hi);
+    end
+    if ($value$plusargs("axi_wr_decerr=%s", arg)) begin
+      if ($sscanf(arg, "%h-%h", wr_decerr_lo, wr_decerr_hi) != 2) begin
+        $fatal(1, "[axi mem] bad +axi_wr_decerr=%s", arg);
+      end
+      wr_decerr_on = 1;
+      $display("[axi mem] writes to %h-%h answer DECERR", wr_decerr_lo, wr_decerr_hi);
+    end
+    if ($value$plusargs("axi_errb_lag=%s", arg)) begin
+      n = $sscanf(arg, "%d:%d", errb_lag_lo, errb_lag_hi);
+      if (n != 2 || errb_lag_lo == 0 || errb_lag_hi < errb_lag_lo) begin
+        $fatal(1, "[axi mem] bad +axi_errb_lag=%s", arg);
+      end
+      errb_lag_on = 1;
+      errb_lag = errb_lag_lo;
+      $display("[axi mem] erroring write responses %0d to %0d cycles after a device response",
+               errb_lag_lo, errb_lag_hi);
     end
   endfunction
 
@@ -388,8 +436,50 @@ module wk_axi_mem_agent
   // same ID is still waiting.
   function automatic bit eligible_b(int i);
     if (b_q[i].due > cycle || cycle < bhold_until) return 0;
+    if (errb_lag_on && b_q[i].resp != RespOkay && !drain_i) return 0;
     for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) return 0;
     return 1;
+  endfunction
+
+  // Response of a write burst: the write-only windows, else the address map.
+  function automatic logic [1:0] wr_resp_of(longint unsigned addr);
+    if (wr_slverr_on && addr >= wr_slverr_lo && addr <= wr_slverr_hi) return RespSlverr;
+    if (wr_decerr_on && addr >= wr_decerr_lo && addr <= wr_decerr_hi) return RespDecerr;
+    return resp_of(addr);
+  endfunction
+
+  // +axi_errb_lag: the oldest erroring write response, or -1.
+  function automatic int errb_oldest();
+    foreach (b_q[i]) if (b_q[i].resp != RespOkay) return i;
+    return -1;
+  endfunction
+
+  // The anchored erroring response whose edge this is (selected now, handshaken N cycles after
+  // its anchor), or -1.
+  function automatic int errb_due();
+    int i;
+    i = errb_oldest();
+    if (i < 0 || !errb_anchored || cycle < errb_at || b_q[i].due > cycle) return -1;
+    for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) return -1;
+    return i;
+  endfunction
+
+  // A write response handshaken at this edge: an erroring one advances the lag; a device
+  // write's anchors the oldest waiting erroring response.
+  function automatic void errb_handshake(int i);
+    int e;
+    if (b_q[i].resp != RespOkay) begin
+      errb_anchored = 0;
+      errb_seq = n_aw;
+      errb_lag = (errb_lag == errb_lag_hi) ? errb_lag_lo : errb_lag + 1;
+      n_errb_lagged++;
+      return;
+    end
+    e = errb_oldest();
+    if (e < 0 || errb_anchored || wk_map_kind(b_q[i].addr) != AddrDev) return;
+    if (b_q[i].seq < b_q[e].seq || b_q[i].seq < errb_seq) return;
+    errb_anchored = 1;
+    errb_at = cycle + 64'(errb_lag) - 1;
   endfunction
 
   function automatic bit eligible_r(int i);
@@ -422,6 +512,7 @@ module wk_axi_mem_agent
       ar_q.delete();
       b_sel = -1;
       r_sel = -1;
+      errb_anchored = 0;
       dev_irq_delay = 0;
       dev_scratch = '0;
       s_axi_awready <= 1'b0;
@@ -453,14 +544,15 @@ module wk_axi_mem_agent
         nb.burst = s_axi_awburst;
         nb.beat = 0;
         nb.due = 0;
-        nb.resp = resp_of(64'(s_axi_awaddr));
+        nb.resp = wr_resp_of(64'(s_axi_awaddr));
+        nb.seq = n_aw;
         aw_q.push_back(nb);
         n_aw++;
       end
       // Write data: beats belong to the oldest write address with data outstanding.
       if (s_axi_wvalid && s_axi_wready) begin
         a = beat_addr(aw_q[0], aw_q[0].beat);
-        write_beat(a, s_axi_wdata, s_axi_wstrb);
+        if (aw_q[0].resp == RespOkay) write_beat(a, s_axi_wdata, s_axi_wstrb);
         n_w_beats++;
         aw_q[0].beat++;
         if (aw_q[0].beat > aw_q[0].len) begin
@@ -473,6 +565,7 @@ module wk_axi_mem_agent
       if (s_axi_bvalid && s_axi_bready) begin
         if (b_sel != 0) n_reordered++;
         if (b_q[b_sel].resp != RespOkay) n_err_resp++;
+        if (errb_lag_on) errb_handshake(b_sel);
         b_q.delete(b_sel);
         b_sel = -1;
         n_b++;
@@ -487,6 +580,7 @@ module wk_axi_mem_agent
         nb.beat = 0;
         nb.due = cycle + latency();
         nb.resp = resp_of(64'(s_axi_araddr));
+        nb.seq = n_ar;
         if (ar_forbidden(nb.addr, nb.len, nb.size, nb.burst)) begin
           $fatal(1, "[axi mem] read burst at %h touches the forbidden range %h-%h", nb.addr,
                  ar_forbid_lo, ar_forbid_hi);
@@ -523,7 +617,9 @@ module wk_axi_mem_agent
       if (!(s_axi_bvalid && !s_axi_bready)) begin
         s_axi_bvalid <= 1'b0;
         b_sel = -1;
-        if (!rng.chance(gap_pct)) begin
+        if (errb_lag_on && errb_due() >= 0) begin
+          b_sel = errb_due();
+        end else if (!rng.chance(gap_pct)) begin
           cand.delete();
           foreach (b_q[i]) if (eligible_b(i)) cand.push_back(i);
           b_sel = pick(cand);
@@ -580,6 +676,7 @@ module wk_axi_mem_agent
              n_w_beats, n_ar, n_r_bursts, n_r_beats);
     $display("[axi mem]   error responses %0d, out of order %0d, outstanding %0d/%0d/%0d",
              n_err_resp, n_reordered, aw_q.size(), b_q.size(), ar_q.size());
+    if (errb_lag_on) $display("[axi mem]   erroring write responses lagged %0d", n_errb_lagged);
     if (n_aw_dropped + n_ar_dropped != 0) begin
       $display("[axi mem]   discarded by reset: AW %0d, AR %0d", n_aw_dropped, n_ar_dropped);
     end
