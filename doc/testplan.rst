@@ -83,6 +83,13 @@ store dropped at its drain       ``lsu_store_err`` (a transient SLVERR of one  -
 after a refill error             read burst armed through the testbench
                                  device; wkbuserr, wkbuserraddr, the
                                  interrupt level, later stores drain)
+bus-error read-and-clear         ``buserr_swap`` (``csrrw`` on wkbuserr in a   -
+against an error between the     loop with a device store, one write-back
+read and the write; the          error per round swept over 24 AXI cycles
+driver's take                    after the store's response: every error read
+                                 once, fields and address), ``buserr_take``
+                                 (the driver's take, two errors per round, the
+                                 second swept against the take of the first)
 AXI SLVERR/DECERR on fills and   ``axi_err``, ``axi_slow_err`` (slow profile), trap load/store
 stores, device DECERR            ``trap_sync``                                 access
 device accesses of every size,   ``dev_access``                                mem kind x size

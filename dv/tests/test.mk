@@ -66,8 +66,14 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM) $(WK_DBG_TRIG)
 # included, may touch the lines its PMP region denies; WK_ARGS_<program> are a program's
 # plusargs).
 WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
-               mmu_sfence_sel mmu_tlb_events pmp_stream
+               mmu_sfence_sel mmu_tlb_events pmp_stream buserr_swap buserr_take
 WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
+# The bus-error read-and-clear programs: two pages whose writes answer SLVERR and DECERR, the
+# erroring write responses swept against a device store's response, AXI at half the core clock.
+WK_BUSERR_ARGS := +axi_wr_slverr=80800000-80800FFF +axi_wr_decerr=80801000-80801FFF \
+                  +axi_profile=fast +axi_period_ps=5000
+WK_ARGS_buserr_swap := $(WK_BUSERR_ARGS) +axi_errb_lag=1:24
+WK_ARGS_buserr_take := $(WK_BUSERR_ARGS) +axi_errb_lag=1:23
 # Debug programs (doc/testplan.rst, Debug): each asks the testbench's debugger for sequences
 # through the device register DBG_SEQ (dv/tests/dbg) and checks their effects; Spike follows
 # through each halt (the debugger's writes are applied to it). On the core only: they need
@@ -122,6 +128,11 @@ $(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.S $(WK_RV_DEPS)
 $(WK_PROG_DIR)/%_judged.elf: $(WK_CASES)/%.S $(WK_RV_DEPS)
 	@mkdir -p $(@D)
 	$(WK_RV_GCC) $(WK_RV_FLAGS) -DWK_JUDGE $(WK_RV_START) $< -o $@
+
+# The driver's take, built with the driver's source (sw/).
+$(WK_PROG_DIR)/buserr_take.elf: $(WK_CASES)/buserr_take.c $(wildcard sw/*.c sw/*.h) $(WK_RV_DEPS)
+	@mkdir -p $(@D)
+	$(WK_RV_GCC) $(WK_RV_FLAGS) -Isw $(WK_RV_START) $< sw/wk_driver.c -o $@
 
 $(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.c $(WK_RV_DEPS)
 	@mkdir -p $(@D)
