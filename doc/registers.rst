@@ -451,15 +451,35 @@ the dropped store's line.
 An error reported while PENDING is clear sets PENDING and records RESP, ID, DRAIN and the line
 address; while PENDING is set it only sets OVERFLOW, so the record is the first error since the
 last clear. When both sources report in the same cycle with PENDING clear, the bus interface's
-error is recorded and OVERFLOW is set. An error in the same cycle as a clearing write is
-recorded after the clear, so it is never lost. The write value is formed as for every CSR (``CSRRW`` the operand,
-``CSRRS``/``CSRRC`` from the old value), and its one bits clear: software clears with ``csrw``.
+error is recorded and OVERFLOW is set. The record (RESP, ID, DRAIN and ``wkbuserraddr``)
+changes only when an error is recorded with PENDING clear: while PENDING is set every read of
+it returns the recorded error.
+
+The write value is formed as for every CSR (``CSRRW`` the operand, ``CSRRS``/``CSRRC`` from the
+old value), and its one bits clear: bit 0 clears PENDING and OVERFLOW, bit 1 OVERFLOW. A clear
+leaves RESP, ID, DRAIN and ``wkbuserraddr`` as they were (the cleared record) until the next
+error is recorded.
+
+A read and its clear are atomic (RISC-V Zicsr, CSRRW): an op reads ``wkbuserr`` in EX1 and its
+write is applied in the cycle after its commit (doc/rob.rst, CSR access). From the read of an op
+that writes ``wkbuserr`` (``csrrw``, ``csrrwi``, and ``csrrs``, ``csrrsi``, ``csrrc``,
+``csrrci`` with a source other than ``x0`` or 0) until its write is applied, the status does
+not change: an error reported in that time, or in the cycle of the write, waits and is
+recorded after the write, in arrival order, as above (the first is recorded when the write
+leaves PENDING clear, the others set OVERFLOW). An op that holds no write (it is illegal) or
+whose held write a flush drops writes nothing; the waiting errors are recorded in the next
+cycle. So a write clears only what its op read, and every error is returned by exactly one
+read: with PENDING as the record, or as the OVERFLOW of the record read. ``bus_error_irq_o``
+is high while PENDING is set or an error waits. Software takes the record with one
+instruction, ``csrrw`` or ``csrrwi`` with bits 0 and 1 set, which returns what it clears;
+``csrw`` clears the record present at its read, whether software has read it or not.
 
 wkbuserraddr (0x7C2)
 ~~~~~~~~~~~~~~~~~~~~
 
-Physical line address of the recorded error: bits [55:6], [5:0] and [63:56] zero. Writes are
-ignored (no exception). Reset 0.
+Physical line address of the recorded error: bits [55:6], [5:0] and [63:56] zero. It changes
+only when an error is recorded with PENDING clear, so a read while PENDING is set belongs to
+the record; a clear leaves it. Writes are ignored (no exception). Reset 0.
 
 Differences from the reference model
 ------------------------------------

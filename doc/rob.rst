@@ -423,8 +423,10 @@ level, a write to a read-only address, an unimplemented address, a counter disab
 computed at once (``CSRRW``: the operand; ``CSRRS``: old OR operand; ``CSRRC``: old AND NOT
 operand, where the old value of ``mip.SEIP`` is its software bit only) and held with its
 address; it is applied at commit with the CSR's WARL rules, and dropped by a flush. The held
-value is computed from the state in EX1; only counters, ``mip`` line bits and the bus-error
-status can change before commit, and for them this is the value the op read.
+value is computed from the state in EX1; only counters and ``mip`` line bits can change before
+commit, and for them this is the value the op read. The bus-error status holds still from the
+read of an op that writes ``wkbuserr`` to its write (``doc/registers.rst``, wkbuserr): errors
+reported meanwhile are recorded after the write.
 
 Each register module (``wk_csr_status``, ``wk_csr_regs``, ``wk_csr_buserr``,
 ``wk_csr_counters``, ``wk_csr_pmp``) decodes the addresses it holds and reads zero with no hit
@@ -518,7 +520,8 @@ port                            dir   meaning
 ``evt_csr_events_i``            in    ``wk_events_t`` performance events of this cycle
 ``biu_csr_buserr_valid_i``      in    write-back error: ``_resp_i[1:0]``, ``_id_i[3:0]``,
                                       ``_addr_i`` (``wk_paddr_t``, line address)
-``bus_error_irq_o``             out   ``wkbuserr.PENDING`` (register)
+``bus_error_irq_o``             out   ``wkbuserr.PENDING`` or an error waiting for a write of
+                                      ``wkbuserr`` (register)
 ``rob_pmu_wfi_idle_o``          out   a ``wfi`` waits at the head
 ``csr_pmu_wake_o``              out   an interrupt is pending and enabled in ``mie``
 ``csr_pmu_irq_en_o``            out   ``mie`` of {MEI, SEI, MTI, MSI}, for ``QACTIVE``
@@ -609,10 +612,12 @@ access and head op, cause and ``tval``, delegation, vectors, ``mret``/``sret`` s
 higher-priority one stably pending. It also checks that a ``fence`` and a ``fence.i`` commit only
 with no committed store in the SQ, a ``fence.i`` only after the clean, and a ``wfi`` only with an
 interrupt pending in ``mip & mie``. A model of the bus-error status (first error since the last
-clear, overflow, clear by a committed write) gives the value every read of ``wkbuserr`` and
+clear, overflow, clear by a committed write, errors between a write's read and its write
+recorded after the write) gives the value every read of ``wkbuserr`` and
 ``wkbuserraddr`` must return and the level of ``bus_error_irq_o`` in every cycle. The run fails
 unless every illegal-instruction rule, a vectored interrupt, a trap to S, a replay at a complete
-head op, a ``fence.i``, a mispredict and a write of the bus-error status were seen.
+head op, a ``fence.i``, a mispredict, a write of the bus-error status and an error between such
+a write's read and its write were seen.
 
 Top-level tests
 ---------------

@@ -92,7 +92,7 @@ module wk_csr
   logic        [        31:0] scounteren_q;
   logic        [WKCTRL_W-1:0] wkctrl_q;
   logic        [         2:0] frm_q;
-  logic                       buserr_pending_q;
+  logic                       buserr_irq;  // a recorded or deferred bus error (flop)
 
   // Held write of the CSR op in the ROB
   logic                       hw_valid_q;
@@ -103,6 +103,7 @@ module wk_csr
 
   // Read port of every register module
   logic        [        11:0] rd_addr;
+  logic                       req_write;
   logic                       status_hit;
   wk_xlen_t                   status_data;
   logic                       regs_hit;
@@ -116,7 +117,8 @@ module wk_csr
   logic                       trig_hit;
   wk_xlen_t                   trig_data;
 
-  assign rd_addr = exu_csr_req_i.addr;
+  assign rd_addr   = exu_csr_req_i.addr;
+  assign req_write = exu_csr_req_i.valid && exu_csr_req_i.write;
 
   // ---------------------------------------------------------------------------------------
   // Interrupts
@@ -236,9 +238,11 @@ module wk_csr
   // ---------------------------------------------------------------------------------------
   // Bus-error record, counters and PMP
   // ---------------------------------------------------------------------------------------
+  // The record holds still from the EX1 read of a write of wkbuserr to the write.
   wk_csr_buserr u_buserr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .wr_held_i  (hw_valid_q),
       .wr_valid_i (wr_en),
       .wr_addr_i  (hw_addr_q),
       .wr_data_i  (hw_data_q),
@@ -249,12 +253,13 @@ module wk_csr
       .lsu_valid_i(lsu_csr_buserr_valid_i),
       .lsu_addr_i (lsu_csr_buserr_addr_i),
       .rd_addr_i  (rd_addr),
+      .rd_write_i (req_write),
       .rd_hit_o   (buserr_hit),
       .rd_data_o  (buserr_data),
-      .pending_o  (buserr_pending_q)
+      .pending_o  (buserr_irq)
   );
 
-  assign bus_error_irq_o = buserr_pending_q;
+  assign bus_error_irq_o = buserr_irq;
 
   wk_csr_counters #(
       .HPM_N(HPM_N)

@@ -1,8 +1,9 @@
 // wk_csr_sva: checker for the CSR file. Privilege and MPP never hold the reserved value 2; a
 // trap never coincides with a CSR write, mret or sret; xepc bit 0 and xtvec bit 1 stay zero;
 // mie, mideleg and medeleg hold only their writable bits; the bus-error interrupt is the pending
-// bit; a held write exists only between the CSR op's execution and its commit or a flush.
-// Bound into wk_csr.
+// bit or a deferred error; the bus-error record holds still between the read of a write of
+// wkbuserr and its write; a held write exists only between the CSR op's execution and its
+// commit or a flush. Bound into wk_csr.
 module wk_csr_sva
   import wk_pkg::*;
   import wk_rob_pkg::*;
@@ -27,6 +28,10 @@ module wk_csr_sva
     input logic                        hw_valid_q,
     input logic                        hw_capture,
     input logic                        buserr_pending_q,
+    input logic                        buserr_def_valid_q,
+    input logic                        buserr_defer,
+    input logic     [            63:0] buserr_status,
+    input logic     [            63:0] buserr_addr,
     input logic                        bus_error_irq_o
 );
 
@@ -63,7 +68,10 @@ module wk_csr_sva
                    && ((medeleg_q & ~64'h000C_B3FF) == '0));
 
   a_bus_error_irq :
-  assert property (bus_error_irq_o == buserr_pending_q);
+  assert property (bus_error_irq_o == (buserr_pending_q || buserr_def_valid_q));
+
+  a_bus_error_held :
+  assert property (buserr_defer |=> $stable(buserr_status) && $stable(buserr_addr));
 
   // CSR ops are serializing: a new write is never captured while one is held.
   a_one_held_write :

@@ -211,11 +211,21 @@ module tb_csr;
   int n_dclean_done;
   int n_replay_race;
   // Bus-error status model (registers.rst, wkbuserr): the first error since the last clear.
+  // While a write of wkbuserr is between its read and its write (st_hold), errors wait in
+  // st_late in arrival order; they are recorded after the write, or after the op's drop.
+  typedef struct {
+    bit          drain;
+    logic [1:0]  resp;
+    logic [3:0]  id;
+    logic [63:0] line;
+  } buserr_ev_t;
   bit st_pending, st_overflow, st_drain;
-  logic [ 1:0] st_resp;
-  logic [ 3:0] st_id;
+  logic [1:0] st_resp;
+  logic [3:0] st_id;
   logic [63:0] st_line;
-  int n_buserr, n_buserr_clear, n_drain_err;
+  bit st_hold;
+  buserr_ev_t st_late[$];
+  int n_buserr, n_buserr_clear, n_drain_err, n_buserr_late;
   int           n_ret_kind                                [16];
   int           n_trap_kind                               [16];
   int           n_priv                                    [ 4];
@@ -400,6 +410,8 @@ module tb_csr;
     csr_pending = -1;
     n_dclean_done = 0;
     {st_pending, st_overflow, st_drain, st_resp, st_id, st_line} = '0;
+    st_hold = 1'b0;
+    st_late.delete();
     be_valid <= 1'b0;
     le_valid <= 1'b0;
     dis_valid <= '0;
@@ -442,7 +454,10 @@ module tb_csr;
     end
 
     // Bus-error interrupt output against the status model (as of the ending cycle).
-    if (bus_error_irq !== st_pending) fail("bus_error_irq differs from the status model");
+    // The interrupt is high for a recorded error and for one waiting for a write.
+    if (bus_error_irq !== (st_pending || st_late.size() != 0)) begin
+      fail("bus_error_irq differs from the status model");
+    end
     be_clear = 2'b00;
 
     // Retire records, in order, against the model.
@@ -504,7 +519,10 @@ module tb_csr;
           endcase
           be_clear = {wv[0] || wv[1], wv[0]};
           n_buserr_clear++;
+          st_hold = 1'b0;
         end
+        // An op that traps writes nothing: the errors that waited for it are recorded.
+        if (trace[k].trap) st_hold = 1'b0;
         if (trace[k].trap) n_trap_kind[inflight[0].f.d.kind]++;
         else n_ret_kind[inflight[0].f.d.kind]++;
         n_priv[trace[k].priv]++;
@@ -512,33 +530,54 @@ module tb_csr;
       end
     end
 
-    // Status model: the clear of this cycle, then the error reported in it.
+    // Status model: the errors of the ending cycle join the waiting ones, in order; unless a
+    // write of wkbuserr is still between its read and its write, the clear of this cycle is
+    // applied, then every waiting error in order, each recorded when PENDING is clear and
+    // counted as OVERFLOW otherwise.
     begin
-      bit kept_pending = st_pending && !be_clear[0];
-      bit kept_overflow = st_overflow && !be_clear[1];
-      bit any = be_valid || le_valid;
-      st_overflow = kept_overflow || (any && kept_pending) || (be_valid && le_valid);
-      if (be_valid && !kept_pending) begin
-        st_resp  = be_resp;
-        st_id    = be_id;
-        st_line  = {8'b0, be_addr[55:6], 6'b0};
-        st_drain = 1'b0;
-      end else if (le_valid && !kept_pending) begin
-        st_resp  = '0;
-        st_id    = '0;
-        st_line  = {8'b0, le_addr[55:6], 6'b0};
-        st_drain = 1'b1;
+      buserr_ev_t ev;
+      if (be_valid) begin
+        ev.drain = 1'b0;
+        ev.resp  = be_resp;
+        ev.id    = be_id;
+        ev.line  = {8'b0, be_addr[55:6], 6'b0};
+        st_late.push_back(ev);
       end
-      st_pending = kept_pending || any;
+      if (le_valid) begin
+        ev.drain = 1'b1;
+        ev.resp  = '0;
+        ev.id    = '0;
+        ev.line  = {8'b0, le_addr[55:6], 6'b0};
+        st_late.push_back(ev);
+      end
+      if (st_hold) begin
+        if (be_valid || le_valid) n_buserr_late++;
+      end else begin
+        if (be_clear[0]) st_pending = 1'b0;
+        if (be_clear[1]) st_overflow = 1'b0;
+        foreach (st_late[i]) begin
+          if (st_pending) begin
+            st_overflow = 1'b1;
+          end else begin
+            st_pending = 1'b1;
+            st_drain   = st_late[i].drain;
+            st_resp    = st_late[i].resp;
+            st_id      = st_late[i].id;
+            st_line    = st_late[i].line;
+          end
+        end
+        st_late.delete();
+      end
     end
     be_valid <= 1'b0;
     le_valid <= 1'b0;
-    if ($urandom_range(0, 999) == 0) begin
+    // Errors are more frequent while a write of wkbuserr is between its read and its write.
+    if ($urandom_range(0, st_hold ? 5 : 999) == 0) begin
       le_valid <= 1'b1;
       le_addr  <= wk_paddr_t'({$urandom(), $urandom()});
       n_drain_err++;
     end
-    if ($urandom_range(0, 799) == 0) begin
+    if ($urandom_range(0, st_hold ? 3 : 799) == 0) begin
       be_valid <= 1'b1;
       be_resp  <= 2'($urandom_range(2, 3));
       be_id    <= 4'($urandom());
@@ -575,6 +614,7 @@ module tb_csr;
       ftq_tail = 0;
       ftq_count = 0;
       csr_pending = -1;
+      st_hold = 1'b0;
       killed = 1'b1;
     end else if (br.valid && br.mispredict) begin
       // Remove the ops younger than the branch; fetch restarts at the correct target.
@@ -673,8 +713,10 @@ module tb_csr;
       q.read = (d.rd != 0);
       q.write = (d.csr_op == OP_CSRRW) || (d.rs1 != 0);
       csr_req <= q;
-      inflight[0].dy.buserr_rd = {55'b0, st_drain, st_id, st_resp, st_overflow, st_pending};
+      inflight[0].dy.buserr_rd  = {55'b0, st_drain, st_id, st_resp, st_overflow, st_pending};
       inflight[0].dy.busaddr_rd = st_line;
+      // From this read on, a write of wkbuserr leaves the status as it was read.
+      if (q.write && q.addr == 12'h7C1) st_hold = 1'b1;
       inflight[0].csr_sent = 1'b1;
       csr_pending = 0;
     end
@@ -858,8 +900,9 @@ module tb_csr;
              model.n_csr, model.n_illegal_csr, model.n_xret, n_flush, n_mispredict, n_replay);
     $display("  %0d fence.i, %0d wfi wakes, %0d replays at a complete head op, %0d errors",
              n_fence_i, n_wfi_wake, n_replay_race, errors);
-    $display("  %0d bus errors reported, %0d store-drain errors, %0d bus-error status writes",
+    $display("  %0d bus errors reported, %0d store-drain errors, %0d bus-error status writes,",
              n_buserr, n_drain_err, n_buserr_clear);
+    $display("  %0d cycles with errors between a status write's read and its write", n_buserr_late);
     for (int i = 0; i < 16; i++) begin
       $display("  %-10s retired %0d, trapped %0d", kind_e'(i), n_ret_kind[i], n_trap_kind[i]);
     end
@@ -874,7 +917,7 @@ module tb_csr;
     if (model.n_retired < cycles / 10 || model.n_irqs == 0 || model.n_deleg == 0
         || model.n_illegal_csr == 0 || model.n_xret == 0 || n_replay == 0 || n_fence_i == 0
         || n_mispredict == 0 || n_replay_race == 0 || n_buserr_clear == 0
-        || n_drain_err == 0) begin
+        || n_drain_err == 0 || n_buserr_late < 20) begin
       $fatal(1, "tb_csr: FAIL: too little progress or coverage");
     end
     if (model.coverage_hole() != "") begin
