@@ -216,6 +216,14 @@
     __asm__ volatile("csrr %0, " WK_STR(csr) : "=r"(wk_v_)::"memory"); \
     wk_v_;                                                           \
   })
+/* csrrw: writes val and returns the old value in one instruction. */
+#define wk_csr_swap(csr, val)                                                          \
+  ({                                                                                   \
+    unsigned long wk_v_;                                                               \
+    __asm__ volatile("csrrw %0, " WK_STR(csr) ", %1" : "=r"(wk_v_) : "r"((unsigned long)(val)) \
+                     : "memory");                                                      \
+    wk_v_;                                                                             \
+  })
 #define wk_csr_write(csr, val) \
   __asm__ volatile("csrw " WK_STR(csr) ", %0" ::"r"((unsigned long)(val)) : "memory")
 #define wk_csr_set(csr, bits) \

@@ -6,12 +6,15 @@
 
 #include "wk_csr.h"
 
-bool wk_bus_error_read(struct wk_bus_error *err) {
-  const unsigned long status = wk_csr_read(WK_CSR_WKBUSERR);
+static void wk_bus_error_fields(unsigned long status, struct wk_bus_error *err) {
   err->pending = (status & WK_WKBUSERR_PENDING) != 0;
   err->overflow = (status & WK_WKBUSERR_OVERFLOW) != 0;
   err->resp = (uint8_t)((status & WK_WKBUSERR_RESP_MASK) >> WK_WKBUSERR_RESP_SHIFT);
   err->axi_id = (uint8_t)((status & WK_WKBUSERR_ID_MASK) >> WK_WKBUSERR_ID_SHIFT);
+}
+
+bool wk_bus_error_read(struct wk_bus_error *err) {
+  wk_bus_error_fields(wk_csr_read(WK_CSR_WKBUSERR), err);
   err->line_addr = wk_csr_read(WK_CSR_WKBUSERRADDR) & WK_WKBUSERRADDR_MASK;
   return err->pending;
 }
@@ -22,9 +25,19 @@ void wk_bus_error_clear(void) {
 }
 
 bool wk_bus_error_take(struct wk_bus_error *err) {
-  const bool pending = wk_bus_error_read(err);
-  if (pending) wk_bus_error_clear();
-  return pending;
+  /* The record does not change while PENDING is set: the address read after a read with
+     PENDING belongs to the record that the read-and-clear returns. The read-and-clear is one
+     csrrw: an error that arrives between its read and its write is not cleared. */
+  const unsigned long peek = wk_csr_read(WK_CSR_WKBUSERR);
+  if ((peek & WK_WKBUSERR_PENDING) == 0) {
+    wk_bus_error_fields(peek, err);
+    err->line_addr = 0;
+    return false;
+  }
+  err->line_addr = wk_csr_read(WK_CSR_WKBUSERRADDR) & WK_WKBUSERRADDR_MASK;
+  wk_bus_error_fields(wk_csr_swap(WK_CSR_WKBUSERR, WK_WKBUSERR_PENDING | WK_WKBUSERR_OVERFLOW),
+                      err);
+  return err->pending;
 }
 
 unsigned long wk_prefetch_get(void) { return wk_csr_read(WK_CSR_WKCTRL) & WK_WKCTRL_ALL; }

@@ -18,14 +18,23 @@ struct wk_bus_error {
   uint64_t line_addr; /* physical address of the 64-byte line */
 };
 
-/* Reads the bus-error status; returns true when an error is pending. */
+/* Reads the bus-error status without clearing it; returns true when an error is pending (the
+ * address belongs to the record only then: it does not change while PENDING is set). */
 bool wk_bus_error_read(struct wk_bus_error *err);
 
-/* Clears the recorded error (PENDING and OVERFLOW); the interrupt output falls. An error that
- * arrives in the same cycle is recorded after the clear and stays pending. */
+/* Clears the record present when the clear reads the register (PENDING and OVERFLOW), whether
+ * or not it was read before: use wk_bus_error_take to lose none. An error that arrives after
+ * that read is recorded after the clear and stays pending. */
 void wk_bus_error_clear(void);
 
-/* Reads the error and clears it in one step; returns true when one was pending. */
+/* Takes the recorded error; returns true when one was pending. A read of wkbuserr; when PENDING
+ * is set, a read of wkbuserraddr (the record does not change while PENDING is set) and one
+ * csrrw that reads wkbuserr and clears what it read: *err is that value (OVERFLOW as of the
+ * csrrw) with that address. An error that arrives during the take is recorded after the clear
+ * and returned by the next take, so every error is returned exactly once, as a record or as
+ * the OVERFLOW of one. The address belongs to the record as long as nothing else clears
+ * wkbuserr during the take: take from one context (the bus-error interrupt handler, or with
+ * that interrupt masked). */
 bool wk_bus_error_take(struct wk_bus_error *err);
 
 /* Prefetch enables: a mask of WK_WKCTRL_* bits. */
