@@ -67,9 +67,15 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM) $(WK_DBG_TRIG)
 # plusargs), or the agent's count of the reads it holds (mmu_stale_walk: the PTE reads of its
 # first page table wait 700 AXI cycles, so a walk is in flight across a satp write and fences).
 WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
-               mmu_sfence_sel mmu_tlb_events pmp_stream mmu_stale_walk
+               mmu_sfence_sel mmu_tlb_events pmp_stream mmu_stale_walk buserr_swap buserr_take
 WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
 WK_ARGS_mmu_stale_walk := +axi_rhold=80803080-80805FFF:700
+# The bus-error read-and-clear programs: two pages whose writes answer SLVERR and DECERR, the
+# erroring write responses swept against a device store's response, AXI at half the core clock.
+WK_BUSERR_ARGS := +axi_wr_slverr=80800000-80800FFF +axi_wr_decerr=80801000-80801FFF \
+                  +axi_profile=fast +axi_period_ps=5000
+WK_ARGS_buserr_swap := $(WK_BUSERR_ARGS) +axi_errb_lag=1:24
+WK_ARGS_buserr_take := $(WK_BUSERR_ARGS) +axi_errb_lag=1:23
 # Debug programs (doc/testplan.rst, Debug): each asks the testbench's debugger for sequences
 # through the device register DBG_SEQ (dv/tests/dbg) and checks their effects; Spike follows
 # through each halt (the debugger's writes are applied to it). On the core only: they need
@@ -136,6 +142,11 @@ $(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.S $(WK_RV_DEPS)
 $(WK_PROG_DIR)/%_judged.elf: $(WK_CASES)/%.S $(WK_RV_DEPS)
 	@mkdir -p $(@D)
 	$(WK_RV_GCC) $(WK_RV_FLAGS) -DWK_JUDGE $(WK_RV_START) $< -o $@
+
+# The driver's take, built with the driver's source (sw/).
+$(WK_PROG_DIR)/buserr_take.elf: $(WK_CASES)/buserr_take.c $(wildcard sw/*.c sw/*.h) $(WK_RV_DEPS)
+	@mkdir -p $(@D)
+	$(WK_RV_GCC) $(WK_RV_FLAGS) -Isw $(WK_RV_START) $< sw/wk_driver.c -o $@
 
 $(WK_PROG_DIR)/%.elf: $(WK_CASES)/%.c $(WK_RV_DEPS)
 	@mkdir -p $(@D)
