@@ -128,6 +128,9 @@ offset   name        acc  function
 0x78     DBG_SEQ     W    starts debugger sequence [7:0] with the argument [63:8] (Debugger,
                           below); requests run one at a time, in order
 0x80     DBG_DONE    R    number of debugger sequences finished
+0x88     WCOUNT      RW   a write (any size, any data) adds one; a read returns the count of
+                          writes since the device's reset: a device store performed twice
+                          shows (the device-store interrupt program)
 ======== =========== ==== =================================================================
 
 Line bits: 0 ``irq_m_ext_i``, 1 ``irq_s_ext_i``, 2 ``irq_m_timer_i``, 3 ``irq_m_soft_i``.

@@ -117,6 +117,7 @@ module wk_axi_mem_agent
   // Device registers.
   longint unsigned dev_irq_delay = 0;
   logic [63:0] dev_scratch = '0;
+  longint unsigned dev_wcount = 0;  // writes to WCOUNT
   bit rderr_armed = 0;
   longint unsigned rderr_line = 0;
   longint unsigned rderr_skip = 0;
@@ -288,6 +289,7 @@ module wk_axi_mem_agent
       RegBusErrIrq: return 64'(bus_error_irq);
       RegQcount: return {q_denies[31:0], q_accepts[31:0]};
       RegDbgDone: return dbg_done;
+      RegWcount: return dev_wcount;
       default: return '0;
     endcase
   endfunction
@@ -341,6 +343,7 @@ module wk_axi_mem_agent
         irq_cmd_q.push_back(cmd);
       end
       RegBhold: bhold_until = cycle + data;
+      RegWcount: dev_wcount++;
       RegDbgSeq: begin
         dbg_seq_q.push_back(data);
         dbg_requests++;
@@ -424,6 +427,7 @@ module wk_axi_mem_agent
       r_sel = -1;
       dev_irq_delay = 0;
       dev_scratch = '0;
+      dev_wcount = 0;
       s_axi_awready <= 1'b0;
       s_axi_wready <= 1'b0;
       s_axi_arready <= 1'b0;

@@ -27,6 +27,7 @@ package wk_tb_pkg;
   localparam int unsigned RegDbgSeq = 'h78;  // W: starts debugger sequence data[7:0] with the
                                              // argument data[63:8] (dv/tests/dbg)
   localparam int unsigned RegDbgDone = 'h80;  // R: debugger sequences finished
+  localparam int unsigned RegWcount = 'h88;  // W: counts the write (any size); R: the count
 
   // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
   localparam int unsigned IrqLines = 4;

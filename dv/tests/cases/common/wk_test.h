@@ -17,6 +17,7 @@
  *   0x68 QREQ_IRQ  W   request a quiesce and raise the lines of the mask in the same core
  *                      cycle, IRQ_DELAY cycles after the write
  *   0x70 BHOLD     W   hold every AXI write response for the given number of AXI cycles
+ *   0x88 WCOUNT    RW  a write (any size, any data) adds one; a read returns the count
  * Interrupt line bits: 0 machine external, 1 supervisor external, 2 machine timer,
  * 3 machine software.
  *
@@ -42,6 +43,7 @@
 #define WK_TBDEV_QCOUNT 0x60
 #define WK_TBDEV_QREQ_IRQ 0x68
 #define WK_TBDEV_BHOLD 0x70
+#define WK_TBDEV_WCOUNT 0x88
 
 #define WK_IRQ_M_EXT 0x1
 #define WK_IRQ_S_EXT 0x2
