@@ -386,8 +386,8 @@ resethaltreq  5     ``dm_core_resethaltreq`` was high in the first cycle after t
                     cycle does the same, with cause 3: the specification's rule for a hart
                     that leaves reset with a halt request)
 haltreq       3     ``dm_core_haltreq`` (registered): like an interrupt, but regardless of
-                    ``mstatus.MIE`` and ``mie``; not before an ``FU_LSU`` op unless the
-                    head is held (below)
+                    ``mstatus.MIE`` and ``mie``: before the head op, unless it is an
+                    ``FU_LSU`` op that the LSU has already been given (below)
 trigger       2     the head op is the event register's entry with cause ``EXC_DBG_TRIGGER``
                     (a trigger with action 1 fired on it): the op does not execute
 ebreak        1     the head op is an ``ebreak`` (or ``c.ebreak``) and ``dcsr.ebreakm``,
@@ -397,13 +397,19 @@ step          4     the previous instruction was stepped (below): entry before t
                     whatever it is, unless haltreq is taken instead
 ============= ===== ============================================================================
 
-An interrupt is not taken when one of these applies. ``FU_LSU`` ops at the head may be
-performed by the LSU (device accesses, SC, AMOs), so an asynchronous cause cannot come before
-one that may have started, as for interrupts. Resethaltreq and step are known before the op
-reaches the head (their flags are registers set at reset or at the previous commit): while
-one of them is pending, ``rob_lsu_head_valid_o`` is low, so the LSU never starts the head op,
-and the entry is taken before any op, ``FU_LSU`` included (a haltreq pending in that cycle is
-then taken too, with its higher priority).
+An interrupt is not taken when one of these applies. The LSU starts an ``FU_LSU`` head op's
+device access, SC or AMO (or the walk that sets D) only once the op has been given to it
+(``rob_lsu_head_valid_o`` high with the op at the head, ``doc/rob.rst``, Head state machine),
+so no asynchronous cause comes between such a start and the op's commit. While resethaltreq,
+a completed step or a halt request is pending (or an interrupt is due),
+``rob_lsu_head_valid_o`` is low unless the head op has already been given, so the LSU never
+starts it and the entry is taken before it, ``FU_LSU`` included. A halt request is therefore
+taken before the head op of the first cycle in ``RUN`` with a valid head in which it is
+registered, whatever that op is, unless that op is an ``FU_LSU`` op given to the LSU in an
+earlier cycle; then it is taken before the op after it, once that op reaches the head.
+Resethaltreq and step are known before the op reaches the head
+(their flags are registers set at reset or at the previous commit) and hold the head whatever
+it is (a haltreq pending in that cycle is then taken too, with its higher priority).
 
 Single step
 ~~~~~~~~~~~
@@ -445,9 +451,10 @@ Power controller
 ~~~~~~~~~~~~~~~~
 
 * ``dm_core_haltreq`` is a wake: it ends light idle like ``mip & mie`` (``main_en`` opens in
-  its cycle) and lets a waiting ``wfi`` commit, after which the halt is taken at the next
-  instruction (``dpc`` the instruction after the ``wfi``), through the path of an interrupt
-  wake without its two synchronizer cycles.
+  its cycle) and lets a waiting ``wfi`` commit, after which the halt is taken before the next
+  instruction, a load or store included (``dpc`` the instruction after the ``wfi``: it reaches
+  the head not yet given to the LSU, Entry), through the path of an interrupt wake without its
+  two synchronizer cycles.
 * ``QACTIVE`` is high while ``dm_core_haltreq`` is high.
 * A quiesce request is denied (``QDENY``) while the hart is in debug mode or a halt request
   is pending, in every state where an interrupt would deny it.

@@ -587,9 +587,13 @@ at a time: ``wk_dev_req_t`` (``we``, PA, size, data in the low bytes, ``priv``) 
 ``dc_biu_dev_valid_o`` until ``dc_biu_dev_ready_i``, then the response ``biu_dc_dev_valid_i``.
 ``err`` gives ``EXC_LOAD_ACCESS`` or ``EXC_STORE_ACCESS``. A load's data goes to its LQ entry
 (``DATA``) and out through the late path; a store completes through port 1 and is written. The
-ROB takes no interrupt before an ``FU_LSU`` head op, so a device access is never performed
-twice; a flush before the request is accepted withdraws it, and a response for a flushed op is
-dropped.
+ROB takes no interrupt or halt request before an ``FU_LSU`` head op once it has given the op
+to the LSU (``rob_lsu_head_valid_i`` high with the op at the head), and while one is due
+before a head op not yet given it keeps ``rob_lsu_head_valid_i`` low and takes it before that
+op (doc/rob.rst, Head state machine): a device access is performed exactly once, never
+interrupted between its start and its commit, and an interrupt in a loop of device accesses
+waits for one access at most. A flush before the request is accepted withdraws it, and a
+response for a flushed op is dropped.
 
 Atomics
 -------

@@ -301,9 +301,10 @@ store, SC or AMO whose page needs D walks only when it is the ROB head in ``RUN`
 store installs the leaf with D clear.
 
 The D update is exact: once such a walk is requested, the op performs before anything younger
-and before any interrupt. No interrupt is taken before an ``FU_LSU`` head (doc/rob.rst), and
-the op's DTLB-miss replay flushes back to the op itself, which is dispatched first and is the
-head again; it misses and replays until the walk has answered, then hits and performs. An
+and before any interrupt. No interrupt is taken before an ``FU_LSU`` head that the LSU has
+been given, as the walking op is (doc/rob.rst), and the op's DTLB-miss replay flushes back to
+the op itself, which is dispatched first and is the head again, still given; it misses and
+replays until the walk has answered, then hits and performs. An
 ``sfence.vma`` or ``satp`` write (the only generation advances) is serializing and younger, so
 such a walk never becomes stale. What remains is allowed and matches the co-simulation's Spike,
 which also sets D in its walk before the access: a store whose physical address PMP then

@@ -91,7 +91,9 @@ field                     bits   use
 ``satp_write``            1      ``csr_write`` and the CSR address (``insn[31:20]``) is
                                  ``satp``, decoded at allocation: the op waits at the head
                                  until the SQ has drained (`Head state machine`_)
-``lsu``                   1      ``fu`` is ``FU_LSU``: no interrupt is taken before it
+``lsu``                   1      ``fu`` is ``FU_LSU``: no interrupt or halt request is taken
+                                 before it once the LSU has been given it (`Head state
+                                 machine`_)
 ``fflags``                5      FP exception flags of the completion (cleared at allocation)
 ========================= ====== ==============================================================
 
@@ -245,9 +247,11 @@ The FTQ read port ``rob_ftq_rd_idx_o`` carries the ``ftq_idx`` of head slot 0 in
 leaves ``RUN`` (``xepc``, the replay and refetch PCs).
 
 ``rob_lsu_head_o`` is the head pointer; ``rob_lsu_head_valid_o`` is high when the ROB is not
-empty and in ``RUN``. The LSU performs device accesses, SC and AMOs only for the head op while
-it is valid. It is low from the cycle after a trap or head action is decided until the flush,
-so an op behind an ``mret`` or a CSR write is never performed before the flush kills it.
+empty and in ``RUN``, except while a debug entry or an interrupt is due before a head op that
+the LSU has not been given (`Head state machine`_). The LSU performs device accesses, SC and
+AMOs, and the walks that set D, only for the head op while it is valid. It is low from the
+cycle after a trap or head action is decided until the flush, so an op behind an ``mret`` or a
+CSR write is never performed before the flush kills it.
 
 Throughput: ``RETIRE_W`` ops per cycle while the head ops are complete and have no head
 action.
@@ -269,13 +273,13 @@ state      behaviour
 In ``RUN``, in priority order, for the head (slot 0) in cycle *c*:
 
 0. **Debug entry before the head** (``doc/debug.rst``, debug mode in the core): outside debug
-   mode, with the head valid, a pending resethaltreq, a haltreq (not before an ``FU_LSU`` op
-   unless the head is held) or a completed step: no op commits in *c*, ``TRAP`` follows with
-   no trap request, the flush goes to the halt entry.
+   mode, with the head valid, a pending resethaltreq or a completed step (before any head op),
+   or a haltreq (before any head op except an ``FU_LSU`` op that the LSU has been given): no
+   op commits in *c*, ``TRAP`` follows with no trap request, the flush goes to the halt entry.
 1. **Interrupt.** The CSR file's registered interrupt request is valid, the hart is not in
-   debug mode and no step is armed or completed, the head is valid and not an ``FU_LSU`` op:
-   the interrupt is taken before the head op. No op commits in *c*; the head's PC and
-   encoding are latched; ``TRAP`` follows.
+   debug mode and no step is armed or completed, the head is valid and is not an ``FU_LSU``
+   op that the LSU has been given: the interrupt is taken before the head op. No op commits
+   in *c*; the head's PC and encoding are latched; ``TRAP`` follows.
 2. **Event.** The head is the event register's entry: ``TRAP`` follows (a replay too), also
    when the op is not complete. The event is one of: a replay; outside debug mode a debug
    entry (``EXC_DBG_TRIGGER``, or an ``ebreak`` with the ``dcsr`` bit of the privilege set)
@@ -285,14 +289,31 @@ In ``RUN``, in priority order, for the head (slot 0) in cycle *c*:
    latched. If its condition holds already, it commits in *c*, else ``WAIT`` follows.
 4. Otherwise normal commit.
 
-An interrupt is not taken before an ``FU_LSU`` op, complete or not, because device loads, SC and
-AMOs are performed at the head and cannot be performed twice; nor while the head state machine
-is outside ``RUN`` (a ``fence.i`` clean in progress, a ``fence`` drain). A CSR op that has
-executed but not committed can be interrupted: its held write is dropped by the flush and its
-read has no side effect. The same rule keeps the D-bit update exact (doc/mmu.rst, A and D
-bits): a store, SC or AMO walks to set D only as the head in ``RUN``, and no interrupt comes
-between that walk and its commit. Its DTLB-miss replay flushes back to the op itself, which is
-then the first op dispatched and again the head; the interrupt waits until it has committed.
+The LSU starts the side effects that cannot be undone or repeated (a device load or store, an
+LR, SC or AMO, the walk of a store, SC or AMO that sets D) only for the head op while
+``rob_lsu_head_valid_o`` is high: the op is then *given* to the LSU. The flop
+``lsu_given_q`` records that the head op is an ``FU_LSU`` op given so; it is cleared when slot
+0 commits and by every flush except a replay's, which refetches the same op as the next head.
+An interrupt or halt request is never taken before a given op, complete or not: it waits until
+the op has committed, and is then taken before the next op, or until the op traps. Before an
+op that has not been given it is taken at once: while an interrupt is due (the request valid,
+outside debug mode, no step armed) or a halt request is (outside debug mode), and the head op
+has not been given, ``rob_lsu_head_valid_o`` is low, so the LSU never starts the head op, and
+the entry is taken in the same cycle (the held head never waits). resethaltreq and a completed
+step hold the head whatever it is. So in a loop of stores, whose head is a store in nearly
+every cycle, the interrupt comes before the next store that reaches the head: a cacheable
+store writes the D-cache only from the SQ after its commit, a load that executed speculatively
+has no side effect and executes again after the handler, and a device access, SC or AMO not
+yet given has not started. The wait is at most the completion of one given op (a device
+access, an atomic, a cache miss). Neither is taken while the head state machine is outside
+``RUN`` (a ``fence.i`` clean in progress, a ``fence`` drain). A CSR op that has executed but not
+committed can be interrupted: its held write is dropped by the flush and its read has no side
+effect. The same rule keeps the D-bit update exact (doc/mmu.rst, A and D bits): a store, SC or
+AMO walks to set D only as the given head, and no interrupt comes between that walk and its
+commit. Its DTLB-miss replay flushes back to the op itself, which is then the first op
+dispatched and again the head, still given; the interrupt waits until it has committed. The
+hold is a few gates on registers (the interrupt and halt requests, the debug-mode and step
+flags, ``lsu_given_q``) in front of ``rob_lsu_head_valid_o``.
 
 Conditions and actions of the head ops (the op commits alone, with its commit record):
 
@@ -563,8 +584,12 @@ Bound checkers in ``dv/assertions/rob`` (``wk_rob_bind.sv``):
   committed pointers consecutive from the previous head (in-order commit); a flush lasts one
   cycle, never in two consecutive cycles, never with a commit output; the flush kinds match the
   head action; a trap request with no commit in its cycle; ``rob_lsu_head_valid_o`` low outside
-  ``RUN``; ``rob_lsu_dclean_req_o`` held until done. (The checks of the retire records, slots
-  contiguous and a trap record alone, are in the shadow that builds them.)
+  ``RUN``; ``rob_lsu_dclean_req_o`` held until done; no interrupt and no debug entry before an
+  ``FU_LSU`` head op that the LSU has been given (the checker keeps its own record: the head
+  valid with an ``FU_LSU`` op at the head since slot 0 last committed, kept through a replay's
+  flush), and a head withheld from the LSU in ``RUN`` only in the cycle of an interrupt or
+  debug entry. (The checks of the retire records, slots contiguous and a trap record alone,
+  are in the shadow that builds them.)
 * ``wk_csr_sva``: privilege never 2; a trap and a CSR write or ``xret`` never in the same
   cycle; ``mepc``/``sepc`` bit 0 zero; ``bus_error_irq_o`` equals the pending bit.
 * ``wk_rob_dbg_sva`` (debug mode): in debug mode no interrupt is taken, no trap request is

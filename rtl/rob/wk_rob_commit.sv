@@ -1,9 +1,9 @@
 // wk_rob_commit: commit selection, the head state machine and the commit unit's outputs.
 // RUN: up to RETIRE_W complete ops without an event or head action commit in order each cycle;
 // a debug-mode entry before the head (resethaltreq, haltreq, step), an interrupt (neither
-// before an FU_LSU op that the LSU may have started), an event at the head, or a head action
-// (CSR, fence, fence.i, sfence.vma, mret, sret, wfi, dret) leaves RUN. WAIT: a head action
-// waits for its condition (SQ drained, D-cache clean done, wake), then the op commits alone.
+// before an FU_LSU op that the LSU has been given at the head), an event at the head, or a
+// head action (CSR, fence, fence.i, sfence.vma, mret, sret, wfi, dret) leaves RUN. WAIT: a head
+// action waits for its condition (SQ drained, D-cache clean done, wake), then commits alone.
 // TRAP: trap request or debug-mode entry request to the CSR file. PRE: flush PC after a
 // committed op that refetches. FLUSH: the flush is valid for one cycle. Latency: a trap or
 // debug entry found in cycle c flushes in c+2; a refetching op committed in y flushes in y+2;
@@ -142,10 +142,29 @@ module wk_rob_commit
 
   assign dbg_mode = csr_i.debug_mode;
   assign dbg_hold = !dbg_mode && (step_done_q || csr_i.resethalt);
-  // haltreq is taken like an interrupt (not before an FU_LSU op the LSU may have started),
-  // except while the head is held, when no head op has been started.
+
+  // ---- Asynchronous entries (interrupt, haltreq) before the head op
+  // The LSU starts a device access, an SC or an AMO, or the walk that sets D, only for the
+  // head op while rob_lsu_head_valid_o is high. lsu_given_q: the head op is an FU_LSU op that
+  // the LSU has been given in this way, so it may have started; an asynchronous entry then
+  // waits until the op has committed or trapped. A replay's flush refetches the same op as
+  // the next head, so the flag is kept through it (a store whose walk set D then performs
+  // before any interrupt). While an entry is due and the head op has not been given, the head
+  // is held, so the LSU never starts it, and the entry is taken before it in the same cycle.
+  logic lsu_given_q;
+  logic head_open;  // no asynchronous entry is barred before the head op
+  logic async_due;  // an interrupt or a halt request is due before the next head op
+  logic irq_due;  // an interrupt that may be taken now (not in debug mode, not in a step)
+  logic head_hold;  // the LSU must not be given the head op
+
+  assign head_open = !(slot_i[0].cmt.lsu && lsu_given_q);
+  assign irq_due = csr_i.irq_valid && !dbg_mode && !step_armed_q;
+  assign async_due = irq_due || (csr_i.haltreq && !dbg_mode);
+  assign head_hold = dbg_hold || (async_due && !lsu_given_q);
+
+  // haltreq is taken like an interrupt; resethaltreq and step before any head op (held).
   assign dbg_take = (state_q == ST_RUN) && slot_i[0].valid && !dbg_mode
-                  && (dbg_hold || (csr_i.haltreq && !slot_i[0].cmt.lsu));
+                  && (dbg_hold || (csr_i.haltreq && head_open));
 
   // The specification's priority: resethaltreq, haltreq, step (the head op does not execute,
   // so none of its own causes apply).
@@ -161,8 +180,7 @@ module wk_rob_commit
   logic act_ready;  // and its condition holds now
 
   // No interrupt in debug mode or during a step (dcsr.stepie is 0).
-  assign irq_take = (state_q == ST_RUN) && !dbg_take && csr_i.irq_valid && !dbg_mode
-                  && !step_armed_q && slot_i[0].valid && !slot_i[0].cmt.lsu;
+  assign irq_take = (state_q == ST_RUN) && !dbg_take && irq_due && slot_i[0].valid && head_open;
   assign ev_take = (state_q == ST_RUN) && !dbg_take && !irq_take && slot_i[0].valid
                  && slot_event[0];
   assign act_take = (state_q == ST_RUN) && !dbg_take && !irq_take && !ev_take && !slot_replay[0]
@@ -510,11 +528,25 @@ module wk_rob_commit
 
   // The LSU may perform the head op (device access, SC, AMO) only in RUN: after a trap or a
   // head action is decided, the ops behind the head are about to be flushed. While a debug
-  // entry is due before the next head op (dbg_hold), no head op may be started.
+  // entry or an interrupt is due before the head op (head_hold), it may not be started.
   assign rob_lsu_head_o          = slot_i[0].ptr;
-  assign rob_lsu_head_valid_o    = slot_i[0].valid && (state_q == ST_RUN) && !dbg_hold;
+  assign rob_lsu_head_valid_o    = slot_i[0].valid && (state_q == ST_RUN) && !head_hold;
   assign rob_lsu_dclean_req_o    = (state_q == ST_WAIT) && hd_clean && fi_clean_q;
   assign rob_pmu_wfi_idle_o      = (state_q == ST_WAIT) && (hd_kind_q == RK_WFI) && !wfi_go;
+
+  // The head moves only by a commit (slot 0 commits first); a flush other than a replay brings
+  // a new op to the head.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsu_given_q <= 1'b0;
+    end else if (commit_vec[0]) begin
+      lsu_given_q <= 1'b0;
+    end else if (flush_now_o && (flush_kind_q != FLUSH_REPLAY)) begin
+      lsu_given_q <= 1'b0;
+    end else if (rob_lsu_head_valid_o && slot_i[0].cmt.lsu) begin
+      lsu_given_q <= 1'b1;
+    end
+  end
 
   // sfence.vma commit pulse, in the cycle after the commit (PRE): the MMU flushes its TLBs and
   // walk cache then, before the refetch of the next instruction.

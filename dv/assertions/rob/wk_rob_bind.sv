@@ -40,6 +40,7 @@ bind wk_rob wk_rob_commit_sva #(
     .hd_kind_q              (u_commit.hd_kind_q),
     .commit_vec             (u_commit.commit_vec),
     .irq_take               (u_commit.irq_take),
+    .dbg_take               (u_commit.dbg_take),
     .slot_i                 (slot),
     .ev_valid_i             (ev.valid),
     .ev_ptr_i               (ev.rob_ptr),

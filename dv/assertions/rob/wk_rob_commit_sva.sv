@@ -3,7 +3,9 @@
 // is not live and complete, or that is the event register's op; a head action commits alone.
 // One flush at a time: a flush lasts one cycle, never has a commit output with it, and its kind
 // matches what caused it. The head-valid flag to the LSU is low outside RUN; the D-cache clean
-// request is held until done; no interrupt is taken before an FU_LSU op. Bound into wk_rob.
+// request is held until done; no interrupt or halt request is taken before an FU_LSU head op
+// that the LSU has been given, and a head held from the LSU in RUN is the cycle of such an
+// entry. Bound into wk_rob.
 module wk_rob_commit_sva
   import wk_pkg::*;
   import wk_rob_pkg::*;
@@ -17,6 +19,7 @@ module wk_rob_commit_sva
     input wk_rob_kind_e                   hd_kind_q,
     input logic            [RETIRE_W-1:0] commit_vec,
     input logic                           irq_take,
+    input logic                           dbg_take,
     input wk_rob_slot_t    [RETIRE_W-1:0] slot_i,
     input logic                           ev_valid_i,
     input wk_rob_ptr_t                    ev_ptr_i,
@@ -170,7 +173,30 @@ module wk_rob_commit_sva
   a_dclean_done_requested :
   assert property (lsu_rob_dclean_done_i |-> rob_lsu_dclean_req_o);
 
-  a_no_irq_before_lsu_op :
-  assert property (irq_take |-> !slot_i[0].cmt.lsu && (n_commit == 0));
+  // The LSU has been given the head op: rob_lsu_head_valid_o was high with an FU_LSU op at
+  // the head since the head last moved (a commit of slot 0). A replay's flush refetches the
+  // same op as the head, so only the other flushes forget it.
+  logic lsu_given;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsu_given <= 1'b0;
+    end else if (commit_vec[0] || (rob_flush_valid_o && (rob_flush_kind_o != FLUSH_REPLAY))) begin
+      lsu_given <= 1'b0;
+    end else if (rob_lsu_head_valid_o && slot_i[0].valid && slot_i[0].cmt.lsu) begin
+      lsu_given <= 1'b1;
+    end
+  end
+
+  a_no_irq_before_given_lsu_op :
+  assert property (irq_take |-> !(slot_i[0].cmt.lsu && lsu_given) && (n_commit == 0));
+
+  a_no_dbg_entry_before_given_lsu_op :
+  assert property (dbg_take |-> !(slot_i[0].cmt.lsu && lsu_given));
+
+  // A head withheld from the LSU in RUN is never left waiting: the entry is taken at once.
+  a_head_hold_takes :
+  assert property ((state_q == StRun) && slot_i[0].valid && !rob_lsu_head_valid_o
+                   |-> irq_take || dbg_take);
 
 endmodule
