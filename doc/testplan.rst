@@ -49,6 +49,22 @@ delegation, mret/sret, M/S/U     ``trap_deleg``                                t
                                                                                priv (S, U)
 interrupts of all four lines,    ``irq_tbdev``                                 interrupt
 masking, priority, delegation                                                  causes
+interrupt latency in loops of    ``irq_store_loop`` (two stores hitting in the interrupt
+stores: taken before the next    D-cache, ``addi``, ``bnez``, 700 iterations),  mei
+store that reaches the ROB       ``irq_dev_loop`` (one device byte store to
+head, never between a started    the testbench device's WCOUNT, ``addi``,
+device store and its commit      ``bnez``, 250 iterations; WCOUNT must grow
+                                 by exactly 250); the line rises 200 cycles
+                                 into the loop and the handler's latency
+                                 (mcycle, from the rise to its first
+                                 instruction) must not exceed 400 core
+                                 cycles: the synchronizer and the interrupt
+                                 register, at most one head op the LSU had
+                                 started (a D-cache hit, or one device
+                                 write), trap and flush, the handler's
+                                 I-cache miss and the IRQ_SET write's own
+                                 way to the device, which the figure
+                                 includes; core only (mcycle, WCOUNT)
 WFI wake with and without trap   ``irq_wfi``                                   interrupt mti,
                                                                                mei
 WFI light idle and wake from     ``pm_wfi_wake`` (wake monitor judges the      interrupt
@@ -364,10 +380,11 @@ Debug at the top level
 ----------------------
 
 Programs ``dbg_*`` (``dv/tests/cases``, ``WK_DBG_PROGS`` in ``dv/tests/test.mk``), every one
-on sensor-gateway and ``dbg_examine``, ``dbg_step``, ``dbg_bkpt`` and ``dbg_ebreak`` also on
-edge-application (``WK_DBG_PROGS_edge``: the sessions take 50 to 300 s of CPU each, and CI
-must end within its two-processor limit; ``make test-top_<cfg>_dbg_<name>``), ask the testbench's debugger for
-sequences through the device register ``DBG_SEQ`` and check their effects after
+on sensor-gateway and ``dbg_examine``, ``dbg_step``, ``dbg_bkpt``, ``dbg_ebreak`` and
+``dbg_halt_loop`` also on edge-application (``WK_DBG_PROGS_edge``: the sessions take 50 to
+300 s of CPU each, and CI must end within its two-processor limit;
+``make test-top_<cfg>_dbg_<name>``), ask the testbench's debugger for sequences through the
+device register ``DBG_SEQ`` and check their effects after
 ``DBG_DONE`` counts them finished (``testbench.rst``, Debugger). The debugger drives the core's
 JTAG port through the JTAG agent, with the DTM's protocol; its sequences (``dv/tests/dbg/seq``)
 check every DM register value against the model of the specification in
@@ -432,6 +449,13 @@ other program.
 ``dbg_qch`` (sequence 14)
     a quiesce request while halted is denied; a quiesce and a halt request together are answered
     once and the hart halts; a further request while halted is denied; the program checks QCOUNT
+``dbg_halt_loop`` (sequence 15)
+    haltreq while the hart runs a loop of two stores, ``addi`` and ``bnez`` (3,000 iterations,
+    about 40,000 cycles): from the rise of the DM's halt request at the core's port to the rise
+    of the debug-mode flag at most 200 core cycles (the request's register, the commit of at
+    most one store the LSU had been given at the head, a D-cache hit, and the entry's TRAP
+    cycle); dcsr cause 3, dpc and the loop count against Spike; resume; the program checks that
+    the loop ran to its end with its stores done
 
 Run on sensor-gateway (``make test-top_sensor_dbg_<name>``, each with its own seed, TCK
 50 ns, the SDC's fastest) on the tree with every debug unit integrated; core cycles and CPU

@@ -64,9 +64,9 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM) $(WK_DBG_TRIG)
 # testbench's Q-Channel and interrupt agents and wake monitor (the power-controller programs),
 # or the AXI memory agent's check of the core's own reads (pmp_stream: no read burst, prefetches
 # included, may touch the lines its PMP region denies; WK_ARGS_<program> are a program's
-# plusargs).
+# plusargs), or interrupt latencies in mcycle and the device's write count (the loops of stores).
 WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
-               mmu_sfence_sel mmu_tlb_events pmp_stream
+               mmu_sfence_sel mmu_tlb_events pmp_stream irq_store_loop irq_dev_loop
 WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
 # Debug programs (doc/testplan.rst, Debug): each asks the testbench's debugger for sequences
 # through the device register DBG_SEQ (dv/tests/dbg) and checks their effects; Spike follows
@@ -74,16 +74,17 @@ WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
 # the JTAG port. TCK at the fastest rate the SDC states (20 MHz); the sessions take many
 # JTAG cycles, hence the longer limits.
 WK_DBG_PROGS := dbg_examine dbg_gpr dbg_fpr dbg_csr dbg_progbuf dbg_sba dbg_step dbg_bkpt \
-                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch
+                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch dbg_halt_loop
 $(foreach p,$(WK_DBG_PROGS),$(eval WK_ARGS_$(p) := +jtag_tck_ns=50 +max_cycles=8000000 \
   +max_idle=200000))
 # Every debug program runs on sensor-gateway; edge-application, whose simulation is about
-# twice as slow per cycle, runs four of them (halt and examine, single step, trigger
-# breakpoints, ebreak): the fourteen sessions take about 100 to 300 s of CPU each, and CI must
-# end within its two-processor limit. The debug units are the same RTL in both configurations;
+# twice as slow per cycle, runs five of them (halt and examine, single step, trigger
+# breakpoints, ebreak, a halt request into a loop of stores, which is edge-application's
+# case): the sessions take about 100 to 300 s of CPU each, and CI must end within its
+# two-processor limit. The debug units are the same RTL in both configurations;
 # only the trigger count differs (the dbg_trig programs run on both).
 WK_DBG_PROGS_sensor := $(WK_DBG_PROGS)
-WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak
+WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak dbg_halt_loop
 # The Debug Module's window outside debug mode: every access faults in the core, none is read
 # on AXI.
 WK_ARGS_dbg_win_fault := +axi_ar_forbid=0-FFF

@@ -131,7 +131,7 @@ sensor-gateway netlist: a program to its exit code in Verilator, and from X in I
   the LSU's address stage, compared with Spike. Tested by a DM/DTM unit testbench with its
   own reference model and hart model (`make test-dbg`, `test-dbg_sensor`) and by top-level
   programs driven over JTAG by a debugger sequence library with Spike kept in step
-  (`make test-top_<cfg>_dbg_<name>`: fourteen on sensor-gateway, four of them on
+  (`make test-top_<cfg>_dbg_<name>`: fifteen on sensor-gateway, five of them on
   edge-application for CI time). A hart reset under AXI traffic breaks the AXI handshakes
   (failing, listed).
 
