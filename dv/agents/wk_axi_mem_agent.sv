@@ -129,6 +129,7 @@ module wk_axi_mem_agent
   // Device registers.
   longint unsigned dev_irq_delay = 0;
   logic [63:0] dev_scratch = '0;
+  longint unsigned dev_wcount = 0;  // writes to WCOUNT
   bit rderr_armed = 0;
   longint unsigned rderr_line = 0;
   longint unsigned rderr_skip = 0;
@@ -360,6 +361,7 @@ module wk_axi_mem_agent
       RegQcount: return {q_denies[31:0], q_accepts[31:0]};
       RegDbgDone: return dbg_done;
       RegRhold: return {n_rhold_ans[31:0], n_rhold_acc[31:0]};
+      RegWcount: return dev_wcount;
       default: return '0;
     endcase
   endfunction
@@ -413,6 +415,7 @@ module wk_axi_mem_agent
         irq_cmd_q.push_back(cmd);
       end
       RegBhold: bhold_until = cycle + data;
+      RegWcount: dev_wcount++;
       RegDbgSeq: begin
         dbg_seq_q.push_back(data);
         dbg_requests++;
@@ -539,6 +542,7 @@ module wk_axi_mem_agent
       errb_anchored = 0;
       dev_irq_delay = 0;
       dev_scratch = '0;
+      dev_wcount = 0;
       s_axi_awready <= 1'b0;
       s_axi_wready <= 1'b0;
       s_axi_arready <= 1'b0;

@@ -29,6 +29,7 @@ package wk_tb_pkg;
   localparam int unsigned RegDbgDone = 'h80;  // R: debugger sequences finished
   localparam int unsigned RegRhold = 'h88;  // R: {answered[31:0], accepted[31:0]} reads that
                                             // +axi_rhold holds
+  localparam int unsigned RegWcount = 'h90;  // W: counts the write (any size); R: the count
 
   // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
   localparam int unsigned IrqLines = 4;

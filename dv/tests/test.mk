@@ -65,9 +65,11 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM) $(WK_DBG_TRIG)
 # or the AXI memory agent's check of the core's own reads (pmp_stream: no read burst, prefetches
 # included, may touch the lines its PMP region denies; WK_ARGS_<program> are a program's
 # plusargs), or the agent's count of the reads it holds (mmu_stale_walk: the PTE reads of its
-# first page table wait 700 AXI cycles, so a walk is in flight across a satp write and fences).
+# first page table wait 700 AXI cycles, so a walk is in flight across a satp write and fences),
+# or interrupt latencies in mcycle and the device's write count (the loops of stores).
 WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
-               mmu_sfence_sel mmu_tlb_events pmp_stream mmu_stale_walk buserr_swap buserr_take
+               mmu_sfence_sel mmu_tlb_events pmp_stream mmu_stale_walk buserr_swap buserr_take \
+               irq_store_loop irq_dev_loop
 WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
 WK_ARGS_mmu_stale_walk := +axi_rhold=80803080-80805FFF:700
 # The bus-error read-and-clear programs: two pages whose writes answer SLVERR and DECERR, the
@@ -82,16 +84,18 @@ WK_ARGS_buserr_take := $(WK_BUSERR_ARGS) +axi_errb_lag=1:23
 # the JTAG port. TCK at the fastest rate the SDC states (20 MHz); the sessions take many
 # JTAG cycles, hence the longer limits.
 WK_DBG_PROGS := dbg_examine dbg_gpr dbg_fpr dbg_csr dbg_progbuf dbg_sba dbg_step dbg_bkpt \
-                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch dbg_dmreset
+                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch dbg_dmreset \
+                dbg_halt_loop
 $(foreach p,$(WK_DBG_PROGS),$(eval WK_ARGS_$(p) := +jtag_tck_ns=50 +max_cycles=8000000 \
   +max_idle=200000))
 # Every debug program runs on sensor-gateway; edge-application, whose simulation is about
-# twice as slow per cycle, runs four of them (halt and examine, single step, trigger
-# breakpoints, ebreak): the fourteen sessions take about 100 to 300 s of CPU each, and CI must
-# end within its two-processor limit. The debug units are the same RTL in both configurations;
+# twice as slow per cycle, runs five of them (halt and examine, single step, trigger
+# breakpoints, ebreak, a halt request into a loop of stores, which is edge-application's
+# case): the sessions take about 100 to 300 s of CPU each, and CI must end within its
+# two-processor limit. The debug units are the same RTL in both configurations;
 # only the trigger count differs (the dbg_trig programs run on both).
 WK_DBG_PROGS_sensor := $(WK_DBG_PROGS)
-WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak
+WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak dbg_halt_loop
 # A reset of the core alone (rst_core_ni; rst_axi_ni and the Debug Module reset stay high):
 # core_reset_<a|b|c> under the streaming program's traffic, each at a core cycle of its own (the
 # reset falls at the first core edge from it with two AXI transactions outstanding, held 5 to 34

@@ -101,6 +101,7 @@ module wk_dbg_seq
   `include "seq/wk_dbg_seq_halt_qch.svh"
   `include "seq/wk_dbg_seq_sba_reset.svh"
   `include "seq/wk_dbg_seq_dm_reset.svh"
+  `include "seq/wk_dbg_seq_halt_loop.svh"
 
   initial begin
     longint unsigned req;
@@ -129,6 +130,7 @@ module wk_dbg_seq
           SeqHaltQch: seq_halt_qch();
           SeqSbaReset: seq_sba_reset();
           SeqDmReset: seq_dm_reset(arg[0]);
+          SeqHaltLoop: seq_halt_loop(arg);
           default: u_lib.fail($sformatf("unknown debugger sequence %0d", req[7:0]));
         endcase
         u_lib.note($sformatf("sequence %0d done", req[7:0]));
