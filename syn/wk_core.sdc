@@ -15,6 +15,16 @@ set core_io_delay [expr {$io_fraction * $core_period}]
 set axi_io_delay [expr {$io_fraction * $axi_period}]
 set tck_io_delay [expr {$io_fraction * $tck_period}]
 
+# Minimum delays outside every port, for the hold checks (the same in every clock and at both
+# corners): the neighbour's fastest path. An input may change 25 ps after the clock edge: the
+# clock-to-Q of the platform's fastest flop at the fast corner (DFFHQNx1_ASAP7_75t_R, RVT FF
+# library: 29.7 ps with a 10 ps clock slew into one gate input, rounded down), over a wire of no
+# delay, with no gate after the flop and no clock-tree delay on the neighbour's side. An output
+# must hold 20 ps after the edge: the largest hold time of the platform's flops at either corner
+# (DFFASRHQNx1_ASAP7_75t_R, RVT SS library: 16.2 ps, rounded up) behind a wire of no delay.
+set min_in_delay 25
+set min_out_delay -20
+
 set wk_top wk_core
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne ""} {
   set wk_top $::env(DESIGN_NAME)
@@ -55,6 +65,17 @@ proc wk_axi_ports {} {
     m_axi_arcache* m_axi_arprot* m_axi_arqos* m_axi_arvalid m_axi_rready
   }]
   return [list $inputs $outputs]
+}
+
+# Minimum delays (min_in_delay, min_out_delay above) on ports whose maximum delays are set
+# against clock: the maximum stays. syn/wk_port_check.tcl fails a run in which a port lacks one.
+proc wk_min_delays {clock inputs outputs min_in min_out} {
+  if {[llength $inputs] > 0} {
+    set_input_delay -min $min_in -clock $clock $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -min $min_out -clock $clock $outputs
+  }
 }
 
 # ------------------------------------------------------------------------------------------
@@ -102,11 +123,11 @@ proc wk_cdc_fifo_exceptions {cdc core_period axi_period} {
   }
 }
 
-# Reset of the FIFOs: the AND of both domains' resets (from: the reset synchronizer outputs in
-# wk_core, the reset ports of wk_axi_cdc alone) clears each FIFO's two reset synchronizers
-# (asynchronous assertion, release re-timed by the synchronizer; synthesis merges the identical
-# synchronizers of the five FIFOs). The other domain's reset only needs to arrive within one
-# core period.
+# Reset of the FIFOs: the AXI reset alone (from: wk_core's AXI reset synchronizer, or the
+# rst_axi_ni port of wk_axi_cdc alone) drives both reset inputs of every FIFO and so clears its
+# two reset synchronizers, the core-clock one across the clocks (asynchronous assertion, release
+# re-timed by the synchronizer; synthesis merges the identical synchronizers of the five FIFOs).
+# It only needs to arrive within one core period.
 proc wk_cdc_reset_exceptions {cdc from core_period} {
   set fifo_rst_sync [wk_cells ${cdc}u_*_fifo.u_*_rst_sync.sync_q*]
   set_max_delay $core_period -ignore_clock_latency -from $from -to $fifo_rst_sync
@@ -142,10 +163,10 @@ proc wk_tck_exceptions {core_period} {
 # the TCK period on each side (with TDO from the falling edge the core keeps half a period less
 # the budget). TRST is asynchronous: bounded into the TAP within one TCK period, hold not
 # checked (its release is synchronous to TCK only through the debugger's TMS sequence).
-proc wk_jtag_ports {tck_period tck_io_delay} {
-  set_input_delay $tck_io_delay -clock tck [get_ports {tms_i tdi_i}]
+proc wk_jtag_ports {tck_period tck_io_delay min_in min_out} {
+  set_input_delay $tck_io_delay -clock tck [get_ports {tms_i tdi_i trst_ni}]
   set_output_delay $tck_io_delay -clock tck [get_ports {tdo_o tdo_en_o}]
-  set_input_delay $tck_io_delay -clock tck [get_ports trst_ni]
+  wk_min_delays tck [get_ports {tms_i tdi_i trst_ni}] [get_ports {tdo_o tdo_en_o}] $min_in $min_out
   set_max_delay $tck_period -ignore_clock_latency -from [get_ports trst_ni]
   set_false_path -hold -from [get_ports trst_ni]
 }
@@ -159,7 +180,7 @@ if {$wk_top eq "wk_core"} {
   create_clock -name clk_axi -period $axi_period [get_ports clk_axi_i]
   create_clock -name tck -period $tck_period [get_ports tck_i]
   wk_tck_exceptions $core_period
-  wk_jtag_ports $tck_period $tck_io_delay
+  wk_jtag_ports $tck_period $tck_io_delay $min_in_delay $min_out_delay
 
   lassign [wk_axi_ports] axi_inputs axi_outputs
   set_input_delay $axi_io_delay -clock clk_axi $axi_inputs
@@ -167,6 +188,8 @@ if {$wk_top eq "wk_core"} {
 
   # The AXI reset is asserted asynchronously and released through wk_rst_sync in the AXI clock.
   set_input_delay $axi_io_delay -clock clk_axi [get_ports rst_axi_ni]
+  wk_min_delays clk_axi [concat $axi_inputs [get_ports rst_axi_ni]] $axi_outputs $min_in_delay \
+    $min_out_delay
 
   # Core-clock inputs: time_i is synchronous to the core clock; hart_id_i and boot_addr_i are
   # static while out of reset but are timed like any other input. The interrupt lines, the
@@ -183,15 +206,17 @@ if {$wk_top eq "wk_core"} {
   # registers; the Q-Channel receiver synchronizes them, the budget bounds their delay.
   set core_outputs [get_ports {bus_error_irq_o qaccept_no qdeny_o qactive_o}]
   # The Debug Module's outputs to the SoC come from core-clock registers as well.
-  set_output_delay $core_io_delay -clock clk_core [get_ports {ndmreset_o dmactive_o stoptime_o}]
+  set dm_outputs [get_ports {ndmreset_o dmactive_o stoptime_o}]
+  set_output_delay $core_io_delay -clock clk_core $dm_outputs
   set_output_delay $core_io_delay -clock clk_core $core_outputs
+  wk_min_delays clk_core $core_inputs [concat $core_outputs $dm_outputs] $min_in_delay \
+    $min_out_delay
 
   # Functional timing only: scan mode is not run at speed.
   set_case_analysis 0 [get_ports test_en_i]
 
   wk_cdc_fifo_exceptions u_axi_cdc. $core_period $axi_period
-  wk_cdc_reset_exceptions u_axi_cdc. \
-    [wk_cells {u_core_rst_sync.sync_q* u_axi_rst_sync.sync_q*}] $core_period
+  wk_cdc_reset_exceptions u_axi_cdc. [wk_cells u_axi_rst_sync.sync_q*] $core_period
 
   # Reset ports into their domain's wk_rst_sync: assertion is asynchronous and the release is
   # re-timed by the two flops (the first may go metastable), so the port only needs a bounded
@@ -258,9 +283,10 @@ if {$wk_top eq "wk_core"} {
   }
   set_input_delay $io_ps -clock clk_core $unit_inputs
   set_output_delay $io_ps -clock clk_core $unit_outputs
+  wk_min_delays clk_core $unit_inputs $unit_outputs $min_in_delay $min_out_delay
   # The JTAG ports of the debug transport against TCK (replacing the default above).
   if {[llength $tck_port] > 0} {
-    wk_jtag_ports $tck_period $tck_io_delay
+    wk_jtag_ports $tck_period $tck_io_delay $min_in_delay $min_out_delay
   }
 
   # Scan mode is not timed at speed (units with a test-mode input).
@@ -271,13 +297,15 @@ if {$wk_top eq "wk_core"} {
 
   if {$wk_top eq "wk_axi_cdc"} {
     # The AXI side: the core's own AXI ports and the AXI reset (from wk_core's AXI reset
-    # synchronizer), with the core's AXI budget; then the crossings, whose reset inputs are the
-    # unit's reset ports.
+    # synchronizer), with the core's AXI budget; then the crossings, whose reset input is the
+    # unit's one reset port (it resets both sides of every FIFO).
     lassign [wk_axi_ports] axi_inputs axi_outputs
-    set_input_delay $axi_io_delay -clock clk_axi [concat $axi_inputs [get_ports rst_axi_ni]]
+    set axi_rst [get_ports rst_axi_ni]
+    set_input_delay $axi_io_delay -clock clk_axi [concat $axi_inputs $axi_rst]
     set_output_delay $axi_io_delay -clock clk_axi $axi_outputs
+    wk_min_delays clk_axi [concat $axi_inputs $axi_rst] $axi_outputs $min_in_delay $min_out_delay
     wk_cdc_fifo_exceptions "" $core_period $axi_period
-    wk_cdc_reset_exceptions "" [get_ports {rst_core_ni rst_axi_ni}] $core_period
+    wk_cdc_reset_exceptions "" $axi_rst $core_period
   }
 
   if {!([info exists ::env(WK_UNIT_UNIFORM)] && $::env(WK_UNIT_UNIFORM) eq "1")} {

@@ -2,7 +2,8 @@
 """Summary of `make pnr`: for each unit laid out by the OpenROAD flow under PNR_WORK/<unit>, reads
 the flow's reports and prints routed and unrouted nets, the router's DRC count, the worst setup
 and hold slack at each corner, the logic cell count, area and utilization, and the wall time and
-peak memory of the run. Fails on an unrouted net, a DRC violation, a negative slack, and on a
+peak memory of the run. Fails on an unrouted net, a DRC violation, a negative slack, a port
+without a minimum delay beside its maximum (so that hold is checked at every port), and on a
 report or a section of one that is missing or cannot be parsed.
 
   wk_pnr_report.py [--cfg sensor] PNR_WORK UNIT...
@@ -18,6 +19,7 @@ FINAL_CELLS = re.compile(r"^cells (\d+) area (\d+\.\d+) core_area (\d+\.\d+) "
                          r"utilization (\d+\.\d+) macros (\d+)$")
 FINAL_NETS = re.compile(r"^nets (\d+) routed (\d+) unrouted (\d+)$")
 FINAL_SLACK = re.compile(r"^(setup|hold) (\S+) (-?\d+\.\d+|none) (\d+)$")
+FINAL_PORTS = re.compile(r"^ports_without_min (\d+)$")
 # GNU time -v lines
 TIME_WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)$")
 TIME_RSS = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
@@ -36,7 +38,7 @@ def read(path):
 
 def final_report(path):
     """The unit summary written by syn/wk_pnr_final.tcl; every line must parse."""
-    cells = nets = None
+    cells = nets = no_min = None
     slack = {}
     for line in read(path):
         m = FINAL_CELLS.match(line)
@@ -55,14 +57,18 @@ def final_report(path):
             ws = None if m.group(3) == "none" else float(m.group(3))
             slack[(m.group(1), m.group(2))] = (ws, int(m.group(4)))
             continue
+        m = FINAL_PORTS.match(line)
+        if m:
+            no_min = int(m.group(1))
+            continue
         raise ReportError(f"{path}: unparsed line: {line}")
-    if cells is None or nets is None:
-        raise ReportError(f"{path}: cell or net section missing")
+    if cells is None or nets is None or no_min is None:
+        raise ReportError(f"{path}: cell, net or port-delay section missing")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (check, corner) not in slack:
                 raise ReportError(f"{path}: no {check} slack at {corner}")
-    return cells, nets, slack
+    return cells, nets, slack, no_min
 
 
 def drc_count(logs, reports):
@@ -110,7 +116,7 @@ def unit_summary(work, unit, cfg):
     unit_dir = os.path.join(work, unit)
     reports = os.path.join(unit_dir, "reports", base)
     logs = os.path.join(unit_dir, "logs", base)
-    cells, nets, slack = final_report(os.path.join(reports, "wk_pnr_final.rpt"))
+    cells, nets, slack, no_min = final_report(os.path.join(reports, "wk_pnr_final.rpt"))
     drc = drc_count(logs, reports)
     wall, gb = run_time(os.path.join(unit_dir, "time.txt"))
     problems = []
@@ -118,6 +124,8 @@ def unit_summary(work, unit, cfg):
         problems.append(f"{nets['unrouted']} unrouted nets")
     if drc:
         problems.append(f"{drc} DRC violations")
+    if no_min:
+        problems.append(f"{no_min} ports without a minimum delay (wk_port_min.rpt)")
     for (check, corner), (ws, n) in sorted(slack.items()):
         if ws is not None and ws < 0:
             problems.append(f"{check} at {corner}: {ws:.1f} ps, {n} endpoints")

@@ -16,6 +16,14 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 set rpt $::env(REPORTS_DIR)
+
+# Every port's minimum delay beside its maximum (syn/wk_port_check.tcl): a port without one
+# fails the run before it is timed.
+source $::env(WK_PORT_CHECK)
+if {[wk_port_min_check $rpt/wk_port_min.rpt] > 0} {
+  error "wk_sta.tcl: ports without a minimum delay ($rpt/wk_port_min.rpt):\n[exec head -20 \
+    $rpt/wk_port_min.rpt]"
+}
 set corner WC
 set sta_recovery_removal_checks_enabled 0
 set buffer 0

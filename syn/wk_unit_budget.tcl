@@ -9,7 +9,8 @@
 # budgets serve sensor-gateway, whose neighbours are the same logic with fewer entries or ports,
 # so no slower; those of wk_biu and wk_axi_cdc were measured on sensor-gateway, whose bus
 # interface and crossing differ from edge-application's only in their ID counts.
-# doc/synthesis.rst lists the figures these come from.
+# doc/synthesis.rst lists the figures these come from. A budget is a maximum delay (setup); the
+# minimum delay of every port (hold) stays the one syn/wk_core.sdc sets.
 # wk_budget <in|out> <delay> <port patterns>
 proc wk_budget {dir delay patterns} {
   set ports [get_ports -quiet $patterns]
@@ -17,9 +18,9 @@ proc wk_budget {dir delay patterns} {
     error "wk_unit_budget.tcl: no port matches $patterns"
   }
   if {$dir eq "in"} {
-    set_input_delay $delay -clock clk_core $ports
+    set_input_delay -max $delay -clock clk_core $ports
   } else {
-    set_output_delay $delay -clock clk_core $ports
+    set_output_delay -max $delay -clock clk_core $ports
   }
 }
 
@@ -37,7 +38,7 @@ proc wk_bits {name lsb msb} {
 # reset has the AXI clock's budget, set in the SDC).
 set rst_ports [get_ports -quiet {rst_ni rst_core_ni}]
 if {[llength $rst_ports] > 0} {
-  set_input_delay 300 -clock clk_core $rst_ports
+  set_input_delay -max 300 -clock clk_core $rst_ports
 }
 
 switch -- $::env(WK_UNIT) {

@@ -14,6 +14,14 @@ if {!([info exists ::env(WK_UNIT_UNIFORM)] && $::env(WK_UNIT_UNIFORM) eq "1")} {
   source $::env(WK_UNIT_BUDGET)
 }
 
+# Every port's minimum delay beside its maximum (syn/wk_port_check.tcl): a port without one
+# fails the run before it is timed.
+source $::env(WK_PORT_CHECK)
+set port_rpt $::env(REPORTS_DIR)/wk_port_min.rpt
+if {[wk_port_min_check $port_rpt] > 0} {
+  error "wk_unit_sta.tcl: ports without a minimum delay ($port_rpt):\n[exec head -20 $port_rpt]"
+}
+
 set corner WC
 set sta_recovery_removal_checks_enabled 0
 set rpt $::env(REPORTS_DIR)/wk_unit_sta.rpt
