@@ -25,6 +25,8 @@ export VERILOG_FILES = $(call wk_flist,rtl/wk_$(WK_CFG).f)
 export SDC_FILE = $(WK_ROOT)/syn/wk_core.sdc
 # Port budgets of the units' neighbours, sourced by the SDC for a unit top.
 export WK_UNIT_BUDGET = $(WK_ROOT)/syn/wk_unit_budget.tcl
+# Bit ranges of the units' struct-port fields for those budgets, from the elaborated design.
+export WK_PORT_FIELDS = $(WK_ROOT)/syn/wk_port_fields.py
 # The check that every port has a minimum delay beside its maximum, for the timing scripts.
 export WK_PORT_CHECK = $(WK_ROOT)/syn/wk_port_check.tcl
 

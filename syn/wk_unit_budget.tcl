@@ -10,7 +10,9 @@
 # so no slower; those of wk_biu and wk_axi_cdc were measured on sensor-gateway, whose bus
 # interface and crossing differ from edge-application's only in their ID counts.
 # doc/synthesis.rst lists the figures these come from. A budget is a maximum delay (setup); the
-# minimum delay of every port (hold) stays the one syn/wk_core.sdc sets.
+# minimum delay of every port (hold) stays the one syn/wk_core.sdc sets. A budget on a field of a
+# packed-struct port names the field (wk_field_budget), whose bits are computed for the
+# configuration being built.
 # wk_budget <in|out> <delay> <port patterns>
 proc wk_budget {dir delay patterns} {
   set ports [get_ports -quiet $patterns]
@@ -24,7 +26,7 @@ proc wk_budget {dir delay patterns} {
   }
 }
 
-# Bits of a bus, for a field of a packed struct: wk_bits name lsb msb.
+# Bits of a bus, lsb to msb: wk_bits name lsb msb.
 proc wk_bits {name lsb msb} {
   set l {}
   for {set i $lsb} {$i <= $msb} {incr i} {
@@ -33,10 +35,51 @@ proc wk_bits {name lsb msb} {
   return $l
 }
 
+# Budget of one field of a packed-struct port: wk_field_budget <in|out> <delay> <port> <field>
+# (dotted for a nested field, "p3.br"). The field's bits are those of this configuration, from
+# the elaborated design: syn/wk_port_fields.py elaborates the flow's sources (VERILOG_FILES)
+# with the unit as top and gives every field's range, read once. A field that the port's type
+# does not have, a port whose bit count in the netlist is not its type's width, or a field
+# whose bits are not all ports stops the constraints.
+proc wk_field_budget {dir delay port field} {
+  if {![info exists ::wk_port_fields]} {
+    set ::wk_port_fields [dict create]
+    set out [exec python3 $::env(WK_PORT_FIELDS) --top $::env(DESIGN_NAME) \
+      {*}$::env(VERILOG_FILES)]
+    foreach line [split $out "\n"] {
+      lassign $line p f msb lsb
+      dict set ::wk_port_fields $p $f [list $msb $lsb]
+    }
+  }
+  if {![dict exists $::wk_port_fields $port $field]} {
+    error "wk_unit_budget.tcl: port $port has no field $field"
+  }
+  set width [expr {[lindex [dict get $::wk_port_fields $port -] 0] + 1}]
+  set bits 0
+  foreach p [get_ports -quiet ${port}*] {
+    if {[regexp {^\[[0-9]+\]$} [string range [get_full_name $p] [string length $port] end]]} {
+      incr bits
+    }
+  }
+  if {$bits != $width} {
+    error "wk_unit_budget.tcl: port $port has $bits bits in the netlist, its type $width"
+  }
+  lassign [dict get $::wk_port_fields $port $field] msb lsb
+  set ports [get_ports -quiet [wk_bits $port $lsb $msb]]
+  if {[llength $ports] != $msb - $lsb + 1} {
+    error "wk_unit_budget.tcl: $port.$field: bits $msb to $lsb are not all ports"
+  }
+  if {$dir eq "in"} {
+    set_input_delay -max $delay -clock clk_core $ports
+  } else {
+    set_output_delay -max $delay -clock clk_core $ports
+  }
+}
+
 # Every unit's reset comes from wk_core's reset synchronizer: its second flop and the scan-mode
-# bypass mux (one gate), so 300 ps. The AXI crossing's core-side reset likewise (its AXI-side
-# reset has the AXI clock's budget, set in the SDC).
-set rst_ports [get_ports -quiet {rst_ni rst_core_ni}]
+# bypass mux (one gate), so 300 ps. (The AXI crossing's one reset, from the AXI reset
+# synchronizer, has the AXI clock's budget, set in the SDC.)
+set rst_ports [get_ports -quiet rst_ni]
 if {[llength $rst_ports] > 0} {
   set_input_delay -max 300 -clock clk_core $rst_ports
 }
@@ -57,14 +100,15 @@ switch -- $::env(WK_UNIT) {
     # 1,071, P3 valid 1,115, P3 override 919, P3 index 126, P3 branch 705, metadata 589 ps.
     wk_budget in 950 {bpu_ftq_enq_valid_i}
     wk_budget in 1400 {bpu_ftq_enq_i*}
-    wk_budget in 950 [wk_bits bpu_ftq_ovr_i 186 186]
-    wk_budget in 1300 [wk_bits bpu_ftq_ovr_i 185 185]
-    wk_budget in 950 [wk_bits bpu_ftq_ovr_i 181 184]
-    wk_budget in 1250 [wk_bits bpu_ftq_ovr_i 106 180]
-    wk_budget in 1300 [wk_bits bpu_ftq_ovr_i 105 105]
-    wk_budget in 1100 [wk_bits bpu_ftq_ovr_i 104 104]
-    wk_budget in 300 [wk_bits bpu_ftq_ovr_i 100 103]
-    wk_budget in 900 [wk_bits bpu_ftq_ovr_i 0 99]
+    wk_field_budget in 950 bpu_ftq_ovr_i valid
+    wk_field_budget in 1300 bpu_ftq_ovr_i squash
+    wk_field_budget in 950 bpu_ftq_ovr_i ftq_idx
+    wk_field_budget in 1250 bpu_ftq_ovr_i br
+    wk_field_budget in 1300 bpu_ftq_ovr_i p3.valid
+    wk_field_budget in 1100 bpu_ftq_ovr_i p3.ovr
+    wk_field_budget in 300 bpu_ftq_ovr_i p3.ftq_idx
+    wk_field_budget in 900 bpu_ftq_ovr_i p3.br
+    wk_field_budget in 750 bpu_ftq_ovr_i p3.meta
     # Into the prediction unit: the redirect (1,013 ps to the return stack), the resteer's
     # BTB correction (413 ps), ready and index (483 ps, 57 ps), training (at most 400 ps).
     wk_budget out 1200 {ftq_bpu_redirect_o*}
@@ -110,8 +154,10 @@ switch -- $::env(WK_UNIT) {
     # issue unit's EX1 register (valid also through the kill check there); the operand comes
     # after the EX1 bypass and keeps the default. The response enters ALU0's result register
     # through one 2:1 mux.
-    wk_budget in 500 [wk_bits exu_csr_req_i 85 85]
-    wk_budget in 250 [concat [wk_bits exu_csr_req_i 66 84] [wk_bits exu_csr_req_i 0 1]]
+    wk_field_budget in 500 exu_csr_req_i valid
+    foreach field {op addr read write} {
+      wk_field_budget in 250 exu_csr_req_i $field
+    }
     wk_budget out 250 {csr_exu_rsp_o*}
   }
   wk_issue_queue {
@@ -151,8 +197,8 @@ switch -- $::env(WK_UNIT) {
     # register of wk_isu_pipe (valid also through the kill check there, as for the CSR request
     # above); the operands come after the EX1 bypass and keep the default. The RR valid is the
     # pipe's RR register.
-    wk_budget in 500 [wk_bits isu_fpu_req_i 299 299]
-    wk_budget in 250 [wk_bits isu_fpu_req_i 192 298]
+    wk_field_budget in 500 isu_fpu_req_i valid
+    wk_field_budget in 250 isu_fpu_req_i uop
     wk_budget in 250 {isu_fpu_rr_valid_i}
     # Resolution: wk_exu's register (167 ps measured in wk_exu alone); flush (wk_rob register)
     # and the CSR file's frm and FS registers.
@@ -178,7 +224,7 @@ switch -- $::env(WK_UNIT) {
     # most. The M2 preemption flag enters the LSU's M3 register (wk_lsu_m3) with no gate in
     # front. The other neighbours keep the default.
     wk_budget in 700 {biu_dc_rd_beat_i*}
-    wk_budget in 1050 [wk_bits biu_dc_rd_beat_i 130 131]
+    wk_field_budget in 1050 biu_dc_rd_beat_i beat
     wk_budget in 800 {biu_dc_rd_valid_i}
     wk_budget out 200 {dc_lsu_preempt_m2_o}
   }
