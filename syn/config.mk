@@ -27,8 +27,8 @@ export SDC_FILE = $(WK_ROOT)/syn/wk_core.sdc
 export WK_UNIT_BUDGET = $(WK_ROOT)/syn/wk_unit_budget.tcl
 # Bit ranges of the units' struct-port fields for those budgets, from the elaborated design.
 export WK_PORT_FIELDS = $(WK_ROOT)/syn/wk_port_fields.py
-# The check that every port has a minimum delay beside its maximum, for the timing scripts.
-export WK_PORT_CHECK = $(WK_ROOT)/syn/wk_port_check.tcl
+# The ports' minimum delays (hold) for the SDC, and the check of them for the timing scripts.
+export WK_PORT_MIN = $(WK_ROOT)/syn/wk_port_min.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -15,16 +15,6 @@ set core_io_delay [expr {$io_fraction * $core_period}]
 set axi_io_delay [expr {$io_fraction * $axi_period}]
 set tck_io_delay [expr {$io_fraction * $tck_period}]
 
-# Minimum delays outside every port, for the hold checks (the same in every clock and at both
-# corners): the neighbour's fastest path. An input may change 25 ps after the clock edge: the
-# clock-to-Q of the platform's fastest flop at the fast corner (DFFHQNx1_ASAP7_75t_R, RVT FF
-# library: 29.7 ps with a 10 ps clock slew into one gate input, rounded down), over a wire of no
-# delay, with no gate after the flop and no clock-tree delay on the neighbour's side. An output
-# must hold 20 ps after the edge: the largest hold time of the platform's flops at either corner
-# (DFFASRHQNx1_ASAP7_75t_R, RVT SS library: 16.2 ps, rounded up) behind a wire of no delay.
-set min_in_delay 25
-set min_out_delay -20
-
 set wk_top wk_core
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne ""} {
   set wk_top $::env(DESIGN_NAME)
@@ -65,17 +55,6 @@ proc wk_axi_ports {} {
     m_axi_arcache* m_axi_arprot* m_axi_arqos* m_axi_arvalid m_axi_rready
   }]
   return [list $inputs $outputs]
-}
-
-# Minimum delays (min_in_delay, min_out_delay above) on ports whose maximum delays are set
-# against clock: the maximum stays. syn/wk_port_check.tcl fails a run in which a port lacks one.
-proc wk_min_delays {clock inputs outputs min_in min_out} {
-  if {[llength $inputs] > 0} {
-    set_input_delay -min $min_in -clock $clock $inputs
-  }
-  if {[llength $outputs] > 0} {
-    set_output_delay -min $min_out -clock $clock $outputs
-  }
 }
 
 # ------------------------------------------------------------------------------------------
@@ -163,10 +142,10 @@ proc wk_tck_exceptions {core_period} {
 # the TCK period on each side (with TDO from the falling edge the core keeps half a period less
 # the budget). TRST is asynchronous: bounded into the TAP within one TCK period, hold not
 # checked (its release is synchronous to TCK only through the debugger's TMS sequence).
-proc wk_jtag_ports {tck_period tck_io_delay min_in min_out} {
-  set_input_delay $tck_io_delay -clock tck [get_ports {tms_i tdi_i trst_ni}]
+proc wk_jtag_ports {tck_period tck_io_delay} {
+  set_input_delay $tck_io_delay -clock tck [get_ports {tms_i tdi_i}]
   set_output_delay $tck_io_delay -clock tck [get_ports {tdo_o tdo_en_o}]
-  wk_min_delays tck [get_ports {tms_i tdi_i trst_ni}] [get_ports {tdo_o tdo_en_o}] $min_in $min_out
+  set_input_delay $tck_io_delay -clock tck [get_ports trst_ni]
   set_max_delay $tck_period -ignore_clock_latency -from [get_ports trst_ni]
   set_false_path -hold -from [get_ports trst_ni]
 }
@@ -180,7 +159,7 @@ if {$wk_top eq "wk_core"} {
   create_clock -name clk_axi -period $axi_period [get_ports clk_axi_i]
   create_clock -name tck -period $tck_period [get_ports tck_i]
   wk_tck_exceptions $core_period
-  wk_jtag_ports $tck_period $tck_io_delay $min_in_delay $min_out_delay
+  wk_jtag_ports $tck_period $tck_io_delay
 
   lassign [wk_axi_ports] axi_inputs axi_outputs
   set_input_delay $axi_io_delay -clock clk_axi $axi_inputs
@@ -188,8 +167,6 @@ if {$wk_top eq "wk_core"} {
 
   # The AXI reset is asserted asynchronously and released through wk_rst_sync in the AXI clock.
   set_input_delay $axi_io_delay -clock clk_axi [get_ports rst_axi_ni]
-  wk_min_delays clk_axi [concat $axi_inputs [get_ports rst_axi_ni]] $axi_outputs $min_in_delay \
-    $min_out_delay
 
   # Core-clock inputs: time_i is synchronous to the core clock; hart_id_i and boot_addr_i are
   # static while out of reset but are timed like any other input. The interrupt lines, the
@@ -206,11 +183,8 @@ if {$wk_top eq "wk_core"} {
   # registers; the Q-Channel receiver synchronizes them, the budget bounds their delay.
   set core_outputs [get_ports {bus_error_irq_o qaccept_no qdeny_o qactive_o}]
   # The Debug Module's outputs to the SoC come from core-clock registers as well.
-  set dm_outputs [get_ports {ndmreset_o dmactive_o stoptime_o}]
-  set_output_delay $core_io_delay -clock clk_core $dm_outputs
+  set_output_delay $core_io_delay -clock clk_core [get_ports {ndmreset_o dmactive_o stoptime_o}]
   set_output_delay $core_io_delay -clock clk_core $core_outputs
-  wk_min_delays clk_core $core_inputs [concat $core_outputs $dm_outputs] $min_in_delay \
-    $min_out_delay
 
   # Functional timing only: scan mode is not run at speed.
   set_case_analysis 0 [get_ports test_en_i]
@@ -237,6 +211,10 @@ if {$wk_top eq "wk_core"} {
   set_max_delay $core_period -ignore_clock_latency -from $irq_ports \
     -to [wk_cells u_rob.u_csr.u_irq.u_sync.sync_q*]
   set_false_path -hold -from $irq_ports
+
+  # The minimum delay of every port (hold), after every maximum delay (syn/wk_port_min.tcl).
+  source $::env(WK_PORT_MIN)
+  wk_port_min_delays
 } else {
   # ==========================================================================================
   # One unit of wk_core as its own top
@@ -283,10 +261,9 @@ if {$wk_top eq "wk_core"} {
   }
   set_input_delay $io_ps -clock clk_core $unit_inputs
   set_output_delay $io_ps -clock clk_core $unit_outputs
-  wk_min_delays clk_core $unit_inputs $unit_outputs $min_in_delay $min_out_delay
   # The JTAG ports of the debug transport against TCK (replacing the default above).
   if {[llength $tck_port] > 0} {
-    wk_jtag_ports $tck_period $tck_io_delay $min_in_delay $min_out_delay
+    wk_jtag_ports $tck_period $tck_io_delay
   }
 
   # Scan mode is not timed at speed (units with a test-mode input).
@@ -303,7 +280,6 @@ if {$wk_top eq "wk_core"} {
     set axi_rst [get_ports rst_axi_ni]
     set_input_delay $axi_io_delay -clock clk_axi [concat $axi_inputs $axi_rst]
     set_output_delay $axi_io_delay -clock clk_axi $axi_outputs
-    wk_min_delays clk_axi [concat $axi_inputs $axi_rst] $axi_outputs $min_in_delay $min_out_delay
     wk_cdc_fifo_exceptions "" $core_period $axi_period
     wk_cdc_reset_exceptions "" $axi_rst $core_period
   }
@@ -311,4 +287,8 @@ if {$wk_top eq "wk_core"} {
   if {!([info exists ::env(WK_UNIT_UNIFORM)] && $::env(WK_UNIT_UNIFORM) eq "1")} {
     source $::env(WK_UNIT_BUDGET)
   }
+
+  # The minimum delay of every port (hold), after every maximum delay (syn/wk_port_min.tcl).
+  source $::env(WK_PORT_MIN)
+  wk_port_min_delays
 }

@@ -4,7 +4,7 @@
 #   cells <logic cells> area <um^2> core_area <um^2> utilization <fraction> macros <n>
 #   nets <signal nets with two or more pins> routed <n> unrouted <n>
 #   <setup|hold> <corner> <worst slack ps> <violating endpoints>
-#   ports_without_min <n>   (syn/wk_port_check.tcl; the ports are listed in wk_port_min.rpt)
+#   ports_without_min <n>   (syn/wk_port_min.tcl; the ports are listed in wk_port_min.rpt)
 # The worst slack of each check at each corner of CORNERS, over every path group (the flow's
 # metrics give the worst over all corners only). "none" where no path is constrained.
 set f [open $::env(REPORTS_DIR)/wk_pnr_final.rpt w]
@@ -75,6 +75,6 @@ foreach corner $::env(CORNERS) {
 }
 
 # Every port with a minimum delay beside its maximum, as the SDC of the routed design has them.
-source $::env(WK_PORT_CHECK)
+source $::env(WK_PORT_MIN)
 puts $f "ports_without_min [wk_port_min_check $::env(REPORTS_DIR)/wk_port_min.rpt]"
 close $f

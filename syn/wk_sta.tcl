@@ -17,9 +17,9 @@ load_design 1_synth.odb 1_synth.sdc
 
 set rpt $::env(REPORTS_DIR)
 
-# Every port's minimum delay beside its maximum (syn/wk_port_check.tcl): a port without one
+# Every port's minimum delay beside its maximum (syn/wk_port_min.tcl): a port without one
 # fails the run before it is timed.
-source $::env(WK_PORT_CHECK)
+source $::env(WK_PORT_MIN)
 if {[wk_port_min_check $rpt/wk_port_min.rpt] > 0} {
   error "wk_sta.tcl: ports without a minimum delay ($rpt/wk_port_min.rpt):\n[exec head -20 \
     $rpt/wk_port_min.rpt]"

@@ -10,9 +10,9 @@
 # so no slower; those of wk_biu and wk_axi_cdc were measured on sensor-gateway, whose bus
 # interface and crossing differ from edge-application's only in their ID counts.
 # doc/synthesis.rst lists the figures these come from. A budget is a maximum delay (setup); the
-# minimum delay of every port (hold) stays the one syn/wk_core.sdc sets. A budget on a field of a
-# packed-struct port names the field (wk_field_budget), whose bits are computed for the
-# configuration being built.
+# SDC applies the minimum delay of every port (hold, syn/wk_port_min.tcl) after the budgets. A
+# budget on a field of a packed-struct port names the field (wk_field_budget), whose bits are
+# computed for the configuration being built.
 # wk_budget <in|out> <delay> <port patterns>
 proc wk_budget {dir delay patterns} {
   set ports [get_ports -quiet $patterns]

@@ -8,15 +8,17 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # The flow writes the SDC out after synthesis with the port delays of that run; the unit's budgets
-# are applied again here, so that they take effect without a new synthesis.
+# are applied again here, so that they take effect without a new synthesis, then the ports'
+# minimum delays after them, as the SDC does.
+source $::env(WK_PORT_MIN)
 if {!([info exists ::env(WK_UNIT_UNIFORM)] && $::env(WK_UNIT_UNIFORM) eq "1")} {
   set core_period 2500
   source $::env(WK_UNIT_BUDGET)
 }
+wk_port_min_delays
 
-# Every port's minimum delay beside its maximum (syn/wk_port_check.tcl): a port without one
+# Every port's minimum delay beside its maximum (syn/wk_port_min.tcl): a port without one
 # fails the run before it is timed.
-source $::env(WK_PORT_CHECK)
 set port_rpt $::env(REPORTS_DIR)/wk_port_min.rpt
 if {[wk_port_min_check $port_rpt] > 0} {
   error "wk_unit_sta.tcl: ports without a minimum delay ($port_rpt):\n[exec head -20 $port_rpt]"
