@@ -142,11 +142,11 @@ clock) to every read-clock        period       the write pointer, which needs tw
 endpoint (read combinationally                 in the synchronizer before the read side uses
 at the read pointer)                           the entry: data within one read period has
                                                settled by then
-core and AXI reset synchronizer   2.5 ns       each FIFO's two ``wk_rst_sync`` are cleared by
-outputs into each FIFO's                       the AND of both domains' resets; assertion is
-``wk_rst_sync``                                asynchronous, release is re-timed by the
-                                               synchronizer, so the other domain's reset only
-                                               needs a bounded delay
+AXI reset synchronizer output     2.5 ns       the AXI reset alone clears both of each FIFO's
+into each FIFO's ``wk_rst_sync``               ``wk_rst_sync``, the core-clock one across the
+                                               clocks; assertion is asynchronous, release is
+                                               re-timed by the synchronizer, so the reset
+                                               only needs a bounded delay
 ``rst_core_ni``, ``rst_axi_ni``   one period   port into its domain's ``wk_rst_sync``: the
 into their ``wk_rst_sync``        of the       first flop may go metastable on release, the
                                   domain       second re-times it
@@ -157,8 +157,51 @@ file's ``wk_sync``                             the next or second core edge
 The remaining timing exceptions of the SDC: ``test_en_i`` is held at 0 (scan mode is not timed
 at speed), and every port has a delay of 40 % of its clock's period on the outside
 (``integration.rst``, Port timing). For ``wk_axi_cdc`` laid out or timed alone the same
-procedures apply the FIFO exceptions to its own cells and bound its two reset ports into the
-FIFOs' reset synchronizers by 2.5 ns.
+procedures apply the FIFO exceptions to its own cells and bound its one reset port,
+``rst_axi_ni``, into the FIFOs' reset synchronizers by 2.5 ns.
+
+Minimum delays (hold at the ports)
+----------------------------------
+
+The delays above are maximum delays, for setup. Every port also has a minimum delay, for hold,
+the same against every clock and at both corners, from the neighbour's fastest path
+(``syn/wk_port_min.tcl``):
+
+* An input may change 25 ps after the clock edge: the clock-to-Q of the platform's fastest
+  flop at the fast corner, ``DFFHQNx1_ASAP7_75t_R`` in the RVT FF library, 29.7 ps with a 10 ps
+  clock slew into one gate's input (the reset flop ``DFFASRHQNx1`` 34.4 ps), rounded down; the
+  wire is taken as zero and there is no gate after the flop.
+* An output must hold until 20 ps after the edge (``set_output_delay -min -20``): the largest
+  hold time of the platform's flops at either corner, ``DFFASRHQNx1_ASAP7_75t_R`` in the RVT
+  SS library, 16.2 ps (``DFFHQNx1`` 14.0 ps; 8.3 to 8.9 ps at FF), rounded up, behind a wire
+  taken as zero.
+
+The figures are OpenSTA's for the libraries that the flow reads (``CORNERS = WC BC``: the SS
+and FF RVT views). The edge is the clock's arrival at a register of the top in the same clock
+(``-reference_pin``, the first edge-triggered register that OpenSTA lists): in ``wk_core`` the
+neighbour's register is a leaf of the same clock tree, so after clock-tree synthesis a port's
+hold check sees the top's own clock skew, not its whole insertion delay; before it, with ideal
+clocks, the edge is the clock's. Referred to the edge at the clock port instead, a unit's
+inputs would have to make up the unit's whole insertion delay with hold buffers: in the AXI
+crossing's layout 2,994 endpoints (the FIFO storage written from the core side) failed hold by
+up to 174 ps after clock-tree synthesis, more than the flow's hold repair could buffer. OpenSTA
+keeps one reference per port and clock, so the reference also applies to the port's maximum
+delay (the neighbour's launching or capturing register clocked at that leaf), and the minimum
+delays are applied last (``wk_port_min_delays``, after every budget), to every port that has a
+maximum delay, against each of its clocks. This holds for the core's ports (the AXI channels
+and the AXI reset against the AXI clock, the JTAG ports against TCK, every other port against
+the core clock) and for every port of a unit timed or laid out alone. The asynchronous inputs
+whose hold is not checked (the resets, the interrupt lines, ``trst_ni``) have the minimum delay
+too.
+
+``syn/wk_port_min.tcl`` also reads the port delays in force back (OpenSTA's ``write_sdc``) and
+lists every input but a clock and every output but a power-controller gated clock
+(``clk_*_o``) that lacks a minimum or a maximum delay against one of its clocks, or whose
+minimum is not below its maximum (a delay set without ``-min`` serves as both: an input then
+arrives no earlier than its setup budget and no hold check at the port can fail).
+``make synth`` and ``make synth-unit`` stop before timing on such a port (``wk_port_min.rpt``
+in the reports folder); ``make pnr`` writes the count into ``wk_pnr_final.rpt`` and
+``syn/wk_pnr_report.py`` fails a unit whose count is not 0.
 
 Results: sensor-gateway
 -----------------------
@@ -575,6 +618,21 @@ next port's budget), each plus 150 ps for the wire between the units, rounded up
 port driven by a register with no gate after it gets 250 ps, one that enters a register
 through at most a 2:1 mux 200 ps. Ports without a measured neighbour keep the 1,000 ps default.
 
+A budget on a field of a packed-struct port (``wk_field_budget in 1300 bpu_ftq_ovr_i squash``,
+dotted for a nested field, ``p3.meta``) names the field, never its bit numbers: the bits are
+computed for the configuration being built. ``syn/wk_port_fields.py`` elaborates the flow's
+sources (``VERILOG_FILES``) with slang, the unit as top, walks each struct port's type field
+by field, and takes ``$bits`` of the struct and of every field from a probe module elaborated
+with them; the offsets follow the language's packed-struct layout (the first field at the most
+significant end), and a struct whose fields do not add up to its ``$bits`` fails. The budget
+stops the constraints (an error, so the flow step fails) when the port's type has no such
+field, when the port's bit count in the netlist is not its type's width, or when the field's
+bits are not all ports; a budget pattern that matches no port stops them likewise. In both
+configurations ``wk_bpu_ovr_t`` is 195 bits (valid 194, squash 193, FTQ index 189-192, branch
+114-188, P3 valid 113, P3 override 112, P3 index 108-111, P3 branch 33-107, metadata 0-32);
+``wk_exec_req_t``, the FPU's request, is 300 bits in edge-application and 291 in
+sensor-gateway, its valid bit 299 or 290.
+
 The uniform 1,000 ps on both ends of a path that crosses a unit combinationally leaves that
 unit 0.5 ns; the paths known from an earlier exploratory run were all of that kind. Figures
 measured on edge-application (``make synth-unit``; slack in ps; "uniform" with
@@ -616,6 +674,31 @@ squash decision (``bpu_ftq_ovr_o.squash``, 1,103 ps in ``wk_bpu``) into the FTQ'
 cases and lets the late decisions only select (``ftq.rst``, Timing): the FTQ's need fell to
 552 ps, the path to 1,655 ps (+695 ps with the wire). The P3 override (``p3.valid`` at
 1,115 ps) went from 2,154 ps to 1,608 ps.
+
+Timed again with every field of ``bpu_ftq_ovr_i`` at its budget (the squash at 1,300 ps),
+``make synth-unit UNIT=wk_ftq`` on the tree of commit 28e5a35, with the pre-placement
+buffering, slow corner:
+
+============================ ================== ==================================================
+run                          result             worst paths (slack ps, cells)
+============================ ================== ==================================================
+edge-application: 47,347     no failing path    squash (bit 193, 1,300 ps) into the entry registers
+cells (52,023 buffered),                        ``br_q``: +559.3 (615 ps in the FTQ); the fields of
+4 min 31 s, 0.62 GB                             ``bpu_ftq_ovr_i``: FTQ index +528.0 (into the
+                                                prefetch pointer ``pf_q``, 29 cells, the worst
+                                                input-to-register path), P3 valid +644.1, branch
+                                                +824.2, P3 override +878.8, valid +910.4, P3 branch
+                                                +1,385.4, P3 index +1,386.4, metadata +1,609.3;
+                                                worst endpoint +61.4, the ROB's read index to
+                                                ``ftq_rob_rd_pc_o`` between two 1,000 ps defaults
+                                                (13 cells); register to register +937.2 (40 cells)
+sensor-gateway: 47,205       no failing path    squash into ``br_q`` +593.7 (18 cells), the worst
+cells (51,973 buffered),                        input-to-register path; worst endpoint +63.8 (the
+4 min 0 s, 0.63 GB                              same ROB read path); register to register +947.6
+============================ ================== ==================================================
+
+So the P4 squash path across the two units, with the prediction unit's 1,103 ps and 150 ps of
+wire, is 1,868 ps; against its rounded budget it has +559 ps.
 
 In ``wk_bpu`` no internal path is among the 20 worst endpoints (all are outputs at the
 uniform budget); without ``repair_design`` its worst register-to-register path is the L2-BTB
@@ -728,8 +811,9 @@ per unit: logic cells (without taps and fill), macros, cell and macro area, util
 core, signal nets and unrouted nets, the detailed router's DRC count, the worst setup and hold
 slack at WC and at BC (with the count of violating endpoints), wall time and peak memory. It
 fails on any unrouted net, DRC violation or negative slack, on a unit without a constrained
-setup path, and on a report or a line of one that is missing or cannot be parsed
-(``make pnr-report`` reads them again).
+setup path, on a port without a minimum delay below its maximum (Minimum delays, above), and on
+a report or a line of one that is missing or cannot be parsed (``make pnr-report`` reads them
+again).
 
 Its sources: ``wk_pnr_final.rpt``, written by ``syn/wk_pnr_final.tcl`` at the end of the
 flow's final report on the routed design with the flow's parasitics (cells and area from the
@@ -751,9 +835,10 @@ its clock ports ``clk_i``, ``clk_irq_i`` (the ROB's free-running interrupt clock
 core's ports get) unless ``syn/wk_unit_budget.tcl`` gives the port its neighbour's measured
 budget (Timing measured per unit, below), 300 ps on every unit's reset (wk_core's reset
 synchronizer: its flop and the scan-mode bypass mux); the AXI crossing's AXI side with the
-core's AXI budget (2 ns) and its crossings with the core's exceptions, their reset inputs being
-the unit's reset ports. The gated clocks that the power controller drives (``clk_*_o``) are
-clocks, not data, and get no output delay. ``test_en_i`` is held at 0.
+core's AXI budget (2 ns) and its crossings with the core's exceptions, their reset input being
+the unit's reset port. Every port has the minimum delays of Minimum delays (above), referred to
+the clock at a register of the unit. The gated clocks that the power controller drives
+(``clk_*_o``) are clocks, not data, and get no output delay. ``test_en_i`` is held at 0.
 
 The budgets were measured on edge-application, whose units are the same logic with more entries
 or ports; they serve sensor-gateway as they are. A port without a measured neighbour keeps the
