@@ -25,6 +25,10 @@ export VERILOG_FILES = $(call wk_flist,rtl/wk_$(WK_CFG).f)
 export SDC_FILE = $(WK_ROOT)/syn/wk_core.sdc
 # Port budgets of the units' neighbours, sourced by the SDC for a unit top.
 export WK_UNIT_BUDGET = $(WK_ROOT)/syn/wk_unit_budget.tcl
+# Bit ranges of the units' struct-port fields for those budgets, from the elaborated design.
+export WK_PORT_FIELDS = $(WK_ROOT)/syn/wk_port_fields.py
+# The ports' minimum delays (hold) for the SDC, and the check of them for the timing scripts.
+export WK_PORT_MIN = $(WK_ROOT)/syn/wk_port_min.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

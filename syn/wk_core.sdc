@@ -102,11 +102,11 @@ proc wk_cdc_fifo_exceptions {cdc core_period axi_period} {
   }
 }
 
-# Reset of the FIFOs: the AND of both domains' resets (from: the reset synchronizer outputs in
-# wk_core, the reset ports of wk_axi_cdc alone) clears each FIFO's two reset synchronizers
-# (asynchronous assertion, release re-timed by the synchronizer; synthesis merges the identical
-# synchronizers of the five FIFOs). The other domain's reset only needs to arrive within one
-# core period.
+# Reset of the FIFOs: the AXI reset alone (from: wk_core's AXI reset synchronizer, or the
+# rst_axi_ni port of wk_axi_cdc alone) drives both reset inputs of every FIFO and so clears its
+# two reset synchronizers, the core-clock one across the clocks (asynchronous assertion, release
+# re-timed by the synchronizer; synthesis merges the identical synchronizers of the five FIFOs).
+# It only needs to arrive within one core period.
 proc wk_cdc_reset_exceptions {cdc from core_period} {
   set fifo_rst_sync [wk_cells ${cdc}u_*_fifo.u_*_rst_sync.sync_q*]
   set_max_delay $core_period -ignore_clock_latency -from $from -to $fifo_rst_sync
@@ -190,8 +190,7 @@ if {$wk_top eq "wk_core"} {
   set_case_analysis 0 [get_ports test_en_i]
 
   wk_cdc_fifo_exceptions u_axi_cdc. $core_period $axi_period
-  wk_cdc_reset_exceptions u_axi_cdc. \
-    [wk_cells {u_core_rst_sync.sync_q* u_axi_rst_sync.sync_q*}] $core_period
+  wk_cdc_reset_exceptions u_axi_cdc. [wk_cells u_axi_rst_sync.sync_q*] $core_period
 
   # Reset ports into their domain's wk_rst_sync: assertion is asynchronous and the release is
   # re-timed by the two flops (the first may go metastable), so the port only needs a bounded
@@ -212,6 +211,10 @@ if {$wk_top eq "wk_core"} {
   set_max_delay $core_period -ignore_clock_latency -from $irq_ports \
     -to [wk_cells u_rob.u_csr.u_irq.u_sync.sync_q*]
   set_false_path -hold -from $irq_ports
+
+  # The minimum delay of every port (hold), after every maximum delay (syn/wk_port_min.tcl).
+  source $::env(WK_PORT_MIN)
+  wk_port_min_delays
 } else {
   # ==========================================================================================
   # One unit of wk_core as its own top
@@ -271,16 +274,21 @@ if {$wk_top eq "wk_core"} {
 
   if {$wk_top eq "wk_axi_cdc"} {
     # The AXI side: the core's own AXI ports and the AXI reset (from wk_core's AXI reset
-    # synchronizer), with the core's AXI budget; then the crossings, whose reset inputs are the
-    # unit's reset ports.
+    # synchronizer), with the core's AXI budget; then the crossings, whose reset input is the
+    # unit's one reset port (it resets both sides of every FIFO).
     lassign [wk_axi_ports] axi_inputs axi_outputs
-    set_input_delay $axi_io_delay -clock clk_axi [concat $axi_inputs [get_ports rst_axi_ni]]
+    set axi_rst [get_ports rst_axi_ni]
+    set_input_delay $axi_io_delay -clock clk_axi [concat $axi_inputs $axi_rst]
     set_output_delay $axi_io_delay -clock clk_axi $axi_outputs
     wk_cdc_fifo_exceptions "" $core_period $axi_period
-    wk_cdc_reset_exceptions "" [get_ports {rst_core_ni rst_axi_ni}] $core_period
+    wk_cdc_reset_exceptions "" $axi_rst $core_period
   }
 
   if {!([info exists ::env(WK_UNIT_UNIFORM)] && $::env(WK_UNIT_UNIFORM) eq "1")} {
     source $::env(WK_UNIT_BUDGET)
   }
+
+  # The minimum delay of every port (hold), after every maximum delay (syn/wk_port_min.tcl).
+  source $::env(WK_PORT_MIN)
+  wk_port_min_delays
 }
