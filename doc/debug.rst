@@ -451,6 +451,14 @@ Power controller
 * ``QACTIVE`` is high while ``dm_core_haltreq`` is high.
 * A quiesce request is denied (``QDENY``) while the hart is in debug mode or a halt request
   is pending, in every state where an interrupt would deny it.
+* A system bus access asked for while the core is in Q_STOPPED waits: the bus interface grants
+  no system bus request from the accept until ``QACCEPTn`` rises again, the waiting request
+  raises ``QACTIVE`` so that the controller ends the stopped state, and the access goes to AXI
+  after the exit (``sbbusy`` reads 1 until it completes). One asked for during the quiesce,
+  before the accept, does not deny: it completes, and the accept waits for its response. The
+  Debug Module runs on the core clock, so a controller that stops that clock in Q_STOPPED
+  also stops the DM: the debugger's accesses are then not answered, and raise no
+  ``QACTIVE``, until the clock runs again.
 
 The retire monitor tells an op that retired in debug mode from ``csr_state.debug_mode``
 (``u_rob.csr_state_o.debug_mode`` in ``wk_core``, the net ``csr_state.debug_mode``) in the

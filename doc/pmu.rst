@@ -126,10 +126,13 @@ CLEAN        ``pmu_lsu_dclean_req`` high: the LSU drains the SQ and the D-cache 
              goes to DENY_WAIT (the clean is not aborted).
 QUIET        wait until the LSU, fetch unit, D-cache, bus interface, FPU, prefetcher and
              walkers are idle (every write-back, including one already on AXI, has its
-             response);
-             then gate every clock and drive ``QACCEPTn`` low: STOPPED. A wake denies.
-STOPPED      every gated clock off, ``QACCEPTn`` low. ``QREQn`` high: EXIT.
-EXIT         clocks on; ``QACCEPTn`` high at the next edge; dispatch resumes: RUN.
+             response) and no system bus request waits for its grant (one that arrives now
+             is granted and its response awaited); then gate every clock and drive
+             ``QACCEPTn`` low: STOPPED. A wake denies.
+STOPPED      every gated clock off, ``QACCEPTn`` low. A system bus request is not granted
+             (``pmu_biu_sba_hold``) and raises ``QACTIVE``. ``QREQn`` high: EXIT.
+EXIT         clocks on; ``QACCEPTn`` high at the next edge; dispatch resumes: RUN. A
+             system bus request held in STOPPED is granted from RUN on.
 DENY_WAIT    ``QDENY`` high; the clean in progress completes, then DENY.
 DENY         ``QDENY`` high; dispatch resumes. ``QREQn`` high: ``QDENY`` low, RUN.
 ============ ===================================================================================
@@ -139,6 +142,16 @@ a halt request ends light idle; its deny condition is the wake OR debug mode OR
 ``dm_core_haltreq``, used wherever the table says a wake denies (RUN, STOP, CLEAN, QUIET): a
 quiesce request is denied while the hart is halted or a halt request is pending, and the core
 never reaches STOPPED then. ``QACTIVE`` also rises with ``dm_core_haltreq``.
+
+A system bus access of the Debug Module (``dm_pmu_sba_valid``, the DM's request flop) does not
+deny: before the accept it goes to AXI as usual and QUIET waits for its response; the accept
+is never made in a cycle with a request waiting, so no grant can coincide with it. From the
+accept until ``QACCEPTn`` rises again (STOPPED and EXIT) the bus interface grants no system
+bus request (``pmu_biu_sba_hold``, the ``QACCEPTn`` flop), so nothing goes out on AXI while
+stopped; the waiting request keeps ``QACTIVE`` high, which asks the controller to raise
+``QREQn``, and the access is granted after the exit. A controller that keeps ``QREQn`` low
+keeps the access waiting (``sbbusy`` reads 1). The gated requesters (fetch unit, D-cache, LSU
+device port, walkers) need no hold: they are idle at the accept and their clocks are off.
 
 A denial leaves no trace: dispatch resumes where it stopped, and lines cleaned before the
 denial are simply clean. The corner case of the requirements, a request in the same cycle as
@@ -150,9 +163,9 @@ was stopped. A reset in any state returns to RUN with ``QACCEPTn`` high and ``QD
 Q-Channel controller sees Q_RUN after a device reset, as the LPI specification allows while
 the controller also resets, or Q_REQUEST, which it then resolves).
 
-``QACTIVE`` is ``active_q | (irq lines & mie) | dm_core_haltreq``: ``active_q`` is a flop registered from the
-sequencer's next state, so it is low exactly in the cycles of light idle and of STOPPED and
-high otherwise; the second term is a combinational AND of the raw (unsynchronized)
+``QACTIVE`` is ``active_q | (irq lines & mie) | dm_core_haltreq | dm_pmu_sba_valid``:
+``active_q`` is a flop registered from the sequencer's next state, so it is low exactly in
+the cycles of light idle and of STOPPED and high otherwise; the second term is a combinational AND of the raw (unsynchronized)
 interrupt lines with their ``mie`` bits (MEIE, SEIE, MTIE, MSIE), so ``QACTIVE`` rises for a
 pending interrupt even while the core clock is stopped by the SoC. The glitch on an
 asynchronous line is acceptable: ``QACTIVE`` is a hint that the controller synchronizes.
@@ -175,6 +188,10 @@ signal                        dir   meaning
                                     ``QACTIVE``, denies a quiesce request
 ``csr_pmu_debug_mode_i``      in    the hart is in debug mode (``csr_state.debug_mode``):
                                     denies a quiesce request
+``dm_pmu_sba_valid_i``        in    the Debug Module's system bus request waits for its
+                                    grant (a DM flop): raises ``QACTIVE``, delays the accept
+``pmu_biu_sba_hold_o``        out   the bus interface grants no system bus request: high
+                                    while ``QACCEPTn`` is low (STOPPED and EXIT)
 ``rob_pmu_wfi_idle_i``        in    a WFI waits at the ROB head with no wake
 ``rob_pmu_empty_i``           in    the ROB is empty
 ``isu_pmu_idle_i``,

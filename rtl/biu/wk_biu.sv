@@ -66,6 +66,8 @@ module wk_biu
     input  wk_dev_req_t                     dm_biu_sba_req_i,
     output logic                            biu_dm_sba_valid_o,
     output wk_sba_rsp_t                     biu_dm_sba_rsp_o,
+    // Power controller: no system bus request is granted while high (the core is stopped)
+    input  logic                            pmu_biu_sba_hold_i,
     // Write-back error record to the CSR file
     output logic                            biu_csr_buserr_valid_o,
     output logic             [         1:0] biu_csr_buserr_resp_o,
@@ -173,9 +175,16 @@ module wk_biu
   end
 
   // ---- System bus access of the Debug Module: one at a time, either direction ------------
-  assign biu_dm_sba_ready_o = dm_biu_sba_req_i.we ? sba_wr_ready : sba_rd_ready;
+  // The power controller's hold is a flop: it adds no path to the grant.
+  logic sba_valid;
+  logic sba_ready;
+
+  assign sba_valid = dm_biu_sba_valid_i && !pmu_biu_sba_hold_i;
+  assign sba_ready = dm_biu_sba_req_i.we ? sba_wr_ready : sba_rd_ready;
+
+  assign biu_dm_sba_ready_o = sba_ready && !pmu_biu_sba_hold_i;
   assign biu_dm_sba_valid_o = sba_rd_rsp_valid || sba_wr_rsp_valid;
-  assign biu_dm_sba_rsp_o   = sba_rd_rsp_valid ? sba_rd_rsp : sba_wr_rsp;
+  assign biu_dm_sba_rsp_o = sba_rd_rsp_valid ? sba_rd_rsp : sba_wr_rsp;
 
   wk_biu_rd #(
       .N_WALK(N_WALK)
@@ -197,7 +206,7 @@ module wk_biu
       .dev_rd_req_i        (dc_biu_dev_req_i),
       .dev_rd_rsp_valid_o  (dev_rd_rsp_valid),
       .dev_rd_rsp_o        (dev_rd_rsp),
-      .sba_rd_valid_i      (dm_biu_sba_valid_i && !dm_biu_sba_req_i.we),
+      .sba_rd_valid_i      (sba_valid && !dm_biu_sba_req_i.we),
       .sba_rd_ready_o      (sba_rd_ready),
       .sba_rd_req_i        (dm_biu_sba_req_i),
       .sba_rd_rsp_valid_o  (sba_rd_rsp_valid),
@@ -230,7 +239,7 @@ module wk_biu
       .dev_wr_req_i          (dc_biu_dev_req_i),
       .dev_wr_rsp_valid_o    (dev_wr_rsp_valid),
       .dev_wr_rsp_o          (dev_wr_rsp),
-      .sba_wr_valid_i        (dm_biu_sba_valid_i && dm_biu_sba_req_i.we),
+      .sba_wr_valid_i        (sba_valid && dm_biu_sba_req_i.we),
       .sba_wr_ready_o        (sba_wr_ready),
       .sba_wr_req_i          (dm_biu_sba_req_i),
       .sba_wr_rsp_valid_o    (sba_wr_rsp_valid),

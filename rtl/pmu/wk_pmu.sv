@@ -1,9 +1,11 @@
 // wk_pmu: power controller (doc/pmu.rst). Owns every clock gate of the core, runs WFI light
 // idle and the AMBA LPI Q-Channel. Runs on the free-running core clock.
 // QREQn passes a two-stage synchronizer; QACCEPTn and QDENY are flops; QACTIVE is a flop ORed
-// with the raw interrupt lines masked by their mie bits and with the Debug Module's halt
-// request, so it stays valid with the core clock stopped. A halt request wakes light idle
-// like an interrupt; it and debug mode deny a quiesce request (doc/debug.rst).
+// with the raw interrupt lines masked by their mie bits, the Debug Module's halt request and
+// its system bus request, so it stays valid with the core clock stopped. A halt request wakes
+// light idle like an interrupt; it and debug mode deny a quiesce request (doc/debug.rst). The
+// system bus requester is held from the accept until QACCEPTn rises (pmu_biu_sba_hold_o, the
+// QACCEPTn flop), and the sequencer accepts only in a cycle without a system bus request.
 // Each gate's enable is computed in the cycle before the edge it opens (wk_clock_gate's latch
 // is transparent while the clock is low). Fine-grained domains AND their unit's busy flag with
 // the main enable; no gate is cascaded behind another.
@@ -29,6 +31,8 @@ module wk_pmu
     // Debug
     input  logic                 dm_core_haltreq_i,      // halt request, a Debug Module flop
     input  logic                 csr_pmu_debug_mode_i,   // the hart is halted, from a flop
+    input  logic                 dm_pmu_sba_valid_i,     // system bus request, a DM flop
+    output logic                 pmu_biu_sba_hold_o,     // the bus interface grants it none
     // Drain state
     input  logic                 rob_pmu_wfi_idle_i,     // a WFI waits at the ROB head
     input  logic                 rob_pmu_empty_i,        // no op in the ROB
@@ -82,8 +86,11 @@ module wk_pmu
   logic mem_quiet;
 
   assign core_idle = isu_pmu_idle_i && exu_pmu_idle_i;
+  // A system bus request that waits for its grant counts as bus work: the sequencer never
+  // accepts in the cycle it could be granted, so nothing reaches AXI after the accept.
   assign mem_quiet = !lsu_pmu_busy_i && !dc_pmu_busy_i && ifu_pmu_idle_i && biu_pmu_idle_i &&
-      !fpu_pmu_busy_i && !pf_pmu_busy_i && !mmu_pmu_busy_i && !lsu_pmu_lsq_busy_i;
+      !dm_pmu_sba_valid_i && !fpu_pmu_busy_i && !pf_pmu_busy_i && !mmu_pmu_busy_i &&
+      !lsu_pmu_lsq_busy_i;
 
   wk_pmu_seq u_seq (
       .clk_i        (clk_i),
@@ -105,8 +112,13 @@ module wk_pmu
   );
 
   // ---- QACTIVE: valid with the core clock stopped (the sequencer's flop OR the raw lines OR
-  // the halt request)
-  assign qactive_o = active || ((irq_lines_i & csr_pmu_irq_en_i) != '0) || dm_core_haltreq_i;
+  // the halt request OR a waiting system bus request, both DM flops)
+  assign qactive_o = active || ((irq_lines_i & csr_pmu_irq_en_i) != '0) || dm_core_haltreq_i ||
+      dm_pmu_sba_valid_i;
+
+  // ---- System bus hold: from the edge that drives QACCEPTn low to the one that drives it high
+  // (STOPPED and EXIT); a request that waits meanwhile raises QACTIVE and is granted in RUN.
+  assign pmu_biu_sba_hold_o = !qaccept_no;
 
   // ---- Enables (the bound checker reads them here)
   logic fpu_en;

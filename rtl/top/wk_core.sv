@@ -450,6 +450,7 @@ module wk_core
   wk_dev_req_t dm_biu_sba_req;
   logic biu_dm_sba_valid;
   wk_sba_rsp_t biu_dm_sba_rsp;
+  logic pmu_biu_sba_hold;
 
   // Performance events: each unit drives its own bits
   wk_events_t core_events;
@@ -997,6 +998,7 @@ module wk_core
       .dm_biu_sba_req_i            (dm_biu_sba_req),
       .biu_dm_sba_valid_o          (biu_dm_sba_valid),
       .biu_dm_sba_rsp_o            (biu_dm_sba_rsp),
+      .pmu_biu_sba_hold_i          (pmu_biu_sba_hold),
       .biu_csr_buserr_valid_o      (biu_csr_buserr_valid),
       .biu_csr_buserr_resp_o       (biu_csr_buserr_resp),
       .biu_csr_buserr_id_o         (biu_csr_buserr_id),
@@ -1157,6 +1159,8 @@ module wk_core
       .csr_pmu_wake_i       (csr_pmu_wake),
       .dm_core_haltreq_i    (dm_core_haltreq),
       .csr_pmu_debug_mode_i (csr_state.debug_mode),
+      .dm_pmu_sba_valid_i   (dm_biu_sba_valid),
+      .pmu_biu_sba_hold_o   (pmu_biu_sba_hold),
       .rob_pmu_wfi_idle_i   (rob_pmu_wfi_idle),
       .rob_pmu_empty_i      (rob_dis_empty),
       .isu_pmu_idle_i       (isu_pmu_idle),

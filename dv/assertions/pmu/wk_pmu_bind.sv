@@ -14,6 +14,8 @@ bind wk_pmu wk_pmu_sva u_wk_pmu_sva (
     .wake            (csr_pmu_wake_i),
     .haltreq         (dm_core_haltreq_i),
     .debug_mode      (csr_pmu_debug_mode_i),
+    .sba_valid       (dm_pmu_sba_valid_i),
+    .sba_hold        (pmu_biu_sba_hold_o),
     .qreq_n_sync     (qreq_n_sync),
     .qaccept_no      (qaccept_no),
     .qdeny_o         (qdeny_o),

@@ -4,7 +4,9 @@
 // and quiet; the clean request is held until done; a wake in light idle opens the gates at
 // once; QACTIVE rises for an enabled interrupt line whatever the state. A halt request from
 // the Debug Module wakes light idle and raises QACTIVE, and QACCEPTn never falls while the
-// hart is halted or a halt request is pending (doc/debug.rst). The sequencer's state
+// hart is halted or a halt request is pending (doc/debug.rst). A system bus request raises
+// QACTIVE, QACCEPTn never falls in a cycle with one, and the bus interface grants none while
+// QACCEPTn is low. The sequencer's state
 // register holds one of its states, QACCEPTn is low exactly in STOPPED and EXIT, QDENY high
 // exactly in DENY and DENY_WAIT, and the synchronized request stays low from STOP to QUIET.
 // The Q-Channel rules, the clean hold and these state links are the concurrent twins of the
@@ -23,6 +25,8 @@ module wk_pmu_sva (
     input logic       wake,
     input logic       haltreq,           // Debug Module halt request
     input logic       debug_mode,        // the hart is halted
+    input logic       sba_valid,         // Debug Module system bus request
+    input logic       sba_hold,          // ... held at the bus interface
     input logic       qreq_n_sync,
     input logic       qaccept_no,
     input logic       qdeny_o,
@@ -113,6 +117,17 @@ module wk_pmu_sva (
   a_accept_not_halted :
   assert property ($fell(qaccept_no) |-> $past(!haltreq && !debug_mode))
   else $error("wk_pmu: quiesce accepted while halted or with a halt request");
+
+  // System bus access: a waiting request asks for the exit; none is granted once accepted.
+  a_qactive_sba :
+  assert property (sba_valid |-> qactive_o)
+  else $error("wk_pmu: QACTIVE low with a system bus request waiting");
+  a_accept_no_sba :
+  assert property ($fell(qaccept_no) |-> $past(!sba_valid))
+  else $error("wk_pmu: quiesce accepted in a cycle with a system bus request");
+  a_sba_held :
+  assert property (!qaccept_no |-> sba_hold)
+  else $error("wk_pmu: system bus request not held while QACCEPTn is low");
 
   // QACTIVE is high for an enabled interrupt line in every state.
   a_qactive_irq :

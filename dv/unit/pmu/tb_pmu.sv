@@ -9,10 +9,13 @@
 // quiet, a request with a wake pending is denied, and asynchronous resets in every state
 // return to RUN with QACCEPTn high and QDENY low. The Debug Module's halt request and the
 // hart's debug mode are driven at random (doc/debug.rst, power controller): the halt request
-// wakes light idle and raises QACTIVE, and either denies a quiesce request. Fails if a
-// specified transition, a reset in some state, a denial for debug alone or a halt request in
-// light idle was never seen. Plusargs: +seed=N, +cycles=N, +max_err=N (mismatches printed
-// in full), +trace_from=N +trace_to=N (every cycle's state and signals).
+// wakes light idle and raises QACTIVE, and either denies a quiesce request. System bus
+// requests (often in QUIET and STOPPED) raise QACTIVE, delay the accept and are granted only
+// with QACCEPTn high; the front end raises prefetch triggers while a WFI waits, so one may be
+// held through light idle. Fails if a specified transition, a reset in some state, a denial
+// for debug alone, a halt request in light idle, a system bus request in QUIET or STOPPED or
+// a held trigger was never seen. Plusargs: +seed=N, +cycles=N, +max_err=N (mismatches
+// printed in full), +trace_from=N +trace_to=N (every cycle's state and signals).
 module tb_pmu
   import wk_tb_pkg::*;
 ;
@@ -45,6 +48,8 @@ module tb_pmu
   logic wake;
   logic haltreq;  // Debug Module halt request: a wake, and a quiesce request is denied
   logic halted;  // the hart is in debug mode: a quiesce request is denied
+  logic sba_valid;  // Debug Module system bus request
+  logic sba_hold;  // ... held by the power controller
   logic wfi_idle;
   logic rob_empty;
   logic isu_idle;
@@ -75,6 +80,8 @@ module tb_pmu
       .csr_pmu_wake_i       (wake),
       .dm_core_haltreq_i    (haltreq),
       .csr_pmu_debug_mode_i (halted),
+      .dm_pmu_sba_valid_i   (sba_valid),
+      .pmu_biu_sba_hold_o   (sba_hold),
       .rob_pmu_wfi_idle_i   (wfi_idle),
       .rob_pmu_empty_i      (rob_empty),
       .isu_pmu_idle_i       (isu_idle),
@@ -224,6 +231,8 @@ module tb_pmu
   int unsigned hrq_cnt;  // cycles left of a halt request
   int unsigned hlt_cnt;  // cycles left of debug mode
   int unsigned irq_hold[4];
+  int sba_st;  // system bus engine: 0 idle, 1 request valid, 2 on the bus
+  longint unsigned sba_until;
   // the CSR file's interrupt synchronizers (free clock)
   logic [3:0] irq_s1;
   logic [3:0] irq_s2;
@@ -235,6 +244,7 @@ module tb_pmu
   bit smp_deny;
   logic smp_qreq;
   bit smp_sync_req;
+  bit smp_hold;
 
   // ---------------------------------------------------------------------------------------
   // Statistics and checks
@@ -262,6 +272,9 @@ module tb_pmu
   int unsigned halt_wakes;  // light-idle cycles ended by a halt request alone
   int unsigned long_cleans;
   int unsigned races_bus;  // races with a transaction outstanding on AXI
+  int unsigned sba_quiet;  // QUIET cycles with a system bus request waiting
+  int unsigned sba_stopped;  // STOPPED cycles with a system bus request waiting
+  int unsigned held_trig;  // light-idle entries with a prefetch trigger held
   // Independent Q-Channel check state: what was seen since the synchronized request fell.
   bit seen_req;
   bit seen_drained;
@@ -347,14 +360,18 @@ module tb_pmu
       fail($sformatf("dispatch stop expected %b", m_dis_stop(st)));
     if (dclean_req !== m_clean_req(st))
       fail($sformatf("clean request expected %b", m_clean_req(st)));
-    if (qactive !== (m_active(st) || ((irq_lines & irq_en) != '0) || haltreq))
-      fail("QACTIVE differs from active | (irq lines & mie) | haltreq");
+    if (qactive !== (m_active(st) || ((irq_lines & irq_en) != '0) || haltreq || sba_valid))
+      fail("QACTIVE differs from active | (irq lines & mie) | haltreq | system bus request");
+    if (sba_hold !== !m_qaccept_n(st)) fail("system bus hold differs from QACCEPTn low");
+    if (st == SQuiet && sba_valid) sba_quiet++;
+    if (st == SStopped && sba_valid) sba_stopped++;
     wk = wake || haltreq;
     dn = wk || halted;
     c_idle = wfi_idle && !wk && isu_idle && exu_idle && !lsu_busy && !dc_busy && ifu_idle &&
-        biu_idle && !fpu_busy && !pf_busy && !mmu_busy;
+        biu_idle && !sba_valid && !fpu_busy && !pf_busy && !mmu_busy;
     c_drained = (rob_empty || wfi_idle) && isu_idle && exu_idle;
-    c_quiet = ifu_idle && !dc_busy && biu_idle && !fpu_busy && !pf_busy && !mmu_busy && !lsu_busy;
+    c_quiet = ifu_idle && !dc_busy && biu_idle && !sba_valid && !fpu_busy && !pf_busy &&
+        !mmu_busy && !lsu_busy;
     exp_en[0] = m_main_en(st, wk || !sy2);
     exp_en[1] = exp_en[0];
     exp_en[2] = exp_en[0];
@@ -392,6 +409,7 @@ module tb_pmu
     if (seen_req && c_drained) seen_drained = 1;
     if (seen_req && seen_drained && dclean_req && dclean_done) seen_done = 1;
     smp_sync_req = req;
+    smp_hold = sba_hold;
     if (st == SIdle && !wk && !req) idle_cycles++;
     if (st == SIdle && haltreq && !wake) halt_wakes++;
     if (st == SStopped) stopped_cycles++;
@@ -406,6 +424,8 @@ module tb_pmu
   int unsigned last_edges[NumClk];
   task automatic post_edge();
     bit [NumClk-1:0] e;
+    bit entered_idle;
+    entered_idle = 0;
     for (int g = 0; g < NumClk; g++) begin
       e[g] = edges[g] != last_edges[g];
       if (edges[g] - last_edges[g] > 1) fail($sformatf("clk_%s: two edges", clk_name[g]));
@@ -419,6 +439,7 @@ module tb_pmu
       if (st == SStopped && e != '0) stopped_edges++;
       if (amb_clean && qdeny === 1'b1) nst = SDeny;
       if (nst != st) trans[st][nst]++;
+      entered_idle = st != SIdle && nst == SIdle;
       // QACCEPTn falls only after the core was seen drained, cleaned and quiet.
       if (m_qaccept_n(st) && !m_qaccept_n(nst)) begin
         if (!(seen_drained && seen_done && c_quiet && !smp_deny))
@@ -452,6 +473,8 @@ module tb_pmu
       irq_s1 = irq_lines;
       drive_flags();
     end else env_step(e);
+    // A trigger raised at the edge that closed the gates (the front end's last edge).
+    if (entered_idle && pf_trig) held_trig++;
     // The reset-open flop of the power controller clears at the first edge after the release.
     if (rst_n) rst_open_m = 0;
   endtask
@@ -570,6 +593,10 @@ module tb_pmu
     halt_wakes = 0;
     long_cleans = 0;
     races_bus = 0;
+    sba_quiet = 0;
+    sba_stopped = 0;
+    held_trig = 0;
+    smp_hold = 0;
     amb_clean_seen = 0;
     amb_clean = 0;
     race_at = 0;

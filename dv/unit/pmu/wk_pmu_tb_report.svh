@@ -40,6 +40,9 @@ task automatic report();
   $display("[tb_pmu] request and wake in the same cycle %0d, aimed wakes %0d, long cleans %0d",
            races, near_races, long_cleans);
   $display("[tb_pmu] races with the bus interface busy %0d", races_bus);
+  $display("[tb_pmu] cycles with a system bus request waiting: QUIET %0d, STOPPED %0d", sba_quiet,
+           sba_stopped);
+  $display("[tb_pmu] light-idle entries with a prefetch trigger held %0d", held_trig);
   $display("[tb_pmu] requests denied for debug mode or a halt request alone %0d", halt_req_denied);
   $display("[tb_pmu] light-idle cycles with a halt request alone %0d", halt_wakes);
   $display("[tb_pmu] clean done and wake in the same cycle %0d", amb_clean_seen);
@@ -49,7 +52,7 @@ task automatic report();
     errors++;
   end
   if (races_bus == 0 || accepts == 0 || denies == 0 || idle_cycles == 0 || halt_req_denied == 0
-      || halt_wakes == 0) begin
+      || halt_wakes == 0 || sba_quiet == 0 || sba_stopped == 0 || held_trig == 0) begin
     $display("[tb_pmu] FAIL: a scenario was never produced");
     missing = 1;
   end

@@ -34,6 +34,8 @@ task automatic env_reset();
   swp_cnt = 0;
   hrq_cnt = 0;
   hlt_cnt = 0;
+  sba_st = 0;
+  sba_until = 0;
   irq_s1 = '0;
   irq_s2 = '0;
   irq_en = 4'(rnd(16));
@@ -52,6 +54,7 @@ task automatic drive_flags();
   wake = ((irq_s2 & irq_en) != '0) || (swp_cnt != 0);
   haltreq = hrq_cnt != 0;
   halted = hlt_cnt != 0;
+  sba_valid = sba_st == 1;
   wfi_idle = prog == PWfiHead;
   rob_empty = rob_cnt == 0 && prog != PWfiHead;
   isu_idle = (isu_i + isu_f + isu_m) == 0;
@@ -88,6 +91,14 @@ task automatic env_step(bit [NumClk-1:0] e);
       irq_hold[i]  = 3 + rnd(60);
     end
   end
+  // Debug Module system bus access (free clock): a request is granted at an edge with the
+  // hold low (the bus interface's rule), then the bus is busy until its response.
+  if (sba_st == 1 && !smp_hold) begin
+    sba_st = 2;
+    sba_until = cyc + 2 + rnd(25);
+    if (bus_until < sba_until) bus_until = sba_until;
+  end else if (sba_st == 2 && cyc >= sba_until) sba_st = 0;
+  else if (sba_st == 0 && chance((st == SQuiet || st == SStopped) ? 100 : 2000)) sba_st = 1;
   // Back end (clk_be): dispatch, issue, execute, commit, WFI.
   if (e[1]) begin
     if (chance(500)) irq_en = 4'(rnd(16));
@@ -150,7 +161,9 @@ task automatic env_step(bit [NumClk-1:0] e);
       imiss = 1;
       imiss_until = cyc + 4 + rnd(30);
     end
-    if (prog == PWork && !smp_stop && !pf_trig && chance(60)) pf_trig = 1;
+    // The prediction unit keeps predicting past a waiting WFI: a trigger can come at the
+    // edge that closes the gates and is then held until the wake.
+    if (((prog == PWork && !smp_stop) || prog == PWfiHead) && !pf_trig && chance(60)) pf_trig = 1;
   end
   // Prefetcher (clk_pf).
   if (e[4]) begin
