@@ -74,16 +74,20 @@ WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
 # the JTAG port. TCK at the fastest rate the SDC states (20 MHz); the sessions take many
 # JTAG cycles, hence the longer limits.
 WK_DBG_PROGS := dbg_examine dbg_gpr dbg_fpr dbg_csr dbg_progbuf dbg_sba dbg_step dbg_bkpt \
-                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch
+                dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch dbg_qch_sba
 $(foreach p,$(WK_DBG_PROGS),$(eval WK_ARGS_$(p) := +jtag_tck_ns=50 +max_cycles=8000000 \
   +max_idle=200000))
+# The system bus accesses in Q_STOPPED: the debugger releases the quiesce request, not the
+# agent's hold time.
+WK_ARGS_dbg_qch_sba += +qch_hold=100000000
 # Every debug program runs on sensor-gateway; edge-application, whose simulation is about
-# twice as slow per cycle, runs four of them (halt and examine, single step, trigger
-# breakpoints, ebreak): the fourteen sessions take about 100 to 300 s of CPU each, and CI must
-# end within its two-processor limit. The debug units are the same RTL in both configurations;
-# only the trigger count differs (the dbg_trig programs run on both).
+# twice as slow per cycle, runs five of them (halt and examine, single step, trigger
+# breakpoints, ebreak, system bus access in Q_STOPPED, which involves the power controller and
+# the bus interface): the sessions take about 100 to 300 s of CPU each, and CI must end within
+# its two-processor limit. The debug units are the same RTL in both configurations; only the
+# trigger count differs (the dbg_trig programs run on both).
 WK_DBG_PROGS_sensor := $(WK_DBG_PROGS)
-WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak
+WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak dbg_qch_sba
 # The Debug Module's window outside debug mode: every access faults in the core, none is read
 # on AXI.
 WK_ARGS_dbg_win_fault := +axi_ar_forbid=0-FFF

@@ -66,6 +66,7 @@ module wk_dbg_seq
   `include "seq/wk_dbg_seq_reset.svh"
   `include "seq/wk_dbg_seq_halt_wfi.svh"
   `include "seq/wk_dbg_seq_halt_qch.svh"
+  `include "seq/wk_dbg_seq_qch_sba.svh"
 
   initial begin
     longint unsigned req;
@@ -92,6 +93,7 @@ module wk_dbg_seq
           SeqReset: seq_reset(arg[0], 1'b0);
           SeqHaltWfi: seq_halt_wfi();
           SeqHaltQch: seq_halt_qch();
+          SeqQchSba: seq_qch_sba();
           default: u_lib.fail($sformatf("unknown debugger sequence %0d", req[7:0]));
         endcase
         u_lib.note($sformatf("sequence %0d done", req[7:0]));

@@ -214,6 +214,7 @@ package wk_dbg_tb_pkg;
   localparam int unsigned SeqReset = 12;  // arg 0 hartreset, 1 ndmreset, no halt
   localparam int unsigned SeqHaltWfi = 13;  // haltreq while the hart waits in wfi
   localparam int unsigned SeqHaltQch = 14;  // quiesce requests while halted and with haltreq
+  localparam int unsigned SeqQchSba = 15;  // system bus accesses asked for in Q_STOPPED
   // SeqExpectHalt: after the checks, the debugger steps dpc over the ebreak (bit 8 of arg)
   // and clears the triggers (bit 9).
   localparam int unsigned ExpectSkipEbreak = 8;

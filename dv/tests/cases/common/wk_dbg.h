@@ -27,6 +27,7 @@
 #define SEQ_RESET 12
 #define SEQ_HALT_WFI 13
 #define SEQ_HALT_QCH 14
+#define SEQ_QCH_SBA 15
 
 /* SEQ_EXPECT_HALT argument: dcsr cause, privilege and what the debugger does then. */
 #define EXPECT_ARG(cause, prv) ((cause) | ((prv) << 4))
