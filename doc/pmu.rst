@@ -61,8 +61,9 @@ FP op in the FP issue queue or being dispatched into it, a prefetch trigger, a T
 memory op being dispatched), and low when the unit holds no work. A unit whose clock is off
 holds its state, so ``busy`` from its own registers stays what it was when the clock stopped
 (low, since the clock only stops when it is low). The bound checker
-(``dv/assertions/pmu``) asserts that no unit receives work on an edge its gate blocked, and
-that every enable is low in every cycle of light idle and of the stopped state.
+(``dv/assertions/pmu``) asserts that no unit receives work on an edge its gate blocked, that
+every enable is low in every cycle of light idle and of the stopped state, and that no gated
+unit holds work there (Light idle gives the one exception, a held prefetch trigger).
 
 Every fine-grained enable comes from its unit's real idle condition; none is tied high.
 
@@ -80,7 +81,23 @@ idle when, in the same cycle:
   holds no op and no committed store (``lsu_pmu_busy`` low), the D-cache has no MSHR,
   write-back or clean in progress (``dc_pmu_busy`` low), the fetch unit has no I-cache miss
   outstanding (``ifu_pmu_idle``), the bus interface has no transaction outstanding on either
-  side of the crossing (``biu_pmu_idle``), and the FPU, prefetcher and walkers are not busy.
+  side of the crossing (``biu_pmu_idle``), no system bus request of the Debug Module waits
+  for its grant, and the FPU, prefetcher and walkers are not busy.
+
+These are the flags of the cycle before the edge that closes the gates, and the front end is
+still clocked at that edge: the prediction unit keeps predicting past the WFI, so it can raise
+a prefetch trigger (``bpu_pf_trig``, which makes ``pf_pmu_busy`` high) at that very edge. Such
+a trigger is held, not lost: the frozen prediction unit keeps it unchanged at the prefetcher's
+input, the prefetcher's enable (``main_en`` and ``pf_pmu_busy``) stays low, since ``main_en``
+is low, and in the cycle the gates open again the enable is high with the trigger still there,
+so the edge that ends that cycle takes it, together with the first edge of the prediction unit.
+The same holds for the stopped state, whose last front-end edge is the one that enters STOPPED.
+So the rule is: in light idle and in STOPPED every enable is low; no gated unit holds work in
+its own registers (the prefetcher's stages, queue and engine are empty, and the FPU, walkers
+and LSQ idle); the only work allowed is a trigger held at the prefetcher's input, unchanged
+until the wake and taken at the wake edge. The bound checker ``wk_core_pmu_sva`` asserts
+exactly this (``a_idle_no_work``, ``a_idle_trig_held``, ``a_wake_takes_trig``), and also that
+no gated requester holds a request toward the bus interface (``a_idle_no_bus_req``).
 
 The front end keeps fetching past the WFI until the FTQ and the instruction buffer are full
 (the ops after a WFI are on the correct path); it is idle once its misses return. In light

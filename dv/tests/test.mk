@@ -66,7 +66,9 @@ WK_PROGS := $(WK_DIRECTED) $(WK_PERF) $(WK_RANDOM) $(WK_DBG_TRIG)
 # included, may touch the lines its PMP region denies; WK_ARGS_<program> are a program's
 # plusargs).
 WK_TOP_ONLY := csr_counters lsu_order_replay lsu_store_err pm_wfi_wake pm_qch_accept pm_qch_deny \
-               mmu_sfence_sel mmu_tlb_events pmp_stream
+               pm_idle_trig mmu_sfence_sel mmu_tlb_events pmp_stream
+# Light idle entered with a prefetch trigger at the prefetcher's input, at least once.
+WK_ARGS_pm_idle_trig := +pmu_held_trig_min=1
 WK_ARGS_pmp_stream := +axi_ar_forbid=80700400-807004FF
 # Debug programs (doc/testplan.rst, Debug): each asks the testbench's debugger for sequences
 # through the device register DBG_SEQ (dv/tests/dbg) and checks their effects; Spike follows
