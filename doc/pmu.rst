@@ -61,8 +61,9 @@ FP op in the FP issue queue or being dispatched into it, a prefetch trigger, a T
 memory op being dispatched), and low when the unit holds no work. A unit whose clock is off
 holds its state, so ``busy`` from its own registers stays what it was when the clock stopped
 (low, since the clock only stops when it is low). The bound checker
-(``dv/assertions/pmu``) asserts that no unit receives work on an edge its gate blocked, and
-that every enable is low in every cycle of light idle and of the stopped state.
+(``dv/assertions/pmu``) asserts that no unit receives work on an edge its gate blocked, that
+every enable is low in every cycle of light idle and of the stopped state, and that no gated
+unit holds work there (Light idle gives the one exception, a held prefetch trigger).
 
 Every fine-grained enable comes from its unit's real idle condition; none is tied high.
 
@@ -80,7 +81,23 @@ idle when, in the same cycle:
   holds no op and no committed store (``lsu_pmu_busy`` low), the D-cache has no MSHR,
   write-back or clean in progress (``dc_pmu_busy`` low), the fetch unit has no I-cache miss
   outstanding (``ifu_pmu_idle``), the bus interface has no transaction outstanding on either
-  side of the crossing (``biu_pmu_idle``), and the FPU, prefetcher and walkers are not busy.
+  side of the crossing (``biu_pmu_idle``), no system bus request of the Debug Module waits
+  for its grant, and the FPU, prefetcher and walkers are not busy.
+
+These are the flags of the cycle before the edge that closes the gates, and the front end is
+still clocked at that edge: the prediction unit keeps predicting past the WFI, so it can raise
+a prefetch trigger (``bpu_pf_trig``, which makes ``pf_pmu_busy`` high) at that very edge. Such
+a trigger is held, not lost: the frozen prediction unit keeps it unchanged at the prefetcher's
+input, the prefetcher's enable (``main_en`` and ``pf_pmu_busy``) stays low, since ``main_en``
+is low, and in the cycle the gates open again the enable is high with the trigger still there,
+so the edge that ends that cycle takes it, together with the first edge of the prediction unit.
+The same holds for the stopped state, whose last front-end edge is the one that enters STOPPED.
+So the rule is: in light idle and in STOPPED every enable is low; no gated unit holds work in
+its own registers (the prefetcher's stages, queue and engine are empty, and the FPU, walkers
+and LSQ idle); the only work allowed is a trigger held at the prefetcher's input, unchanged
+until the wake and taken at the wake edge. The bound checker ``wk_core_pmu_sva`` asserts
+exactly this (``a_idle_no_work``, ``a_idle_trig_held``, ``a_wake_takes_trig``), and also that
+no gated requester holds a request toward the bus interface (``a_idle_no_bus_req``).
 
 The front end keeps fetching past the WFI until the FTQ and the instruction buffer are full
 (the ops after a WFI are on the correct path); it is idle once its misses return. In light
@@ -126,10 +143,13 @@ CLEAN        ``pmu_lsu_dclean_req`` high: the LSU drains the SQ and the D-cache 
              goes to DENY_WAIT (the clean is not aborted).
 QUIET        wait until the LSU, fetch unit, D-cache, bus interface, FPU, prefetcher and
              walkers are idle (every write-back, including one already on AXI, has its
-             response);
-             then gate every clock and drive ``QACCEPTn`` low: STOPPED. A wake denies.
-STOPPED      every gated clock off, ``QACCEPTn`` low. ``QREQn`` high: EXIT.
-EXIT         clocks on; ``QACCEPTn`` high at the next edge; dispatch resumes: RUN.
+             response) and no system bus request waits for its grant (one that arrives now
+             is granted and its response awaited); then gate every clock and drive
+             ``QACCEPTn`` low: STOPPED. A wake denies.
+STOPPED      every gated clock off, ``QACCEPTn`` low. A system bus request is not granted
+             (``pmu_biu_sba_hold``) and raises ``QACTIVE``. ``QREQn`` high: EXIT.
+EXIT         clocks on; ``QACCEPTn`` high at the next edge; dispatch resumes: RUN. A
+             system bus request held in STOPPED is granted from RUN on.
 DENY_WAIT    ``QDENY`` high; the clean in progress completes, then DENY.
 DENY         ``QDENY`` high; dispatch resumes. ``QREQn`` high: ``QDENY`` low, RUN.
 ============ ===================================================================================
@@ -139,6 +159,16 @@ a halt request ends light idle; its deny condition is the wake OR debug mode OR
 ``dm_core_haltreq``, used wherever the table says a wake denies (RUN, STOP, CLEAN, QUIET): a
 quiesce request is denied while the hart is halted or a halt request is pending, and the core
 never reaches STOPPED then. ``QACTIVE`` also rises with ``dm_core_haltreq``.
+
+A system bus access of the Debug Module (``dm_pmu_sba_valid``, the DM's request flop) does not
+deny: before the accept it goes to AXI as usual and QUIET waits for its response; the accept
+is never made in a cycle with a request waiting, so no grant can coincide with it. From the
+accept until ``QACCEPTn`` rises again (STOPPED and EXIT) the bus interface grants no system
+bus request (``pmu_biu_sba_hold``, the ``QACCEPTn`` flop), so nothing goes out on AXI while
+stopped; the waiting request keeps ``QACTIVE`` high, which asks the controller to raise
+``QREQn``, and the access is granted after the exit. A controller that keeps ``QREQn`` low
+keeps the access waiting (``sbbusy`` reads 1). The gated requesters (fetch unit, D-cache, LSU
+device port, walkers) need no hold: they are idle at the accept and their clocks are off.
 
 A denial leaves no trace: dispatch resumes where it stopped, and lines cleaned before the
 denial are simply clean. The corner case of the requirements, a request in the same cycle as
@@ -150,9 +180,9 @@ was stopped. A reset in any state returns to RUN with ``QACCEPTn`` high and ``QD
 Q-Channel controller sees Q_RUN after a device reset, as the LPI specification allows while
 the controller also resets, or Q_REQUEST, which it then resolves).
 
-``QACTIVE`` is ``active_q | (irq lines & mie) | dm_core_haltreq``: ``active_q`` is a flop registered from the
-sequencer's next state, so it is low exactly in the cycles of light idle and of STOPPED and
-high otherwise; the second term is a combinational AND of the raw (unsynchronized)
+``QACTIVE`` is ``active_q | (irq lines & mie) | dm_core_haltreq | dm_pmu_sba_valid``:
+``active_q`` is a flop registered from the sequencer's next state, so it is low exactly in
+the cycles of light idle and of STOPPED and high otherwise; the second term is a combinational AND of the raw (unsynchronized)
 interrupt lines with their ``mie`` bits (MEIE, SEIE, MTIE, MSIE), so ``QACTIVE`` rises for a
 pending interrupt even while the core clock is stopped by the SoC. The glitch on an
 asynchronous line is acceptable: ``QACTIVE`` is a hint that the controller synchronizes.
@@ -175,6 +205,10 @@ signal                        dir   meaning
                                     ``QACTIVE``, denies a quiesce request
 ``csr_pmu_debug_mode_i``      in    the hart is in debug mode (``csr_state.debug_mode``):
                                     denies a quiesce request
+``dm_pmu_sba_valid_i``        in    the Debug Module's system bus request waits for its
+                                    grant (a DM flop): raises ``QACTIVE``, delays the accept
+``pmu_biu_sba_hold_o``        out   the bus interface grants no system bus request: high
+                                    while ``QACCEPTn`` is low (STOPPED and EXIT)
 ``rob_pmu_wfi_idle_i``        in    a WFI waits at the ROB head with no wake
 ``rob_pmu_empty_i``           in    the ROB is empty
 ``isu_pmu_idle_i``,

@@ -102,6 +102,7 @@ module wk_dbg_seq
   `include "seq/wk_dbg_seq_sba_reset.svh"
   `include "seq/wk_dbg_seq_dm_reset.svh"
   `include "seq/wk_dbg_seq_halt_loop.svh"
+  `include "seq/wk_dbg_seq_qch_sba.svh"
 
   initial begin
     longint unsigned req;
@@ -131,6 +132,7 @@ module wk_dbg_seq
           SeqSbaReset: seq_sba_reset();
           SeqDmReset: seq_dm_reset(arg[0]);
           SeqHaltLoop: seq_halt_loop(arg);
+          SeqQchSba: seq_qch_sba();
           default: u_lib.fail($sformatf("unknown debugger sequence %0d", req[7:0]));
         endcase
         u_lib.note($sformatf("sequence %0d done", req[7:0]));

@@ -30,6 +30,7 @@
 #define SEQ_SBA_RESET 15
 #define SEQ_DM_RESET 16
 #define SEQ_HALT_LOOP 17
+#define SEQ_QCH_SBA 18
 
 /* SEQ_EXPECT_HALT argument: dcsr cause, privilege and what the debugger does then. */
 #define EXPECT_ARG(cause, prv) ((cause) | ((prv) << 4))

@@ -131,7 +131,7 @@ sensor-gateway netlist: a program to its exit code in Verilator, and from X in I
   the LSU's address stage, compared with Spike. Tested by a DM/DTM unit testbench with its
   own reference model and hart model (`make test-dbg`, `test-dbg_sensor`) and by top-level
   programs driven over JTAG by a debugger sequence library with Spike kept in step
-  (`make test-top_<cfg>_dbg_<name>`: sixteen on sensor-gateway, five of them on
+  (`make test-top_<cfg>_dbg_<name>`: seventeen on sensor-gateway, six of them on
   edge-application for CI time, and a system bus read across a reset of the core alone,
   `dbg_sba_reset_<d>`, three times on sensor-gateway and once on edge-application). A reset of the core side alone (`rst_core_ni`,
   `hartreset`, `ndmreset`) keeps every AXI4 rule at the port: the bus interface is in the AXI
