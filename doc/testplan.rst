@@ -472,7 +472,9 @@ interface still in the core's reset, ``top_sensor_core_reset_a`` (seed 50861, re
 cycle 3,682 for 5 cycles with two transactions outstanding) fails with ``a_r_outstanding`` (an
 R beat of a read issued before the reset) at 9,304,000 ps; the system bus read across the reset
 passes there (``dbg_sba_reset_0``, seed 56140), since the crossing's R FIFO already keeps the
-beat. After the bus reset domain, sensor-gateway: ``core_reset_a``, ``_b`` and ``_c`` pass
+beat, and fails on the tree before, whose core reset also emptied the crossing's core side
+(sensor-gateway, built without line coverage, same seed, reset at core cycle 17,147): sbcs
+still reads 0x2036070f (sbbusy) 11,400 core cycles after the access's start. After the bus reset domain, sensor-gateway: ``core_reset_a``, ``_b`` and ``_c`` pass
 (resets at core cycles 3,682, 4,001 and 6,045, held 5, 28 and 23 core cycles, each with two
 transactions outstanding; 1,030 to 1,057 write bursts and 2,139 to 2,176 read bursts all
 answered, the second pass compared with Spike), ``dbg_sba_reset_0``, ``_1`` and ``_2`` pass
