@@ -21,12 +21,15 @@ task automatic seq_qch_sba();
   logic [31:0] c;
   logic [2:0] e;
   bit write;
+  string kind;
   table_a = sym("dbg_qch_sba_table");
   buf_a   = sym("dbg_qch_sba_buf");
   for (int i = 0; i < 4000 && !wfi_idle_i; i++) #(10ns);
   u_lib.check(wfi_idle_i, "the hart is not waiting in wfi before the quiesce");
   for (int pass = 0; pass < 2; pass++) begin
     write = (pass == 1);
+    if (write) kind = "write";
+    else kind = "read";
     acc = wk_tb_pkg::q_accepts;
     den = wk_tb_pkg::q_denies;
     q.want = 1'b1;
@@ -58,11 +61,9 @@ task automatic seq_qch_sba();
     end
     #(1000ns);
     u_lib.dmi_rd(DmSbcs, c);
-    u_lib.check(c[SbBusy], $sformatf(
-                "system bus %s asked for in Q_STOPPED completed before the exit (sbcs 0x%08h)",
-                write ? "write" : "read",
-                c
-                ));
+    u_lib.check(
+        c[SbBusy], $sformatf(
+        "system bus %s asked for in Q_STOPPED completed before the exit (sbcs 0x%08h)", kind, c));
     u_lib.check(wk_tb_pkg::q_status[QStatusStopped],
                 "the core left Q_STOPPED before the controller released the request");
     u_lib.check(wk_tb_pkg::q_status[QStatusActive],
@@ -74,8 +75,7 @@ task automatic seq_qch_sba();
     u_lib.check(!wk_tb_pkg::q_status[QStatusStopped], "QACCEPTn stays low after the release");
     u_lib.sba_wait(c);
     e = c[SbErrorLsb+:3];
-    u_lib.check(e == SberrNone, $sformatf(
-                "system bus %s after the exit: sberror %0d", write ? "write" : "read", e));
+    u_lib.check(e == SberrNone, $sformatf("system bus %s after the exit: sberror %0d", kind, e));
     if (write) begin
       u_lib.ref_mem_write(buf_a, 3, Pat);
       u_lib.sba_read(buf_a, 3, v, e);
