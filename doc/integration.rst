@@ -149,10 +149,11 @@ Debug resets:
 
 * ``rst_dm_ni`` resets the Debug Module only (a power-on reset of its own). Both its edges
   take effect at core clock edges, three to five cycles later (``wk_dbg_dm_rst``,
-  doc/debug.rst), so the core clock must run while it is low. The Debug Module keeps its
-  state across the core's reset, so a debugger can halt the hart on reset and see
-  ``havereset``. A SoC without a separate debug reset connects ``rst_dm_ni`` to the core's
-  power-on reset; it must not connect it to ``ndmreset_o``.
+  doc/debug.rst), so the core clock must run while it is low; while ``rst_core_ni`` is low as
+  well (power-on) its assertion takes effect at once. The Debug Module keeps its state across
+  the core's reset, so a debugger can halt the hart on reset and see ``havereset``. A SoC
+  without a separate debug reset connects ``rst_dm_ni`` to the core's power-on reset; it must
+  not connect it to ``ndmreset_o``.
 * ``rst_core_ni`` resets the hart and not the Debug Module.
 * The Debug Module resets the hart itself for ``dmcontrol.ndmreset`` and
   ``dmcontrol.hartreset``: its request (a flop) is combined with ``rst_core_ni`` before the

@@ -138,10 +138,12 @@ module wk_core
 
   // The Debug Module keeps its state across the core's reset: its own reset only, asserted and
   // released at core clock edges (wk_dbg_dm_rst), so that its outputs into the hart, the bus
-  // interface and the SoC never change asynchronously.
+  // interface and the SoC never change asynchronously; with the core's reset low as well
+  // (power-on) it asserts at once. rst_core_ni alone never resets the DM.
   wk_dbg_dm_rst u_dm_rst (
       .clk_i      (clk_core_i),
       .rst_ni     (rst_dm_ni),
+      .rst_core_ni(rst_core_ni),
       .test_mode_i(test_en_i),
       .rst_no     (rst_dm_n)
   );
