@@ -3,7 +3,8 @@
  * lines, so that no other dirty line is evicted later, dirties one line X1 of a page whose
  * writes answer SLVERR and one line X2 of a page whose writes answer DECERR (the memory agent's
  * +axi_wr_slverr and +axi_wr_decerr: their fills are normal reads), evicts both with loads of
- * five fresh lines of each set, then calls the take again and again, with a store to the
+ * eight fresh lines of each set (misses in flight together choose their victims by the
+ * pseudo-LRU bits and then by way order, so one per way is not enough), then calls the take again and again, with a store to the
  * testbench device after each call. The memory agent (+axi_errb_lag=1:23) sends the two
  * erroring write responses one after the other, each a swept number of AXI cycles (1 to 23,
  * the next value for each response) after the response of a device store issued after the
@@ -47,14 +48,14 @@ int main(void) {
     unsigned n_overflow = 0;
     /* Clean lines fill both sets first: no other dirty line is evicted while the two
        erroring write-backs wait for a device store (the write-back buffer has two lines). */
-    fill_set(x1, 1, 5);
-    fill_set(x2, 1, 5);
+    fill_set(x1, 1, 8);
+    fill_set(x2, 1, 8);
     fence_rw();
     *(volatile uint64_t *)x1 = k;
     *(volatile uint64_t *)x2 = k;
     fence_rw();
-    fill_set(x1, 6, 10);
-    fill_set(x2, 6, 10);
+    fill_set(x1, 9, 16);
+    fill_set(x2, 9, 16);
     fence_rw();
     for (unsigned j = 0; j < MAX_ITER; j++) {
       struct wk_bus_error e;
