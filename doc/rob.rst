@@ -648,59 +648,63 @@ instruction and every trap with the reference model in lockstep, the handlers ch
 ``xepc`` and ``xtval`` themselves (``doc/testbench.rst``), and the deterministic ones are also
 compared with standalone Spike's commit log by the cross-check.
 
-================ ==========================================================================
-program          causes and features
-================ ==========================================================================
-``trap_sync``    load and store address misaligned (every size), illegal instruction,
-                 ``ecall`` from M, S and U, ``ebreak``, load and store access faults (SLVERR,
-                 DECERR, device DECERR), instruction access fault, ``mret`` in U
-``trap_fetch``   the rules that make instruction address misaligned impossible (``jalr``
-                 bit 0, ``xepc`` bit 0, ``xtvec`` MODE 2 and 3, ``medeleg`` bit 0);
-                 instruction access faults by ``jalr``, by ``mret`` and ``sret`` to a
-                 faulting ``xepc`` and by falling through into the SLVERR window, in M, S
-                 and U, not delegated and delegated
-``trap_edge``    a 32-bit instruction whose upper half faults (``xtval`` the upper half),
-                 loads, stores and a fetch past the 56-bit physical address space
-``trap_illegal`` reserved and unimplemented encodings (32-bit, RVC, F and D with FS Off),
-                 the privilege rules of ``mret``, ``sret`` (TSR), ``wfi`` (TW),
-                 ``sfence.vma`` in U, ``ebreak`` and ``c.ebreak`` in M, S and U, delegated
-                 illegal instruction and breakpoint
-``trap_tvm``     ``satp`` WARL (Bare, Sv39, reserved MODE), the page-fault bits of
-                 ``medeleg``, TVM for ``sfence.vma`` and ``satp`` in S, SUM and MXR
-``trap_mem``     LR and SC misaligned, AMO, LR and SC access faults, a misaligned AMO to an
-                 error window; misaligned and access-fault loads, stores and AMOs from M, S
-                 and U, not delegated and delegated
-``trap_deleg``   ``medeleg`` and ``mideleg`` in M, S and U, ``sstatus.SPP``, a delegated
-                 software interrupt
-``trap_xret``    ``mret`` to M, S, U and ``sret`` from S and M: privilege, ``xIE``, ``xPIE``,
-                 ``xPP``, MPRV kept or cleared; loads and stores with MPRV; traps to S and
-                 their ``sstatus`` updates
-``csr_access``   the CSR instructions and their read-modify-write forms, identification
-                 registers, read-only and unimplemented addresses, counters from U
-``csr_rules``    WARL write masks, ``sie``/``sip`` through ``mideleg``, PMP registers,
-                 read-only registers (legal reads, illegal writes), unimplemented addresses,
-                 every M-mode register from S and S-mode register from U, counter enables
-                 from S and U
-``csr_counters`` exact ``minstret`` and ``instret`` counts (M and U), a write replacing the
-                 increment, ``mcountinhibit`` on CY, IR and HPM3, ``mcycle`` writes; run by
-                 hand only, not in the program lists: the scoreboard's reference core
-                 perturbs counter reads, so its exact checks cannot pass there
-``irq_tbdev``    each interrupt line, masking by ``mie`` and ``mstatus.MIE``, two lines at
-                 once, a delegated supervisor external interrupt
-``irq_prio``     all six interrupts pending at once: priority MEI, MSI, MTI, SEI, SSI, STI in
-                 M; delegation (none taken in M, M-level first in S and U, S-level waiting
-                 for ``sstatus.SIE`` in S, taken in U with both enables clear); vectored
-                 ``mtvec`` and ``stvec``; SEIP from the line and from the software bit
-``irq_wfi``      ``wfi`` in M woken with and without a trap
-``irq_wfi_tw``   ``wfi`` in S (woken by an M-level interrupt, by a delegated one without a
-                 trap), in S with TW (illegal), in M with TW (legal)
-``irq_storm``    40 timer interrupts at pseudo-random times during a loop of loads, stores,
-                 multiplies, divides, CSR operations, AMOs, fences and ``ecall``
-``fence_order``  every ``fence`` predecessor/successor form used, ``fence.tso``, ``pause``,
-                 between memory and device accesses; ``fence.i`` after rewriting the next
-                 instruction and a called function, in M, S and U
-``fencei_smc``   self-modifying code with predicted blocks
-================ ==========================================================================
+=================== ==========================================================================
+program             causes and features
+=================== ==========================================================================
+``trap_sync``       load and store address misaligned (every size), illegal instruction,
+                    ``ecall`` from M, S and U, ``ebreak``, load and store access faults (SLVERR,
+                    DECERR, device DECERR), instruction access fault, ``mret`` in U
+``trap_fetch``      the rules that make instruction address misaligned impossible (``jalr``
+                    bit 0, ``xepc`` bit 0, ``xtvec`` MODE 2 and 3, ``medeleg`` bit 0);
+                    instruction access faults by ``jalr``, by ``mret`` and ``sret`` to a
+                    faulting ``xepc`` and by falling through into the SLVERR window, in M, S
+                    and U, not delegated and delegated
+``trap_edge``       a 32-bit instruction whose upper half faults (``xtval`` the upper half),
+                    loads, stores and a fetch past the 56-bit physical address space
+``trap_illegal``    reserved and unimplemented encodings (32-bit, RVC, F and D with FS Off),
+                    the privilege rules of ``mret``, ``sret`` (TSR), ``wfi`` (TW),
+                    ``sfence.vma`` in U, ``ebreak`` and ``c.ebreak`` in M, S and U, delegated
+                    illegal instruction and breakpoint
+``trap_tvm``        ``satp`` WARL (Bare, Sv39, reserved MODE), the page-fault bits of
+                    ``medeleg``, TVM for ``sfence.vma`` and ``satp`` in S, SUM and MXR
+``trap_mem``        LR and SC misaligned, AMO, LR and SC access faults, a misaligned AMO to an
+                    error window; misaligned and access-fault loads, stores and AMOs from M, S
+                    and U, not delegated and delegated
+``trap_deleg``      ``medeleg`` and ``mideleg`` in M, S and U, ``sstatus.SPP``, a delegated
+                    software interrupt
+``trap_xret``       ``mret`` to M, S, U and ``sret`` from S and M: privilege, ``xIE``, ``xPIE``,
+                    ``xPP``, MPRV kept or cleared; loads and stores with MPRV; traps to S and
+                    their ``sstatus`` updates
+``csr_access``      the CSR instructions and their read-modify-write forms, identification
+                    registers, read-only and unimplemented addresses, counters from U
+``csr_rules``       WARL write masks, ``sie``/``sip`` through ``mideleg``, PMP registers,
+                    read-only registers (legal reads, illegal writes), unimplemented addresses,
+                    every M-mode register from S and S-mode register from U, counter enables
+                    from S and U
+``csr_counters``    exact ``minstret`` and ``instret`` counts (M and U), a write replacing the
+                    increment, ``mcountinhibit`` on CY, IR and HPM3, ``mcycle`` writes; run by
+                    hand only, not in the program lists: the scoreboard's reference core
+                    perturbs counter reads, so its exact checks cannot pass there
+``irq_tbdev``       each interrupt line, masking by ``mie`` and ``mstatus.MIE``, two lines at
+                    once, a delegated supervisor external interrupt
+``irq_prio``        all six interrupts pending at once: priority MEI, MSI, MTI, SEI, SSI, STI in
+                    M; delegation (none taken in M, M-level first in S and U, S-level waiting
+                    for ``sstatus.SIE`` in S, taken in U with both enables clear); vectored
+                    ``mtvec`` and ``stvec``; SEIP from the line and from the software bit
+``irq_wfi``         ``wfi`` in M woken with and without a trap
+``irq_wfi_tw``      ``wfi`` in S (woken by an M-level interrupt, by a delegated one without a
+                    trap), in S with TW (illegal), in M with TW (legal)
+``irq_storm``       40 timer interrupts at pseudo-random times during a loop of loads, stores,
+                    multiplies, divides, CSR operations, AMOs, fences and ``ecall``
+``irq_store_loop``  an interrupt raised in a loop of two stores taken within 400 cycles of the
+                    line's rise (core only)
+``irq_dev_loop``    the same in a loop of device byte stores, each performed exactly once (the
+                    testbench device's WCOUNT; core only)
+``fence_order``     every ``fence`` predecessor/successor form used, ``fence.tso``, ``pause``,
+                    between memory and device accesses; ``fence.i`` after rewriting the next
+                    instruction and a called function, in M, S and U
+``fencei_smc``      self-modifying code with predicted blocks
+=================== ==========================================================================
 
 Verification status
 -------------------
@@ -753,3 +757,16 @@ exceptions and 93 ``ebreak`` in debug mode and 486 ``dret``, with every bound ch
 unit (``wk_rob_dbg_sva`` included) and the retire shadow's checks passing. An earlier run of
 it showed that ``mret``/``sret`` in debug mode changed the privilege, which led to the rule
 that they are illegal there.
+
+The rule that takes interrupts and halt requests before an ``FU_LSU`` head op not yet given to
+the LSU (`Head state machine`_) was run on both configurations: Verilator ``-Wall`` and slang
+on ``wk_core``, the Verible format check, the Yosys elaboration check, ``make test-csr``, and
+these top-level programs, each passing on its fixed seed: ``irq_store_loop``,
+``irq_dev_loop`` and ``dbg_halt_loop`` (which failed on edge-application before the
+rule, with latencies of 9,583, 11,775 and 41,037 cycles), ``irq_tbdev``, ``irq_wfi``,
+``irq_prio``, ``irq_wfi_tw``, ``irq_storm``, every ``trap_*`` program of the table above,
+``dev_access``, ``isa_amo``, ``priv_amo_sys``, ``lsu_store_err``, ``mmu_ad``,
+``mmu_dirty_irq``, ``dbg_step``, ``dbg_examine``, ``dbg_ebreak``, ``dbg_bkpt``,
+``pm_wfi_wake``, ``rand_csr_1``, ``rand_mix_1`` and ``rand_lsq_1``, and ``dbg_wfi`` on
+sensor-gateway; ``perf_fletcher`` and ``perf_stream`` on edge-application kept their figures
+(IPC 2.792; 99.2 % of the AXI read bandwidth with 3.848 misses in flight).

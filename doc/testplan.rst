@@ -64,7 +64,13 @@ device store and its commit      ``bnez``, 250 iterations; WCOUNT must grow
                                  write), trap and flush, the handler's
                                  I-cache miss and the IRQ_SET write's own
                                  way to the device, which the figure
-                                 includes; core only (mcycle, WCOUNT)
+                                 includes; core only (mcycle, WCOUNT).
+                                 Measured: 40 and 84 cycles on
+                                 edge-application, 43 and 128 on
+                                 sensor-gateway (9,583 and 11,775 on
+                                 edge-application while the commit unit
+                                 took interrupts only before a head op
+                                 other than ``FU_LSU``)
 WFI wake with and without trap   ``irq_wfi``                                   interrupt mti,
                                                                                mei
 WFI light idle and wake from     ``pm_wfi_wake`` (wake monitor judges the      interrupt
@@ -455,7 +461,9 @@ other program.
     of the debug-mode flag at most 200 core cycles (the request's register, the commit of at
     most one store the LSU had been given at the head, a D-cache hit, and the entry's TRAP
     cycle); dcsr cause 3, dpc and the loop count against Spike; resume; the program checks that
-    the loop ran to its end with its stores done
+    the loop ran to its end with its stores done. Measured 8 cycles on edge-application and 3
+    on sensor-gateway (41,037 on edge-application while the commit unit took a halt request
+    only before a head op other than ``FU_LSU``, with the same seed)
 
 Run on sensor-gateway (``make test-top_sensor_dbg_<name>``, each with its own seed, TCK
 50 ns, the SDC's fastest) on the tree with every debug unit integrated; core cycles and CPU

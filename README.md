@@ -167,6 +167,8 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.848 | 0.96 | `test-top_<cfg>_perf_stream` |
 | the same stream with an always-ready slave: bandwidth, busy MSHRs | >= 80 %, >= 3.5 | 99.2 %, 2.73 (missed) | | `test-top_edge_perf_stream_fast` |
 | fetch after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 6 | 7 | `test-top_<cfg>_pm_wfi_wake` |
+| interrupt in a loop of stores, line rise to the handler: two cached stores / device byte stores (test bound) | <= 400 cycles | 40 / 84 | 43 / 128 | `test-top_<cfg>_irq_store_loop`, `test-top_<cfg>_irq_dev_loop` |
+| halt request in a loop of stores, request to debug mode (test bound) | <= 200 cycles | 8 | 3 | `test-top_<cfg>_dbg_halt_loop` |
 | RTL lines / branches covered, every file of `rtl/`, unit and top-level builds | >= 90 % | 99.3 % / 98.8 %, 358 of 358 bins (both configurations merged) | | `coverage` |
 | FMA latency / throughput (unit) | pipelined | 6 cycles / 1.000 per cycle | same | `test-fpu`, `test-fpu_sensor` |
 | integer issues per cycle, independent ops (unit) | 3 | 3.000 | 2.000 (two-wide dispatch) | `test-iq`, `test-iq_sensor` |
