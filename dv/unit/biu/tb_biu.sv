@@ -114,6 +114,7 @@ module tb_biu;
       .dm_biu_sba_req_i            (sba_req),
       .biu_dm_sba_valid_o          (sba_rsp_valid),
       .biu_dm_sba_rsp_o            (sba_rsp),
+      .pmu_biu_sba_hold_i          (1'b0),
       .biu_csr_buserr_valid_o      (),
       .biu_csr_buserr_resp_o       (),
       .biu_csr_buserr_id_o         (),

@@ -356,6 +356,7 @@ module tb_dcache;
       .dm_biu_sba_req_i            ('0),
       .biu_dm_sba_valid_o          (),
       .biu_dm_sba_rsp_o            (),
+      .pmu_biu_sba_hold_i          (1'b0),
       .biu_csr_buserr_valid_o      (biu_csr_buserr_valid),
       .biu_csr_buserr_resp_o       (biu_csr_buserr_resp),
       .biu_csr_buserr_id_o         (biu_csr_buserr_id),
