@@ -91,13 +91,22 @@ the static ``mie``/software-pending flops, so it changes in light idle. It opens
 combinationally and clears the idle state at the next edge. A quiesce request (the
 synchronized ``QREQn`` low) in light idle also opens ``main_en`` in its cycle: the edge that
 moves the sequencer to STOP already runs the units, which the clean needs. Light idle ends
-with that cycle; every enable is low in every earlier cycle of it. Wake latency from the port, in
-core cycles: 2 for the synchronizer, then the gated clocks run from the next edge; the CSR
-file registers the wake (1), the ROB commits the WFI and the interrupt is taken at the head
-(2), the flush redirects the prediction unit (1), P1 predicts the trap vector's block into
-the FTQ (1) and the fetch unit sends its I-cache request (1 to 2). The top-level WFI program
-measures the cycles from the interrupt edge at the port to the first I-cache request after it
-and judges them against the requirement of 12 (``make test-top_edge_irq_wfi_wake``).
+with that cycle; every enable is low in every earlier cycle of it.
+
+Wake latency, from the interrupt line's edge at the port to the I-cache read of the code the
+wake resumes, in core cycles as the wake monitor counts them (the edge the line follows is 0,
+a step is counted at the clock edge that registers it): the two synchronizer flops, then the
+CSR file's wake at 3; the sequencer leaves light idle at 4 and the gated clocks run; the ROB
+commits the WFI at 5; the interrupt is taken at the next op at 8 (the ROB's flush, and the FTQ's
+redirect of the prediction unit in the same cycle); P1 enqueues the trap vector's block into
+the FTQ at 9, the FTQ sends the fetch request at 10 and the fetch unit reads the I-cache at 11.
+Both configurations take 11 cycles on every wake of the WFI program, within the requirement of
+12. Before the flush the fetch unit reads the WFI's fall-through (from 5 to 7 cycles); those
+reads are flushed, even where their window holds the vector's address, and are not the wake's
+fetch. The monitor (``dv/monitor/wk_wake_monitor.sv``) finds the resumed code from the retire
+trace (the trap vector, or the instruction after the WFI when the interrupt is not taken) and
+counts the first read of it after the trap; the test flow judges the worst against 12
+(``make test-top_edge_pm_wfi_wake``; on sensor-gateway the figure is printed).
 
 ``mcycle`` and the other counters run on ``clk_be``: they do not count the cycles of light
 idle or of the stopped state.

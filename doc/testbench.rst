@@ -230,9 +230,13 @@ script) byte by byte with Spike's memory after the instructions retired so far: 
 line must have been written back by the quiesce's D-cache clean. The wake monitor
 (``dv/monitor/wk_wake_monitor.sv``, bound into ``wk_core``) measures, for every interrupt line
 that rises at the core's port while the power controller is in light idle, the core cycles to
-the first I-cache read that follows, and prints the worst as
-``[tb] PERF wfi_wake_latency <cycles> cycles target <= 12``, which the test flow judges on
-edge-application like the programs' PERF lines.
+the I-cache read of the code the wake resumes: the first op retired after the WFI, from the
+retire trace (the trap vector when the interrupt is taken, the instruction after the WFI when
+it is not), read by the first access after the edge whose window holds its PC (an earlier read
+of other code is printed and not counted). It prints each wake with the cycles of its steps and
+the worst as ``[tb] PERF wfi_wake_latency <cycles> cycles target <= 12``, which the test flow
+judges on edge-application like the programs' PERF lines; a run of ``pm_wfi_wake`` without
+that line fails.
 
 JTAG agent
 ----------

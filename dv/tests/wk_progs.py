@@ -31,6 +31,9 @@ PERF_LINE = re.compile(
 # The requirements' acceptance figures are on edge-application; the specification sets no
 # sensor-gateway targets, so that configuration's figures are printed only.
 JUDGED_CFGS = ("edge",)
+# Figures that a program's run must print (in every configuration): a run without them has not
+# measured what it is for and fails. The WFI program's wakes are measured by the wake monitor.
+REQUIRED_FIGURES = {"pm_wfi_wake": ("wfi_wake_latency",)}
 
 
 def spike_cmd(args, elf, commits):
@@ -157,11 +160,12 @@ def compare(spike, core):
     return True
 
 
-def judge_perf(lines, judged):
+def judge_perf(lines, judged, required=()):
     """Judges the PERF lines of a test's output; returns the number of failures. A console line
     that starts a PERF line but does not parse is a failure (a figure that can't be read is
-    never a pass)."""
+    never a pass), and so is each required figure that no line gives."""
     bad = 0
+    seen = set()
     for line in lines:
         if not (line.startswith("[console] PERF") or line.startswith("[tb] PERF")):
             continue
@@ -171,6 +175,7 @@ def judge_perf(lines, judged):
             bad += 1
             continue
         name, fig, unit, none, rel, target = m.groups()
+        seen.add(name)
         fig = int(fig)
         if none or int(target) == 0 and rel != "<=":
             print(f"perf: {name} {fig} {unit}: printed only (no target)")
@@ -184,6 +189,10 @@ def judge_perf(lines, judged):
             print(f"{what}: met")
         else:
             print(f"{what}: MISSED")
+            bad += 1
+    for name in required:
+        if name not in seen:
+            print(f"perf: {name}: not measured (no PERF line)")
             bad += 1
     return bad
 
@@ -259,7 +268,9 @@ def main():
                 sys.stdout.write(line)
                 sys.stdout.flush()
                 lines.append(line)
-        bad = judge_perf(lines, args.cfg in JUDGED_CFGS)
+        elf = next((a[len("+elf="):] for a in cmd if a.startswith("+elf=")), "")
+        prog = elf.rsplit("/", 1)[-1].removesuffix(".elf")
+        bad = judge_perf(lines, args.cfg in JUDGED_CFGS, REQUIRED_FIGURES.get(prog, ()))
         if proc.returncode != 0:
             print(f"top: test exit status {proc.returncode}")
             return 1

@@ -166,7 +166,7 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 99.2 % | 24.0 % (final tree) | `test-top_<cfg>_perf_stream` |
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.848 | 0.96 | `test-top_<cfg>_perf_stream` |
 | the same stream with an always-ready slave: bandwidth, busy MSHRs | >= 80 %, >= 3.5 | 99.2 %, 2.73 (missed) | | `test-top_edge_perf_stream_fast` |
-| fetch after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 6 | 7 | `test-top_<cfg>_pm_wfi_wake` |
+| I-cache read of the trap vector after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 11 | 11 | `test-top_<cfg>_pm_wfi_wake` |
 | RTL lines / branches covered, every file of `rtl/`, unit and top-level builds | >= 90 % | 99.3 % / 98.8 %, 358 of 358 bins (both configurations merged) | | `coverage` |
 | FMA latency / throughput (unit) | pipelined | 6 cycles / 1.000 per cycle | same | `test-fpu`, `test-fpu_sensor` |
 | integer issues per cycle, independent ops (unit) | 3 | 3.000 | 2.000 (two-wide dispatch) | `test-iq`, `test-iq_sensor` |
