@@ -62,12 +62,15 @@ pnr                                 make pnr lays out sensor-gateway unit by uni
                                     flow folder per first-level unit, then
                                     syn/wk_pnr_report.py. Laid out with every net routed, no
                                     DRC violation and no negative setup or hold slack at WC and
-                                    BC: wk_pmu (make pnr PNR_UNITS=wk_pmu: WC setup +207 ps,
-                                    hold +69 ps, BC setup +230 ps, hold +31 ps), wk_biu (6,039
-                                    cells: WC setup +157 ps, hold +74 ps, BC setup +342 ps,
-                                    hold +36 ps, 40 minutes, 4.0 GB) and wk_axi_cdc (17,091
-                                    cells: WC setup +471 ps, hold +61 ps, BC setup +484 ps,
-                                    hold +27 ps, 2 hours 6 minutes, 5.7 GB). Not laid out (the
+                                    BC: wk_axi_cdc with a minimum delay at every port (17,081
+                                    cells: WC setup +356 ps, hold +43 ps, BC setup +414 ps, hold
+                                    +21 ps, 2 hours 2 minutes, 5.6 GB); wk_pmu (WC setup +207
+                                    ps, hold +69 ps, BC setup +230 ps, hold +31 ps) and wk_biu
+                                    (6,039 cells: WC setup +157 ps, hold +74 ps, BC setup +342
+                                    ps, hold +36 ps) only with the old constraints on an older
+                                    tree, whose one delay per port left no hold check at a port
+                                    (not laid out again; make pnr with the current constraints
+                                    has not run on them). Not laid out (the
                                     run is what is missing; a unit whose flow has not run fails
                                     make pnr): wk_decode, wk_dispatch, wk_btbpf, wk_rename
                                     (27,672 cells in the core netlist), wk_fpu (44,126), wk_lsu

@@ -768,6 +768,13 @@ integer reg. file    177,322   ``make synth-unit UNIT=wk_isu_regfile UNIT_PARAMS
                                GB.
 ==================== ========= =====================================================================
 
+In sensor-gateway the FP request is 291 bits, its valid bit 290, and the FPU's budgets now
+follow it (by field, Constraints above). ``make synth-unit UNIT=wk_fpu SYNTH_CFG=sensor`` on
+the tree of commit 28e5a35: 48,911 cells (51,624 buffered), no failing path; worst endpoint
++275.6 ps, the request's valid (500 ps) to the wakeup output (10 cells); the operand input (the
+1,000 ps default) into F2 +285.1 ps (36 cells); F5 to F6 +830.3 ps (45 cells). 6 min 0 s,
+0.69 GB.
+
 The FMA pipeline's leading-zero counts (F1's two 53-bit counts, F5's 162-bit count, also used
 by the divider's normalization) are binary trees of count multiplexers (``wk_fpu_pkg``,
 ``fpu.rst``): the F5 count went from a 162-level priority chain to eight levels. The
@@ -848,25 +855,42 @@ for a path into or out of a register 1,500 ps.
 Layout results
 ~~~~~~~~~~~~~~
 
-Laid out on the main tree at commit f01462a (``wk_pmu`` on an earlier tree), sensor-gateway, on
-the shared machine (4 threads per run, load average 30 to 55 on its 8 cores), figures of
-``make pnr`` and ``make pnr-report`` (slack in ps; wall time and peak memory of the whole flow
-run from synthesis to the final report):
+Sensor-gateway, on the shared machine (4 threads per run, load average 30 to 55 on its 8
+cores), figures of ``make pnr`` and ``make pnr-report`` (slack in ps; wall time and peak memory
+of the whole flow run from synthesis to the final report). ``wk_axi_cdc`` was laid out on the
+tree of commit 988f811, with the ports' minimum delays (Minimum delays, above) and the
+crossing's one reset. ``wk_pmu`` and ``wk_biu`` have not been laid out again: their figures are
+of the main tree at commit f01462a (``wk_pmu`` of an earlier tree), with the old constraints,
+one delay per port serving as its minimum, so that no hold check at their ports could fail;
+they stand until those units are laid out again with these constraints.
 
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
 unit           cells  macros area um2 util  nets   DRC WC     WC    BC     BC    wall time peak
                                                        setup  hold  setup  hold            GB
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
-``wk_pmu``     173    0      20.3     0.060 211    0   +207.2 +68.8 +229.6 +31.0 12 min 46 1.52
-``wk_biu``     6,039  0      696.1    0.150 7,077  0   +156.6 +74.4 +342.2 +36.3 40 min 32 4.02
-``wk_axi_cdc`` 17,091 0      2,349.4  0.472 17,556 0   +470.6 +61.2 +484.0 +26.8 2 h 6 min 5.69
+``wk_axi_cdc`` 17,081 0      2,351.1  0.472 17,539 0   +355.9 +42.6 +414.4 +21.4 2 h 2 min 5.63
+``wk_pmu``,    173    0      20.3     0.060 211    0   +207.2 +68.8 +229.6 +31.0 12 min 46 1.52
+old
+constraints
+``wk_biu``,    6,039  0      696.1    0.150 7,077  0   +156.6 +74.4 +342.2 +36.3 40 min 32 4.02
+old
+constraints
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
 
-Every net of ``wk_pmu`` is routed (211 of 211). Its worst setup path runs from an input at the
-1,000 ps default (``csr_pmu_wake_i``, the CSR file's wake condition) into a clock gate's enable
-latch, which must settle before the clock's next rising edge; the neighbour's figure for that
-port is not measured. Its detailed routing took 222 s of the run (a 22 um core at 5 %
-utilization, so that the power grid fits, with its 40 pins along the edge).
+Every net of ``wk_axi_cdc`` is routed (17,539 of 17,539), with no violation after the detailed
+router's passes, and every one of its 937 ports has its minimum delay (``ports_without_min 0``
+in ``wk_pnr_final.rpt``). Its core is at 45 % utilization before the flow's repair, 47.2 %
+after. The flow's hold repair after clock-tree synthesis and after global routing found no
+violation. Its worst hold endpoints, in a query of the final database (global-routing
+parasitics), are the pointer synchronizers' second flops (about +24 ps), not its ports. Its
+earlier layout with the old constraints had 17,091 cells, WC setup +470.6, hold +61.2, BC setup
++484.0, hold +26.8 (2 h 6 min, 5.69 GB).
+
+In the earlier layouts, every net of ``wk_pmu`` is routed (211 of 211). Its worst setup path
+runs from an input at the 1,000 ps default (``csr_pmu_wake_i``, the CSR file's wake condition)
+into a clock gate's enable latch, which must settle before the clock's next rising edge; the
+neighbour's figure for that port is not measured. Its detailed routing took 222 s of the run
+(a 22 um core at 5 % utilization, so that the power grid fits, with its 40 pins along the edge).
 
 Every net of ``wk_biu`` is routed (7,077 of 7,077), and the detailed router ended with no
 violation (22 minutes of the run, 4.1 GB). Its core is at 12.7 % utilization, sized by its
@@ -875,13 +899,6 @@ them), 15.0 % after the flow's buffering and repair. Its worst setup path is com
 from port to port, the D-cache's device request ``dc_biu_dev_valid_i`` to its ready
 ``dc_biu_dev_ready_o`` (343 ps in the unit between the two 1,000 ps defaults); its worst
 register-to-register path has +1,661 ps; its reset recovery +2,101 ps.
-
-Every net of ``wk_axi_cdc`` is routed (17,556 of 17,556), with no violation after the detailed
-router's passes (2,494 left by its first pass, then 120, 44 and none; 47 minutes of the run,
-5.8 GB). Its core is at 45 % utilization before the flow's repair (937 pins), 47.2 % after.
-Its worst setup path runs from the W FIFO's read pointer through the storage's read
-multiplexer to the AXI write data output (``m_axi_wdata``, 2 ns budget, 5 ns clock); the
-worst hold path (+26.8 ps at BC) is a pointer synchronizer's second flop.
 
 ``wk_dcache``, now 51,385 cells with its data banks in RAM macros (Flop arrays of more than
 4,096 bits, above), was started as the next layout, on this branch's tree at commit 74a8989
