@@ -169,7 +169,7 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 99.2 % | 24.0 % (final tree) | `test-top_<cfg>_perf_stream` |
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.848 | 0.96 | `test-top_<cfg>_perf_stream` |
 | the same stream with an always-ready slave: bandwidth, busy MSHRs | >= 80 %, >= 3.5 | 99.2 %, 2.73 (missed) | | `test-top_edge_perf_stream_fast` |
-| fetch after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 6 | 7 | `test-top_<cfg>_pm_wfi_wake` |
+| I-cache read of the trap vector after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 11 | 11 | `test-top_<cfg>_pm_wfi_wake` |
 | interrupt in a loop of stores, line rise to the handler: two cached stores / device byte stores (test bound) | <= 400 cycles | 40 / 84 | 43 / 128 | `test-top_<cfg>_irq_store_loop`, `test-top_<cfg>_irq_dev_loop` |
 | halt request in a loop of stores, request to debug mode (test bound) | <= 200 cycles | 8 | 3 | `test-top_<cfg>_dbg_halt_loop` |
 | RTL lines / branches covered, every file of `rtl/`, unit and top-level builds | >= 90 % | 99.3 % / 98.8 %, 358 of 358 bins (both configurations merged) | | `coverage` |
@@ -195,9 +195,12 @@ state through the LSU and the issue unit to the FPU), `clk_axi` meets 5 ns (+2,6
 493 crossing endpoints meet their bounds (+1,470 ps); five `clk_core` endpoints failed, the
 clock-gate enable latches reached from the unbuffered core reset net, since moved onto an
 asynchronous pin by a reset flop in `wk_pmu` (not timed again). The L3-BTB and the load-pipe
-changes landed after that tree. Layout: `make pnr` routes the power controller, the bus
-interface and the AXI crossing with no DRC and positive setup and hold slack at both corners
-(`doc/synthesis.rst`, Layout results); no other unit is laid out yet. The sensor-gateway L1
+changes landed after that tree. Layout: `make pnr` routes the AXI crossing with no DRC and
+positive setup and hold slack at both corners with a minimum delay at every port (WC setup
++355.9 ps, hold +42.6 ps; BC setup +414.4 ps, hold +21.4 ps); the power controller and the bus
+interface were routed likewise, but with the old constraints (one delay per port, no hold
+check at the ports) on an older tree, and have not been laid out again (`doc/synthesis.rst`,
+Layout results); no other unit is laid out yet. The sensor-gateway L1
 cache arrays are RAM macros: the D-cache is 51,385 cells alone (259,836 with flop banks) and the
 fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
 
