@@ -115,8 +115,8 @@ sensor-gateway netlist: a program to its exit code in Verilator, and from X in I
   line fill fails ends in the access fault of the original access.
 - Power: every unit on a gated clock from `wk_pmu`; the FPU, prefetcher, walker and LQ/SQ
   gates open only while their unit has work; WFI light idle gates the whole core and reads the
-  trap vector from the I-cache 11 cycles after the wake interrupt; the AMBA LPI Q-Channel drains, cleans the D-cache, waits for AXI and accepts,
-  or denies on a pending interrupt. Counter and time reads that cannot trap do not serialize.
+  trap vector from the I-cache 11 cycles after the wake interrupt; the AMBA LPI Q-Channel
+  drains, cleans the D-cache, waits for AXI and accepts, or denies on a pending interrupt. Counter and time reads that cannot trap do not serialize.
 - Debug (next release, both configurations; `doc/debug.rst`): RISC-V External Debug Support
   1.0 for one hart. A JTAG debug transport module in its own TCK domain (IDCODE, DTMCS, DMI,
   BYPASS; sticky busy, `dmireset`, `dmihardreset`) crosses to a Debug Module on the
