@@ -84,7 +84,11 @@ Q-Channel states                 ``qch_reset_b`` (resets while quiesces come
                                  ``wk_pmu_sva`` (gates closed in idle and
                                  stopped, LPI rules), ``wk_core_pmu_sva`` (no
                                  LQ/SQ write on a blocked edge, no work in a
-                                 gated unit while gated)
+                                 gated unit while gated, a prefetch trigger
+                                 held at the prefetcher's input taken at the
+                                 wake); ``pm_idle_trig`` (48 rounds of light
+                                 idle entered while the front end still
+                                 predicts; fails below one held trigger)
 store-to-load forwarding,        ``lsu_forward``, ``rand_mem_*``,              mem kind x size
 partial overlap                  ``axi_stress_mem``
 memory-ordering violations and   ``lsu_order_replay`` (ordering replays with   -
@@ -500,6 +504,12 @@ other program.
     the loop ran to its end with its stores done. Measured 8 cycles on edge-application and 3
     on sensor-gateway (41,037 on edge-application while the commit unit took a halt request
     only before a head op other than ``FU_LSU``, with the same seed)
+``dbg_qch_sba`` (sequence 18)
+    the hart waits in wfi; a quiesce is accepted; the debugger asks for a 64-bit system bus read
+    and then a write while the core is in Q_STOPPED: QACTIVE rises, nothing reaches AXI while
+    stopped (``wk_pmu_sva`` ``a_stopped_bus_idle``), the sequence raises QREQn on QACTIVE and each
+    access completes after the exit with Spike's data (the write read back); edge-application
+    and sensor-gateway
 
 Run on sensor-gateway (``make test-top_sensor_dbg_<name>``, each with its own seed, TCK
 50 ns, the SDC's fastest) on the tree with every debug unit integrated; core cycles and CPU
