@@ -483,7 +483,11 @@ and ``dbg_ndmreset`` pass. Also passing after it on sensor-gateway: ``reset_traf
 ``qch_reset_a``, ``qch_reset_b``, ``pm_qch_accept``, ``pm_qch_deny``, ``pm_wfi_wake``,
 ``axi_err``, ``axi_slow_err``, ``axi_stress_mem``, ``dev_access``, ``perf_stream``,
 ``rand_mem_1``, ``rand_mix_1``, ``rand_mmu_1``, ``rand_int_1``, ``mmu_ad``, ``dbg_sba``,
-``dbg_qch``, and the unit tests ``biu``, ``dcache`` and ``dcache_sensor``.
+``dbg_qch``, and the unit tests ``biu``, ``dcache`` and ``dcache_sensor``. Not run after it:
+every edge-application top-level test (``core_reset_<a|b|c>``, ``dbg_sba_reset_1``, the three
+hart-reset programs on edge-application, ``perf_stream``: its testbench build did not finish
+on the shared machine) and the unit tests of the MMU and the LSU, whose walker and device
+access changed (``mmu_ad``, ``rand_mmu_1`` and ``dev_access`` pass at the top level).
 
 Power-controller unit test
 --------------------------
