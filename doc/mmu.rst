@@ -645,6 +645,19 @@ also walker 1's ``DCW_WAIT`` and ``DCW_FAULT`` and both walkers' ``DCW_RETRY``),
 the result ``PMP of A/D update``; seed 1 on both and sensor seed 3 have no hole. The ADUE 0
 read bins are reached on all of them.
 
+With the held-walk trials: on the walkers that compared a captured 3-bit generation with the
+current one, ``make test-mmu_edge`` (seed 41) failed exactly the trials with 8, 16 and 24
+advances, on both TLBs and both forms, 60 errors each (the old table's page answered after the
+held read: the count had wrapped and the stale walk looked current). With the stale flag:
+``make test-mmu_edge`` (seed 41) PASS, 495,196 checks, no error, no coverage hole, the 36
+held-walk trials checked; ``make test-mmu_sensor`` (seed 43) PASS, 608,385 checks, no error, no
+coverage hole, the 36 held-walk trials checked. At the top level, ``mmu_stale_walk`` (a walk
+held on AXI across a ``satp`` write and 7, then 15 fences) failed on edge-application before the
+flag (``a_stale_no_merge`` in the first run: the load after the fences merged into the held
+walk) and passes on both configurations with it; the sensor-gateway fences do not wait for the
+held walk there, since the program's code and data use global entries that its ASID fences
+keep. The earlier ``mmu_*`` and ``rand_mmu_*`` programs pass on both configurations.
+
 Not covered: the real D-cache (its walker port is a model written from doc/dcache.rst; the
 cache's own side of the port is checked by ``test-dcache`` and the top-level programs);
 ``menvcfg.ADUE`` changed while a walk is in flight (it changes only between phases, with no walk
