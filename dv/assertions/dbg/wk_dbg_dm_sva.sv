@@ -9,7 +9,7 @@
 // GOING, on EXCEPTION or on a hart reset, and the hart reset output follows ndmreset and
 // hartreset one cycle later. Every output into another reset domain (hart control, window
 // answers, the SBA request) changes only in the time step of a rising clock edge, never at an
-// asynchronous reset assertion.
+// asynchronous reset assertion, unless the receivers are in reset too.
 module wk_dbg_dm_sva
   import wk_pkg::*;
   import wk_dbg_pkg::*;
@@ -147,24 +147,36 @@ module wk_dbg_dm_sva
   else $error("wk_dbg_dm: SBA response without an outstanding access");
 
   // ---- Outputs into other reset domains: only at a clock edge (a zero-delay simulation shows
-  // an asynchronous reset assertion as a change at any other time).
+  // an asynchronous reset assertion as a change at any other time), except in the time step in
+  // which the receivers' reset (the window requester's, the core's) falls or while it is low:
+  // at power-on the DM's reset asserts at once. A change between edges is judged at the next
+  // edge, when every event of its time step is known.
   realtime edge_t = 0;
+  realtime ctl_off_t = -1.0;  // time of the last hart-control or SBA change between edges
+  realtime win_off_t = -1.0;  // the same for the window outputs
+  realtime rcv_rst_t = -2.0;  // time of the last fall of rst_win_ni
 
-  always @(posedge clk_i) edge_t = $realtime;
+  always @(negedge rst_win_ni) rcv_rst_t = $realtime;
 
   always @(dm_core_haltreq_o or dm_core_resethaltreq_o or dm_core_reset_o or ndmreset_o or
            dmactive_o or dm_biu_sba_valid_o) begin
-    a_ctl_at_edge :
-    assert ($realtime == edge_t || $realtime == 0)
-    else $error("wk_dbg_dm: a hart-control or SBA output changed between clock edges");
+    if ($realtime != edge_t && $realtime != 0) ctl_off_t = $realtime;
   end
 
-  // The window ports share their requester's reset: only that reset's own assertion may
-  // change them between edges.
   always @(win_dev_rsp_valid_o or win_line_ready_o or win_line_beat_valid_o) begin
+    if ($realtime != edge_t && $realtime != 0) win_off_t = $realtime;
+  end
+
+  always @(posedge clk_i) begin
+    a_ctl_at_edge :
+    assert (ctl_off_t < 0 || ctl_off_t == rcv_rst_t || !rst_win_ni)
+    else $error("wk_dbg_dm: a hart-control or SBA output changed between clock edges");
     a_win_at_edge :
-    assert ($realtime == edge_t || $realtime == 0 || !rst_win_ni)
+    assert (win_off_t < 0 || win_off_t == rcv_rst_t || !rst_win_ni)
     else $error("wk_dbg_dm: a window output changed between clock edges");
+    ctl_off_t = -1.0;
+    win_off_t = -1.0;
+    edge_t = $realtime;
   end
 
   // ---- Hart events and the abstract command sequencer
