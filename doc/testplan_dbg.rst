@@ -230,10 +230,12 @@ covergroup                                          bins
 Results
 -------
 
-``make test-dbg`` (seed 81) passes: 4,319 DMI accesses through the DTM (104 busy answers
-retried), 53 entries into debug mode, 471 abstract programs or program buffers ended, 39
-resumes, 85 system-bus accesses, 235,522 events checked by the model with 2,122 reorderings
-kept as hypotheses (at most 2 at a time); 62 of 62 covergroup bins hit. Line and branch
+``make test-dbg`` (seed 81) passes: 4,004 DMI accesses through the DTM (104 busy answers
+retried), 54 entries into debug mode, 473 abstract programs or program buffers ended, 41
+resumes, 84 system-bus accesses, 228,337 events checked by the model with 1,945 reorderings
+kept as hypotheses (at most 1 at a time); 65 of 65 covergroup bins hit. The line and branch
+figures below and the sensor-gateway run are from the tree before the reset tests and the
+DMI crossings' reset handshake (not measured again). Line and branch
 coverage of ``rtl/dbg`` in that run (``dv/coverage/wk_cov_report.py --judge`` on its data
 file alone): ``wk_dbg_dm_regs`` 100 % / 100 %, ``wk_dbg_dm_abs`` 98.6 % / 98.1 %,
 ``wk_dbg_dm_sba`` 95.5 % / 91.8 %, ``wk_dbg_dtm`` 96.9 % / 97.6 %, ``wk_dbg_dm_win`` 85.2 % /

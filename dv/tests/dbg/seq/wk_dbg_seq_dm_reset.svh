@@ -34,7 +34,7 @@ task automatic seq_dm_reset(input bit on_line);
   u_lib.reg_expect(16'(CsrMstatus), Aarsize64, "mstatus after the DM's reset");
   u_lib.reg_read(16'(CsrDpc), Aarsize64, dpc);
   u_lib.check64("dpc after the DM's reset", dpc, u_lib.ref_state(SbStatePc, 0));
-  u_lib.check(u_lib.ref_mem(dpc, 4) == 64'h0010_0073, "dpc is not at the ebreak");
+  u_lib.check(u_lib.ref_mem(dpc, 2) == 64'h0010_0073, "dpc is not at the ebreak");
   u_lib.reg_write(16'(CsrDpc), Aarsize64, dpc + 64'd4);
   u_lib.resume();
 endtask
