@@ -34,9 +34,11 @@ Structure and clocks
   It keeps its state across the core's reset; ``dmcontrol.dmactive`` low holds the rest of
   the DM in its reset state. Its window ports are reset with their requester, the bus
   interface.
-* ``ndmreset`` and ``hartreset`` reset the hart: the DM drives a reset request from a flop,
-  ORed into the core's reset before the core's reset synchronizer (asynchronous assertion,
-  synchronized release). ``ndmreset`` is also an output for the SoC's other blocks.
+* ``ndmreset`` and ``hartreset`` reset the hart: the DM drives a reset request from a flop
+  into the core's reset synchronizer as a synchronous request (its ``clr_i``): the core's reset
+  falls at the edge after the flop rises and is released like the port's. The bus interface,
+  on the AXI reset, finishes what it issued across it (doc/biu.rst). ``ndmreset`` is also an
+  output for the SoC's other blocks.
 
 Resets across domains
 ~~~~~~~~~~~~~~~~~~~~~
