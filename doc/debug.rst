@@ -72,10 +72,10 @@ interface and the SoC (``haltreq``,   (``wk_dbg_dm_rst``: ``rst_dm_ni`` through 
 ``ndmreset``, ``dmactive``, the SBA   ``wk_rst_sync``), so every DM flop changes only at an
 request, FLAGS and buffer reads of    edge and its outputs are ordinary synchronous paths
 the window)                           into the receiving flops. The reset needs the running
-                                      core clock (three cycles at least). While the core's
-                                      reset is low as well (power-on), the receivers are in
-                                      reset too and ``rst_dm_ni`` asserts the DM's reset at
-                                      once.
+                                      core clock (three cycles at least). While the AXI
+                                      reset is low as well (power-on; the core's is then low
+                                      too), the receivers are in reset and ``rst_dm_ni``
+                                      asserts the DM's reset at once.
 Window answers to the LSU and the     the ports' handshake state is reset with the bus
 I-cache                               interface (``rst_win_ni``), not by the DM's reset:
                                       requester and responder reset together, and every

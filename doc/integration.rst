@@ -162,7 +162,7 @@ Debug resets:
 
 * ``rst_dm_ni`` resets the Debug Module only (a power-on reset of its own). Both its edges
   take effect at core clock edges, three to five cycles later (``wk_dbg_dm_rst``,
-  doc/debug.rst), so the core clock must run while it is low; while ``rst_core_ni`` is low as
+  doc/debug.rst), so the core clock must run while it is low; while ``rst_axi_ni`` is low as
   well (power-on) its assertion takes effect at once. The Debug Module keeps its state across
   the core's reset, so a debugger can halt the hart on reset and see ``havereset``. A SoC
   without a separate debug reset connects ``rst_dm_ni`` to the core's power-on reset; it must

@@ -4,14 +4,15 @@
 // fourth rising edge after rst_ni falls and rises at the fourth or fifth after it rises. The
 // DM's flops therefore change only at clock edges, also when the reset asserts, and no flop of
 // another reset domain that samples a DM output sees an asynchronous change. rst_ni must be
-// held low for at least three cycles of a running clock. While the core's reset (rst_core_ni)
-// is low as well, as at power-on, every flop that samples a DM output is in reset itself: then
-// rst_ni asserts rst_no at once, without a clock (the generator's asynchronous reset is the OR
-// of the two, so the core's reset alone never resets the DM). test_mode_i: rst_no is rst_ni.
+// held low for at least three cycles of a running clock. While the AXI reset (rst_axi_ni) is
+// low as well, as at power-on, every flop that samples a DM output (the core's, asserted with
+// it, and the bus interface's) is in reset itself: then rst_ni asserts rst_no at once, without
+// a clock (the generator's asynchronous reset is the OR of the two, so the AXI reset alone
+// never resets the DM). test_mode_i: rst_no is rst_ni.
 module wk_dbg_dm_rst (
     input  logic clk_i,        // core clock, free-running
     input  logic rst_ni,       // Debug Module reset input, asynchronous, active low
-    input  logic rst_core_ni,  // core reset input, asynchronous, active low
+    input  logic rst_axi_ni,   // AXI reset input, asynchronous, active low
     input  logic test_mode_i,  // scan mode: rst_no is rst_ni
     output logic rst_no        // Debug Module reset
 );
@@ -23,7 +24,7 @@ module wk_dbg_dm_rst (
   // release leaves the request set while rst_ni is still low, and otherwise releases the
   // two-flop request synchronizer, whose first stage may resolve either way. Scan mode:
   // rst_ni alone.
-  assign gen_rst_n = test_mode_i ? rst_ni : (rst_ni || rst_core_ni);
+  assign gen_rst_n = test_mode_i ? rst_ni : (rst_ni || rst_axi_ni);
 
   wk_sync #(
       .WIDTH      (1),

@@ -144,12 +144,13 @@ module wk_core
 
   // The Debug Module keeps its state across the core's reset: its own reset only, asserted and
   // released at core clock edges (wk_dbg_dm_rst), so that its outputs into the hart, the bus
-  // interface and the SoC never change asynchronously; with the core's reset low as well
-  // (power-on) it asserts at once. rst_core_ni alone never resets the DM.
+  // interface and the SoC never change asynchronously; with the AXI reset low as well
+  // (power-on: every receiver is in reset) it asserts at once. Neither rst_core_ni nor
+  // rst_axi_ni alone resets the DM.
   wk_dbg_dm_rst u_dm_rst (
       .clk_i      (clk_core_i),
       .rst_ni     (rst_dm_ni),
-      .rst_core_ni(rst_core_ni),
+      .rst_axi_ni (rst_axi_ni),
       .test_mode_i(test_en_i),
       .rst_no     (rst_dm_n)
   );
@@ -1141,7 +1142,7 @@ module wk_core
   wk_dbg_dm u_dbg_dm (
       .clk_i                 (clk_core_i),
       .rst_ni                (rst_dm_n),
-      .rst_win_ni            (rst_n),
+      .rst_win_ni            (rst_biu_n),
       .dmi_req_valid_i       (dtm_dm_dmi_req_valid),
       .dmi_req_ready_o       (dm_dtm_dmi_req_ready),
       .dmi_req_i             (dtm_dm_dmi_req),

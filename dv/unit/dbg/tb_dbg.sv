@@ -35,7 +35,7 @@ module tb_dbg;
   wk_dbg_dm_rst u_dm_rst (
       .clk_i      (clk),
       .rst_ni     (rst_dm_raw_n),
-      .rst_core_ni(rst_hart_n),
+      .rst_axi_ni (rst_hart_n),
       .test_mode_i(1'b0),
       .rst_no     (rst_dm_n)
   );
