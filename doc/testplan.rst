@@ -434,10 +434,10 @@ other program.
     once and the hart halts; a further request while halted is denied; the program checks QCOUNT
 ``dbg_dmreset`` (sequence 15)
     rst_dm_ni low for 20 core cycles (a pulse of the debugger, ANDed into the port) with the hart
-    parked at an ebreak, once at a time unrelated to the window accesses and once while a window
-    line read is in flight: with dmactive set again dmstatus shows the hart halted (havereset
-    set), GPRs, mstatus and dpc read by abstract commands equal Spike's, dpc moved past the ebreak,
-    resume; the program checks its registers (sensor-gateway only, for CI time)
+    parked at an ebreak, once at a time unrelated to the window accesses and once while the entry's
+    line read of the ROM is in flight: with dmactive set again dmstatus shows the hart halted
+    (havereset set), GPRs, mstatus and dpc read by abstract commands equal Spike's, dpc moved past
+    the ebreak, resume; the program checks its registers (sensor-gateway only, for CI time)
 
 Run on sensor-gateway (``make test-top_sensor_dbg_<name>``, each with its own seed, TCK
 50 ns, the SDC's fastest) on the tree with every debug unit integrated; core cycles and CPU

@@ -2,7 +2,7 @@
  * The hart halts at an ebreak (dcsr.ebreakm); the debugger holds rst_dm_ni low for 20 core
  * cycles, activates the DM again, must see the hart halted, reads registers by abstract
  * commands (Spike's values), moves dpc past the ebreak and resumes: once with the pulse at a
- * time unrelated to the hart's window accesses, once while a line of the window is read. The
+ * time unrelated to the hart's window accesses, once during the entry's line read of the ROM. The
  * program then checks that its registers kept their values. */
 #include "wk_test.h"
 #include "wk_dbg.h"

@@ -61,7 +61,7 @@ module wk_dbg_seq
 
   // rst_dm_ni low for dm_reset_cycles core cycles, from a fraction of a core cycle after an
   // edge (asynchronous to the clock). on_line: the pulse starts in a cycle in which the window
-  // gives a line beat (a line read of the park loop in flight), else a fixed time after the
+  // gives a line beat (the ROM line fetched at the entry), else a fixed time after the
   // call, whatever the hart's window accesses.
   int unsigned dm_reset_cycles = 20;
   initial rst_dm_no = 1'b1;
@@ -74,7 +74,7 @@ module wk_dbg_seq
         @(posedge clk_i);
         n++;
       end
-      u_lib.check(win_beat_i, "no line read of the window while the hart is parked");
+      u_lib.check(win_beat_i, "no line read of the window at the entry into debug mode");
     end else begin
       repeat (37) @(posedge clk_i);
     end

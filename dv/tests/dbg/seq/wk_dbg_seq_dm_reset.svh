@@ -4,17 +4,24 @@
 // once dmactive is set again dmstatus shows it halted, with havereset set by the DM's reset,
 // within the poll bound. Then abstract register reads return Spike's values (the hart's state
 // is intact), dpc is moved past the ebreak and the hart resumes. on_line: the pulse starts
-// while a line read of the window is in flight (dm_reset_pulse).
+// while a line read of the window is in flight, the entry's fetch of the ROM line
+// (dm_reset_pulse).
 task automatic seq_dm_reset(input bit on_line);
   bit ok;
   logic [31:0] v;
   logic [63:0] dpc;
   logic [15:0] gprs[$];
-  u_lib.wait_halted(ok);
-  u_lib.check(ok, "no halt at the ebreak");
-  if (!ok) return;
-  u_lib.expect_dmstatus(1'b1, "halted at the ebreak");
-  dm_reset_pulse(on_line);
+  if (on_line) begin
+    // The parked hart keeps its ROM line in the I-cache's fill buffer: the window's line
+    // reads come at the entry (the ROM's line after the ebreak), so the pulse starts there.
+    dm_reset_pulse(1'b1);
+  end else begin
+    u_lib.wait_halted(ok);
+    u_lib.check(ok, "no halt at the ebreak");
+    if (!ok) return;
+    u_lib.expect_dmstatus(1'b1, "halted at the ebreak");
+    dm_reset_pulse(1'b0);
+  end
   // The DM comes out of its reset inactive; the debugger activates it again.
   u_lib.dmi_wr(DmControl, 32'h1);
   u_lib.dmi_rd(DmControl, v);
