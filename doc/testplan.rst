@@ -491,10 +491,10 @@ other program.
     program's second pass finds its mark
 ``dbg_dmreset`` (sequence 16)
     rst_dm_ni low for 20 core cycles (a pulse of the debugger, ANDed into the port) with the hart
-    parked at an ebreak, once at a time unrelated to the window accesses and once while a window
-    line read is in flight: with dmactive set again dmstatus shows the hart halted (havereset
-    set), GPRs, mstatus and dpc read by abstract commands equal Spike's, dpc moved past the ebreak,
-    resume; the program checks its registers (sensor-gateway only, for CI time)
+    parked at an ebreak, once at a time unrelated to the window accesses and once while the entry's
+    line read of the ROM is in flight: with dmactive set again dmstatus shows the hart halted
+    (havereset set), GPRs, mstatus and dpc read by abstract commands equal Spike's, dpc moved past
+    the ebreak, resume; the program checks its registers (sensor-gateway only, for CI time)
 ``dbg_halt_loop`` (sequence 17)
     haltreq while the hart runs a loop of two stores, ``addi`` and ``bnez`` (3,000 iterations,
     about 40,000 cycles): from the rise of the DM's halt request at the core's port to the rise
