@@ -357,17 +357,15 @@ abstract CSR write that faults      An Access Register write of a CSR that does 
                                     (``csrr s0, dscratch1``). An abstract write of ``dscratch1``
                                     sets ``s0`` likewise (not tested).
 core reset into the Debug Module    The core's reset (``rst_core_ni``, asserted asynchronously
-                                    through ``wk_rst_sync``) clears registers whose outputs the
-                                    DM samples as data with no isolation: the LSU's device
-                                    request into the window port (``win_dev_valid_i`` and the
-                                    HALTED, GOING, RESUMING and EXCEPTION decode), the bus
-                                    interface's SBA ready and response (``biu_dm_sba_*``) and its
-                                    window busy flags. A core reset at the instant of a window
-                                    write or an SBA response can leave a DM flop metastable.
-                                    The isolation belongs to the sources (a reset asserted at a
-                                    core clock edge for the bus interface and the LSU's device
-                                    port, or a registered valid held through the reset), with
-                                    the bus interface's own reset domain (not built here).
+                                    through ``wk_rst_sync``) clears the LSU's device request
+                                    into the window port (``win_dev_valid_i`` through the bus
+                                    interface, and its HALTED, GOING, RESUMING and EXCEPTION
+                                    decode), which the DM samples as data. The request's valid
+                                    is one flop and only falls at the reset (the bus interface's
+                                    SBA and window state are on the AXI reset now), but a fall
+                                    inside the setup and hold window of a core clock edge can
+                                    leave a DM flop metastable (row "Core reset assertion"). Not
+                                    covered by simulation.
 DM/DTM unit test                    The JTAG agent never takes the TAP through Pause-DR,
                                     Pause-IR or Exit2 (scans are not paused), so those states are
                                     not exercised (``wk_dbg_tap`` branches 70 % in ``test-dbg``);
