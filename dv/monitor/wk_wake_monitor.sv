@@ -7,10 +7,11 @@
 // parcels from its address, within the line) holds that PC; for a taken interrupt, the first
 // after its trap record (a read before it, of the WFI's fall-through, is flushed even where it
 // holds the vector's address). An earlier read is printed and not counted. An untaken wake
-// whose instruction was fetched before the edge counts 0 cycles. Prints each wake with the
-// cycles after the edge of its steps and, at the end of the simulation, the number of wakes and
-// "[tb] PERF wfi_wake_latency <worst> cycles target <= 12" (the requirement), which the test
-// flow judges. A wake whose resumed code never retires or has no read is an error.
+// whose instruction has no read after the edge was fetched before it and counts 0 cycles.
+// Prints each wake with the cycles after the edge of its steps and, at the end of the
+// simulation, the number of wakes and "[tb] PERF wfi_wake_latency <worst> cycles target <= 12"
+// (the requirement), which the test flow judges. A wake whose resumed code never retires, or a
+// taken wake with no read of its vector, is an error.
 module wk_wake_monitor
   import wk_pkg::*;
   import wk_retire_pkg::*;
@@ -121,7 +122,10 @@ module wk_wake_monitor
       $display("[wake] first I-cache read after the edge at %0d core cycles, of 0x%0h: %s",
                rd_cycle[0] - t_edge, rd_vaddr[0], "not the resumed code's fetch, not counted");
     end
-    if (!found && (taken || !fetched_early)) begin
+    // An untaken wake's instruction that retired with no read after the edge was fetched
+    // before it (the remembered reads may not reach back that far: the front end can read one
+    // block many times before the gates close).
+    if (!found && taken) begin
       $error("[wake] the %s at 0x%0h has no I-cache read after the %s", what, res_pc,
              taken ? "trap" : "edge");
       return;
@@ -136,8 +140,9 @@ module wk_wake_monitor
       $display("[wake] interrupt line to the I-cache read of the %s at 0x%0h: %0d core cycles",
                what, res_pc, lat);
     end else begin
-      $display("[wake] interrupt not taken; the instruction after the WFI at 0x%0h was %s", res_pc,
-               "fetched before the edge: 0 core cycles");
+      $display("[wake] interrupt not taken; the instruction after the WFI at 0x%0h was %s%s",
+               res_pc, "fetched before the edge: 0 core cycles", fetched_early ? "" : $sformatf
+               (" (before the last %0d reads)", Reads));
     end
   endtask
 
