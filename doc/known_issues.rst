@@ -40,15 +40,11 @@ pnr                                 make pnr lays out sensor-gateway unit by uni
                                     flow folder per first-level unit, then
                                     syn/wk_pnr_report.py. Laid out with every net routed, no
                                     DRC violation and no negative setup or hold slack at WC and
-                                    BC: wk_axi_cdc with a minimum delay at every port (17,081
-                                    cells: WC setup +356 ps, hold +43 ps, BC setup +414 ps, hold
-                                    +21 ps, 2 hours 2 minutes, 5.6 GB); wk_pmu (WC setup +207
-                                    ps, hold +69 ps, BC setup +230 ps, hold +31 ps) and wk_biu
-                                    (6,039 cells: WC setup +157 ps, hold +74 ps, BC setup +342
-                                    ps, hold +36 ps) only with the old constraints on an older
-                                    tree, whose one delay per port left no hold check at a port
-                                    (not laid out again; make pnr with the current constraints
-                                    has not run on them). Not laid out (the
+                                    BC, each with a minimum delay at every port: wk_axi_cdc
+                                    (17,081 cells: WC setup +356 ps, hold +43 ps, BC setup +414
+                                    ps, hold +21 ps, 2 hours 2 minutes, 5.6 GB), wk_pmu (186
+                                    cells: +79, +16, +166, +20 ps) and wk_biu (7,815 cells:
+                                    +29, +5, +258, +5 ps, 54 minutes, 6.5 GB). Not laid out (the
                                     run is what is missing; a unit whose flow has not run fails
                                     make pnr): wk_decode, wk_dispatch, wk_btbpf, wk_rename
                                     (27,672 cells in the core netlist), wk_fpu (44,126), wk_lsu
@@ -386,10 +382,4 @@ Core reset assertion                ``rst_core_ni`` asserts asynchronously while
                                     reset crossing (doc/biu.rst, Reset domains); the Debug
                                     Module's hart reset asserts at a clock edge and has no such
                                     window. Not covered by simulation.
-wk_biu timing and layout            The orphan look-ups added to the AR arbiter's inputs (the
-                                    requester's ID into a 16-bit register) and to the R routing
-                                    (the beat's ID into the same register, beside the beat
-                                    counter) have not been synthesized or laid out again; the
-                                    layout figures of wk_biu above are of the bus interface
-                                    before the bus reset domain.
 =================================== ===========================================================

@@ -855,53 +855,49 @@ for a path into or out of a register 1,500 ps.
 Layout results
 ~~~~~~~~~~~~~~
 
-Sensor-gateway, on the shared machine (4 threads per run, load average 30 to 55 on its 8
-cores), figures of ``make pnr`` and ``make pnr-report`` (slack in ps; wall time and peak memory
-of the whole flow run from synthesis to the final report). ``wk_axi_cdc`` was laid out on the
-tree of commit 988f811, with the ports' minimum delays (Minimum delays, above) and the
-crossing's one reset. ``wk_pmu`` and ``wk_biu`` have not been laid out again: their figures are
-of the main tree at commit f01462a (``wk_pmu`` of an earlier tree), with the old constraints,
-one delay per port serving as its minimum, so that no hold check at their ports could fail;
-they stand until those units are laid out again with these constraints.
+Sensor-gateway, on the shared machine (load average 10 to 50 on its 8 cores), figures of
+``make pnr`` and ``make pnr-report`` (slack in ps; wall time and peak memory of the whole flow
+run from synthesis to the final report), every unit with the ports' minimum delays (Minimum
+delays, above). ``wk_axi_cdc`` was laid out on the tree of commit 988f811 (4 threads), with the
+crossing's one reset; ``wk_cdc_fifo`` gained its ``RST_HANDSHAKE`` parameter after that run,
+whose default keeps the registers and instance names of that tree (the crossing was not laid
+out again). ``wk_pmu`` (2 threads) and ``wk_biu`` (4 threads) were laid out on the integrated
+tree of commit 8340416, whose power controller and bus interface are those of this tree: the
+system bus hold of the stopped state, and the bus interface in the AXI reset domain.
 
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
 unit           cells  macros area um2 util  nets   DRC WC     WC    BC     BC    wall time peak
                                                        setup  hold  setup  hold            GB
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
 ``wk_axi_cdc`` 17,081 0      2,351.1  0.472 17,539 0   +355.9 +42.6 +414.4 +21.4 2 h 2 min 5.63
-``wk_pmu``,    173    0      20.3     0.060 211    0   +207.2 +68.8 +229.6 +31.0 12 min 46 1.52
-old
-constraints
-``wk_biu``,    6,039  0      696.1    0.150 7,077  0   +156.6 +74.4 +342.2 +36.3 40 min 32 4.02
-old
-constraints
+``wk_pmu``     186    0      21.1     0.062 229    0   +78.7  +15.6 +166.1 +19.5 14 min 28 1.15
+``wk_biu``     7,815  0      845.5    0.105 9,209  0   +29.1  +5.0  +258.3 +5.0  53 min 44 6.47
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
 
-Every net of ``wk_axi_cdc`` is routed (17,539 of 17,539), with no violation after the detailed
-router's passes, and every one of its 937 ports has its minimum delay (``ports_without_min 0``
-in ``wk_pnr_final.rpt``). Its core is at 45 % utilization before the flow's repair, 47.2 %
-after. The flow's hold repair after clock-tree synthesis and after global routing found no
-violation. Its worst hold endpoints, in a query of the final database (global-routing
-parasitics), are the pointer synchronizers' second flops (about +24 ps), not its ports. Its
-earlier layout with the old constraints had 17,091 cells, WC setup +470.6, hold +61.2, BC setup
-+484.0, hold +26.8 (2 h 6 min, 5.69 GB).
+Every net of each unit is routed, the detailed router ended with no violation, and every port
+has its minimum delay (``ports_without_min 0`` in ``wk_pnr_final.rpt``). The earlier layouts,
+with one delay per port serving as its minimum (no hold check at a port could fail), had:
+``wk_axi_cdc`` 17,091 cells, WC setup +470.6, hold +61.2, BC setup +484.0, hold +26.8 (2 h 6
+min, 5.69 GB); ``wk_pmu`` 173 cells, +207.2, +68.8, +229.6, +31.0; ``wk_biu`` 6,039 cells,
++156.6, +74.4, +342.2, +36.3 (on the tree of commit f01462a).
 
-In the earlier layouts, every net of ``wk_pmu`` is routed (211 of 211). Its worst setup path
-runs from an input at the 1,000 ps default (``csr_pmu_wake_i``, the CSR file's wake condition)
-into a clock gate's enable latch, which must settle before the clock's next rising edge; the
-neighbour's figure for that port is not measured. Its detailed routing took 222 s of the run
-(a 22 um core at 5 % utilization, so that the power grid fits, with its 40 pins along the edge).
+``wk_axi_cdc``: its core is at 45 % utilization before the flow's repair, 47.2 % after. The
+flow's hold repair after clock-tree synthesis and after global routing found no violation. Its
+worst hold endpoints, in a query of the final database (global-routing parasitics), are the
+pointer synchronizers' second flops (about +24 ps), not its ports.
 
-Every net of ``wk_biu`` is routed (7,077 of 7,077), and the detailed router ended with no
-violation (22 minutes of the run, 4.1 GB). Its core is at 12.7 % utilization, sized by its
-1,818 pins (``syn/wk_core_util.awk``; its first floorplan, at 45 %, had 1,708 pin slots for
-them), 15.0 % after the flow's buffering and repair. Its worst setup path is combinational
-from port to port, the D-cache's device request ``dc_biu_dev_valid_i`` to its ready
-``dc_biu_dev_ready_o`` (343 ps in the unit between the two 1,000 ps defaults); its worst
-register-to-register path has +1,661 ps; its reset recovery +2,101 ps. These figures are of
-the bus interface before its bus reset domain (doc/biu.rst, Reset domains): the orphaned-ID
-registers, the burst cut and the ``core_reset_i`` gating on the arbiter's inputs and the R
-routing have not been synthesized or laid out yet (``known_issues.rst``).
+``wk_pmu``: its worst setup path at WC runs from the Debug Module's halt request
+``dm_core_haltreq_i`` (an input at the 1,000 ps default) into a clock gate's enable latch, which
+must settle before the clock's next rising edge; the worst hold check is the reset's removal at
+the Q-Channel sequencer's QDENY flop.
+
+``wk_biu``: 1,776 more cells than before, the bus reset domain's record of orphaned IDs and the
+W-burst completion (Reset domains, doc/biu.rst). Its core is at 10.5 % utilization, sized by its
+pins. Its worst setup path (WC) is combinational from port to port, the I-cache's line request
+``ic_biu_rd_req_i`` (its window decode) to the device port's ready ``dc_biu_dev_ready_o``,
+between two 1,000 ps defaults; its worst hold path (+5.0 ps at both corners) is the window
+line request passed through from ``ic_biu_rd_req_i`` to ``biu_dm_win_line_req_o``, a port to
+port wire between the two minimum delays.
 
 ``wk_dcache``, now 51,385 cells with its data banks in RAM macros (Flop arrays of more than
 4,096 bits, above), was started as the next layout, on this branch's tree at commit 74a8989

@@ -195,12 +195,10 @@ state through the LSU and the issue unit to the FPU), `clk_axi` meets 5 ns (+2,6
 493 crossing endpoints meet their bounds (+1,470 ps); five `clk_core` endpoints failed, the
 clock-gate enable latches reached from the unbuffered core reset net, since moved onto an
 asynchronous pin by a reset flop in `wk_pmu` (not timed again). The L3-BTB and the load-pipe
-changes landed after that tree. Layout: `make pnr` routes the AXI crossing with no DRC and
-positive setup and hold slack at both corners with a minimum delay at every port (WC setup
-+355.9 ps, hold +42.6 ps; BC setup +414.4 ps, hold +21.4 ps); the power controller and the bus
-interface were routed likewise, but with the old constraints (one delay per port, no hold
-check at the ports) on an older tree, and have not been laid out again (`doc/synthesis.rst`,
-Layout results); no other unit is laid out yet. The sensor-gateway L1
+changes landed after that tree. Layout: `make pnr` routes the AXI crossing, the power controller and the bus interface with
+no DRC and positive setup and hold slack at both corners with a minimum delay at every port
+(worst: the bus interface, WC setup +29.1 ps, hold +5.0 ps; `doc/synthesis.rst`, Layout
+results); no other unit is laid out yet. The sensor-gateway L1
 cache arrays are RAM macros: the D-cache is 51,385 cells alone (259,836 with flop banks) and the
 fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
 
