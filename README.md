@@ -207,10 +207,7 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
 `doc/known_issues.rst` holds the full list, a line and a reason each. In short:
 
 - Failing checks, listed so that they do not fail CI: `top_edge_perf_stream_fast` (an
-  always-ready slave needs fewer than 3.5 MSHRs busy for its 99.2 % of the bandwidth);
-  `top_sensor_dbg_hartreset`, `top_sensor_dbg_resethalt`, `top_sensor_dbg_ndmreset` (a hart
-  reset from the Debug Module resets the core side of the bus interface while AXI
-  transactions are outstanding: the bus interface does not yet finish them first).
+  always-ready slave needs fewer than 3.5 MSHRs busy for its 99.2 % of the bandwidth).
   `top_edge_perf_region` passes since the program measures suppression on and off
   interleaved (the kernel's suppression drops few triggers; the earlier runs, one after the
   other, differed by their position), and `top_sensor_perf_l3btb` since the
@@ -219,9 +216,14 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   and 18,440 s of CPU with ten more debug programs than the suite now has; about 15,400 s
   without them, so at least 128 minutes on two processors: above CI's 120-minute limit. The
   checks now delete their build objects once run (a CI run had filled its machine's disk).
+- Resets: a system bus access outstanding at an AXI reset leaves `sbbusy` set until
+  `rst_dm_ni` (the Debug Module does not see the bus reset); the core reset's asynchronous
+  assertion can leave a bus-domain or Debug Module flop metastable when a request valid falls
+  inside a clock edge's setup and hold window (not covered by simulation).
 - Not built or not run: `make pnr` past the power controller, the bus interface and the AXI
   crossing (the sensor-gateway issue unit, ROB, prediction unit, MMU and fetch unit are above
-  the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the register files and ROB entries are flops by their ports),
+  the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the
+  register files and ROB entries are flops by their ports),
   the gate-level checks `gl-test` and `gl-xcheck` on the netlist, the vector unit, the
   hypervisor extension and the private L2 cache. The debug units have not been through
   `make synth`.
