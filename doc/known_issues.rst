@@ -87,7 +87,9 @@ debug programs, edge-application    The debug programs enter debug mode through 
                                     (the ROM fetched through the I-cache's uncached buffer, the
                                     window's loads and stores, abstract commands, the program
                                     buffer, system bus access); every one runs on
-                                    sensor-gateway, four on edge-application (CI time): the
+                                    sensor-gateway, six on edge-application (CI time:
+                                    examine, step, bkpt, ebreak, halt_loop, qch_sba, and the
+                                    system bus read across a core reset at one delay): the
                                     others were not run on edge-application.
 system bus access and the D-cache   System bus access goes to AXI and bypasses the D-cache: a
                                     line that the hart holds (also one filled by a speculative
