@@ -518,11 +518,12 @@ time of the simulation: ``dbg_examine`` 305,476 (91 s), ``dbg_gpr`` 987,592 (287
 ``dbg_step`` 299,334 (88 s), ``dbg_bkpt`` 329,701 (103 s), ``dbg_ebreak`` 196,193 (57 s) and
 ``dbg_qch`` 47,807 (14 s) and ``dbg_sba`` 406,194 (132 s) pass, every record outside debug
 mode compared with Spike.
-``dbg_hartreset``, ``dbg_resethalt`` and ``dbg_ndmreset`` fail on the hart reset under AXI
-traffic (``known_issues.rst``). ``dbg_wfi`` and ``pm_wfi_wake`` failed at 1 ns on that tree (a
-Debug Module reset flop that powered up set hid the reset port's edge from the core's reset
-synchronizer); with the hart reset made a synchronous request into that synchronizer both
-pass. On the final integration tree (``make test-top_<cfg>_dbg_<name>``, run once each):
+``dbg_hartreset``, ``dbg_resethalt`` and ``dbg_ndmreset`` failed on the hart reset under AXI
+traffic on that tree; with the bus interface in the AXI reset domain (doc/biu.rst, Reset
+domains) they pass on sensor-gateway. ``dbg_wfi`` and ``pm_wfi_wake`` failed at 1 ns on that
+tree (a Debug Module reset flop that powered up set hid the reset port's edge from the core's
+reset synchronizer); with the hart reset made a synchronous request into that synchronizer
+both pass. On the final integration tree (``make test-top_<cfg>_dbg_<name>``, run once each):
 sensor-gateway ``dbg_examine``, ``dbg_gpr``, ``dbg_fpr``, ``dbg_csr``, ``dbg_progbuf``,
 ``dbg_sba``, ``dbg_step``, ``dbg_bkpt``, ``dbg_ebreak``, ``dbg_wfi``, ``dbg_qch`` pass and the
 three hart-reset programs fail as above; edge-application ``dbg_examine``, ``dbg_step``,
