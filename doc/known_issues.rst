@@ -116,19 +116,22 @@ Requirement figures not met or not measured
 figure                              status
 =================================== ===========================================================
 CI time with mutants: half an       Missed on two processors. .ci/run on a clean clone with an
-hour on 8 cores, under 120          empty HOME, 8 cores (commit f21ebd5, with ten edge-application
-minutes on 2                        debug programs since dropped from the suite, and other builds
-                                    of 6 to 7 jobs beside it for its first 30 minutes): 49 min
-                                    27 s, 18,440 s of CPU (user 17,295 s, system 1,143 s). Without
-                                    those ten programs (about 3,000 s) the suite needs about
-                                    15,400 s of CPU, so at least 128 minutes on two processors,
-                                    above CI's 120-minute limit; the half-hour aim on 8 cores is
-                                    missed too. The debug programs take about 2,300 s (JTAG at
-                                    the SDC's 20 MHz, 50,000 to 1,000,000 core cycles each), the
-                                    two top-level builds 2,300 s, the DM/DTM unit tests 990 s.
-                                    Earlier: 31 min 25 s and 10,634 s of CPU before the debug
-                                    tests (commit 074ddb0). Per check: ``results/<check>.time``,
-                                    the largest printed by .ci/run.
+hour on 8 cores, under 120          empty HOME, 8 cores, commit 7e10caa (the integrated tree
+minutes on 2                        before its last fixes; other builds of up to 8 jobs beside
+                                    it): 69 min 41 s, 18,921 s of CPU (user 17,758 s, system
+                                    1,164 s), 310 passed and 4 failed (top_edge_perf_stream_fast,
+                                    listed; top_edge_pm_idle_trig and top_sensor_pm_idle_trig,
+                                    the wake monitor's rule for an untaken wake, and
+                                    top_sensor_dbg_dmreset, the line-read variant's trigger,
+                                    both mended after that commit and passing alone on the
+                                    final tree). 18,921 s of CPU is at least 158 minutes on two
+                                    processors, above CI's 120-minute limit; the half-hour aim
+                                    on 8 cores is missed too. The two top-level builds take
+                                    2,500 s of CPU, the debug programs and the DM/DTM unit
+                                    tests about 3,500 s. Earlier: 49 min 27 s and 18,440 s of
+                                    CPU (commit f21ebd5), 31 min 25 s and 10,634 s before the
+                                    debug tests (commit 074ddb0). Per check:
+                                    ``results/<check>.time``, the largest printed by .ci/run.
 streaming read: four misses in      Met at an 8-cycle first-beat latency: 99.2 % of the AXI read
 flight at 80 % of AXI read          bandwidth with 3.848 read MSHRs busy (make
 bandwidth                           ``test-top_edge_perf_stream``, the D-cache's and the LSU's

@@ -212,10 +212,10 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   interleaved (the kernel's suppression drops few triggers; the earlier runs, one after the
   other, differed by their position), and `top_sensor_perf_l3btb` since the
   program has a sensor-gateway form that fits the 4 KiB I-cache.
-- CI time: `.ci/run` with every target took 49 min 27 s on 8 cores (other builds beside it)
-  and 18,440 s of CPU with ten more debug programs than the suite now has; about 15,400 s
-  without them, so at least 128 minutes on two processors: above CI's 120-minute limit. The
-  checks now delete their build objects once run (a CI run had filled its machine's disk).
+- CI time: `.ci/run` with every target took 69 min 41 s on 8 cores (other builds beside it)
+  and 18,921 s of CPU on the integrated tree before its last fixes (310 passed, 4 failed:
+  `top_edge_perf_stream_fast`, listed, and three checks mended after it that pass alone on
+  the final tree), so at least 158 minutes on two processors: above CI's 120-minute limit.
 - Resets: a system bus access outstanding at an AXI reset leaves `sbbusy` set until
   `rst_dm_ni` (the Debug Module does not see the bus reset); the core reset's asynchronous
   assertion can leave a bus-domain or Debug Module flop metastable when a request valid falls
