@@ -127,8 +127,8 @@ minutes on 2                        before its last fixes; other builds of up to
                                     final tree). 18,921 s of CPU is at least 158 minutes on two
                                     processors, above CI's 120-minute limit; the half-hour aim
                                     on 8 cores is missed too. The two top-level builds take
-                                    2,500 s of CPU, the debug programs and the DM/DTM unit
-                                    tests about 3,500 s. Earlier: 49 min 27 s and 18,440 s of
+                                    2,495 s of CPU, the debug programs and the DM/DTM unit
+                                    tests 3,724 s. Earlier: 49 min 27 s and 18,440 s of
                                     CPU (commit f21ebd5), 31 min 25 s and 10,634 s before the
                                     debug tests (commit 074ddb0). Per check:
                                     ``results/<check>.time``, the largest printed by .ci/run.
