@@ -25,20 +25,9 @@ main:
   li t1, MARK
   beq t0, t1, pass2
   sd t1, WK_TBDEV_SCRATCH(t6)
-  /* First pass: a load and a store per 64-byte line, over and over, until the reset. */
-  li s2, 0
-1:
-  li t0, traffic_buf
-  li t1, BUF_BYTES
-  add t1, t0, t1
-2:
-  ld t2, 0(t0)
-  add t2, t2, s2
-  sd t2, 32(t0)
-  addi t0, t0, 64
-  bltu t0, t1, 2b
-  addi s2, s2, 1
-  j 1b
+  /* First pass: traffic until the reset. */
+  li s3, traffic_buf
+  LINE_TRAFFIC_FOREVER s3, BUF_BYTES
 pass2:
   sd zero, WK_TBDEV_SCRATCH(t6)
   /* Second pass: store a value per line at offset 48 (after a load of offset 0), then read

@@ -24,20 +24,9 @@ main:
   beq t0, t1, pass2
   sd t1, WK_TBDEV_SCRATCH(t6)
   DBG_REQUEST SEQ_RESET_HALT, 1
-  /* Traffic until the reset: a load and a store per 64-byte line, over and over. */
-  li s2, 0
-1:
-  la t0, traffic_buf
-  li t1, BUF_BYTES
-  add t1, t0, t1
-2:
-  ld t2, 0(t0)
-  add t2, t2, s2
-  sd t2, 32(t0)
-  addi t0, t0, 64
-  bltu t0, t1, 2b
-  addi s2, s2, 1
-  j 1b
+  /* Traffic until the reset. */
+  la s3, traffic_buf
+  LINE_TRAFFIC_FOREVER s3, BUF_BYTES
 pass2:
   DBG_WAIT 1
   li t6, WK_TBDEV_BASE

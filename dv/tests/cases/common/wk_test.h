@@ -99,6 +99,24 @@
 
 #ifdef __ASSEMBLER__
 
+/* Traffic until a reset: a load and a store per 64-byte line of the buffer whose address is
+ * in register base (bytes long), over and over; never falls through. Uses s2, t0, t1, t2. */
+.macro LINE_TRAFFIC_FOREVER base, bytes
+  li s2, 0
+.Ltraffic_pass\@:
+  mv t0, \base
+  li t1, \bytes
+  add t1, t0, t1
+.Ltraffic_line\@:
+  ld t2, 0(t0)
+  add t2, t2, s2
+  sd t2, 32(t0)
+  addi t0, t0, 64
+  bltu t0, t1, .Ltraffic_line\@
+  addi s2, s2, 1
+  j .Ltraffic_pass\@
+.endm
+
 /* Fails with code when reg differs from the immediate value. */
 .macro CHECK_EQ reg, val, code
   li t6, \val
