@@ -45,10 +45,13 @@ Transactions
   the burst wraps around the 64-byte line. Each beat is forwarded with its quarter index
   (``beat`` = address bits [5:4]), counted from the first.
 * Line write-back: ``AWLEN`` 3, ``AWSIZE`` 4, ``AWBURST`` INCR from the line address, four
-  beats with every strobe set.
+  beats with every strobe set (a write-back cut by a reset of the core side alone: the rest of
+  its beats with WSTRB zero, see `Reset domains`_).
 * Device access and system bus access: ``AxLEN`` 0, ``AxSIZE`` the access size (1 to 8
   bytes, naturally aligned), INCR, the exact address; write data and strobes are placed on the
-  byte lanes of the address within the 16-byte beat, and read data is taken from those lanes.
+  byte lanes of the address within the 16-byte beat (a device write cut by a reset of the core
+  side alone: its beat with WSTRB zero, see `Reset domains`_), and read data is taken from those
+  lanes.
 * PTE read: as a device read of 8 bytes.
 
 Attributes:

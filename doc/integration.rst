@@ -192,7 +192,8 @@ AXI4 master
   address. Reads complete out of order across IDs and in order within an ID; the core keeps at
   most one transaction outstanding per ID.
 * Writes: write-backs are four-beat INCR bursts of a whole line with every strobe set; device
-  writes are single beats with the strobes of the access.
+  writes are single beats with the strobes of the access. (A write cut by a reset of the core
+  side alone: the rest of its beats with WSTRB zero, see Resets.)
 * ``AxCACHE``: 4'b1111 for line fills and write-backs, 4'b0011 for page-table reads, 4'b0000
   for device accesses. ``AxPROT``: bit 0 privileged (S or M), bit 1 zero, bit 2 instruction.
   ``AxLOCK`` and ``AxQOS`` are zero.
