@@ -15,3 +15,8 @@ lint_off -rule UNUSEDPARAM -file "rtl/pkg/*.sv"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*_pmu_*"
 lint_off -rule PINCONNECTEMPTY -file "rtl/top/wk_core.sv"
 
+
+// The bus domain's reset is also data on purpose: the Debug Module samples rst_biu_n through
+// a two-flop wk_sync of its own domain, so that its system bus engine ends an access that the
+// bus interface's reset has lost (doc/debug.rst, system bus access).
+lint_off -rule SYNCASYNCNET -file "rtl/top/wk_core.sv" -match "*'wk_core.rst_biu_n'*"

@@ -6,7 +6,8 @@
 // Window: device requests always ready, answered in the next cycle; line reads answered by
 // four beats in the next four cycles. SBA: one access at a time, request held until ready.
 // Hart-control outputs come from flops. rst_ni comes from wk_dbg_dm_rst (asserted at a clock
-// edge); the window ports' handshakes are reset with their requester (rst_win_ni).
+// edge); the window ports' handshakes are reset with their requester (rst_win_ni). The SBA
+// engine sees rst_win_ni as data, two DM-domain flops late, and ends an access it loses.
 module wk_dbg_dm
   import wk_pkg::*;
   import wk_dbg_pkg::*;
@@ -64,11 +65,13 @@ module wk_dbg_dm
   logic        buf_we;
   logic        prog_load;
   wk_dm_word_t whereto;
-  wk_dm_word_t prog          [DM_PROG_WORDS];
+  wk_dm_word_t prog            [DM_PROG_WORDS];
   logic        win_halted;
   logic        win_going;
   logic        win_resuming;
   logic        win_exception;
+  // rst_win_ni low, synchronized
+  logic        biu_dm_in_reset;
 
   wk_dbg_dm_regs u_regs (
       .clk_i                 (clk_i),
@@ -144,6 +147,20 @@ module wk_dbg_dm
       .win_line_beat_o      (win_line_beat_o)
   );
 
+  // The bus interface's reset reaches the SBA engine only as data, through two flops of the
+  // DM's domain (rst_win_ni may change between edges). Out of the DM's reset they read "in
+  // reset" until they have sampled, two cycles in which dmactive is still 0.
+  wk_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b1)
+  ) u_win_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (!rst_win_ni),
+      .q_o   (biu_dm_in_reset)
+  );
+
   wk_dbg_dm_sba u_sba (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -154,7 +171,8 @@ module wk_dbg_dm
       .biu_dm_sba_ready_i(biu_dm_sba_ready_i),
       .dm_biu_sba_req_o  (dm_biu_sba_req_o),
       .biu_dm_sba_valid_i(biu_dm_sba_valid_i),
-      .biu_dm_sba_rsp_i  (biu_dm_sba_rsp_i)
+      .biu_dm_sba_rsp_i  (biu_dm_sba_rsp_i),
+      .biu_dm_in_reset_i (biu_dm_in_reset)
   );
 
 endmodule

@@ -6,6 +6,11 @@
 // the response (valid without ready). sbbusy is high from the starting edge until the
 // response. Errors: DECERR 2, misaligned 3, unsupported size 4, SLVERR 7. Only rst_ni resets
 // the engine: with dmactive low it finishes an access on the bus and drops its result.
+// Bus reset: biu_dm_in_reset_i (the bus interface's reset through a synchronizer) high
+// means the bus interface has forgotten every access. In each such cycle the engine ends the
+// access it holds, requested or granted (valid and sbbusy low from the next edge, no response
+// taken, sberror 7 unless the result is dropped), and an access that would start ends at
+// once with sberror 7 and never raises the request.
 module wk_dbg_dm_sba
   import wk_pkg::*;
   import wk_dbg_pkg::*;
@@ -22,7 +27,8 @@ module wk_dbg_dm_sba
     input  logic        biu_dm_sba_ready_i,
     output wk_dev_req_t dm_biu_sba_req_o,
     input  logic        biu_dm_sba_valid_i,  // response, no ready
-    input  wk_sba_rsp_t biu_dm_sba_rsp_i
+    input  wk_sba_rsp_t biu_dm_sba_rsp_i,
+    input  logic        biu_dm_in_reset_i    // the bus interface is in reset (synchronized)
 );
 
   localparam logic [2:0] SbVersion = 3'd1;
@@ -83,7 +89,10 @@ module wk_dbg_dm_sba
   wk_paddr_t         start_addr;
   logic              size_bad;
   logic              align_bad;
-  logic              start;
+  logic              start_ok;  // an access passes its checks
+  logic              start;  // and goes to the bus interface
+  logic              start_lost;  // or ends at once: the bus interface is in reset
+  logic              lost;  // the access held is lost with the bus interface's reset
   logic              done;  // the response arrives
   logic              done_ok;  // and counts: no error, not dropped
 
@@ -102,9 +111,14 @@ module wk_dbg_dm_sba
   assign size_bad = (access_q > SbAccessMax);
   // Misaligned: an address bit below the access size is set.
   assign align_bad = |(start_addr[2:0] & 3'((4'd1 << access_q[1:0]) - 4'd1));
-  assign start = (want_rd || want_wr) && !size_bad && !align_bad;
+  assign start_ok = (want_rd || want_wr) && !size_bad && !align_bad;
+  assign start = start_ok && !biu_dm_in_reset_i;
+  assign start_lost = start_ok && biu_dm_in_reset_i;
 
-  assign done = (state_q == SB_WAIT) && biu_dm_sba_valid_i;
+  // The bus interface in reset answers nothing it was given before: the access ends here, and
+  // a response in the same cycle is not taken.
+  assign lost = busy && biu_dm_in_reset_i;
+  assign done = (state_q == SB_WAIT) && biu_dm_sba_valid_i && !biu_dm_in_reset_i;
   assign done_ok = done && !drop_q && !biu_dm_sba_rsp_i.resp[1];
 
   // ---- Engine state
@@ -116,6 +130,7 @@ module wk_dbg_dm_sba
       SB_WAIT: if (biu_dm_sba_valid_i) state_d = SB_IDLE;
       default: state_d = SB_IDLE;
     endcase
+    if (lost) state_d = SB_IDLE;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,6 +177,11 @@ module wk_dbg_dm_sba
     else if ((want_rd || want_wr) && align_bad) sberror_d = SBERR_ALIGN;
     if (done && !drop_q && (biu_dm_sba_rsp_i.resp == AxiDecerr)) sberror_d = SBERR_BADADDR;
     if (done && !drop_q && (biu_dm_sba_rsp_i.resp == AxiSlverr)) sberror_d = SBERR_OTHER;
+    // An access lost with the bus interface's reset: "other". sberror is 0 while busy (an
+    // access starts only without errors), so this never overwrites another code.
+    if (((lost && !drop_q) || start_lost) && (sberror_q == SBERR_NONE)) begin
+      sberror_d = SBERR_OTHER;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
