@@ -4,15 +4,19 @@
 // device answer exactly in the cycle after each request; a line read gives exactly four
 // beats in the four cycles after it, critical beat first, wrapping, last on the fourth, and
 // no new line is taken before the last beat. SBA: the request is held with stable content
-// until ready, one access at a time, a response only for an outstanding access. The hart's
-// window events come one at a time, go implies busy, a command ends only on HALTED after
-// GOING, on EXCEPTION or on a hart reset, and the hart reset output follows ndmreset and
-// hartreset one cycle later. Every output into another reset domain (hart control, window
-// answers, the SBA request) changes only in the time step of a rising clock edge, never at an
-// asynchronous reset assertion, unless the receivers are in reset too.
+// until ready (or until the engine sees the bus interface's reset), one access at a time, a
+// response only for an outstanding access; an access held while the synchronized bus reset
+// is seen ends at the next edge, with sberror 7 unless its result is dropped, and sbbusy is
+// low at most 8 cycles after rst_win_ni falls. The hart's window events come one at a time,
+// go implies busy, a command ends only on HALTED after GOING, on EXCEPTION or on a hart
+// reset, and the hart reset output follows ndmreset and hartreset one cycle later. Every
+// output into another reset domain (hart control, window answers, the SBA request) changes
+// only in the time step of a rising clock edge, never at an asynchronous reset assertion,
+// unless the receivers are in reset too.
 module wk_dbg_dm_sva
   import wk_pkg::*;
   import wk_dbg_pkg::*;
+  import wk_dbg_dm_pkg::*;
 (
     input logic             clk_i,
     input logic             rst_ni,
@@ -37,6 +41,10 @@ module wk_dbg_dm_sva
     input logic             biu_dm_sba_ready_i,
     input wk_dev_req_t      dm_biu_sba_req_o,
     input logic             biu_dm_sba_valid_i,
+    input logic             sba_in_reset,            // rst_win_ni low, synchronized
+    input logic             sba_busy,                // sbbusy (request or wait)
+    input logic             sba_drop,                // the access's result is dropped
+    input wk_sberror_e      sba_sberror,             // sbcs.sberror
     // Internal state
     input logic             win_halted,
     input logic             win_going,
@@ -121,19 +129,42 @@ module wk_dbg_dm_sva
   else $error("wk_dbg_dm: window line beat with an error");
 
   // ---- SBA
-  logic sba_open_q;  // accepted, response pending
+  localparam int unsigned SbaLostCycles = 8;  // sbbusy low after a fall of rst_win_ni
+  localparam int unsigned WinRstCycW = 4;
+
+  logic                  sba_open_q;  // accepted, response pending; a bus reset forgets it
+  logic [WinRstCycW-1:0] win_rst_cyc_q;  // cycles with rst_win_ni low, saturating
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sba_open_q <= 1'b0;
+    else if (!rst_win_ni) sba_open_q <= 1'b0;
     else if (dm_biu_sba_valid_o && biu_dm_sba_ready_i) sba_open_q <= 1'b1;
     else if (biu_dm_sba_valid_i) sba_open_q <= 1'b0;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) win_rst_cyc_q <= '0;
+    else if (rst_win_ni) win_rst_cyc_q <= '0;
+    else if (win_rst_cyc_q != '1) win_rst_cyc_q <= win_rst_cyc_q + WinRstCycW'(1);
+  end
+
+  // The engine drops the request at the edge after it sees the bus reset: no hold then.
   a_sba_hold :
-  assert property ((dm_biu_sba_valid_o && !biu_dm_sba_ready_i) |=> dm_biu_sba_valid_o && $stable(
+  assert property ((dm_biu_sba_valid_o && !biu_dm_sba_ready_i && !sba_in_reset) |=>
+      dm_biu_sba_valid_o && $stable(
       dm_biu_sba_req_o
   ))
   else $error("wk_dbg_dm: SBA request withdrawn or changed before it was accepted");
+  a_sba_lost_end :
+  assert property (sba_in_reset |=> !sba_busy && !dm_biu_sba_valid_o)
+  else $error("wk_dbg_dm: SBA access held while the bus interface is seen in reset");
+  a_sba_lost_err :
+  assert property ((sba_busy && sba_in_reset && !sba_drop && !dm_clear) |=>
+      (sba_sberror == SBERR_OTHER))
+  else $error("wk_dbg_dm: SBA access lost at a bus reset without sberror 7");
+  a_sba_lost_bound :
+  assert property ((32'(win_rst_cyc_q) >= SbaLostCycles) |-> !sba_busy)
+  else $error("wk_dbg_dm: sbbusy set 8 cycles after the bus interface's reset fell");
   a_sba_one :
   assert property (dm_biu_sba_valid_o |-> !sba_open_q)
   else $error("wk_dbg_dm: SBA request while an access is outstanding");
