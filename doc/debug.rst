@@ -33,7 +33,8 @@ Structure and clocks
   power-on reset of its own, asserted and released at core clock edges by ``wk_dbg_dm_rst``).
   It keeps its state across the core's reset; ``dmcontrol.dmactive`` low holds the rest of
   the DM in its reset state. Its window ports are reset with their requester, the bus
-  interface.
+  interface; its system bus engine sees that reset only as data and ends an access that the
+  bus interface loses at the AXI reset with ``sberror`` 7.
 * ``ndmreset`` and ``hartreset`` reset the hart: the DM drives a reset request from a flop
   into the core's reset synchronizer as a synchronous request (its ``clr_i``): the core's reset
   falls at the edge after the flop rises and is released like the port's. The bus interface,
@@ -80,6 +81,11 @@ Window answers to the LSU and the     the ports' handshake state is reset with t
 I-cache                               interface (``rst_win_ni``), not by the DM's reset:
                                       requester and responder reset together, and every
                                       access taken is answered, also across a DM reset.
+The bus interface's reset into the    ``rst_win_ni`` is data to the system bus engine: two
+system bus engine                     flops of the DM's domain (``u_win_rst_sync``, a
+                                      ``wk_sync`` reset by the DM's reset to "in reset")
+                                      sample it, and the engine ends the access it holds
+                                      while they read "in reset" (Register behaviour).
 ===================================== ======================================================
 
 While the TCK side of a crossing has no clock (TCK stopped), the core side stays empty and
@@ -214,8 +220,9 @@ Registers (DMI addresses): ``data0``-``data1`` (0x04-0x05), ``dmcontrol`` (0x10)
 * System bus access: ``sbversion`` 1, ``sbasize`` 56, 8-, 16-, 32- and 64-bit accesses,
   ``sbreadonaddr``, ``sbreadondata``, ``sbautoincrement``, ``sbbusy``, ``sbbusyerror``,
   ``sberror`` (2 bad address for DECERR, 3 misaligned, 4 unsupported size, 7 other for
-  SLVERR). The DM issues one access at a time as a requester of the bus interface with the
-  AXI IDs ``AXI_RID_SBA`` and ``AXI_WID_SBA``. The access goes to AXI directly: it does not
+  SLVERR and for an access lost at a reset of the bus interface). The DM issues one access at
+  a time as a requester of the bus interface with the AXI IDs ``AXI_RID_SBA`` and
+  ``AXI_WID_SBA``. The access goes to AXI directly: it does not
   look into the D-cache, so a debugger that reads memory the hart has written through the
   cache executes ``fence`` through the program buffer (or reads through it) first.
 
@@ -228,7 +235,8 @@ Register behaviour where the specification leaves a choice
   ``dmcontrol`` while ``dmactive`` is 0 changes only ``dmactive``. data0-1, progbuf0-7 and the
   system bus registers read 0 after it. The system bus engine finishes an access that is on
   the bus (the request stays valid until accepted) and drops its result; ``sbbusy`` reads 1
-  until then. The window keeps answering the hart.
+  until then (or until a reset of the bus interface ends it, without an error). The window
+  keeps answering the hart.
 * ``dmcontrol`` reads ``hartreset``, ``hartsel`` (all 20 bits, written bits read back, so
   ``hartsellen`` is 20), ``ndmreset`` and ``dmactive``; ``haltreq``, ``resumereq``,
   ``ackhavereset``, ``ackunavail``, ``setresethaltreq``, ``clrresethaltreq``, ``hasel``
@@ -275,6 +283,18 @@ Register behaviour where the specification leaves a choice
   start; such an access is not issued. ``sbautoincrement`` adds the access size after an
   access that completed without error. Read data is zero-extended from the access size into
   sbdata0-1. ``sbcs`` may be written while busy; the access on the bus keeps its size.
+* System bus access at a reset of the bus interface (``rst_axi_ni``, which resets the bus
+  interface and every access in it while the DM runs on): the DM samples the bus interface's
+  reset through a two-flop synchronizer. While the synchronizer reads it in reset, the engine
+  ends the access it holds, requested and not yet granted or granted and waiting for its
+  answer: the request drops, ``sbbusy`` clears, ``sberror`` becomes 7 if it was 0, no answer
+  is expected, ``sbaddress`` is not incremented and a read leaves ``sbdata`` unchanged. An
+  access that would start in that time (a DMI write or read that starts one) ends at once
+  with ``sberror`` 7 and is not issued. ``sbbusy`` is low from the third or fourth core clock
+  edge after the bus interface's reset falls (within 8 core cycles). An access whose result
+  is dropped (``dmactive`` cleared while it was on the bus) ends without an error. After the
+  debugger clears ``sberror``, the next access works as usual once the bus interface is out
+  of reset and the synchronizer has seen it (two core clock edges after the release).
 
 Microarchitecture
 ~~~~~~~~~~~~~~~~~
@@ -303,15 +323,16 @@ Microarchitecture
   next four cycles, critical beat first and wrapping, ``err`` 0. Each read is a mux of 64-bit
   words of the window (about 30 words with content) into a register.
 * ``wk_dbg_dm_sba``: ``sbcs``, ``sbaddress0``-``1``, ``sbdata0``-``1`` and the bus engine
-  (idle, request: valid held until ready, wait: response). The engine latches the request
-  (address, size, write data) when it starts, so clearing the registers never changes a
-  request on the bus. Only ``rst_ni`` resets the engine; a response that arrives while it is
-  idle (after a DM reset) is ignored; a DM reset drops the request valid at a clock edge, and a
-  write the bus interface has already granted completes from the request registers, which
-  no reset clears. A DM reset with an access on the bus is safe only if
-  that response arrives before the debugger can start another access (many TCK cycles
-  later) or the bus interface is reset with the DM; the DM cannot tell an old response from
-  a new one.
+  (idle, request: valid held until ready, wait: response; back to idle from either at the
+  edge after the synchronized bus reset, ``biu_dm_in_reset_i``, is seen high). The engine
+  latches the request (address, size, write data) when it starts, so clearing the registers
+  never changes a request on the bus. Only ``rst_ni`` resets the engine; a response that
+  arrives while it is idle (after a DM reset) is ignored; a DM reset drops the request valid
+  at a clock edge, and a write the bus interface has already granted completes from the
+  request registers, which no reset clears. A DM reset with an access on the bus is safe
+  only if that response arrives before the debugger can start another access (many TCK
+  cycles later) or the bus interface is reset with the DM; the DM cannot tell an old
+  response from a new one.
 
 Abstract programs (``xN``/``fN`` from ``regno[4:0]``, ``csr`` from ``regno[11:0]``,
 ``l``/``s`` the 32- or 64-bit load or store from ``aarsize``):
