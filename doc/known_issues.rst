@@ -372,14 +372,6 @@ DM/DTM unit test                    The JTAG agent never takes the TAP through P
                                     not exercised (``wk_dbg_tap`` branches 70 % in ``test-dbg``);
                                     FP register access with ``mstatus.FS`` off and commands to a
                                     nonexistent hart are not issued (doc/testplan_dbg.rst).
-System bus access at an AXI reset   ``rst_axi_ni`` resets the bus interface and the AXI
-                                    crossing, and with them a system bus access outstanding
-                                    there, while the Debug Module runs on: its engine
-                                    (``wk_dbg_dm_sba``) leaves ``SB_WAIT`` only on a response,
-                                    so ``sbbusy`` then stays set until ``rst_dm_ni``. The Debug
-                                    Module would need the bus reset as data (through a
-                                    synchronizer of its domain) to end the access with sberror
-                                    7; a core reset alone no longer loses the access.
 Core reset assertion                ``rst_core_ni`` asserts asynchronously while the bus
                                     interface runs on: a request valid that falls inside the
                                     setup and hold window of the bus domain's clock edge can
