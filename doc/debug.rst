@@ -232,8 +232,9 @@ Register behaviour where the specification leaves a choice
 * Every DMI access answers ``DMI_RSP_OK``; the DM never reports a failed access. A write
   answers data 0; op 0 answers 0 and does nothing.
 * ``dmactive`` 0 holds every other register of the DM at its reset value, and a write to
-  ``dmcontrol`` while ``dmactive`` is 0 changes only ``dmactive``. data0-1, progbuf0-7 and the
-  system bus registers read 0 after it. The system bus engine finishes an access that is on
+  ``dmcontrol`` while ``dmactive`` is 0 changes only ``dmactive``; no DMI access starts an
+  abstract command or a system bus access then. data0-1, progbuf0-7 and the system bus
+  registers read 0 after it. The system bus engine finishes an access that is on
   the bus (the request stays valid until accepted) and drops its result; ``sbbusy`` reads 1
   until then (or until a reset of the bus interface ends it, without an error). The window
   keeps answering the hart.

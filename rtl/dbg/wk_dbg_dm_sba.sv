@@ -104,9 +104,10 @@ module wk_dbg_dm_sba
   assign acc_data1 = acc_i.valid && (acc_i.addr == DM_SBDATA1);
   assign busy_hit = busy && (wr_addr0 || wr_addr1 || acc_data0 || acc_data1);
 
-  assign want_rd = !busy && !errs && ((wr_addr0 && readonaddr_q) ||
+  // With dmactive low the DM holds its reset values: no DMI access starts a bus access.
+  assign want_rd = !dm_clear_i && !busy && !errs && ((wr_addr0 && readonaddr_q) ||
                                       (acc_data0 && !acc_i.we && readondata_q));
-  assign want_wr = !busy && !errs && acc_data0 && acc_i.we;
+  assign want_wr = !dm_clear_i && !busy && !errs && acc_data0 && acc_i.we;
   assign start_addr = wr_addr0 ? {addr_q[PADDR_W-1:DMI_DATA_W], acc_i.wdata} : addr_q;
   assign size_bad = (access_q > SbAccessMax);
   // Misaligned: an address bit below the access size is set.
