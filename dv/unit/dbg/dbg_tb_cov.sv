@@ -1,8 +1,9 @@
 // dbg_tb_cov: functional coverage of the Debug Module unit test (Verilator --coverage-user):
 // every DMI register by direction at the DM's port; abstract commands by register class,
-// direction, size and outcome (cmderr); system-bus accesses by size, direction and error;
-// the hart states that dmstatus reports; the DTM's busy, dmireset, dmihardreset, TRST and DM
-// reset cases; the TCK to core clock ratios.
+// direction, size and outcome (cmderr); system-bus accesses by size, direction and error,
+// and those lost at a bus-domain reset by case and direction; the hart states that dmstatus
+// reports; the DTM's busy, dmireset, dmihardreset, TRST and DM reset cases; the TCK to core
+// clock ratios.
 module dbg_tb_cov;
 
   import dbg_tb_pkg::*;
@@ -68,6 +69,17 @@ module dbg_tb_cov;
     x_size_dir: cross cp_size, cp_dir;
   endgroup
 
+  // System-bus access lost at a reset of the bus domain: granted, waiting for its grant,
+  // started while the reset is low; by direction.
+  int unsigned lost_case;
+  bit lost_wr;
+
+  covergroup cg_bus_rst;
+    cp_case: coverpoint lost_case {bins granted = {0}; bins waiting = {1}; bins started = {2};}
+    cp_dir: coverpoint lost_wr {bins read = {0}; bins write = {1};}
+    x_case_dir: cross cp_case, cp_dir;
+  endgroup
+
   covergroup cg_hart;
     cp_state: coverpoint hart_state {
       bins running = {0}; bins halted = {1}; bins unavailable = {2}; bins nonexistent = {3};
@@ -92,12 +104,14 @@ module dbg_tb_cov;
     cp_ratio: coverpoint ratio {bins low = {0}; bins mid = {1}; bins high = {2};}
   endgroup
 
-  cg_dmi  u_cg_dmi = new;
-  cg_cmd  u_cg_cmd = new;
-  cg_sba  u_cg_sba = new;
+  cg_dmi u_cg_dmi = new;
+  cg_cmd u_cg_cmd = new;
+  cg_sba u_cg_sba = new;
   cg_hart u_cg_hart = new;
-  cg_dtm  u_cg_dtm = new;
-  cg_clk  u_cg_clk = new;
+  cg_dtm u_cg_dtm = new;
+  cg_clk u_cg_clk = new;
+
+  cg_bus_rst u_cg_bus_rst = new;
 
   function automatic void sample_dmi(logic [1:0] op, logic [6:0] a, logic [31:0] wd,
                                      logic [31:0] rdata);
@@ -146,6 +160,12 @@ module dbg_tb_cov;
     sb_wr   = w;
     sb_err  = err;
     u_cg_sba.sample();
+  endfunction
+
+  function automatic void sample_bus_rst(int unsigned c, bit w);
+    lost_case = c;
+    lost_wr   = w;
+    u_cg_bus_rst.sample();
   endfunction
 
   function automatic void sample_status(logic [31:0] v);

@@ -9,11 +9,21 @@
 // Where the order of a DMI request and a hart or bus event a few cycles apart is not defined
 // by the specification, the model keeps both orders as hypotheses; each observation drops
 // the hypotheses that disagree with it, and the test fails when none is left.
+// A reset of the bus domain (rst_win_ni) ends the system-bus access the DM holds: the model
+// keeps the access and its end as two hypotheses until the end's deadline, 8 core cycles after
+// the reset fell.
 package dbg_tb_model_pkg;
 
   import dbg_tb_pkg::*;
 
   localparam int unsigned OrderWindow = 3;  // core cycles within which two events may swap
+  // A system-bus access held when rst_win_ni falls has ended (sbbusy low) for a DMI access
+  // taken this many cycles after the first edge that samples rst_win_ni low (the end within
+  // 8 core cycles of the fall, the DMI read answering the state of the cycle before it takes).
+  localparam int unsigned SbLostCycles = 8;
+  // rst_win_ni reaches the DM through a two-flop synchronizer: an access started up to this
+  // many cycles after rst_win_ni is sampled high again may still be ended as lost.
+  localparam int unsigned SbSyncCycles = 3;
 
   typedef enum int {
     EvDmi,       // DMI request (op, addr, wdata) and its answer (rdata, resp)
@@ -24,7 +34,8 @@ package dbg_tb_model_pkg;
     EvResume,    // dret executed (snapshot after it)
     EvInReset,   // core_dm_in_reset changed (value in wdata[0])
     EvSbaReq,    // system-bus request at the DM port
-    EvSbaRsp     // system-bus response at the DM port
+    EvSbaRsp,    // system-bus response at the DM port
+    EvBusReset   // rst_win_ni sampled changed at a core clock edge (value in data[0])
   } ev_kind_e;
 
   class dbg_ev;
@@ -70,6 +81,7 @@ package dbg_tb_model_pkg;
         EvResume: return $sformatf("%0d hart dret to 0x%0h", cyc, snap.pc);
         EvInReset: return $sformatf("%0d hart in reset %0d", cyc, data[0]);
         EvSbaReq: return $sformatf("%0d SBA request we %0d 0x%0h size %0d", cyc, we, paddr, size);
+        EvBusReset: return $sformatf("%0d bus domain reset input %0d", cyc, data[0]);
         default: return $sformatf("%0d SBA response %0d 0x%0h", cyc, resp, data);
       endcase
     endfunction
@@ -149,6 +161,12 @@ package dbg_tb_model_pkg;
     int unsigned sb_size;
     logic [63:0] sb_wdata;
     logic [7:0] sbmem[longint unsigned];
+    bit bus_rst;  // rst_win_ni low: the bus domain is in reset
+    longint unsigned bus_rel_cyc;  // cycle at which rst_win_ni was sampled high again
+    bit sb_lost;  // the access is lost to a bus reset: the DM ends it by sb_lost_by
+    longint unsigned sb_lost_by;
+    bit sb_maybe_lost;  // the access started just after the bus reset: lost or not
+    longint unsigned now;  // cycle of the event being applied
     bit orphan;  // a command was running when dmactive fell: the hart finishes it
     string why;  // why this hypothesis failed
 
@@ -163,13 +181,15 @@ package dbg_tb_model_pkg;
       sbbusy = 0;
       sb_state = 0;
       sb_drop = 0;
+      sb_lost = 0;
+      sb_maybe_lost = 0;
       arch = null;
       golden = null;
       inactive();
     endfunction
 
     // The DM's reset (rst_dm_ni) while the hart runs on: the DM starts again, the hart keeps
-    // its registers (the copy in arch and golden).
+    // its registers (the copy in arch and golden), the bus domain its reset input.
     function void dm_reset();
       dbg_iss a;
       dbg_iss g;
@@ -178,6 +198,25 @@ package dbg_tb_model_pkg;
       por();
       arch   = a;
       golden = g;
+    endfunction
+
+    // The DM ends a lost access: no answer comes, sberror 7 (other) if it was 0.
+    function void sb_lost_end();
+      sb_lost  = 0;
+      sb_state = 0;
+      sbbusy   = 0;
+      sb_drop  = 0;
+      if (sberror == 0) sberror = 3'd7;
+    endfunction
+
+    // rst_win_ni sampled low (fall) or high again.
+    function void bus_reset(bit low);
+      bus_rst = low;
+      if (!low) bus_rel_cyc = now;
+      else if (sb_state != 0 && !sb_lost) begin
+        sb_lost = 1;
+        sb_lost_by = now + 64'(SbLostCycles);
+      end
     endfunction
 
     // dmactive 0: every register but dmactive at its reset value.
@@ -264,6 +303,12 @@ package dbg_tb_model_pkg;
       c.sb_size = sb_size;
       c.sb_wdata = sb_wdata;
       c.sbmem = sbmem;
+      c.bus_rst = bus_rst;
+      c.bus_rel_cyc = bus_rel_cyc;
+      c.sb_lost = sb_lost;
+      c.sb_lost_by = sb_lost_by;
+      c.sb_maybe_lost = sb_maybe_lost;
+      c.now = now;
       c.orphan = orphan;
       c.why = why;
       return c;
@@ -272,7 +317,10 @@ package dbg_tb_model_pkg;
     // A short key of the state that later observations depend on, to merge equal hypotheses.
     function string key();
       return $sformatf(
-          "%0d%0d%0d%0d%0d%05h%b%b%b%0d%0d%0d%0d%b%08h%02h%0d%08h%08h%0d%0d%b%b%0d%016h%016h%0d",
+          {
+            "%0d%0d%0d%0d%0d%05h%b%b%b%0d%0d%0d%0d%b%08h%02h%0d%08h%08h%0d%0d%b%b%0d%016h%016h%0d",
+            "%0d%0d%0d"
+          },
           dmactive,
           ndmreset,
           hartreset,
@@ -301,7 +349,10 @@ package dbg_tb_model_pkg;
           sbbusy,
           sbaddress,
           sbdata,
-          sb_drop
+          sb_drop,
+          bus_rst,
+          sb_lost,
+          sb_lost ? sb_lost_by : 0
       );
     endfunction
 
@@ -731,9 +782,14 @@ package dbg_tb_model_pkg;
         sberror = 3'd3;
         return;
       end
-      sbbusy = 1;
+      sbbusy   = 1;
       sb_state = 1;
-      sb_drop = 0;
+      sb_drop  = 0;
+      if (bus_rst) begin
+        // started while the bus domain is in reset: lost
+        sb_lost = 1;
+        sb_lost_by = now + 64'(SbLostCycles);
+      end else if (now <= bus_rel_cyc + 64'(SbSyncCycles)) sb_maybe_lost = 1;
       sb_we = we;
       sb_addr = sbaddress;
       sb_size = n;
@@ -742,6 +798,14 @@ package dbg_tb_model_pkg;
 
     function bit sba_req(bit we, longint unsigned a, int unsigned sz, longint unsigned wd);
       longint unsigned m;
+      if (sb_lost) begin
+        why = $sformatf(
+            "system-bus request %s 0x%0h granted after the DM lost it to a bus reset",
+            we ? "write" : "read",
+            a
+        );
+        return 0;
+      end
       if (sb_state != 1) begin
         why = $sformatf("unexpected system-bus request %s 0x%0h", we ? "write" : "read", a);
         return 0;
@@ -768,6 +832,10 @@ package dbg_tb_model_pkg;
 
     function bit sba_rsp(logic [1:0] resp, longint unsigned rd);
       longint unsigned exp;
+      if (sb_lost) begin
+        why = "system-bus response of an access lost to a bus reset";
+        return 0;
+      end
       if (sb_state != 2) begin
         why = "system-bus response without a request";
         return 0;
@@ -971,6 +1039,8 @@ package dbg_tb_model_pkg;
 
     // Applies one event; 0 when an observation contradicts this hypothesis.
     function bit apply(dbg_ev e);
+      now = e.cyc;
+      if (sb_lost && now >= sb_lost_by) sb_lost_end();
       case (e.kind)
         EvDmi: return dmi(e.op, e.addr, e.wdata, e.rdata, e.resp);
         EvWinRead: return win_read(e.paddr, e.size, e.line);
@@ -988,6 +1058,10 @@ package dbg_tb_model_pkg;
         end
         EvSbaReq: return sba_req(e.we, e.paddr, e.size, e.data);
         EvSbaRsp: return sba_rsp(e.resp, e.data);
+        EvBusReset: begin
+          bus_reset(!e.data[0]);
+          return 1;
+        end
         default: return 1;
       endcase
     endfunction
@@ -1084,18 +1158,46 @@ package dbg_tb_model_pkg;
       hyps.push_back(h);
     endfunction
 
+    // Every hypothesis through the events in this order. A lost system-bus access that has not
+    // reached its deadline may end before any event (a second hypothesis each time); an access
+    // that started just after a bus reset may be lost or not.
     function void apply_order(dbg_ev order[$], ref dm_hyp out[$], ref string why);
       foreach (hyps[i]) begin
-        dm_hyp h;
-        bit ok;
-        h  = hyps[i].clone();
-        ok = 1;
+        dm_hyp cur[$];
+        cur.push_back(hyps[i].clone());
         foreach (order[j]) begin
-          if (ok && !h.apply(order[j])) ok = 0;
+          dm_hyp next[$];
+          foreach (cur[k]) begin
+            dm_hyp h;
+            h = cur[k];
+            if (h.sb_lost && order[j].cyc < h.sb_lost_by) begin
+              dm_hyp ended;
+              ended = h.clone();
+              ended.sb_lost_end();
+              apply_one(ended, order[j], next, why);
+            end
+            apply_one(h, order[j], next, why);
+          end
+          cur = next;
         end
-        if (ok) out.push_back(h);
-        else if (why == "") why = h.why;
+        foreach (cur[k]) out.push_back(cur[k]);
       end
+    endfunction
+
+    function void apply_one(dm_hyp h, dbg_ev e, ref dm_hyp next[$], ref string why);
+      if (!h.apply(e)) begin
+        if (why == "") why = h.why;
+        return;
+      end
+      if (h.sb_maybe_lost) begin
+        dm_hyp lost;
+        h.sb_maybe_lost = 0;
+        lost = h.clone();
+        lost.sb_lost = 1;
+        lost.sb_lost_by = e.cyc + 64'(SbLostCycles);
+        next.push_back(lost);
+      end
+      next.push_back(h);
     endfunction
 
     // Processes the events that can no longer be reordered with a later one.

@@ -3,7 +3,10 @@
 // latency (response valid for one cycle, no ready), DECERR and SLVERR by address window
 // (dbg_tb_pkg), memory elsewhere (bytes, untouched bytes from sba_init). Each request and
 // response is an event of the reference model. Checks that the request stays stable while
-// it waits and that the DM never has two accesses outstanding.
+// it waits and that the DM never has two accesses outstanding. rst_ni is the reset of the bus
+// domain (the bus interface's, changed at core clock edges): while it is low the slave is not
+// ready, and it drops the answer it owes (as the bus interface and the interconnect forget an
+// access at their reset); ready and the answer's valid fall with it at once.
 module dbg_tb_sba
   import wk_pkg::*;
   import wk_dbg_pkg::*;
@@ -26,15 +29,23 @@ module dbg_tb_sba
   int unsigned lat_max = 12;
   int unsigned reqs = 0;
   int unsigned errors = 0;
+  int unsigned dropped = 0;  // answers dropped by a reset
+  bit hold_ready = 0;  // keep ready low (a request waits for its grant)
   bit busy = 0;
+  logic ready_q;
+  logic rsp_valid_q;
+
+  assign req_ready_o = ready_q && rst_ni;
+  assign rsp_valid_o = rsp_valid_q && rst_ni;
+
   bit wait_valid = 0;
   wk_dev_req_t held;
 
   initial begin
     longint unsigned seed;
     if ($value$plusargs("seed=%d", seed)) rs = rs ^ seed;
-    req_ready_o = 0;
-    rsp_valid_o = 0;
+    ready_q = 0;
+    rsp_valid_q = 0;
     rsp_o = '0;
   end
 
@@ -64,8 +75,8 @@ module dbg_tb_sba
   initial begin
     forever begin
       @(posedge clk_i);
-      req_ready_o <= 0;
-      if (!busy && rnd(1, 100) <= ready_pct) req_ready_o <= 1;
+      ready_q <= 0;
+      if (!busy && !hold_ready && rnd(1, 100) <= ready_pct) ready_q <= 1;
       if (req_valid_i && req_ready_o && rst_ni) begin
         wk_dev_req_t r;
         dbg_ev e;
@@ -74,7 +85,7 @@ module dbg_tb_sba
         logic [1:0] resp;
         longint unsigned rd;
         r = req_i;
-        req_ready_o <= 0;
+        ready_q <= 0;
         busy = 1;
         reqs++;
         a = 64'(r.paddr);
@@ -90,26 +101,42 @@ module dbg_tb_sba
         fork
           begin
             dbg_ev er;
-            repeat (rnd(lat_min, lat_max)) @(posedge clk_i);
-            resp = sba_resp_of(a);
-            rd   = 0;
-            if (resp == AxiOkay) begin
-              for (int b = 0; b < n; b++) begin
-                if (r.we) mem[a+b] = r.wdata[8*b+:8];
-                else rd[8*b+:8] = rd_byte(a + b);
-              end
+            int unsigned wait_n;
+            bit lost;
+            // rst_ni changes at clock edges: the value read at an edge is the one the DM
+            // samples there
+            wait_n = rnd(lat_min, lat_max);
+            lost   = 0;
+            while (wait_n > 0 && !lost) begin
+              @(posedge clk_i);
+              if (!rst_ni) lost = 1;
+              wait_n--;
             end
-            rsp_o.resp  <= resp;
-            rsp_o.rdata <= r.we ? 64'h0 : rd;
-            rsp_valid_o <= 1;
-            @(posedge clk_i);
-            er = new();
-            er.kind = EvSbaRsp;
-            er.resp = resp;
-            er.data = rd;
-            push_ev(er);
-            er.done = 1;
-            rsp_valid_o <= 0;
+            if (!lost) begin
+              resp = sba_resp_of(a);
+              rd   = 0;
+              if (resp == AxiOkay && !r.we) begin
+                for (int b = 0; b < n; b++) rd[8*b+:8] = rd_byte(a + b);
+              end
+              rsp_o.resp  <= resp;
+              rsp_o.rdata <= r.we ? 64'h0 : rd;
+              rsp_valid_q <= 1;
+              @(posedge clk_i);
+              // a write takes effect with its answer (none when the answer is dropped)
+              if (rst_ni && resp == AxiOkay && r.we) begin
+                for (int b = 0; b < n; b++) mem[a+b] = r.wdata[8*b+:8];
+              end
+              if (rst_ni) begin
+                er = new();
+                er.kind = EvSbaRsp;
+                er.resp = resp;
+                er.data = rd;
+                push_ev(er);
+                er.done = 1;
+              end else lost = 1;
+              rsp_valid_q <= 0;
+            end
+            if (lost) dropped++;
             busy = 0;
           end
         join_none

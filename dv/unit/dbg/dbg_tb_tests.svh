@@ -1038,3 +1038,142 @@ task automatic run_all();
   clk_ns = 2.5;
   u_jtag.set_tck(37.0, 0);
 endtask
+
+// ---- System-bus access lost at a reset of the bus domain
+// rst_win_ni (the bus domain's reset) low for 4 to 20 core cycles, changed at core clock edges
+// as its reset generator's output, while the DM holds a 64-bit system-bus access: kind 0
+// granted with its answer owed (slave latency 2,000 cycles), kind 1 requested and not granted
+// (the slave holds ready low), kind 2 started by a DMI write taken while rst_win_ni is low.
+// The slave drops what it owes. For kinds 0 and 1 a read of sbcs waits at the DM's DMI port
+// (dmi_hold) and is taken 8 cycles after the first edge that samples rst_win_ni low; sbbusy
+// must be low and sberror 7 (the model checks it at that cycle; the test checks it too). No
+// request may be granted after the reset. Then, with rst_win_ni high and sberror cleared, a
+// write and a read of the same address complete with the slave's data. with_core: the core's
+// reset falls and rises with rst_win_ni (a bus reset implies the core's).
+int unsigned held_done = 0;
+logic [31:0] held_rdata;
+
+// Queues a DMI access with the DM's request port held; returns once it waits there.
+task automatic held_access(bit write, logic [6:0] a, logic [31:0] wd);
+  int unsigned n;
+  dmi_hold = 1;
+  fork
+    begin
+      logic [31:0] d;
+      dmi_acc(write, a, wd, d);
+      held_rdata = d;
+      held_done++;
+    end
+  join_none
+  n = 0;
+  while (!dmi_req_valid && n < 20000) begin
+    @(posedge clk);
+    n++;
+  end
+  check(n < 20000, "the held DMI access never reached the DM's port");
+endtask
+
+task automatic t_sba_bus_reset_case(int unsigned kind, bit we, bit with_core);
+  longint unsigned a;
+  longint unsigned d;
+  logic [31:0] v;
+  logic [31:0] hi;
+  int unsigned low;
+  int unsigned go;
+  int unsigned reqs0;
+  int unsigned dropped0;
+  int unsigned done0;
+  int unsigned n;
+  phase_name = $sformatf(
+      "sba_bus_reset %s %s%s",
+      kind == 0 ? "granted" : kind == 1 ? "waiting" : "started",
+      we ? "write" : "read",
+      with_core ? " with core" : ""
+  );
+  a = 64'h8000_5000 + 64'(8 * trange(0, 255));
+  d = {32'(trnd()), 32'(trnd())};
+  low = (kind == 2) ? trange(8, 20) : trange(4, 20);
+  u_sba.lat_min = 2000;
+  u_sba.lat_max = 2000;
+  u_sba.hold_ready = kind == 1;
+  wr(DmSbcs, sbcs_cfg(3, 0, !we, 0));
+  wr(DmSbaddress1, 32'(a >> 32));
+  if (we) wr(DmSbdata1, d[63:32]);
+  reqs0 = u_sba.reqs;
+  dropped0 = u_sba.dropped;
+  done0 = held_done;
+  if (kind != 2) begin
+    if (we) wr(DmSbdata0, d[31:0]);
+    else wr(DmSbaddress0, 32'(a));
+    n = 0;
+    while ((kind == 0 ? u_sba.reqs == reqs0 : !sba_valid) && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(n < 2000, "the access did not reach the bus");
+    if (kind == 0) reqs0++;
+    core_cycles(trange(0, 7));
+    held_access(0, DmSbcs, 32'h0);
+    go = SbLostCycles;
+  end else begin
+    held_access(1, we ? DmSbdata0 : DmSbaddress0, we ? d[31:0] : 32'(a));
+    go = trange(1, low - 4);
+  end
+  @(posedge clk);
+  rst_win_n <= 1'b0;
+  if (with_core) rst_hart_n <= 1'b0;
+  fork
+    begin
+      repeat (low) @(posedge clk);
+      rst_win_n <= 1'b1;
+      if (with_core) rst_hart_n <= 1'b1;
+    end
+    begin
+      repeat (go) @(posedge clk);
+      dmi_hold <= 0;
+    end
+  join
+  wait (held_done != done0);
+  if (kind != 2) v = held_rdata;
+  else rd(DmSbcs, v);
+  check(!v[21] && v[14:12] == 7, $sformatf("sbcs 0x%08h after the access was lost", v));
+  u_sba.hold_ready = 0;
+  core_cycles(50);
+  check(u_sba.reqs == reqs0, "a lost access was granted after the bus reset");
+  if (kind == 0) check(u_sba.dropped == dropped0 + 1, "the slave did not drop the owed answer");
+  u_cov.sample_bus_rst(kind, we);
+  // the next write and read of the same address complete
+  u_sba.lat_min = 0;
+  u_sba.lat_max = 12;
+  wr(DmSbcs, sbcs_cfg(3, 0, 0, 0) | 32'h7000);
+  wr(DmSbaddress0, 32'(a));
+  d = {32'(trnd()), 32'(trnd())};
+  wr(DmSbdata1, d[63:32]);
+  wr(DmSbdata0, d[31:0]);
+  sb_wait(v);
+  check(v[14:12] == 0, $sformatf("sberror %0d on the write after the bus reset", v[14:12]));
+  for (int b = 0; b < 8; b++) begin
+    check(u_sba.rd_byte(a + 64'(b)) == d[8*b+:8], $sformatf(
+          "byte %0d of the write after the bus reset", b));
+  end
+  wr(DmSbcs, sbcs_cfg(3, 0, 1, 0));
+  wr(DmSbaddress0, 32'(a));
+  sb_wait(v);
+  check(v[14:12] == 0, $sformatf("sberror %0d on the read after the bus reset", v[14:12]));
+  rd(DmSbdata0, v);
+  rd(DmSbdata1, hi);
+  check({hi, v} == d, $sformatf("read 0x%08h_%08h after the bus reset, wrote 0x%016h", hi, v, d));
+  if (with_core) wr(DmControl, Active | (32'h1 << DcAckhavereset));
+endtask
+
+task automatic t_sba_bus_reset();
+  $display("[tb_dbg] before sba_bus_reset: %0d errors",
+           errs + model.errors + u_jtag.errors + u_hart.errors + u_sba.errors);
+  for (int unsigned round = 0; round < 2; round++) begin
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      t_sba_bus_reset_case(kind, 0, round == 1);
+      t_sba_bus_reset_case(kind, 1, round == 0);
+    end
+  end
+  wr(DmSbcs, 32'h0040_7000);
+endtask

@@ -6,8 +6,8 @@
 // (dbg_tb_model_pkg), every abstract register access end to end against the hart model's
 // registers, and every DTM access against the request and answer at the DM's port (exactly
 // one request per access, the answer the DM gave). Directed tests, then a random DMI sequence
-// on a fixed seed, at several TCK and core clock periods. Passes with no error; a watchdog
-// fails a hang.
+// on a fixed seed, at several TCK and core clock periods, then the system-bus accesses lost
+// at a reset of the bus domain. Passes with no error; a watchdog fails a hang.
 module tb_dbg;
   timeunit 1ns; timeprecision 1ps;
 
@@ -23,6 +23,8 @@ module tb_dbg;
   logic rst_dm_raw_n;  // rst_dm_ni: the DM's reset as the SoC drives it
   logic rst_dm_n;  // the DM's reset from the core's reset generator for it
   logic rst_hart_n;  // the core's own reset
+  logic rst_win_n;  // rst_win_ni: the bus domain's reset (the bus interface and the window's
+                    // answers), changed at core clock edges as its reset generator's output
 
   initial begin
     #0.7;
@@ -57,9 +59,13 @@ module tb_dbg;
       .tdo_en_i(tdo_en)
   );
 
-  // ---- DMI between DTM and DM
+  // ---- DMI between DTM and DM; dmi_hold (t_sba_bus_reset) keeps a request waiting at the
+  // crossing's output until a chosen cycle
   logic             dmi_req_valid;
   logic             dmi_req_ready;
+  bit               dmi_hold = 0;
+  logic             dm_dmi_req_valid;
+  logic             dtm_dmi_req_ready;
   wk_dmi_req_t      dmi_req;
   logic             dmi_rsp_valid;
   logic             dmi_rsp_ready;
@@ -100,7 +106,7 @@ module tb_dbg;
       .clk_i          (clk),
       .rst_ni         (rst_dm_n),
       .dmi_req_valid_o(dmi_req_valid),
-      .dmi_req_ready_i(dmi_req_ready),
+      .dmi_req_ready_i(dtm_dmi_req_ready),
       .dmi_req_o      (dmi_req),
       .dmi_rsp_valid_i(dmi_rsp_valid),
       .dmi_rsp_ready_o(dmi_rsp_ready),
@@ -110,8 +116,8 @@ module tb_dbg;
   wk_dbg_dm u_dm (
       .clk_i                 (clk),
       .rst_ni                (rst_dm_n),
-      .rst_win_ni            (rst_hart_n),
-      .dmi_req_valid_i       (dmi_req_valid),
+      .rst_win_ni            (rst_win_n),
+      .dmi_req_valid_i       (dm_dmi_req_valid),
       .dmi_req_ready_o       (dmi_req_ready),
       .dmi_req_i             (dmi_req),
       .dmi_rsp_valid_o       (dmi_rsp_valid),
@@ -159,9 +165,12 @@ module tb_dbg;
       .win_line_beat_i      (win_line_beat)
   );
 
+  assign dm_dmi_req_valid  = dmi_req_valid && !dmi_hold;
+  assign dtm_dmi_req_ready = dmi_req_ready && !dmi_hold;
+
   dbg_tb_sba u_sba (
       .clk_i      (clk),
-      .rst_ni     (rst_dm_n),
+      .rst_ni     (rst_win_n),
       .req_valid_i(sba_valid),
       .req_ready_o(sba_ready),
       .req_i      (sba_req),
@@ -184,6 +193,7 @@ module tb_dbg;
   port_acc_t port_log[$];
   int unsigned errs = 0;
   bit last_in_reset = 0;
+  bit last_win = 0;
   string phase_name = "start";
 
   initial model = new();
@@ -195,7 +205,7 @@ module tb_dbg;
   int          beats_owed = 0;
 
   always @(posedge clk) begin
-    if (dmi_req_valid && dmi_req_ready && rst_dm_n) dm_takes++;
+    if (dm_dmi_req_valid && dmi_req_ready && rst_dm_n) dm_takes++;
     if (win_dev_valid && win_dev_ready) dev_owed++;
     if (win_dev_rsp_valid) dev_owed--;
     if (win_line_valid && win_line_ready) beats_owed += 4;
@@ -263,7 +273,7 @@ module tb_dbg;
   always @(posedge clk) begin
     cycle++;
     if (rst_dm_n) begin
-      if (dmi_req_valid && dmi_req_ready) begin
+      if (dm_dmi_req_valid && dmi_req_ready) begin
         dbg_ev e;
         e = new();
         e.kind = EvDmi;
@@ -302,6 +312,15 @@ module tb_dbg;
         e.done = 1;
       end
       last_in_reset <= in_reset;
+      if (rst_win_n != last_win) begin
+        dbg_ev e;
+        e = new();
+        e.kind = EvBusReset;
+        e.data = 64'(rst_win_n);
+        push_ev(e);
+        e.done = 1;
+      end
+      last_win <= rst_win_n;
     end
     model.log_outputs(cycle, {dmactive, ndmreset, core_reset, resethaltreq, haltreq});
     // outputs are checked from the first cycle after the DM's reset on
@@ -473,13 +492,16 @@ module tb_dbg;
   initial begin
     rst_dm_raw_n = 1'b0;
     rst_hart_n   = 1'b0;
+    rst_win_n    = 1'b0;
     #20;
     @(posedge clk);
     rst_dm_raw_n <= 1'b1;
     core_cycles(3);
     rst_hart_n <= 1'b1;
+    rst_win_n  <= 1'b1;
     core_cycles(10);
     run_all();
+    t_sba_bus_reset();
     core_cycles(200);
     model.process(cycle, 1);
     if (!model.idle()) fail($sformatf("%0d events left unprocessed", ev_q.size()));
@@ -488,8 +510,9 @@ module tb_dbg;
              model.forks, model.max_hyps);
     $display("[tb_dbg] hart: %0d debug entries, %0d command ends, %0d resumes, %0d instructions",
              u_hart.entries, u_hart.cmd_ends, u_hart.resumes, u_hart.insns);
-    $display("[tb_dbg] JTAG: %0d DMI accesses, %0d busy retries; SBA: %0d requests",
-             u_jtag.dmi_ops, u_jtag.dmi_retries, u_sba.reqs);
+    $display("[tb_dbg] JTAG: %0d DMI accesses, %0d busy retries; SBA: %0d requests, %0d %s",
+             u_jtag.dmi_ops, u_jtag.dmi_retries, u_sba.reqs, u_sba.dropped,
+             "answers dropped at a bus reset");
     if (errs == 0) $display("[tb_dbg] PASS");
     else $fatal(1, "[tb_dbg] FAIL: %0d errors", errs);
     $finish;

@@ -21,8 +21,11 @@ DBG_TB_SOURCES := rtl/pkg/wk_pkg.sv rtl/pkg/wk_dbg_pkg.sv $(COMMON_TB_SOURCES) \
 UNIT_TESTS += dbg dbg_sensor
 
 # $(call dbg_tb_run,name,configuration,seed)
+# Verilator's default error limit of 1: the first failed assertion or reference check stops
+# the run with a non-zero exit (a run that reached $finish with fewer errors than a higher
+# limit would pass).
 dbg_tb_run = $(call verilator_test,$(1),tb_dbg,rtl/pkg/wk_cfg_pkg_$(2).sv $(DBG_TB_SOURCES),\
-             +verilator+seed+$(3) +seed=$(3) +verilator+error+limit+20 \
+             +verilator+seed+$(3) +seed=$(3) \
              && $(WK_PYTHON) dv/coverage/wk_cov_report.py $(BUILD_DIR)/$(1)/coverage.dat)
 
 test-dbg:
