@@ -33,11 +33,14 @@ module tb_dbg;
     end
   end
 
-  // The Debug Module's reset generator of wk_core.
-  wk_dbg_dm_rst u_dm_rst (
+  // The Debug Module's reset generator as wk_core has it (the edge-asserted reset cell), the
+  // core's reset and the bus domain's standing in for rst_core_ni and rst_axi_ni: asserted at
+  // once only while both are low as well, else at a clock edge.
+  wk_rst_gen u_dm_rst (
       .clk_i      (clk),
       .rst_ni     (rst_dm_raw_n),
-      .rst_axi_ni (rst_hart_n),
+      .rcv_rst_ni (rst_hart_n || rst_win_n),
+      .clr_i      (1'b0),
       .test_mode_i(1'b0),
       .rst_no     (rst_dm_n)
   );
