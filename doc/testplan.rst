@@ -1166,6 +1166,57 @@ descends from line 5 of its page and must stop at line 0 (four offers). Both pas
 each). Mutant 1 (Mutants, below), planted by hand into a copy of ``wk_dc_pf``, fails it (the
 stream in entry 0 offers nothing).
 
+Reset generator unit test
+-------------------------
+
+``make test-common_rst``: ``dv/unit/common_rst/tb_common_rst.sv`` drives ``wk_rst_gen`` (the
+common cells' section on the edge-asserted reset cell) on a 10 ns clock. ``rst_ni`` and
+``rcv_rst_ni`` change at random offsets of 3 ps to 9,997 ps after a rising edge, ``clr_i`` and
+``test_mode_i`` just after an edge, as flops of the domain drive them. Expected values come
+from a reference model written from that section (``common_rst_model_pkg``): a two-stage
+synchronizer of the request, a reset stage that is low from the edge that samples its request
+high and high at the second edge that samples it low, and the clear at once while ``rst_ni``
+and ``rcv_rst_ni`` are both low (``rst_ni`` alone in test mode). Where the section allows two
+edges, the model keeps both: a flop whose input changed since the previous edge may take it
+at this edge or the next, and a pulse of ``rst_ni`` shorter than 3 cycles may be lost; it
+keeps every state these choices reach and drops those that the output contradicts.
+
+============================== ==============================================================
+case                           checks
+============================== ==============================================================
+every edge and every change    ``rst_no`` against the model 1 ps after each rising edge and
+                               after each change of ``rst_ni``, ``rcv_rst_ni`` or
+                               ``test_mode_i``; ``rst_no`` changes only in the time step of a
+                               rising edge, except falling while ``rst_ni`` and
+                               ``rcv_rst_ni`` are both low and in test mode
+``rst_ni`` pulses              1 to 6 cycles (each plus or minus half a cycle), 40 each:
+                               ``rst_no`` falls at the 3rd or 4th edge after ``rst_ni`` falls
+                               and rises at the 4th or 5th after it rises (edges counted by the
+                               test); a pulse of 3 cycles or more is always taken
+``clr_i`` pulses               1 to 4 edges: ``rst_no`` low from the first edge that samples
+                               ``clr_i`` high, high at the 2nd edge that samples it low
+``rcv_rst_ni`` alone           low 1 to 10 cycles with ``rst_ni`` high: ``rst_no`` unchanged
+both low                       ``rcv_rst_ni`` then ``rst_ni`` and the reverse, released in
+                               either order: low at once when the second falls (unless the
+                               synchronizer had already taken ``rst_ni``), high at the 4th or
+                               5th edge after ``rst_ni`` rises
+power-on, clock stopped        both low without a clock edge: low at once; the clock restarts,
+                               release in either order
+test mode                      ``rst_no`` equals ``rst_ni`` at once through pulses of
+                               ``rst_ni``, ``rcv_rst_ni`` and ``clr_i``; high after leaving it
+random                         40,000 cycles of overlapping changes of every input, by the
+                               model alone
+============================== ==============================================================
+
+The simulator has no metastability: an input that changes between two edges is sampled at the
+next edge, so only the 3rd-edge fall and the 4th-edge rise occur, and a pulse of ``rst_ni`` is
+lost only when no edge falls inside it. The test prints the counts it saw; the 4th-edge fall
+and the 5th-edge rise that the model also accepts are not exercised. Eight faults planted by
+hand into a model of the cell (a reset stage of one flop, a synchronizer of one flop,
+``rcv_rst_ni`` ignored, the clear on either input alone, ``clr_i`` ignored, no test-mode
+bypass, the synchronizer cleared to "no request", an output gated by ``rst_ni``) each fail
+the test.
+
 Testbench self-tests
 --------------------
 

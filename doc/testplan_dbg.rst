@@ -4,7 +4,9 @@ Test plan: JTAG debug transport and Debug Module
 The unit test ``tb_dbg`` (``dv/unit/dbg``) runs ``wk_dbg_dtm`` and ``wk_dbg_dm`` connected as
 ``wk_core`` connects them. The testbench plays everything around them: a JTAG debugger (the
 JTAG agent), the hart (a model that executes from the DM's window as the core does in debug
-mode) and the bus interface's system-bus port (a slave memory with error windows). Expected
+mode) and the bus interface's system-bus port (a slave memory with error windows, reset with
+the bus domain). ``rst_win_ni``, the bus domain's reset, has a driver of its own, changed at
+core clock edges as the bus domain's reset generator changes it. Expected
 values come from a transaction-level reference model of the DM written from the RISC-V
 External Debug Support specification (version 1.0) and ``doc/debug.rst``, and from the hart
 model's own interpreter, never from the design.
@@ -75,6 +77,13 @@ Checks
   ``dmactive`` and the SBA request valid change only in the time step of a rising core clock
   edge; so do the window ports' valid and ready, except at their requester's own reset; the
   window answers every access taken, across a DM reset too.
+* A system-bus access lost at a reset of the bus domain (``t_sba_bus_reset``): while
+  ``rst_win_ni`` is low the slave is not ready and drops the answer it owes, as the bus
+  interface and the interconnect forget an access at their reset. The model expects the DM to
+  end every access it holds (granted, requested, or started by a DMI write while
+  ``rst_win_ni`` is low): ``sbbusy`` low and ``sberror`` 7 for a DMI access taken 8 core cycles
+  after the first edge that samples ``rst_win_ni`` low, no request granted afterwards, no
+  answer expected, and the next access after ``sberror`` is cleared working as usual.
 
 Ordering of events. The specification does not fix in which cycle a DMI access takes effect
 relative to a hart write or a bus response that arrive a few cycles apart. The model keeps
@@ -92,7 +101,8 @@ Four passes (``run_all``): TCK 37 ns against a 2.5 ns core clock (ratio 14.8) wi
 test and the DTM reset cases; the fastest TCK the SDC states, 50 ns with 10 % jitter (ratio
 20); TCK 20 ns with 5 % jitter (ratio 8, faster than the SDC states: the DTM answers busy more
 often and the agent retries); TCK 20 ns against a 10 ns core clock (ratio 2) with every
-test.
+test. Then ``t_sba_bus_reset`` once, at TCK 37 ns and a 2.5 ns core clock; it prints the
+count of errors before it.
 
 ====================== ======================================================================
 test                   what it does
@@ -158,6 +168,17 @@ test                   what it does
                        a menu of instructions, abstractauto, system-bus configuration, addresses
                        in memory and both error windows, data, hart reset with and without the
                        reset-halt request, ``ndmreset``, any address), checked by the model only
+``t_sba_bus_reset``    ``rst_win_ni`` low for 4 to 20 core cycles (8 to 20 in the third case)
+                       while the DM holds a 64-bit access, read and write, twice each, once
+                       with the core's reset falling and rising with it: granted with its
+                       answer owed (slave latency 2,000 cycles), requested with the slave
+                       holding ready low, and started by a DMI write taken while
+                       ``rst_win_ni`` is low. A read of ``sbcs`` waits at the DM's DMI port
+                       (``dmi_hold`` in ``tb_dbg``) and is taken 8 cycles after the first edge
+                       that samples ``rst_win_ni`` low: ``sbbusy`` 0, ``sberror`` 7; no
+                       request granted in the 50 cycles after the reset; the slave dropped the
+                       owed answer; after ``sberror`` is cleared, a write and a read of the
+                       same address complete with the slave's data
 ====================== ======================================================================
 
 Model of the specification
@@ -174,7 +195,8 @@ command), data0-1, progbuf0-7, ``authdata``, other addresses; system bus access 
 every field, ``sbaddress0``-``1``, ``sbdata0``-``1``, sizes 8 to 64 bits, 128 unsupported,
 alignment, DECERR and SLVERR, busy error, read on address and on data, autoincrement only
 after success, zero-extended read data, the access on the bus keeping its settings,
-a result dropped after ``dmactive`` falls); the window protocol (HALTED, GOING, RESUMING,
+a result dropped after ``dmactive`` falls, an access lost at a reset of the bus domain ended
+with ``sberror`` 7 and no answer); the window protocol (HALTED, GOING, RESUMING,
 EXCEPTION, a command done only on a HALTED after its GOING, the go and resume flags); hart
 reset (halted cleared, ``havereset``, a busy command ending with ``cmderr`` 4), ``ndmreset``
 and ``hartreset`` to the hart reset output, ``resethaltreq``.
@@ -204,6 +226,13 @@ Choices where ``doc/debug.rst`` is silent
   registers; the others would change the hart model's mode); abstract reads of ``dscratch0``
   and ``dscratch1`` return the saved ``s0``, as ``doc/debug.rst`` says.
 * The hart model holds ``mstatus.FS`` non-zero; FP accesses with FS off are not tested.
+* A lost system-bus access: the Debug Module section bounds the end (``sbbusy`` low) only from
+  the fall of ``rst_win_ni``. The model gives an access started by a DMI write while
+  ``rst_win_ni`` is low the same bound from the cycle the write is taken, and lets an access
+  started within 3 cycles after ``rst_win_ni`` is sampled high again be lost or not (the
+  synchronizer may still read the reset). Until the bound the model keeps the access and its
+  end as two hypotheses. A grant or an answer of a lost access fails, and so does ``sbbusy``
+  still set at the bound.
 
 Coverage
 --------
@@ -217,6 +246,9 @@ covergroup                                          bins
                                                     unsupported), direction, size, cmderr 0-4
 ``dv/unit/dbg/dbg_tb_cov.sv:cg_sba``                size by direction, sberror 0, 2, 3, 4, 7
                                                     and the busy error
+``dv/unit/dbg/dbg_tb_cov.sv:cg_bus_rst``            access lost at a bus-domain reset:
+                                                    granted, waiting, started in the reset,
+                                                    by direction (crossed)
 ``dv/unit/dbg/dbg_tb_cov.sv:cg_hart``               running, halted, unavailable,
                                                     nonexistent (dmstatus)
 ``dv/unit/dbg/dbg_tb_cov.sv:cg_dtm``                examine, busy retry, sticky busy and
@@ -230,10 +262,22 @@ covergroup                                          bins
 Results
 -------
 
-``make test-dbg`` (seed 81) passes: 4,004 DMI accesses through the DTM (104 busy answers
-retried), 54 entries into debug mode, 473 abstract programs or program buffers ended, 41
-resumes, 84 system-bus accesses, 228,337 events checked by the model with 1,945 reorderings
-kept as hypotheses (at most 1 at a time); 65 of 65 covergroup bins hit. The line and branch
+A run stops at the first failed check (Verilator's error limit of 1), so an assertion that
+fails fails the run.
+
+On this tree's Debug Module, which does not yet end an access lost at a reset of the bus
+domain, ``make test-dbg`` (seed 81) and ``make test-dbg_sensor`` (seed 82) run every test
+before ``t_sba_bus_reset`` without an error (``before sba_bus_reset: 0 errors``) and fail in
+its first case, the granted read: the ``sbcs`` read taken 8 cycles after the reset returns
+0x2036070f (``sbbusy`` set, ``sberror`` 0) where the model expects 0x2016770f (``sbbusy``
+clear, ``sberror`` 7). The DM's reset comes from the common cell ``wk_rst_gen``, which this
+tree does not have yet: these runs used a model of the cell written from its specification.
+
+Before ``t_sba_bus_reset`` was added, ``make test-dbg`` (seed 81) passed: 4,004 DMI accesses
+through the DTM (104 busy answers retried), 54 entries into debug mode, 473 abstract programs
+or program buffers ended, 41 resumes, 84 system-bus accesses, 228,337 events checked by the
+model with 1,945 reorderings kept as hypotheses (at most 1 at a time); 65 of 65 covergroup
+bins hit. The line and branch
 figures below and the sensor-gateway run are from the tree before the reset tests and the
 DMI crossings' reset handshake (not measured again). Line and branch
 coverage of ``rtl/dbg`` in that run (``dv/coverage/wk_cov_report.py --judge`` on its data
