@@ -83,13 +83,18 @@ WK_ARGS_buserr_take := $(WK_BUSERR_ARGS) +axi_errb_lag=1:23
 # Debug programs (doc/testplan.rst, Debug): each asks the testbench's debugger for sequences
 # through the device register DBG_SEQ (dv/tests/dbg) and checks their effects; Spike follows
 # through each halt (the debugger's writes are applied to it). On the core only: they need
-# the JTAG port. TCK at the fastest rate the SDC states (20 MHz); the sessions take many
-# JTAG cycles, hence the longer limits.
+# the JTAG port. TCK (WK_DBG_TCK_NS) 20 ns, 50 MHz: faster than the SDC's 20 MHz, still within
+# the DTM's idle count (doc/debug.rst, Debug transport module: the answer is back within one
+# TCK period at 50 MHz too), and the simulated JTAG cycles cost 2.5 times fewer core cycles;
+# WK_DBG_TCK_SDC run at the SDC's fastest rate, 50 ns. The sessions take many JTAG cycles,
+# hence the longer limits.
 WK_DBG_PROGS := dbg_examine dbg_gpr dbg_fpr dbg_csr dbg_progbuf dbg_sba dbg_step dbg_bkpt \
                 dbg_ebreak dbg_hartreset dbg_ndmreset dbg_resethalt dbg_wfi dbg_qch dbg_dmreset \
                 dbg_halt_loop dbg_qch_sba
-$(foreach p,$(WK_DBG_PROGS),$(eval WK_ARGS_$(p) := +jtag_tck_ns=50 +max_cycles=8000000 \
-  +max_idle=200000))
+WK_DBG_TCK_SDC := dbg_examine dbg_wfi dbg_qch
+WK_DBG_TCK_NS = $(if $(filter $(1),$(WK_DBG_TCK_SDC)),50,20)
+$(foreach p,$(WK_DBG_PROGS),$(eval WK_ARGS_$(p) := +jtag_tck_ns=$(call WK_DBG_TCK_NS,$(p)) \
+  +max_cycles=8000000 +max_idle=200000))
 # The system bus accesses in Q_STOPPED: the debugger releases the quiesce request, not the
 # agent's hold time.
 WK_ARGS_dbg_qch_sba += +qch_hold=100000000
@@ -112,7 +117,8 @@ WK_DBG_PROGS_edge := dbg_examine dbg_step dbg_bkpt dbg_ebreak dbg_halt_loop \
 WK_CORE_RESET_AT_a := 2500
 WK_CORE_RESET_AT_b := 4000
 WK_CORE_RESET_AT_c := 6000
-WK_ARGS_dbg_sba_reset := +jtag_tck_ns=50 +max_cycles=8000000 +max_idle=200000
+WK_ARGS_dbg_sba_reset := +jtag_tck_ns=$(call WK_DBG_TCK_NS,dbg_sba_reset) +max_cycles=8000000 \
+  +max_idle=200000
 WK_SBA_RESET_DELAYS_sensor := 0 1 2
 WK_SBA_RESET_DELAYS_edge := 1
 # The Debug Module's window outside debug mode: every access faults in the core, none is read
