@@ -183,9 +183,18 @@ prune() {
 # make_check WORK CHECK CFG: make test-CHECK with CFG in the copy WORK, in its own build folder;
 # nothing of the calling make's command line (its BUILD_DIR) passes through MAKEFLAGS. A
 # top-level check (top_*) waits for the lock WORK/../top.lock: one top-level build at a time.
+# A top-level mutant's testbench compiles in full (the changed line changes the header that
+# every generated C++ file includes, so the compiler cache answers none of them): it is built
+# without line and branch coverage (no coverage check reads a copy; the covergroups stay) and
+# with the generated C++ at -O0 (MUTANT_TOP_OPT), since its one program runs for seconds.
+MUTANT_TOP_OPT=${MUTANT_TOP_OPT:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
 make_check() {
   local work=$1 check=$2 cfg=$3 lock=/dev/null
-  [[ "$check" == top_* ]] && lock=$work/../top.lock
+  local top_flags=()
+  if [[ "$check" == top_* ]]; then
+    lock=$work/../top.lock
+    top_flags=("VERILATOR_COV_FLAGS=" "VERILATOR_OPT=$MUTANT_TOP_OPT")
+  fi
   (
     local t0=$SECONDS
     if [[ "$check" == top_* ]]; then
@@ -194,7 +203,8 @@ make_check() {
     fi
     [ -n "${OBJCACHE:-}" ] && export WK_CXX="$OBJCACHE ${WK_CXX:-g++}"
     CHECK_TIMEOUT=${MUTANT_TIMEOUT:-3600} env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-      make -C "$work" -j2 --no-print-directory BUILD_DIR=build CFG="$cfg" "test-$check"
+      make -C "$work" -j2 --no-print-directory BUILD_DIR=build CFG="$cfg" "${top_flags[@]}" \
+      "test-$check"
   ) 9> "$lock"
 }
 
