@@ -132,6 +132,40 @@ minutes on 2                        before its last fixes; other builds of up to
                                     CPU (commit f21ebd5), 31 min 25 s and 10,634 s before the
                                     debug tests (commit 074ddb0). Per check:
                                     ``results/<check>.time``, the largest printed by .ci/run.
+                                    Changed since, measured check by check (make -j2
+                                    test-<check> and mutant-<id> on the shared machine, CPU
+                                    from ``results/<check>.time``), every check below passing:
+                                    the debug programs run at TCK 20 ns, the DTM's idle count
+                                    still sufficing (doc/debug.rst), apart from dbg_examine,
+                                    dbg_wfi and dbg_qch at the SDC's 50 ns: the 17
+                                    sensor-gateway runs moved take 565 s of CPU (the eight
+                                    with a figure at 50 ns, gpr, fpr, csr, progbuf, step,
+                                    bkpt, ebreak and sba, 1,074 s before and 399 s now; dbg_gpr
+                                    987,592 core cycles before, 395,706 now; hartreset and
+                                    halt_loop, bound by the hart rather than JTAG, 39 and 19 s
+                                    before, 36 and 16 s now), the six edge-application ones
+                                    204 s (not run at 50 ns). A top-level mutant's copy
+                                    builds without line coverage and with the per-cycle code
+                                    at -O0, since every one of its compiles misses the cache:
+                                    mutant-24 274 s and mutant-15 280 s of CPU in all, each
+                                    killed as before (mutant-24 without line coverage at -O1:
+                                    604 s; before, each built the whole instrumented -O1
+                                    testbench). Unchanged: tb_sensor 493 s and tb_edge 617 s
+                                    (the machine's shared compiler cache may have answered some
+                                    compiles), top_sensor_isa_alu 1.6 s, rand_mix_1 4.3 s,
+                                    perf_fletcher 12.5 s, core_reset_a 32.4 s, fpu_sensor 94 s
+                                    (11 s of it the run), bpu_sensor 161 s (6 s the run; 187 s
+                                    with the per-cycle code at -O0, so the unit testbenches keep
+                                    -O1), mutant-9 25 s (its copy's compiles from the cache),
+                                    lint-verilator-sensor 32 s, elab-sensor 69 s, formal-fifo
+                                    13 s, formal-cdc_fifo 17 s. Estimate for a whole run, not
+                                    measured: about 17,300 s of CPU (about 950 s less for the
+                                    debug programs, 650 s less for the two top-level mutants),
+                                    at least 144 minutes on two processors: still above the
+                                    limit and above the 13,000 s that would leave room for the
+                                    tests being added; most of what is left is the C++ build
+                                    of the unit testbenches (their runs take seconds) and of
+                                    the two top-level testbenches.
 streaming read: four misses in      Met at an 8-cycle first-beat latency: 99.2 % of the AXI read
 flight at 80 % of AXI read          bandwidth with 3.848 read MSHRs busy (make
 bandwidth                           ``test-top_edge_perf_stream``, the D-cache's and the LSU's

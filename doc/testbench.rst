@@ -745,9 +745,16 @@ makefiles, also for the copy's co-simulation library; the cache in ``$(BUILD_DIR
 CI works with an empty HOME; ``CCACHE_BASEDIR`` is the build folder and ``CCACHE_NOHASHDIR``
 is set, so a copy's compile in ``$(BUILD_DIR)/mutants/<id>/build/<check>/obj`` finds the
 objects of the base check's compile in ``$(BUILD_DIR)/<check>/obj``; ``mutants.mk`` sets these
-when ccache is on PATH, and ``.ci/run`` installs the Debian package). A mutant's copy then
-compiles only the C++ that its changed line changes. The two top-level mutants (15 and 24) run
-one at a time (a lock), after the tree's own sensor-gateway testbench build.
+when ccache is on PATH, and ``.ci/run`` installs the Debian package). A unit-test mutant's
+copy then compiles only the C++ that its changed line changes (mutant 9, ``fpu_sensor``: 25 s
+of CPU in all, against 94 s for the tree's build and run of the check). A top-level mutant's
+line changes the root header that every generated file includes through the precompiled
+header, so none of its compiles comes from the cache (mutant 24 with the tree's flags): its copy
+builds the testbench without line and branch coverage (no coverage check reads a copy; the
+covergroups stay) and with the per-cycle code at ``-O0`` (``MUTANT_TOP_OPT`` in
+``wk_mutant.sh``; its one program runs for seconds), Build flow below. The two top-level
+mutants (15 and 24) run one at a time (a lock), after the tree's own sensor-gateway testbench
+build.
 Measured on this machine (8 cores shared with other builds; load average 25 to 55 throughout):
 ``make -k -j8 mutants`` from a build folder holding only Spike, with an empty compiler cache,
 ran 2 h 07 min (wall clock; 4,900 s of CPU time in its processes, 64 % of one core on average
@@ -773,7 +780,8 @@ the single AXI knobs, ``+axi_slverr``, ``+axi_decerr``, ``+axi_wr_slverr``,
 ``+axi_wr_decerr``, ``+axi_errb_lag``, ``+reset_at``, ``+max_cycles``,
 ``+max_idle``, ``+time_div``, ``+qch_req_at``, ``+qch_hold``, ``+qch_timeout``,
 ``+retire_log``, ``+spike_log``, ``+allow_bus_error``, the JTAG agent's ``+jtag_tck_ns``
-(the debug programs run at 50, the SDC's fastest TCK), ``+jtag_phase_ns``, ``+jtag_jitter_pct``; coverage data file:
+(the debug programs run at 20, within the DTM's idle count, and ``WK_DBG_TCK_SDC`` at 50, the
+SDC's fastest TCK), ``+jtag_phase_ns``, ``+jtag_jitter_pct``; coverage data file:
 ``+verilator+coverage+file+<file>`` (see Coverage below).
 
 The FPU unit test (``dv/unit/fpu``, ``make test-fpu``, ``make test-fpu_sensor``) uses the same
@@ -831,6 +839,15 @@ serves every top-level program (the ELF is loaded at run time, ``+elf``) and the
   without pip's cache, and prints the free disk at its start and the build folder's size at
   its end. ``dv/run_check.sh`` records each check's wall and CPU time
   (``results/<check>.time``); ``.ci/run`` prints their sum and the ten largest.
+* Top-level mutants (Mutants, above): the copy of a top-level mutant builds the sensor-gateway
+  testbench with ``VERILATOR_COV_FLAGS`` empty (no line or branch points; ``--coverage-user``
+  stays) and ``VERILATOR_OPT`` set to ``MUTANT_TOP_OPT`` (``OPT_FAST=-O0 OPT_SLOW=-O0
+  OPT_GLOBAL=-O1``). Its changed line changes every generated file, so this build is always
+  cold: 191 C++ files instead of 247. ``make mutant-24`` (copy, co-simulation library,
+  Verilation 55 s, compile, link, the program's run) took 274 s of CPU so, and 604 s with the
+  per-cycle code at ``-O1`` (no line coverage either), measured with ``make -j2`` on the
+  shared machine. The unit testbenches keep ``-O1``: ``bpu_sensor`` took 161 s of CPU at
+  ``-O1`` (its run 6 s) and 187 s at ``-O0`` (its run 21 s), each compiled from scratch.
 * Optimization by file kind (``VERILATOR_OPT``, passed to the generated makefile):
   ``OPT_FAST=-O1`` for the code that runs every cycle (evaluation, coverage counters),
   ``OPT_SLOW=-O0`` for the code that runs once (construction, initial and settle blocks, the

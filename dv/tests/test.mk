@@ -102,7 +102,7 @@ WK_ARGS_dbg_qch_sba += +qch_hold=100000000
 # twice as slow per cycle, runs six of them (halt and examine, single step, trigger
 # breakpoints, ebreak, a halt request into a loop of stores, which is edge-application's
 # case, system bus access in Q_STOPPED, which involves the power controller and the bus
-# interface): the sessions take about 100 to 300 s of CPU each, and CI must end within its
+# interface): the sessions take up to about 100 s of CPU each at 20 ns, and CI must end within its
 # two-processor limit. The debug units are the same RTL in both configurations;
 # only the trigger count differs (the dbg_trig programs run on both).
 WK_DBG_PROGS_sensor := $(WK_DBG_PROGS)

@@ -216,6 +216,9 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   and 18,921 s of CPU on the integrated tree before its last fixes (310 passed, 4 failed:
   `top_edge_perf_stream_fast`, listed, and three checks mended after it that pass alone on
   the final tree), so at least 158 minutes on two processors: above CI's 120-minute limit.
+  With the debug programs at TCK 20 ns and the top-level mutants built without line
+  coverage at `-O0`, the estimate (from single checks, the whole run not repeated) is about
+  17,300 s, still above the limit.
 - Resets: a system bus access outstanding at an AXI reset leaves `sbbusy` set until
   `rst_dm_ni` (the Debug Module does not see the bus reset); the core reset's asynchronous
   assertion can leave a bus-domain or Debug Module flop metastable when a request valid falls
