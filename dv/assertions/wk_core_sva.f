@@ -17,3 +17,4 @@
 -f dv/assertions/pmu/wk_pmu_sva.f
 -f dv/assertions/dbg/wk_dbg_trig_sva.f
 -f dv/assertions/dbg/wk_dbg_sva.f
+-f dv/assertions/top/wk_core_rst_sva.f
