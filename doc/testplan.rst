@@ -211,7 +211,21 @@ the port (protocol checker),     5 to 34 core cycles from core cycle 2,500,
 answers of older transactions    4,000 or 6,000 with two AXI transactions
 dropped, no ID reused before its outstanding, ``rst_axi_ni`` high); the
 answer (``wk_biu_sva``), the     program runs again from the reset vector
-second pass as Spike's           against Spike
+second pass as Spike's           against Spike; ``core_reset_d``
+                                 (sensor-gateway: from core cycle 5,000,
+                                 held 3 core cycles)
+signals between the core         bound checker ``wk_core_rst_sva`` in every    -
+clock's reset domains (core,     top-level test; a reset between core edges:
+bus interface and core side of   ``core_reset_<a|b|c|d>``,
+the AXI crossing, Debug Module)  ``dbg_sba_reset_<d>`` (``dbg_sba_reset_3``
+change only at a core clock      on sensor-gateway: 3 core edges after the
+edge, except at power-on (all    system bus read's R beat, held 3 core
+three reset ports low): each     cycles), ``reset_traffic``, ``qch_reset_a``,
+request, answer and payload      ``qch_reset_b`` (core and Debug Module
+(judged with its valid), the     resets together); not covered: a reset
+AXI channels, the window and     between edges during window accesses or
+system bus answers, the resets   device accesses (no program makes them
+sampled as data                  under a reset of the core alone)
 retire width                     every test                                    records per
                                                                                cycle 1..W
 ================================ ============================================= ===============
@@ -486,7 +500,7 @@ other program.
 ``dbg_sba_reset_<d>`` (sequence 15, program ``dbg_sba_reset``)
     the hart waits in wfi with nothing of its own on AXI; a 64-bit system bus read with
     sbreadonaddr, and ``rst_core_ni`` low for 20 core cycles from d = 0, 1 or 2 core edges after
-    its R beat was taken on AXI: sbcs reads sbbusy clear within 10,000 core cycles of the
+    its R beat was taken on AXI (for 3 core cycles from d = 3 on sensor-gateway): sbcs reads sbbusy clear within 10,000 core cycles of the
     access's start, no error bit, sbdata Spike's word; a write and two reads afterwards work; the
     program's second pass finds its mark
 ``dbg_dmreset`` (sequence 16)

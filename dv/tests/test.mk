@@ -311,6 +311,14 @@ test-top_$(1)_spike_xcheck: $(foreach p,$(WK_XCHECK_PROGS),test-top_$(1)_$(p)) $
 	  $(BUILD_DIR)/top_$(1)_$(p)/retire.log &&) true)
 endef
 $(foreach c,$(CONFIGS),$(eval $(call wk_top_tests,$(c))))
+# The core reset alone held for the 3 core cycles of the reset rule's minimum, asserted between
+# core edges: under the streaming program's line traffic (core_reset_d, from core cycle 5,000)
+# and 3 core edges after a system bus read's R beat, as its answer reaches the Debug Module
+# (dbg_sba_reset_3); sensor-gateway only, for CI time.
+$(eval $(call wk_top_test,sensor,core_reset_d,core_reset_traffic, \
+  +core_reset_at=5000 +core_reset_hold=3 +max_cycles=400000))
+$(eval $(call wk_top_test,sensor,dbg_sba_reset_3,dbg_sba_reset, \
+  $(WK_ARGS_dbg_sba_reset) +core_reset_sba_r=3 +core_reset_hold=3))
 
 # ---------------------------------------------------------------------------------------
 # Self-tests of the testbench (they pass without the core)
