@@ -27,6 +27,34 @@ top_edge_perf_stream_fast         The same kernel with an always-ready slave: 99
                                   cycles, so 3.5 busy MSHRs would need a line every 8.3 cycles
                                   (96 % of the bus) from one load port; the kernel already
                                   consumes a line per 8.06 cycles, its eight loads per line.
+top_sensor_core_reset_a           ``wk_core_rst_sva``: ``rst_n``, the core's reset, which the bus
+                                  domain samples as data, falls between core clock edges at
+                                  ``rst_core_ni``'s assertion (``wk_rst_sync`` asserts it at
+                                  once), the test's first failure (row "Core reset assertion").
+                                  The checker judges the reset scheme the design must have; the
+                                  test fails until the core's reset asserts at a clock edge.
+top_sensor_core_reset_b           As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_core_reset_c           As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_core_reset_d           As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_dbg_sba_reset_0        As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_dbg_sba_reset_1        As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_dbg_sba_reset_2        As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_dbg_sba_reset_3        As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_qch_reset_a            As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_qch_reset_b            As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_sensor_reset_traffic          As ``top_sensor_core_reset_a``, the core's and the Debug
+                                  Module's resets together: with ``rst_n``, the D-cache's read
+                                  valid ``dc_biu_rd_valid``, its grant ``biu_dc_rd_ready`` and the
+                                  AR offer ``biu_axi_ar_valid`` into the crossing change between
+                                  core clock edges.
+top_edge_core_reset_a             As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_edge_core_reset_b             As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_edge_core_reset_c             As ``top_sensor_core_reset_a``; the first failure is the AR
+                                  offer ``biu_axi_ar_valid`` into the crossing.
+top_edge_dbg_sba_reset_1          As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_edge_qch_reset_a              As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_edge_qch_reset_b              As ``top_sensor_core_reset_a`` (``rst_n`` first).
+top_edge_reset_traffic            As ``top_sensor_core_reset_a`` (``rst_n`` first).
 ================================= =============================================================
 
 Features not built yet
@@ -365,8 +393,7 @@ core reset into the Debug Module    The core's reset (``rst_core_ni``, asserted 
                                     is one flop and only falls at the reset (the bus interface's
                                     SBA and window state are on the AXI reset now), but a fall
                                     inside the setup and hold window of a core clock edge can
-                                    leave a DM flop metastable (row "Core reset assertion"). Not
-                                    covered by simulation.
+                                    leave a DM flop metastable (row "Core reset assertion").
 DM/DTM unit test                    The JTAG agent never takes the TAP through Pause-DR,
                                     Pause-IR or Exit2 (scans are not paused), so those states are
                                     not exercised (``wk_dbg_tap`` branches 70 % in ``test-dbg``);
@@ -386,5 +413,7 @@ Core reset assertion                ``rst_core_ni`` asserts asynchronously while
                                     leave a bus-domain flop metastable, as for any asynchronous
                                     reset crossing (doc/biu.rst, Reset domains); the Debug
                                     Module's hart reset asserts at a clock edge and has no such
-                                    window. Not covered by simulation.
+                                    window. ``wk_core_rst_sva`` fails every test that asserts
+                                    ``rst_core_ni`` between core clock edges while the AXI
+                                    reset is high (first table).
 =================================== ===========================================================

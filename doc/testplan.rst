@@ -222,10 +222,12 @@ change only at a core clock      on sensor-gateway: 3 core edges after the
 edge, except at power-on (all    system bus read's R beat, held 3 core
 three reset ports low): each     cycles), ``reset_traffic``, ``qch_reset_a``,
 request, answer and payload      ``qch_reset_b`` (core and Debug Module
-(judged with its valid), the     resets together); not covered: a reset
-AXI channels, the window and     between edges during window accesses or
-system bus answers, the resets   device accesses (no program makes them
-sampled as data                  under a reset of the core alone)
+(judged with its valid), the     resets together); the hart reset at a core
+AXI channels, the window and     edge under line traffic: ``dbg_hartreset``,
+system bus answers, the resets   ``dbg_resethalt``, ``dbg_ndmreset``; not
+sampled as data                  covered: a reset between edges during window
+                                 accesses or device accesses (no program
+                                 makes them under a reset of the core alone)
 retire width                     every test                                    records per
                                                                                cycle 1..W
 ================================ ============================================= ===============

@@ -219,7 +219,9 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
 - Resets: a system bus access outstanding at an AXI reset leaves `sbbusy` set until
   `rst_dm_ni` (the Debug Module does not see the bus reset); the core reset's asynchronous
   assertion can leave a bus-domain or Debug Module flop metastable when a request valid falls
-  inside a clock edge's setup and hold window (not covered by simulation).
+  inside a clock edge's setup and hold window; the reset-domain checker `wk_core_rst_sva`
+  fails the tests that assert the core's reset between clock edges (`core_reset_<a|b|c|d>`,
+  `dbg_sba_reset_<d>`, `reset_traffic`, `qch_reset_<a|b>`).
 - Not built or not run: `make pnr` past the power controller, the bus interface and the AXI
   crossing (the sensor-gateway issue unit, ROB, prediction unit, MMU and fetch unit are above
   the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the
