@@ -63,5 +63,12 @@ bind wk_core wk_core_rst_sva #(
     .biu_dm_win_line_req(biu_dm_win_line_req),
     .biu_dm_sba_ready(biu_dm_sba_ready),
     .biu_dm_sba_valid(biu_dm_sba_valid),
-    .biu_dm_sba_rsp(biu_dm_sba_rsp)
+    .biu_dm_sba_rsp(biu_dm_sba_rsp),
+    .dm_biu_win_dev_ready(dm_biu_win_dev_ready),
+    .dm_biu_win_dev_rsp_valid(dm_biu_win_dev_rsp_valid),
+    .dm_biu_win_dev_rsp(dm_biu_win_dev_rsp),
+    .dm_biu_win_line_beat_valid(dm_biu_win_line_beat_valid),
+    .dm_biu_win_line_beat(dm_biu_win_line_beat),
+    .dm_biu_sba_valid(dm_biu_sba_valid),
+    .dm_biu_sba_req(dm_biu_sba_req)
 );

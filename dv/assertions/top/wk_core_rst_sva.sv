@@ -7,9 +7,10 @@
 // where they are sampled as data) changes only in the time step of a rising edge of
 // clk_core_i, except while rst_core_ni, rst_axi_ni and rst_dm_ni are all low (power-on: every
 // domain enters reset at once) and in test mode. A payload is judged when its valid is high
-// at the edge. The Debug Module's own outputs are judged by wk_dbg_dm_sva; the hart's reset
-// state into the Debug Module is the reset port itself, through a synchronizer. Each failure
-// names the interface and the signal (one wk_core_rst_edge_sva per signal).
+// at the edge. The Debug Module's valids and hart-control outputs are judged by wk_dbg_dm_sva,
+// its window ready and payloads here; the hart's reset state into the Debug Module is the
+// reset port itself, through a synchronizer. Each failure names the interface and the signal
+// (one wk_core_rst_edge_sva per signal).
 module wk_core_rst_sva
   import wk_pkg::*;
   import wk_dbg_pkg::*;
@@ -81,7 +82,16 @@ module wk_core_rst_sva
     input wk_line_rd_req_t biu_dm_win_line_req,
     input logic biu_dm_sba_ready,
     input logic biu_dm_sba_valid,
-    input wk_sba_rsp_t biu_dm_sba_rsp
+    input wk_sba_rsp_t biu_dm_sba_rsp,
+    // Debug Module to bus interface: what wk_dbg_dm_sva does not judge (its valids are judged
+    // there)
+    input logic dm_biu_win_dev_ready,
+    input logic dm_biu_win_dev_rsp_valid,
+    input wk_dev_rsp_t dm_biu_win_dev_rsp,
+    input logic dm_biu_win_line_beat_valid,
+    input wk_line_rd_beat_t dm_biu_win_line_beat,
+    input logic dm_biu_sba_valid,
+    input wk_dev_req_t dm_biu_sba_req
 );
 
   localparam string IFC_CORE_BIU = "core to bus interface";
@@ -89,6 +99,7 @@ module wk_core_rst_sva
   localparam string IFC_BIU_AXI = "bus interface to AXI crossing";
   localparam string IFC_AXI_BIU = "AXI crossing to bus interface";
   localparam string IFC_BIU_DM = "bus interface to Debug Module";
+  localparam string IFC_DM_BIU = "Debug Module to bus interface";
 
   initial begin
     if (N_WALK == 0) $fatal(1, "wk_core_rst_sva: N_WALK must be at least 1");
@@ -167,6 +178,12 @@ module wk_core_rst_sva
   `WK_RST_EDGE(IFC_BIU_DM, biu_dm_sba_ready, 1'b1)
   `WK_RST_EDGE(IFC_BIU_DM, biu_dm_sba_valid, 1'b1)
   `WK_RST_EDGE(IFC_BIU_DM, biu_dm_sba_rsp, biu_dm_sba_valid)
+  // Debug Module to bus interface
+  `WK_RST_EDGE(IFC_DM_BIU, dm_biu_win_dev_ready, 1'b1)
+  `WK_RST_EDGE(IFC_DM_BIU, dm_biu_win_dev_rsp, dm_biu_win_dev_rsp_valid)
+  `WK_RST_EDGE(IFC_DM_BIU, dm_biu_win_line_beat, dm_biu_win_line_beat_valid)
+  `WK_RST_EDGE(IFC_DM_BIU, dm_biu_sba_req, dm_biu_sba_valid)
+
   `undef WK_RST_EDGE
 
 endmodule
