@@ -223,11 +223,12 @@ edge, except at power-on (all    system bus read's R beat, held 3 core
 three reset ports low): each     cycles), ``reset_traffic``, ``qch_reset_a``,
 request, answer and payload      ``qch_reset_b`` (core and Debug Module
 (judged with its valid), the     resets together); the hart reset at a core
-AXI channels, the window and     edge under line traffic: ``dbg_hartreset``,
-system bus answers, the resets   ``dbg_resethalt``, ``dbg_ndmreset``; not
-sampled as data                  covered: a reset between edges during window
-                                 accesses or device accesses (no program
-                                 makes them under a reset of the core alone)
+AXI channels, the window         edge under line traffic: ``dbg_hartreset``,
+accesses and system bus answers  ``dbg_resethalt``, ``dbg_ndmreset``; not
+into the Debug Module, its       covered: a reset between edges during window
+window ready and payloads (its   accesses or device accesses (no program
+valids: ``wk_dbg_dm_sva``), the  makes them under a reset of the core alone)
+resets sampled as data
 retire width                     every test                                    records per
                                                                                cycle 1..W
 ================================ ============================================= ===============
