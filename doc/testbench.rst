@@ -67,7 +67,14 @@ cycle on at which the memory agent holds at least two AXI transactions unanswere
 ``+core_reset_hold=<core cycles>``, else for 5 to 34 drawn from the seed (a random stream of
 its own, so the other runs keep their timing). The memory agent and the testbench device are
 not reset by it: programs run under it keep their pass mark in the device's SCRATCH register
-(``core_reset_traffic``, ``dbg_sba_reset``). The testbench counts core cycles
+(``core_reset_traffic``, ``dbg_sba_reset``). The core and AXI resets together
+(``rst_dm_ni`` stays high): ``+bus_reset_sba_r=<d>`` or ``+bus_reset_sba_w=<d>`` asserts
+``rst_core_ni`` and ``rst_axi_ni`` at the same instant, d core edges after the first AR
+handshake of the system bus read ID (9) or AW handshake of the system bus write ID (3), holds
+both for ``+core_reset_hold`` core cycles and releases them at the same instant, each instant
+inside a core cycle. The memory agent and the device are reset with the AXI side (the image
+reloaded, SCRATCH cleared), so a program run under it finds its second pass from
+``DBG_REQS`` (``dbg_sba_busreset``). The testbench counts core cycles
 (``wk_tb_pkg::core_cycle``) for the device, the agents and the watchdog.
 
 AXI4 memory agent
@@ -77,7 +84,9 @@ AXI4 memory agent
 
 * Memory: an associative array of 16-byte lines, loaded from the ELF image (``+elf``) through
   the C++ ELF loader; unwritten memory reads as zero, as in Spike. A reset under traffic
-  restores the image.
+  restores the image. The agent's reset (``rst_axi_ni``) forgets every transaction, as an
+  interconnect's reset does: a request accepted and not answered gets no response, and the
+  end-of-test balance counts it as discarded.
 * Timing: every request gets a random latency; AWREADY, WREADY and ARREADY are random (W beats
   are only accepted for a write address already accepted); BVALID and RVALID come with random
   gaps. Responses of different IDs leave in any order, responses of one ID in request order.
@@ -102,6 +111,10 @@ AXI4 memory agent
   touches the range is answered no earlier than N AXI cycles after its AR handshake (its
   first beat is driven after that edge); the device register RHOLD counts such reads
   accepted and answered (``mmu_stale_walk``: a page-table walk held in flight).
+* ``+axi_rid_hold=id:N`` and ``+axi_bid_hold=id:N`` (decimal): every read burst of AXI ID
+  ``id`` is answered no earlier than N AXI cycles after its AR handshake, every write burst
+  of that ID no earlier than N AXI cycles after its last W beat (``dbg_sba_busreset``: the
+  system bus access still unanswered at the reset).
 * Write errors only: ``+axi_wr_slverr=lo-hi`` and ``+axi_wr_decerr=lo-hi`` (one inclusive
   hexadecimal range each): a write burst that starts in the range answers SLVERR or DECERR and
   leaves memory unchanged; reads of the range are memory. A program can so fill and dirty a
@@ -158,6 +171,7 @@ offset   name        acc  function
 0x90     WCOUNT      RW   a write (any size, any data) adds one; a read returns the count of
                           writes since the device's reset: a device store performed twice
                           shows (the device-store interrupt program)
+0x98     DBG_REQS    R    number of debugger sequences requested; no reset clears it
 ======== =========== ==== =================================================================
 
 Line bits: 0 ``irq_m_ext_i``, 1 ``irq_s_ext_i``, 2 ``irq_m_timer_i``, 3 ``irq_m_soft_i``.

@@ -12,15 +12,19 @@
 // +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
 // +axi_ar_forbid=lo-hi (hex, inclusive): a read burst that touches the range is fatal.
 // +axi_rhold=lo-hi:N (decimal N): such a read burst waits N AXI cycles (device RHOLD counts).
+// +axi_rid_hold=id:N, +axi_bid_hold=id:N (decimal): the first R beat of every read burst of
+// that AXI ID waits N AXI cycles after its AR handshake, the B response of every write burst
+// of that ID N AXI cycles after its last W beat.
 // +axi_fault=rlast|bid|rstable: one slave-side protocol fault; +axi_ar_forbid=lo-hi: a read
 // touching the range is fatal; +axi_wr_slverr, +axi_wr_decerr=lo-hi: write-only error windows;
 // +axi_errb_lag=lo:hi: erroring write responses one by one, swept after device write responses.
 // The device's RDERR registers arm one SLVERR read burst of a chosen line after a number of
 // normal ones (a transient read error, for the store-drain error program); DBG_SEQ queues a
-// debugger sequence, DBG_DONE reads how many have finished.
+// debugger sequence, DBG_DONE reads how many have finished, DBG_REQS how many were queued.
 // W beats are accepted only for a write address already accepted. drain_i stops accepting
 // new requests; idle_o is high when nothing is outstanding, balanced_o when every accepted
-// request got exactly one response.
+// request got exactly one response. rst_ni low forgets every transaction (an interconnect's
+// reset): each accepted request that had not been answered gets no response.
 module wk_axi_mem_agent
   import wk_tb_pkg::*;
   import wk_cosim_pkg::*;
@@ -119,6 +123,13 @@ module wk_axi_mem_agent
   longint unsigned rhold_cycles = 0;
   longint unsigned n_rhold_acc = 0;  // reads of the range accepted
   longint unsigned n_rhold_ans = 0;  // ... and answered (last beat)
+  // Response holds by AXI ID (+axi_rid_hold, +axi_bid_hold)
+  bit rid_hold = 0;
+  logic [IdW-1:0] rid_hold_id = '0;
+  longint unsigned rid_hold_cycles = 0;
+  bit bid_hold = 0;
+  logic [IdW-1:0] bid_hold_id = '0;
+  longint unsigned bid_hold_cycles = 0;
 
   burst_t aw_q[$];
   burst_t b_q[$];
@@ -248,6 +259,30 @@ module wk_axi_mem_agent
       $display("[axi mem] reads of %h-%h held for %0d cycles", rhold_lo, rhold_hi, rhold_cycles);
     end
     configure_wr_err();
+    configure_id_hold();
+  endfunction
+
+  function automatic void configure_id_hold();
+    string arg;
+    int unsigned id;
+    if ($value$plusargs("axi_rid_hold=%s", arg)) begin
+      if ($sscanf(arg, "%d:%d", id, rid_hold_cycles) != 2 || id >= (1 << IdW)) begin
+        $fatal(1, "[axi mem] bad +axi_rid_hold=%s", arg);
+      end
+      rid_hold = 1;
+      rid_hold_id = IdW'(id);
+      $display("[axi mem] reads of ID %0d answered %0d cycles after AR at the earliest", id,
+               rid_hold_cycles);
+    end
+    if ($value$plusargs("axi_bid_hold=%s", arg)) begin
+      if ($sscanf(arg, "%d:%d", id, bid_hold_cycles) != 2 || id >= (1 << IdW)) begin
+        $fatal(1, "[axi mem] bad +axi_bid_hold=%s", arg);
+      end
+      bid_hold = 1;
+      bid_hold_id = IdW'(id);
+      $display("[axi mem] writes of ID %0d answered %0d cycles after WLAST at the earliest", id,
+               bid_hold_cycles);
+    end
   endfunction
 
   function automatic void configure_wr_err();
@@ -362,6 +397,7 @@ module wk_axi_mem_agent
       RegDbgDone: return dbg_done;
       RegRhold: return {n_rhold_ans[31:0], n_rhold_acc[31:0]};
       RegWcount: return dev_wcount;
+      RegDbgReqs: return dbg_requests;
       default: return '0;
     endcase
   endfunction
@@ -586,6 +622,9 @@ module wk_axi_mem_agent
         if (aw_q[0].beat > aw_q[0].len) begin
           nb = aw_q.pop_front();
           nb.due = cycle + latency();
+          if (bid_hold && nb.id == bid_hold_id && nb.due < cycle + bid_hold_cycles) begin
+            nb.due = cycle + bid_hold_cycles;
+          end
           b_q.push_back(nb);
         end
       end
@@ -612,6 +651,9 @@ module wk_axi_mem_agent
         if (nb.held) begin
           if (nb.due < cycle + rhold_cycles) nb.due = cycle + rhold_cycles;
           n_rhold_acc++;
+        end
+        if (rid_hold && nb.id == rid_hold_id && nb.due < cycle + rid_hold_cycles) begin
+          nb.due = cycle + rid_hold_cycles;
         end
         nb.seq = n_ar;
         if (ar_forbidden(nb.addr, nb.len, nb.size, nb.burst)) begin

@@ -30,6 +30,8 @@ package wk_tb_pkg;
   localparam int unsigned RegRhold = 'h88;  // R: {answered[31:0], accepted[31:0]} reads that
                                             // +axi_rhold holds
   localparam int unsigned RegWcount = 'h90;  // W: counts the write (any size); R: the count
+  localparam int unsigned RegDbgReqs = 'h98;  // R: debugger sequences requested (no reset
+                                              // clears the count)
 
   // Interrupt line bits of IRQ_SET, IRQ_CLR and IRQ_LEVEL.
   localparam int unsigned IrqLines = 4;

@@ -11,6 +11,11 @@
 // (axi_outstanding_i); +core_reset_sba_r=<d> asserts it d core edges after the first AXI R
 // handshake of the Debug Module's system bus read ID (sba_r_i). It is held low for
 // +core_reset_hold=<core cycles>, else for 5 to 34 drawn from the seed.
+// Core and AXI resets together (rst_dm_no stays high): +bus_reset_sba_r=<d> (read) or
+// +bus_reset_sba_w=<d> (write) asserts rst_core_no and rst_axi_no at once d core edges after
+// the first AXI AR handshake of the Debug Module's system bus read ID (sba_ar_i) or AW
+// handshake of its write ID (sba_aw_i), holds both for +core_reset_hold core cycles (as
+// above) and releases them at once, each instant between two core edges.
 // Counts core cycles into wk_tb_pkg::core_cycle.
 module wk_tb_clk_rst
   import wk_tb_pkg::*;
@@ -21,7 +26,9 @@ module wk_tb_clk_rst
     output logic        rst_axi_no,
     output logic        rst_dm_no,          // Debug Module reset
     input  int unsigned axi_outstanding_i,  // AXI transactions accepted and not answered
-    input  logic        sba_r_i             // R handshake of the system bus read ID (AXI clock)
+    input  logic        sba_r_i,            // R handshake of the system bus read ID (AXI clock)
+    input  logic        sba_ar_i,           // AR handshake of the system bus read ID (AXI clock)
+    input  logic        sba_aw_i            // AW handshake of the system bus write ID (AXI clock)
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -54,6 +61,20 @@ module wk_tb_clk_rst
     repeat (hold) @(posedge clk_core_o);
     #(core_rng.range(1, CorePeriodPs - 1));
     rst_core_no = 1'b1;
+  endtask
+
+  // The core and AXI resets together, asserted between two core edges and held for hold core
+  // cycles; the Debug Module reset stays high.
+  task automatic bus_reset_pulse(int unsigned hold, string why);
+    #(core_rng.range(1, CorePeriodPs - 1));
+    $display("[clk] core and AXI reset at core cycle %0d for %0d core cycles (%s)", core_cycle,
+             hold, why);
+    rst_core_no = 1'b0;
+    rst_axi_no  = 1'b0;
+    repeat (hold) @(posedge clk_core_o);
+    #(core_rng.range(1, CorePeriodPs - 1));
+    rst_core_no = 1'b1;
+    rst_axi_no  = 1'b1;
   endtask
 
   initial begin
@@ -109,15 +130,21 @@ module wk_tb_clk_rst
     end
   end
 
-  // Core reset alone under traffic, or after the system bus read's R beat
+  // Core reset alone under traffic, or after the system bus read's R beat; core and AXI
+  // reset after the system bus read's AR or write's AW handshake
   initial begin
     longint unsigned core_reset_at;
     int unsigned sba_delay;
+    int unsigned bus_delay;
     int unsigned hold;
     bit at_cycle;
     bit at_sba;
+    bit at_bus_r;
+    bit at_bus_w;
     at_cycle = $value$plusargs("core_reset_at=%d", core_reset_at);
     at_sba   = $value$plusargs("core_reset_sba_r=%d", sba_delay);
+    at_bus_r = $value$plusargs("bus_reset_sba_r=%d", bus_delay);
+    at_bus_w = !at_bus_r && $value$plusargs("bus_reset_sba_w=%d", bus_delay);
     if (!$value$plusargs("core_reset_hold=%d", hold)) begin
       hold = core_rng.range(CoreHoldMin, CoreHoldMax);
     end
@@ -132,6 +159,16 @@ module wk_tb_clk_rst
       repeat (sba_delay) @(posedge clk_core_o);
       core_reset_pulse(hold, $sformatf(
                        "%0d core edges after the system bus read's R beat", sba_delay));
+    end else if (at_bus_r) begin
+      @(posedge clk_axi_o iff sba_ar_i);
+      repeat (bus_delay) @(posedge clk_core_o);
+      bus_reset_pulse(hold, $sformatf(
+                      "%0d core edges after the system bus read's AR handshake", bus_delay));
+    end else if (at_bus_w) begin
+      @(posedge clk_axi_o iff sba_aw_i);
+      repeat (bus_delay) @(posedge clk_core_o);
+      bus_reset_pulse(hold, $sformatf(
+                      "%0d core edges after the system bus write's AW handshake", bus_delay));
     end
   end
 

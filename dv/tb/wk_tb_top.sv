@@ -25,6 +25,9 @@ module wk_tb_top;
   localparam logic [55:0] BootAddr = 56'h0000_0000_8000_0000;
   localparam logic [63:0] HartId = 64'd0;
   localparam longint unsigned DrainTimeout = 200000;
+  // AXI IDs of the Debug Module's system bus accesses (doc/biu.rst, ID map)
+  localparam logic [IdW-1:0] AxiRidSba = 4'd9;
+  localparam logic [IdW-1:0] AxiWidSba = 4'd3;
 
   // Clocks and resets
   logic clk_core;
@@ -34,6 +37,8 @@ module wk_tb_top;
   logic rst_dm_n;
   int unsigned axi_outstanding;  // AXI transactions the memory agent took and has not answered
   logic sba_r_taken;  // an R handshake of the Debug Module's system bus read ID
+  logic sba_ar_taken;  // an AR handshake of the Debug Module's system bus read ID
+  logic sba_aw_taken;  // an AW handshake of the Debug Module's system bus write ID
   // Interrupts and time
   logic irq_m_ext;
   logic irq_s_ext;
@@ -108,12 +113,16 @@ module wk_tb_top;
       .rst_axi_no(rst_axi_n),
       .rst_dm_no(rst_dm_n),
       .axi_outstanding_i(axi_outstanding),
-      .sba_r_i(sba_r_taken)
+      .sba_r_i(sba_r_taken),
+      .sba_ar_i(sba_ar_taken),
+      .sba_aw_i(sba_aw_taken)
   );
 
   assign axi_outstanding = int'(u_axi_mem.n_aw - u_axi_mem.n_b + u_axi_mem.n_ar
                                 - u_axi_mem.n_r_bursts);
-  assign sba_r_taken = rvalid && rready && (rid == 4'd9);
+  assign sba_r_taken = rvalid && rready && (rid == AxiRidSba);
+  assign sba_ar_taken = arvalid && arready && (arid == AxiRidSba);
+  assign sba_aw_taken = awvalid && awready && (awid == AxiWidSba);
 
   wk_core u_core (
       .clk_core_i(clk_core),
