@@ -103,6 +103,7 @@ module wk_dbg_seq
   `include "seq/wk_dbg_seq_dm_reset.svh"
   `include "seq/wk_dbg_seq_halt_loop.svh"
   `include "seq/wk_dbg_seq_qch_sba.svh"
+  `include "seq/wk_dbg_seq_sba_busreset.svh"
 
   initial begin
     longint unsigned req;
@@ -133,6 +134,7 @@ module wk_dbg_seq
           SeqDmReset: seq_dm_reset(arg[0]);
           SeqHaltLoop: seq_halt_loop(arg);
           SeqQchSba: seq_qch_sba();
+          SeqSbaBusReset: seq_sba_busreset();
           default: u_lib.fail($sformatf("unknown debugger sequence %0d", req[7:0]));
         endcase
         u_lib.note($sformatf("sequence %0d done", req[7:0]));

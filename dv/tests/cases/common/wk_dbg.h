@@ -4,6 +4,7 @@
  *   0x78 DBG_SEQ   W   starts debugger sequence [7:0] with the argument [63:8]; sequences run
  *                      one at a time in the order requested
  *   0x80 DBG_DONE  R   number of debugger sequences finished
+ *   0x98 DBG_REQS  R   number of debugger sequences requested (no reset clears it)
  * The sequence numbers mirror wk_dbg_tb_pkg.sv. The debugger halts the hart, changes its state
  * and resumes it; the program then checks the effects.
  */
@@ -12,6 +13,7 @@
 
 #define WK_TBDEV_DBG_SEQ 0x78
 #define WK_TBDEV_DBG_DONE 0x80
+#define WK_TBDEV_DBG_REQS 0x98
 
 #define SEQ_EXAMINE 1
 #define SEQ_GPR 2
@@ -31,6 +33,7 @@
 #define SEQ_DM_RESET 16
 #define SEQ_HALT_LOOP 17
 #define SEQ_QCH_SBA 18
+#define SEQ_SBA_BUSRESET 19
 
 /* SEQ_EXPECT_HALT argument: dcsr cause, privilege and what the debugger does then. */
 #define EXPECT_ARG(cause, prv) ((cause) | ((prv) << 4))
