@@ -380,6 +380,9 @@ System bus access at an AXI reset   ``rst_axi_ni`` resets the bus interface and 
                                     Module would need the bus reset as data (through a
                                     synchronizer of its domain) to end the access with sberror
                                     7; a core reset alone no longer loses the access.
+                                    ``top_<cfg>_dbg_sba_busreset_<r|w>_<d>`` fail on it: sbcs
+                                    still reads sbbusy 20,000 core cycles after the access's
+                                    start.
 Core reset assertion                ``rst_core_ni`` asserts asynchronously while the bus
                                     interface runs on: a request valid that falls inside the
                                     setup and hold window of the bus domain's clock edge can

@@ -489,6 +489,18 @@ other program.
     its R beat was taken on AXI: sbcs reads sbbusy clear within 10,000 core cycles of the
     access's start, no error bit, sbdata Spike's word; a write and two reads afterwards work; the
     program's second pass finds its mark
+``dbg_sba_busreset_<r|w>_<d>`` (sequence 19, program ``dbg_sba_busreset``)
+    the hart waits in wfi with nothing of its own on AXI; a 64-bit system bus read with
+    sbreadonaddr (r) or write (w), its answer held 300 AXI cycles by the memory agent, and
+    ``rst_core_ni`` and ``rst_axi_ni`` low together for 20 core cycles from d core edges after
+    its AR or AW handshake (d = 0 and 5 on sensor-gateway, 2 on edge-application),
+    ``rst_dm_ni`` high: one bus reset seen; sbcs reads sbbusy clear within 20,000 core cycles
+    of the access's start, with sberror 7, sbbusyerror clear and the other fields as written;
+    sberror clears when 1s are written to it; a 64-bit read afterwards returns Spike's word of
+    the image; after the write, its address reads as in Spike and a write and read-back of the
+    next line work; the program's second pass (found from ``DBG_REQS``) waits for the sequence.
+    Fail on the tree without the Debug Module's rule for an access lost at a bus reset
+    (``known_issues.rst``)
 ``dbg_dmreset`` (sequence 16)
     rst_dm_ni low for 20 core cycles (a pulse of the debugger, ANDed into the port) with the hart
     parked at an ebreak, once at a time unrelated to the window accesses and once while the entry's

@@ -115,6 +115,15 @@ WK_CORE_RESET_AT_c := 6000
 WK_ARGS_dbg_sba_reset := +jtag_tck_ns=50 +max_cycles=8000000 +max_idle=200000
 WK_SBA_RESET_DELAYS_sensor := 0 1 2
 WK_SBA_RESET_DELAYS_edge := 1
+# The core and AXI resets together (rst_dm_ni stays high): dbg_sba_busreset_<r|w>_<d>, a system
+# bus read (r) or write (w) started while the hart waits in wfi, its answer held 300 AXI cycles
+# by the memory agent; rst_core_ni and rst_axi_ni fall together d core edges after its AR or
+# AW handshake and rise together 20 core cycles later (two delays on sensor-gateway, one on
+# edge-application for CI time).
+WK_ARGS_dbg_sba_busreset := +jtag_tck_ns=50 +max_cycles=8000000 +max_idle=200000 \
+                            +axi_rid_hold=9:300 +axi_bid_hold=3:300 +core_reset_hold=20
+WK_SBA_BUSRESET_DELAYS_sensor := 0 5
+WK_SBA_BUSRESET_DELAYS_edge := 2
 # The Debug Module's window outside debug mode: every access faults in the core, none is read
 # on AXI.
 WK_ARGS_dbg_win_fault := +axi_ar_forbid=0-FFF
@@ -301,6 +310,8 @@ $(foreach r,a b c,$(eval $(call wk_top_test,$(1),core_reset_$(r),core_reset_traf
   +core_reset_at=$(WK_CORE_RESET_AT_$(r)) +max_cycles=400000)))
 $(foreach d,$(WK_SBA_RESET_DELAYS_$(1)),$(eval $(call wk_top_test,$(1),dbg_sba_reset_$(d),dbg_sba_reset, \
   $(WK_ARGS_dbg_sba_reset) +core_reset_sba_r=$(d) +core_reset_hold=20)))
+$(foreach k,r w,$(foreach d,$(WK_SBA_BUSRESET_DELAYS_$(1)),$(eval $(call wk_top_test,$(1),$\
+  dbg_sba_busreset_$(k)_$(d),dbg_sba_busreset,$(WK_ARGS_dbg_sba_busreset) +bus_reset_sba_$(k)=$(d)))))
 $(eval $(call wk_top_test,$(1),qch_traffic,rand_mem_1,+qch_period=2500 +qch_hold=150))
 $(eval $(call wk_top_test,$(1),qch_reset_a,rand_mem_2,+qch_period=700 +qch_hold=100 +reset_at=2300))
 $(eval $(call wk_top_test,$(1),qch_reset_b,rand_mix_1,+qch_period=500 +qch_hold=80 +reset_at=3100))

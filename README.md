@@ -217,7 +217,8 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   `top_edge_perf_stream_fast`, listed, and three checks mended after it that pass alone on
   the final tree), so at least 158 minutes on two processors: above CI's 120-minute limit.
 - Resets: a system bus access outstanding at an AXI reset leaves `sbbusy` set until
-  `rst_dm_ni` (the Debug Module does not see the bus reset); the core reset's asynchronous
+  `rst_dm_ni` (the Debug Module does not see the bus reset; `top_<cfg>_dbg_sba_busreset_*`
+  fail on it); the core reset's asynchronous
   assertion can leave a bus-domain or Debug Module flop metastable when a request valid falls
   inside a clock edge's setup and hold window (not covered by simulation).
 - Not built or not run: `make pnr` past the power controller, the bus interface and the AXI
