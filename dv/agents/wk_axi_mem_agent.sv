@@ -9,22 +9,17 @@
 // +axi_gap_pct, +axi_lat_min, +axi_lat_max, +axi_interleave (read beats of different IDs
 // interleaved). lat8: always ready, no gaps, the first R beat of every read handshaken exactly
 // 8 AXI cycles after its AR handshake (fixed latency), the burst's beats back to back.
-// +axi_fault=rlast|bid|rstable plants one slave-side protocol fault (checker self-test).
-// +axi_ar_forbid=lo-hi (hex, inclusive): a read burst that touches the range is fatal.
-// +axi_rhold=lo-hi:N (decimal N): such a read burst waits N AXI cycles (device RHOLD counts).
-// +axi_rid_hold=id:N, +axi_bid_hold=id:N (decimal): the first R beat of every read burst of
-// that AXI ID waits N AXI cycles after its AR handshake, the B response of every write burst
-// of that ID N AXI cycles after its last W beat.
-// +axi_fault=rlast|bid|rstable: one slave-side protocol fault; +axi_ar_forbid=lo-hi: a read
-// touching the range is fatal; +axi_wr_slverr, +axi_wr_decerr=lo-hi: write-only error windows;
-// +axi_errb_lag=lo:hi: erroring write responses one by one, swept after device write responses.
-// The device's RDERR registers arm one SLVERR read burst of a chosen line after a number of
-// normal ones (a transient read error, for the store-drain error program); DBG_SEQ queues a
-// debugger sequence, DBG_DONE reads how many have finished, DBG_REQS how many were queued.
-// W beats are accepted only for a write address already accepted. drain_i stops accepting
-// new requests; idle_o is high when nothing is outstanding, balanced_o when every accepted
-// request got exactly one response. rst_ni low forgets every transaction (an interconnect's
-// reset): each accepted request that had not been answered gets no response.
+// +axi_fault=rlast|bid|rstable: one slave-side protocol fault (checker self-test);
+// +axi_ar_forbid=lo-hi (hex, inclusive): a read touching the range is fatal; +axi_rhold=lo-hi:N:
+// such a read waits N AXI cycles (device RHOLD counts); +axi_rid_hold=id:N, +axi_bid_hold=id:N:
+// reads of AXI ID id wait N AXI cycles after AR, its write responses N after the last W beat;
+// +axi_wr_slverr, +axi_wr_decerr=lo-hi: write-only error windows; +axi_errb_lag=lo:hi: erroring
+// write responses one by one, swept after device write responses. The device's RDERR registers
+// arm one SLVERR read burst of a chosen line after a number of normal ones (the store-drain
+// error program); DBG_SEQ queues a debugger sequence, DBG_DONE and DBG_REQS count the finished
+// and the requested ones. W beats are accepted only for a write address already accepted.
+// drain_i stops accepting new requests; idle_o is high when nothing is outstanding, balanced_o
+// when every accepted request got one response. rst_ni low forgets every accepted transaction.
 module wk_axi_mem_agent
   import wk_tb_pkg::*;
   import wk_cosim_pkg::*;
