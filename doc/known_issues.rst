@@ -27,6 +27,24 @@ top_edge_perf_stream_fast         The same kernel with an always-ready slave: 99
                                   cycles, so 3.5 busy MSHRs would need a line every 8.3 cycles
                                   (96 % of the bus) from one load port; the kernel already
                                   consumes a line per 8.06 cycles, its eight loads per line.
+top_sensor_dbg_sba_busreset_r_0   sbcs still reads 0x2036070f (sbbusy) 20,000 core cycles after
+                                  the start of a system bus read lost with the core and AXI
+                                  reset: row "System bus access at an AXI reset" below.
+top_sensor_dbg_sba_busreset_r_5   sbcs still reads 0x2036070f (sbbusy) 20,000 core cycles after
+                                  the start of a system bus read lost with the core and AXI
+                                  reset: row "System bus access at an AXI reset" below.
+top_sensor_dbg_sba_busreset_w_0   sbcs still reads 0x2026070f (sbbusy) 20,000 core cycles after
+                                  the start of a system bus write lost with the core and AXI
+                                  reset: row "System bus access at an AXI reset" below.
+top_sensor_dbg_sba_busreset_w_5   sbcs still reads 0x2026070f (sbbusy) 20,000 core cycles after
+                                  the start of a system bus write lost with the core and AXI
+                                  reset: row "System bus access at an AXI reset" below.
+top_edge_dbg_sba_busreset_r_2     sbcs still reads 0x2036070f (sbbusy) 20,000 core cycles after
+                                  the start of a system bus read lost with the core and AXI
+                                  reset: row "System bus access at an AXI reset" below.
+top_edge_dbg_sba_busreset_w_2     sbcs still reads 0x2026070f (sbbusy) 20,000 core cycles after
+                                  the start of a system bus write lost with the core and AXI
+                                  reset: row "System bus access at an AXI reset" below.
 ================================= =============================================================
 
 Features not built yet
@@ -380,9 +398,6 @@ System bus access at an AXI reset   ``rst_axi_ni`` resets the bus interface and 
                                     Module would need the bus reset as data (through a
                                     synchronizer of its domain) to end the access with sberror
                                     7; a core reset alone no longer loses the access.
-                                    ``top_<cfg>_dbg_sba_busreset_<r|w>_<d>`` fail on it: sbcs
-                                    still reads sbbusy 20,000 core cycles after the access's
-                                    start.
 Core reset assertion                ``rst_core_ni`` asserts asynchronously while the bus
                                     interface runs on: a request valid that falls inside the
                                     setup and hold window of the bus domain's clock edge can
