@@ -499,8 +499,10 @@ other program.
     sberror clears when 1s are written to it; a 64-bit read afterwards returns Spike's word of
     the image; after the write, its address reads as in Spike and a write and read-back of the
     next line work; the program's second pass (found from ``DBG_REQS``) waits for the sequence.
-    Fail on the tree without the Debug Module's rule for an access lost at a bus reset
-    (``known_issues.rst``)
+    All six fail at the poll bound (``make test-top_<cfg>_dbg_sba_busreset_<r|w>_<d>``): sbcs
+    reads 0x2036070f after the read and 0x2026070f after the write, sbbusy set, 20,900 core
+    cycles after the access's start, the access discarded by the memory agent at the reset;
+    the Debug Module does not end an access lost at a bus reset yet (``known_issues.rst``)
 ``dbg_dmreset`` (sequence 16)
     rst_dm_ni low for 20 core cycles (a pulse of the debugger, ANDed into the port) with the hart
     parked at an ebreak, once at a time unrelated to the window accesses and once while the entry's
