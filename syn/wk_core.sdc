@@ -79,11 +79,15 @@ proc wk_cdc_fifo_exceptions {cdc core_period axi_period} {
     set wr_clk [expr {$rd_clk eq "clk_axi" ? "clk_core" : "clk_axi"}]
     set rd_period [expr {$rd_clk eq "clk_axi" ? $axi_period : $core_period}]
     set storage [wk_cells $f.mem_q*]
-    # First stage of each pointer synchronizer (the second stage is named after q_o). Their
-    # inputs are the other side's Gray pointer register, which synthesis may share with a bit of
-    # the binary pointer, hence "from the other clock".
+    # The stages of each pointer synchronizer (only the first takes the other clock's data).
+    # Their inputs are the other side's Gray pointer register, which synthesis may share with a
+    # bit of the binary pointer, hence "from the other clock".
     set wr_ptr_sync [wk_cells $f.u_wr_ptr_sync.sync_q*]
     set rd_ptr_sync [wk_cells $f.u_rd_ptr_sync.sync_q*]
+    # The reset handshake (RST_HANDSHAKE): each side's request and acknowledge flops into the
+    # other side's two-flop synchronizer.
+    set wr_hs_sync [wk_cells $f.g_rst_hs.u_wr_hs_sync.sync_q*]
+    set rd_hs_sync [wk_cells $f.g_rst_hs.u_rd_hs_sync.sync_q*]
 
     # Gray write pointer into the read side's synchronizer, and the read pointer back: within
     # the core period, which is one period of the faster side (so within one destination
@@ -92,6 +96,14 @@ proc wk_cdc_fifo_exceptions {cdc core_period axi_period} {
     set_max_delay $core_period -ignore_clock_latency -from [get_clocks $rd_clk] -to $rd_ptr_sync
     set_false_path -hold -from [get_clocks $wr_clk] -to $wr_ptr_sync
     set_false_path -hold -from [get_clocks $rd_clk] -to $rd_ptr_sync
+
+    # Handshake levels into the other side: within the core period, like the pointers. Each is
+    # one bit held until acknowledged; with the same bound as the pointers, the request (two
+    # stages) is seen no later than a pointer bit that its reset cleared (three stages).
+    set_max_delay $core_period -ignore_clock_latency -from [get_clocks $rd_clk] -to $wr_hs_sync
+    set_max_delay $core_period -ignore_clock_latency -from [get_clocks $wr_clk] -to $rd_hs_sync
+    set_false_path -hold -from [get_clocks $rd_clk] -to $wr_hs_sync
+    set_false_path -hold -from [get_clocks $wr_clk] -to $rd_hs_sync
 
     # Storage (written in the write clock) read combinationally at the read pointer into the
     # read side: an entry is written at the edge that advances the write pointer, which then
@@ -102,16 +114,10 @@ proc wk_cdc_fifo_exceptions {cdc core_period axi_period} {
   }
 }
 
-# Reset of the FIFOs: the AXI reset alone (from: wk_core's AXI reset synchronizer, or the
-# rst_axi_ni port of wk_axi_cdc alone) drives both reset inputs of every FIFO and so clears its
-# two reset synchronizers, the core-clock one across the clocks (asynchronous assertion, release
-# re-timed by the synchronizer; synthesis merges the identical synchronizers of the five FIFOs).
-# It only needs to arrive within one core period.
-proc wk_cdc_reset_exceptions {cdc from core_period} {
-  set fifo_rst_sync [wk_cells ${cdc}u_*_fifo.u_*_rst_sync.sync_q*]
-  set_max_delay $core_period -ignore_clock_latency -from $from -to $fifo_rst_sync
-  set_false_path -hold -from $from -to $fifo_rst_sync
-}
+# Reset of the FIFOs: no exception. Each side of every FIFO is reset by its own domain only
+# (RST_HANDSHAKE): the core side by the bus reset (wk_core's rst_biu_n, core clock), the AXI
+# side by the AXI side's reset (the AXI reset synchronizer, AXI clock), each timed in its own
+# clock; the crossing of a reset is the handshake above.
 
 # ------------------------------------------------------------------------------------------
 # JTAG clock and the debug transport's DMI crossing (doc/debug.rst, doc/integration.rst)
@@ -190,7 +196,6 @@ if {$wk_top eq "wk_core"} {
   set_case_analysis 0 [get_ports test_en_i]
 
   wk_cdc_fifo_exceptions u_axi_cdc. $core_period $axi_period
-  wk_cdc_reset_exceptions u_axi_cdc. [wk_cells u_axi_rst_sync.sync_q*] $core_period
 
   # Reset ports into their domain's wk_rst_sync: assertion is asynchronous and the release is
   # re-timed by the two flops (the first may go metastable), so the port only needs a bounded
@@ -273,15 +278,14 @@ if {$wk_top eq "wk_core"} {
   }
 
   if {$wk_top eq "wk_axi_cdc"} {
-    # The AXI side: the core's own AXI ports and the AXI reset (from wk_core's AXI reset
-    # synchronizer), with the core's AXI budget; then the crossings, whose reset input is the
-    # unit's one reset port (it resets both sides of every FIFO).
+    # The AXI side: the core's own AXI ports and the AXI side's reset (from wk_core's AXI
+    # reset synchronizer), with the core's AXI budget; then the crossings. The core side's
+    # reset (rst_biu_ni, the bus reset) is a core-clock input (syn/wk_unit_budget.tcl).
     lassign [wk_axi_ports] axi_inputs axi_outputs
     set axi_rst [get_ports rst_axi_ni]
     set_input_delay $axi_io_delay -clock clk_axi [concat $axi_inputs $axi_rst]
     set_output_delay $axi_io_delay -clock clk_axi $axi_outputs
     wk_cdc_fifo_exceptions "" $core_period $axi_period
-    wk_cdc_reset_exceptions "" $axi_rst $core_period
   }
 
   if {!([info exists ::env(WK_UNIT_UNIFORM)] && $::env(WK_UNIT_UNIFORM) eq "1")} {

@@ -76,10 +76,11 @@ proc wk_field_budget {dir delay port field} {
   }
 }
 
-# Every unit's reset comes from wk_core's reset synchronizer: its second flop and the scan-mode
-# bypass mux (one gate), so 300 ps. (The AXI crossing's one reset, from the AXI reset
-# synchronizer, has the AXI clock's budget, set in the SDC.)
-set rst_ports [get_ports -quiet rst_ni]
+# Every unit's reset comes from one of wk_core's reset cells: its last flop and the scan-mode
+# bypass mux (one gate), so 300 ps; the AXI crossing's core-side reset (rst_biu_ni, the bus
+# reset) likewise. (The crossing's AXI-side reset, from the AXI reset synchronizer, has the
+# AXI clock's budget, set in the SDC.)
+set rst_ports [get_ports -quiet {rst_ni rst_biu_ni}]
 if {[llength $rst_ports] > 0} {
   set_input_delay -max 300 -clock clk_core $rst_ports
 }

@@ -2,11 +2,16 @@
 // master port (AXI clock). One wk_cdc_fifo per channel: AW, W and AR toward the AXI clock, R
 // and B back. The FIFOs' valid/ready sides are the AXI handshakes: AxVALID is a read-side
 // valid that never depends on AxREADY and holds with its payload until taken.
-// Latency: two to three destination-clock edges per crossing.
-// Reset: rst_axi_ni alone resets both sides of every FIFO (each side releases on its own clock,
-// see the common cells). The core reset does not reach the crossing: the bus interface, on the
-// same reset, finishes every transaction that it has started across a core reset, so the AXI
-// side keeps its handshakes while the interconnect and the memory run on.
+// Latency: three to four destination-clock edges per crossing (three-stage pointer
+// synchronizers of the reset handshake mode).
+// Reset: every FIFO runs in wk_cdc_fifo's RST_HANDSHAKE mode. Its core side is reset by
+// rst_biu_ni only (the bus reset domain, on the core clock), its AXI side by rst_axi_ni only
+// (the AXI side's reset, AXI clock); each side learns of the other's reset through the
+// handshake, empties itself at its own clock edges and refuses meanwhile, so no core-clock
+// register is cleared by the AXI side's asynchronous reset. While rst_axi_ni is low every
+// AXI VALID and READY output is low. The core reset does not reach the crossing: the bus
+// interface, on the bus reset, finishes every transaction that it has started across a core
+// reset, so the AXI side keeps its handshakes while the interconnect and the memory run on.
 module wk_axi_cdc
   import wk_pkg::*;
 #(
@@ -16,8 +21,9 @@ module wk_axi_cdc
     parameter int unsigned B_DEPTH  = 4
 ) (
     input  logic               test_en_i,
-    // Core clock side
+    // Core clock side; rst_biu_ni: its reset (the bus reset domain), active low
     input  logic               clk_core_i,
+    input  logic               rst_biu_ni,
     input  logic               biu_axi_aw_valid_i,
     output logic               axi_biu_aw_ready_o,
     input  wk_axi_ax_t         biu_axi_aw_i,
@@ -33,7 +39,7 @@ module wk_axi_cdc
     output logic               axi_biu_r_valid_o,
     input  logic               biu_axi_r_ready_i,
     output wk_axi_r_t          axi_biu_r_o,
-    // AXI clock side: the AXI4 master port
+    // AXI clock side: the AXI4 master port; rst_axi_ni: its reset, active low
     input  logic               clk_axi_i,
     input  logic               rst_axi_ni,
     output logic       [  3:0] m_axi_awid,
@@ -88,12 +94,13 @@ module wk_axi_cdc
 
   // ---- Core to AXI: AW, W, AR -------------------------------------------------------------
   wk_cdc_fifo #(
-      .WIDTH(AX_W),
-      .DEPTH(AX_DEPTH)
+      .WIDTH        (AX_W),
+      .DEPTH        (AX_DEPTH),
+      .RST_HANDSHAKE(1'b1)
   ) u_aw_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_core_i),
-      .wr_rst_ni  (rst_axi_ni),
+      .wr_rst_ni  (rst_biu_ni),
       .wr_valid_i (biu_axi_aw_valid_i),
       .wr_ready_o (axi_biu_aw_ready_o),
       .wr_data_i  (biu_axi_aw_i),
@@ -105,12 +112,13 @@ module wk_axi_cdc
   );
 
   wk_cdc_fifo #(
-      .WIDTH(W_W),
-      .DEPTH(W_DEPTH)
+      .WIDTH        (W_W),
+      .DEPTH        (W_DEPTH),
+      .RST_HANDSHAKE(1'b1)
   ) u_w_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_core_i),
-      .wr_rst_ni  (rst_axi_ni),
+      .wr_rst_ni  (rst_biu_ni),
       .wr_valid_i (biu_axi_w_valid_i),
       .wr_ready_o (axi_biu_w_ready_o),
       .wr_data_i  (biu_axi_w_i),
@@ -122,12 +130,13 @@ module wk_axi_cdc
   );
 
   wk_cdc_fifo #(
-      .WIDTH(AX_W),
-      .DEPTH(AX_DEPTH)
+      .WIDTH        (AX_W),
+      .DEPTH        (AX_DEPTH),
+      .RST_HANDSHAKE(1'b1)
   ) u_ar_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_core_i),
-      .wr_rst_ni  (rst_axi_ni),
+      .wr_rst_ni  (rst_biu_ni),
       .wr_valid_i (biu_axi_ar_valid_i),
       .wr_ready_o (axi_biu_ar_ready_o),
       .wr_data_i  (biu_axi_ar_i),
@@ -147,8 +156,9 @@ module wk_axi_cdc
   assign r_axi.last = m_axi_rlast;
 
   wk_cdc_fifo #(
-      .WIDTH(B_W),
-      .DEPTH(B_DEPTH)
+      .WIDTH        (B_W),
+      .DEPTH        (B_DEPTH),
+      .RST_HANDSHAKE(1'b1)
   ) u_b_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_axi_i),
@@ -157,15 +167,16 @@ module wk_axi_cdc
       .wr_ready_o (m_axi_bready),
       .wr_data_i  (b_axi),
       .rd_clk_i   (clk_core_i),
-      .rd_rst_ni  (rst_axi_ni),
+      .rd_rst_ni  (rst_biu_ni),
       .rd_valid_o (axi_biu_b_valid_o),
       .rd_ready_i (biu_axi_b_ready_i),
       .rd_data_o  (axi_biu_b_o)
   );
 
   wk_cdc_fifo #(
-      .WIDTH(R_W),
-      .DEPTH(R_DEPTH)
+      .WIDTH        (R_W),
+      .DEPTH        (R_DEPTH),
+      .RST_HANDSHAKE(1'b1)
   ) u_r_fifo (
       .test_mode_i(test_en_i),
       .wr_clk_i   (clk_axi_i),
@@ -174,7 +185,7 @@ module wk_axi_cdc
       .wr_ready_o (m_axi_rready),
       .wr_data_i  (r_axi),
       .rd_clk_i   (clk_core_i),
-      .rd_rst_ni  (rst_axi_ni),
+      .rd_rst_ni  (rst_biu_ni),
       .rd_valid_o (axi_biu_r_valid_o),
       .rd_ready_i (biu_axi_r_ready_i),
       .rd_data_o  (axi_biu_r_o)

@@ -1060,6 +1060,7 @@ module wk_core
   wk_axi_cdc u_axi_cdc (
       .test_en_i         (test_en_i),
       .clk_core_i        (clk_core_i),
+      .rst_biu_ni        (rst_biu_n),
       .biu_axi_aw_valid_i(biu_axi_aw_valid),
       .axi_biu_aw_ready_o(axi_biu_aw_ready),
       .biu_axi_aw_i      (biu_axi_aw),

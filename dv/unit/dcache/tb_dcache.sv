@@ -382,6 +382,7 @@ module tb_dcache;
   wk_axi_cdc u_axi_cdc (
       .test_en_i         (1'b0),
       .clk_core_i        (clk_core),
+      .rst_biu_ni        (rst_biu_n),
       .biu_axi_aw_valid_i(biu_axi_aw_valid),
       .axi_biu_aw_ready_o(axi_biu_aw_ready),
       .biu_axi_aw_i      (biu_axi_aw),

@@ -4,8 +4,10 @@
 // wkbuserr or wkbuserraddr, and now and then writes wkbuserr (one bits clear PENDING or
 // OVERFLOW) and commits the write one to three cycles later. Model: an error while PENDING is
 // clear sets PENDING and records RESP, ID and the line address; while PENDING is set it only
-// sets OVERFLOW; an error in the cycle of a clearing write is recorded after the clear. Checks
-// in every core cycle: bus_error_irq_o equals PENDING, and every read returns the model's value.
+// sets OVERFLOW; errors from the cycle of a write's read up to its commit are held aside and
+// recorded after the write's clear (the first of them as the record, any further one as
+// OVERFLOW), as is an error in the cycle of the commit. Checks in every core cycle:
+// bus_error_irq_o is PENDING or an error held aside, and every read returns the model's value.
 class wk_dcache_tb_buserr;
   wk_rng rng;
   // Model of the status
@@ -14,6 +16,12 @@ class wk_dcache_tb_buserr;
   logic [1:0] resp;
   logic [3:0] id;
   longint unsigned line;
+  // Errors held aside between a write's read and its commit
+  bit def_valid;
+  bit def_overflow;
+  logic [1:0] def_resp;
+  logic [3:0] def_id;
+  longint unsigned def_line;
   // Port of ALU0 and the commit unit, driven for the next cycle
   wk_csr_req_t req;
   logic commit;
@@ -45,6 +53,11 @@ class wk_dcache_tb_buserr;
     resp = '0;
     id = '0;
     line = 0;
+    def_valid = 0;
+    def_overflow = 0;
+    def_resp = '0;
+    def_id = '0;
+    def_line = 0;
     req = '0;
     commit = 0;
     held = 0;
@@ -59,9 +72,13 @@ class wk_dcache_tb_buserr;
     bit clear_o;
     bit pending_kept;
     bit overflow_kept;
+    bit window;
+    bit src_any;
     cycle++;
     // The interrupt output and a read show the state at the start of the cycle.
-    if (irq !== pending) fail($sformatf("bus_error_irq_o %b, PENDING %0d", irq, pending));
+    if (irq !== (pending || def_valid)) begin
+      fail($sformatf("bus_error_irq_o %b, PENDING %0d, held aside %0d", irq, pending, def_valid));
+    end
     if (req.valid && !req.write) begin
       n_reads++;
       if (req.addr == 12'(CSR_WKBUSERR)) begin
@@ -79,7 +96,9 @@ class wk_dcache_tb_buserr;
              ));
       end
     end
-    // End of the cycle: a committed write clears first, then the error of the cycle records.
+    // End of the cycle: a committed write clears first, then the errors held aside and the
+    // error of the cycle record; from a write's read up to its commit errors are held aside.
+    window = (held && !commit) || (req.valid && req.write);
     clear_p = commit && held && held_value[WKBUSERR_PENDING_BIT];
     clear_o = commit && held && (held_value[WKBUSERR_PENDING_BIT] ||
                                  held_value[WKBUSERR_OVERFLOW_BIT]);
@@ -92,14 +111,28 @@ class wk_dcache_tb_buserr;
       held_value = req.operand;
       commit_in = rng.range(1, 3);
     end
-    pending  = pending_kept || rec_valid;
-    overflow = overflow_kept || (rec_valid && pending_kept);
-    if (rec_valid && pending_kept) n_overflows++;
-    if (rec_valid && !pending_kept) begin
-      n_records++;
-      resp = rec_resp;
-      id   = rec_id;
-      line = rec_addr & ~64'h3F;
+    if (window) begin
+      if (rec_valid && def_valid) def_overflow = 1;
+      if (rec_valid && !def_valid) begin
+        def_valid = 1;
+        def_resp  = rec_resp;
+        def_id    = rec_id;
+        def_line  = rec_addr & ~64'h3F;
+      end
+    end else begin
+      src_any  = def_valid || rec_valid;
+      pending  = pending_kept || src_any;
+      overflow = overflow_kept || (pending_kept && src_any) || def_overflow ||
+          (def_valid && rec_valid);
+      if (src_any && (pending_kept || def_overflow || (def_valid && rec_valid))) n_overflows++;
+      if (src_any && !pending_kept) begin
+        n_records++;
+        resp = def_valid ? def_resp : rec_resp;
+        id   = def_valid ? def_id : rec_id;
+        line = def_valid ? def_line : (rec_addr & ~64'h3F);
+      end
+      def_valid = 0;
+      def_overflow = 0;
     end
     // The next cycle's access.
     req = '0;
