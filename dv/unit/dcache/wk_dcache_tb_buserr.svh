@@ -120,8 +120,8 @@ class wk_dcache_tb_buserr;
         def_line  = rec_addr & ~64'h3F;
       end
     end else begin
-      src_any  = def_valid || rec_valid;
-      pending  = pending_kept || src_any;
+      src_any = def_valid || rec_valid;
+      pending = pending_kept || src_any;
       overflow = overflow_kept || (pending_kept && src_any) || def_overflow ||
           (def_valid && rec_valid);
       if (src_any && (pending_kept || def_overflow || (def_valid && rec_valid))) n_overflows++;
