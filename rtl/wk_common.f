@@ -10,6 +10,7 @@ rtl/pkg/wk_dbg_pkg.sv
 rtl/common/wk_ram_macro_pkg.sv
 rtl/common/wk_sync.sv
 rtl/common/wk_rst_sync.sv
+rtl/common/wk_rst_gen.sv
 rtl/common/wk_clock_gate.sv
 rtl/common/wk_arb_fixed.sv
 rtl/common/wk_arb_rr.sv

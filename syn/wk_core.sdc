@@ -171,7 +171,8 @@ if {$wk_top eq "wk_core"} {
   set_input_delay $axi_io_delay -clock clk_axi $axi_inputs
   set_output_delay $axi_io_delay -clock clk_axi $axi_outputs
 
-  # The AXI reset is asserted asynchronously and released through wk_rst_sync in the AXI clock.
+  # The AXI reset asserts the AXI side's reset asynchronously, released through wk_rst_sync in
+  # the AXI clock; the core clock's reset cells sample it as data (below).
   set_input_delay $axi_io_delay -clock clk_axi [get_ports rst_axi_ni]
 
   # Core-clock inputs: time_i is synchronous to the core clock; hart_id_i and boot_addr_i are
@@ -197,18 +198,23 @@ if {$wk_top eq "wk_core"} {
 
   wk_cdc_fifo_exceptions u_axi_cdc. $core_period $axi_period
 
-  # Reset ports into their domain's wk_rst_sync: assertion is asynchronous and the release is
-  # re-timed by the two flops (the first may go metastable), so the port only needs a bounded
-  # wire: one period of the domain.
-  set_max_delay $core_period -ignore_clock_latency -from [get_ports rst_core_ni] \
-    -to [wk_cells u_core_rst_sync.sync_q*]
+  # Reset ports into the reset cells: the three core-clock reset generators (wk_rst_gen)
+  # sample each port as data through two flops and take the ports' combinations as their
+  # asynchronous reset, the hart's reset state for the Debug Module samples rst_core_ni and
+  # rst_axi_ni through two flops, and the AXI side's wk_rst_sync takes rst_axi_ni
+  # (asynchronous assertion, release re-timed by two flops). The first flop may go
+  # metastable, so a port only needs a bounded wire: one period of the capturing domain.
+  set rst_ports [get_ports {rst_core_ni rst_axi_ni rst_dm_ni}]
+  set rst_core_cells [wk_cells {
+    u_core_rst_gen.u_req_sync.sync_q* u_core_rst_gen.u_rst_sync.sync_q*
+    u_biu_rst_gen.u_req_sync.sync_q* u_biu_rst_gen.u_rst_sync.sync_q*
+    u_dm_rst_gen.u_req_sync.sync_q* u_dm_rst_gen.u_rst_sync.sync_q*
+    u_in_reset_sync.sync_q*
+  }]
+  set_max_delay $core_period -ignore_clock_latency -from $rst_ports -to $rst_core_cells
   set_max_delay $axi_period -ignore_clock_latency -from [get_ports rst_axi_ni] \
     -to [wk_cells u_axi_rst_sync.sync_q*]
-  set_false_path -hold -from [get_ports {rst_core_ni rst_axi_ni}]
-  # The Debug Module reset likewise, into its own synchronizer in the core clock.
-  set_max_delay $core_period -ignore_clock_latency -from [get_ports rst_dm_ni] \
-    -to [wk_cells u_dm_rst_sync.sync_q*]
-  set_false_path -hold -from [get_ports rst_dm_ni]
+  set_false_path -hold -from $rst_ports
 
   # Interrupt lines into the two-flop wk_sync of the CSR file (asynchronous level inputs):
   # within one core period, so that a change is seen at the next or second core edge.

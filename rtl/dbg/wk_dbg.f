@@ -11,7 +11,6 @@ rtl/dbg/wk_dbg_dm_abs.sv
 rtl/dbg/wk_dbg_dm_win.sv
 rtl/dbg/wk_dbg_dm_sba.sv
 rtl/dbg/wk_dbg_dm.sv
-rtl/dbg/wk_dbg_dm_rst.sv
 rtl/dbg/wk_dbg_trig.sv
 rtl/dbg/wk_dbg_trig_exec.sv
 rtl/dbg/wk_dbg_trig_lsu.sv

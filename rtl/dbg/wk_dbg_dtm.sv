@@ -24,7 +24,7 @@ module wk_dbg_dtm
     output logic        tdo_en_o,         // Shift-IR or Shift-DR
     // Core clock side of the DMI crossing
     input  logic        clk_i,            // core clock, free-running
-    input  logic        rst_ni,           // Debug Module reset (wk_dbg_dm_rst)
+    input  logic        rst_ni,           // Debug Module reset (wk_rst_gen)
     output logic        dmi_req_valid_o,  // request to the DM
     input  logic        dmi_req_ready_i,  // the DM takes it
     output wk_dmi_req_t dmi_req_o,        // address, data, op

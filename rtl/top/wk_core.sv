@@ -1,10 +1,11 @@
 // wk_core: top level of the Wicklow-CPU RV64GC core.
 // Three clock domains: the core clock runs every unit and the Debug Module; the AXI clock runs
 // only the AXI side of the bus interface's clock-domain crossing; the JTAG clock TCK only the
-// debug transport module, whose DMI requests and responses cross through FIFOs. Resets are
-// asserted asynchronously and released synchronously in each domain; the Debug Module has its
-// own reset and can reset the hart. Interrupt and Q-Channel inputs are asynchronous and are
-// synchronized inside. The AXI4 master is in the AXI clock domain. doc/integration.rst gives
+// debug transport module, whose DMI requests and responses cross through FIFOs. The core
+// clock's three reset domains (core, bus interface, Debug Module) are asserted and released at
+// core clock edges, at once only at power-on; the Debug Module has its own reset and can reset
+// the hart. Interrupt and Q-Channel inputs are asynchronous and are synchronized inside. The
+// AXI4 master is in the AXI clock domain. doc/integration.rst gives
 // the port timing, the resets, the AXI ID map and the Q-Channel behaviour.
 module wk_core
   import wk_pkg::*;
@@ -14,14 +15,18 @@ module wk_core
 (
     // Core clock domain
     input  logic         clk_core_i,       // core clock, 400 MHz
-    // rst_core_ni is also sampled as data, through a synchronizer, into the hart's reset state
-    // for the Debug Module (an intended crossing, see the reset section)
+    // rst_core_ni is sampled as data, through synchronizers, into the core's reset and the
+    // hart's reset state for the Debug Module (intended crossings, see the reset section)
     /* verilator lint_off SYNCASYNCNET */
-    input  logic         rst_core_ni,      // core reset, active low, asynchronous assert
+    input  logic         rst_core_ni,      // core reset, active low, asynchronous
     /* verilator lint_on SYNCASYNCNET */
     // AXI clock domain
     input  logic         clk_axi_i,        // AXI clock, 200 MHz, asynchronous to the core clock
-    input  logic         rst_axi_ni,       // AXI reset, active low, asynchronous assert
+    // rst_axi_ni is sampled as data, through synchronizers, into the bus and core resets
+    // (intended crossings, see the reset section)
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic         rst_axi_ni,       // AXI reset, active low, asynchronous
+    /* verilator lint_on SYNCASYNCNET */
     // Test
     input  logic         test_en_i,        // scan/test mode: gates transparent, reset bypass
     // Hart configuration, static while out of reset
@@ -47,7 +52,7 @@ module wk_core
     output logic         tdo_o,            // test data out, changes on the falling TCK edge
     output logic         tdo_en_o,         // tdo_o is driven (Shift-IR or Shift-DR)
     // Debug Module, core clock domain
-    input  logic         rst_dm_ni,        // Debug Module reset, active low, asynchronous assert
+    input  logic         rst_dm_ni,        // Debug Module reset, active low, asynchronous
     output logic         ndmreset_o,       // dmcontrol.ndmreset to the SoC, from a flop
     output logic         dmactive_o,       // dmcontrol.dmactive: keep the core clock running
     output logic         stoptime_o,       // debug mode with dcsr.stoptime: stop the SoC timer
@@ -111,54 +116,88 @@ module wk_core
   localparam int unsigned MSHRS = wk_cfg_pkg::DCACHE_MSHRS;
 
   // ==========================================================================================
-  // Resets: asynchronous assertion, release synchronized in each domain
+  // Resets: three reset domains on the core clock, asserted and released at core clock edges
+  // (wk_rst_gen), and the AXI side of the crossing (doc/integration.rst, Resets)
   // ==========================================================================================
-  // rst_n, the core's reset, is also sampled as data by the bus domain (u_core_biu_reset_sync,
-  // an intended crossing into the bus interface's reset domain)
+  // rst_n, the core's reset, is also sampled as data by the bus domain (u_core_biu_reset_sync)
+  // and the Debug Module's (u_in_reset_sync): intended crossings between reset domains
   /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  logic rst_axi_n;
-  logic rst_dm_n;  // Debug Module reset, synchronized in the core clock
-  logic rst_core_dm_n;  // core reset port and the Debug Module's hart reset, as data
+  logic rst_axi_n;  // AXI side of the crossing: rst_axi_ni released in the AXI clock
+  logic rst_dm_n;  // Debug Module reset domain
+  logic rst_biu_n;  // bus reset domain: the bus interface and the crossing's core side
+  logic rst_core_axi_n;  // core reset request: the core port or the AXI port
+  logic rst_rcv_core_n;  // receivers of the core domain (bus domain, DM) not both in reset
+  logic rst_rcv_biu_n;  // receivers of the bus domain (core domain, DM) not both in reset
+  logic rst_rcv_dm_n;  // receivers of the DM (core domain, bus domain) not both in reset
   logic dm_core_reset;  // the Debug Module resets the hart (ndmreset or hartreset), a flop
+  logic rst_core_dm_n;  // the hart's reset request or its reset, as data for the DM
   logic core_dm_in_reset;  // the hart is held in reset, synchronized for the Debug Module
-  logic rst_biu_n;  // bus reset domain: rst_axi_ni released in the core clock
   logic core_biu_reset;  // the core side is in reset, synchronized as data into the bus domain
 
-  // The Debug Module's hart reset is a synchronous request into the core's reset synchronizer
-  // (its clr_i): rst_n falls at the edge after the DM's flop rises and is released like the
-  // port's. It never gates the port's asynchronous input, so a DM flop that powers up set
-  // cannot hide the port's falling edge from the synchronizer. In scan mode the DM's flop is
-  // part of a scan chain and must not reset the core. rst_core_dm_n is the hart's reset state,
-  // as data for the DM's synchronizer below.
-  assign rst_core_dm_n = rst_core_ni && (test_en_i || !dm_core_reset);
+  // Each domain's reset input is sampled as data and asserts the domain's reset at a clock
+  // edge, so that no register of another domain that samples the domain's registers sees an
+  // asynchronous change; only when every receiver of the domain is in reset as well (all
+  // three ports low: power-on) does it assert at once. A bus reset implies the core's.
+  assign rst_core_axi_n = rst_core_ni && rst_axi_ni;
+  assign rst_rcv_core_n = rst_axi_ni || rst_dm_ni;
+  assign rst_rcv_biu_n  = rst_core_ni || rst_dm_ni;
+  assign rst_rcv_dm_n   = rst_core_ni || rst_axi_ni;
 
-  wk_rst_sync u_core_rst_sync (
+  // Core domain. The Debug Module's hart reset is a synchronous request (clr_i): rst_n falls
+  // at the edge after the DM's flop rises and rises two edges after it falls. In scan mode the
+  // DM's flop is part of a scan chain and must not reset the core.
+  wk_rst_gen u_core_rst_gen (
       .clk_i      (clk_core_i),
-      .rst_ni     (rst_core_ni),
+      .rst_ni     (rst_core_axi_n),
+      .rcv_rst_ni (rst_rcv_core_n),
       .clr_i      (dm_core_reset && !test_en_i),
       .test_mode_i(test_en_i),
       .rst_no     (rst_n)
   );
 
-  // The Debug Module keeps its state across the core's reset: its own reset only, asserted and
-  // released at core clock edges (wk_dbg_dm_rst), so that its outputs into the hart, the bus
-  // interface and the SoC never change asynchronously; with the AXI reset low as well
-  // (power-on: every receiver is in reset) it asserts at once. Neither rst_core_ni nor
-  // rst_axi_ni alone resets the DM.
-  wk_dbg_dm_rst u_dm_rst (
+  // Debug Module: its own reset only; it keeps its state across the core's and the bus's
+  // resets.
+  wk_rst_gen u_dm_rst_gen (
       .clk_i      (clk_core_i),
       .rst_ni     (rst_dm_ni),
-      .rst_axi_ni (rst_axi_ni),
+      .rcv_rst_ni (rst_rcv_dm_n),
+      .clr_i      (1'b0),
       .test_mode_i(test_en_i),
       .rst_no     (rst_dm_n)
   );
 
-  // The hart's reset state for the DM: the reset port and the DM's hart reset combined as
-  // data, through a synchronizer of the same depth as the core's reset synchronizer, so the DM
-  // sees the release in the cycle the core leaves reset. It comes out of the DM's reset
-  // reading "in reset" until it has sampled.
+  // Bus domain: the bus interface, the core side of the AXI crossing and the DM's window
+  // answers, reset by the AXI reset only. A reset of the core side alone (the port,
+  // hartreset, ndmreset) leaves its record of outstanding transactions, its write engine and
+  // the crossing running.
+  wk_rst_gen u_biu_rst_gen (
+      .clk_i      (clk_core_i),
+      .rst_ni     (rst_axi_ni),
+      .rcv_rst_ni (rst_rcv_biu_n),
+      .clr_i      (1'b0),
+      .test_mode_i(test_en_i),
+      .rst_no     (rst_biu_n)
+  );
+
+  // AXI side of the crossing: asserted with the port (the master's VALIDs are low while
+  // ARESETn is low), released in the AXI clock.
+  wk_rst_sync u_axi_rst_sync (
+      .clk_i      (clk_axi_i),
+      .rst_ni     (rst_axi_ni),
+      .clr_i      (1'b0),
+      .test_mode_i(test_en_i),
+      .rst_no     (rst_axi_n)
+  );
+
+  // The hart's reset state for the DM: its reset request (the ports and the DM's hart reset)
+  // or the core domain's reset itself, through a two-flop synchronizer, so the DM reads the
+  // hart unavailable from two or three edges after the request, before the core enters
+  // reset, until two edges after the core leaves it. It comes out of the DM's reset reading
+  // "in reset" until it has sampled.
+  assign rst_core_dm_n = rst_core_axi_n && rst_n && (test_en_i || !dm_core_reset);
+
   wk_sync #(
       .WIDTH      (1),
       .STAGES     (2),
@@ -170,20 +209,9 @@ module wk_core
       .q_o   (core_dm_in_reset)
   );
 
-  // The bus interface is in the AXI reset domain, on the core clock: a reset of the core side
-  // alone (the port, hartreset, ndmreset) leaves its record of outstanding transactions, its
-  // write engine and the AXI crossing running. The core's reset reaches it only as data: the
-  // core reset synchronizer's output, which stays low for at least two core edges after any
-  // assertion, sampled by two flops of the bus domain (core_biu_reset reads "in reset" out of
-  // the bus reset until it has sampled).
-  wk_rst_sync u_biu_rst_sync (
-      .clk_i      (clk_core_i),
-      .rst_ni     (rst_axi_ni),
-      .clr_i      (1'b0),
-      .test_mode_i(test_en_i),
-      .rst_no     (rst_biu_n)
-  );
-
+  // The core's reset reaches the bus domain only as data: rst_n, which stays low for at least
+  // two core edges after any assertion, sampled by two flops of the bus domain
+  // (core_biu_reset reads "in reset" out of the bus reset until it has sampled).
   wk_sync #(
       .WIDTH      (1),
       .STAGES     (2),
@@ -193,14 +221,6 @@ module wk_core
       .rst_ni(rst_biu_n),
       .d_i   (!rst_n),
       .q_o   (core_biu_reset)
-  );
-
-  wk_rst_sync u_axi_rst_sync (
-      .clk_i      (clk_axi_i),
-      .rst_ni     (rst_axi_ni),
-      .clr_i      (1'b0),
-      .test_mode_i(test_en_i),
-      .rst_no     (rst_axi_n)
   );
 
   // ==========================================================================================

@@ -145,3 +145,12 @@ bind wk_find_first_n wk_find_first_n_sva #(
     .gnt_o  (gnt_o),
     .valid_o(valid_o)
 );
+
+bind wk_rst_gen wk_rst_gen_sva u_wk_rst_gen_sva (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rcv_rst_ni (rcv_rst_ni),
+    .clr_i      (clr_i),
+    .test_mode_i(test_mode_i),
+    .rst_no     (rst_no)
+);

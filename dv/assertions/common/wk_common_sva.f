@@ -5,6 +5,7 @@ dv/assertions/common/wk_ram_1r1w_sva.sv
 dv/assertions/common/wk_clock_gate_sva.sv
 dv/assertions/common/wk_sync_sva.sv
 dv/assertions/common/wk_rst_sync_sva.sv
+dv/assertions/common/wk_rst_gen_sva.sv
 dv/assertions/common/wk_cdc_fifo_sva.sv
 dv/assertions/common/wk_fifo_sva.sv
 dv/assertions/common/wk_arb_rr_sva.sv

@@ -31,11 +31,12 @@ module tb_dbg;
     end
   end
 
-  // The Debug Module's reset generator of wk_core.
-  wk_dbg_dm_rst u_dm_rst (
+  // The Debug Module's reset generator of wk_core (its receivers: the hart's reset).
+  wk_rst_gen u_dm_rst_gen (
       .clk_i      (clk),
       .rst_ni     (rst_dm_raw_n),
-      .rst_axi_ni (rst_hart_n),
+      .rcv_rst_ni (rst_hart_n),
+      .clr_i      (1'b0),
       .test_mode_i(1'b0),
       .rst_no     (rst_dm_n)
   );

@@ -41,6 +41,7 @@ module tb_dcache;
   logic clk_axi = 1'b0;
   logic rst_core_ext_n = 1'b1;  // falls at 1 ps: the asynchronous reset sees an edge
   logic rst_axi_ext_n = 1'b1;
+  logic rst_dm_ext_n = 1'b1;  // wk_core's Debug Module reset: low only at power-on here
   logic rst_core_n;
   logic rst_axi_n;
   int unsigned axi_half_ps;
@@ -56,6 +57,7 @@ module tb_dcache;
     #1ps;
     rst_core_ext_n = 1'b0;
     rst_axi_ext_n  = 1'b0;
+    rst_dm_ext_n   = 1'b0;
   end
 
   always #(CoreHalfPs * 1ps) clk_core = ~clk_core;
@@ -88,9 +90,13 @@ module tb_dcache;
     end
   end
 
-  wk_rst_sync u_core_rst_sync (
+  // The core and bus reset domains as in wk_core (doc/integration.rst, Resets): each reset
+  // input asserts its domain's reset at a core clock edge, at once only while every port is
+  // low (power-on); a bus reset implies the core's. The AXI side's reset as in wk_core.
+  wk_rst_gen u_core_rst_gen (
       .clk_i      (clk_core),
-      .rst_ni     (rst_core_ext_n),
+      .rst_ni     (rst_core_ext_n && rst_axi_ext_n),
+      .rcv_rst_ni (rst_axi_ext_n || rst_dm_ext_n),
       .clr_i      (1'b0),
       .test_mode_i(1'b0),
       .rst_no     (rst_core_n)
@@ -104,14 +110,15 @@ module tb_dcache;
       .rst_no     (rst_axi_n)
   );
 
-  // The bus interface's reset domain, as in wk_core: the AXI reset in the core clock, and the
-  // core's reset as data.
+  // The bus interface's reset domain, as in wk_core: the AXI reset at a core clock edge, and
+  // the core's reset as data.
   logic rst_biu_n;
   logic core_biu_reset;
 
-  wk_rst_sync u_biu_rst_sync (
+  wk_rst_gen u_biu_rst_gen (
       .clk_i      (clk_core),
       .rst_ni     (rst_axi_ext_n),
+      .rcv_rst_ni (rst_core_ext_n || rst_dm_ext_n),
       .clr_i      (1'b0),
       .test_mode_i(1'b0),
       .rst_no     (rst_biu_n)
@@ -730,7 +737,8 @@ module tb_dcache;
     rst_core_ext_n = 1'b0;
     rst_axi_ext_n  = 1'b0;
     resets++;
-    core_cycles(tb_rng.range(1, 12));
+    // At least three core cycles, as the integration rule asks.
+    core_cycles(tb_rng.range(3, 12));
     #(501ps);
     if (tb_rng.chance(50)) rst_core_ext_n = 1'b1;
     else rst_axi_ext_n = 1'b1;
@@ -738,7 +746,7 @@ module tb_dcache;
     #(501ps);
     rst_core_ext_n = 1'b1;
     rst_axi_ext_n  = 1'b1;
-    while (!(rst_core_n && rst_axi_n)) @(posedge clk_core);
+    while (!(rst_core_n && rst_axi_n && rst_biu_n)) @(posedge clk_core);
     lsu.ops_left = 0;
   endtask
 
@@ -1100,7 +1108,8 @@ module tb_dcache;
     #(10ns + 1ps);
     rst_axi_ext_n  = 1'b1;
     rst_core_ext_n = 1'b1;
-    while (!(rst_core_n && rst_axi_n)) @(posedge clk_core);
+    rst_dm_ext_n   = 1'b1;
+    while (!(rst_core_n && rst_axi_n && rst_biu_n)) @(posedge clk_core);
 
     traffic(ops_per_phase);
     reset_under_traffic();
