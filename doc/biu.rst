@@ -181,16 +181,20 @@ domains`_).
 Reset domains
 -------------
 
-The bus interface and both sides of the crossing are in the bus reset domain: ``wk_biu`` runs
-on the core clock with ``rst_axi_ni`` released in that clock (``u_biu_rst_sync`` in
-``wk_core``). A reset of the core side alone (``rst_core_ni``, or the Debug Module's
-``hartreset`` or ``ndmreset``, which enter the core reset synchronizer by its ``clr_i``) does
-not reset it: the core reset synchronizer's output reaches it only as data, through two flops
-of the bus domain (``u_core_biu_reset_sync``, input ``core_reset_i``, reading "in reset" out of
-the bus reset until it has sampled). That output stays low for at least two core edges after
-any assertion, so every core reset is seen; ``core_reset_i`` rises two or three core edges
-after the core's reset asserts and falls two edges after the core leaves reset. The Debug
-Module, which the core's reset does not reset either, keeps its window and system bus
+The bus interface and the core side of the crossing are in the bus reset domain: ``wk_biu``
+runs on the core clock with its reset generated from ``rst_axi_ni`` at core clock edges
+(``u_biu_rst_gen``, a ``wk_rst_gen``, in ``wk_core``). The crossing's AXI side is reset by
+``rst_axi_ni`` at once and released in the AXI clock; each side of every crossing FIFO is
+cleared only by its own reset and learns of the other's through the FIFO's reset handshake
+(doc/common.rst, ``wk_cdc_fifo``), so no core-clock register of the crossing is cleared by
+the AXI side's asynchronous reset. A reset of the core side alone (``rst_core_ni``, or the
+Debug Module's ``hartreset`` or ``ndmreset``, which enter the core's reset generator by its
+``clr_i``) does not reset the bus domain: the core's reset reaches it only as data, through
+two flops of the bus domain (``u_core_biu_reset_sync``, input ``core_reset_i``, reading "in
+reset" out of the bus reset until it has sampled). The core's reset stays low for at least
+two core edges after any assertion, so every core reset is seen; ``core_reset_i`` rises two
+edges after the core's reset asserts and falls two edges after the core leaves reset. The
+Debug Module, which the core's reset does not reset either, keeps its window and system bus
 accesses across it.
 
 While ``core_reset_i`` is high:
@@ -226,17 +230,19 @@ the rest of the line: the dirty data of a core being reset is lost, as every cor
 no other line is written. A device write cut the same way writes no byte. A system bus write is
 never cut.
 
-Isolation at the reset's assertion: the core's reset asserts asynchronously, so every
-core-domain register it resets changes at an arbitrary instant relative to the bus domain's
-clock edge, and registers reset by it do not all change at once. The bus interface samples its
+Isolation at the reset's assertion: the core's reset asserts at a core clock edge
+(``wk_rst_gen``: ``rst_core_ni`` is sampled as data and becomes the synchronous request of the
+core's reset stage), as does the Debug Module's, and the bus domain's own reset likewise. So
+every core-domain register that a bus-domain register samples changes at a core clock edge,
+also when the reset asserts: at that edge the bus-domain register samples the request as it
+was before it, at the next one the reset state, as on any synchronous path, and no bus-domain
+register sees a change inside its setup and hold window. The bus interface samples its
 requesters' valids and payloads combinationally (the AR offer is written into the AR FIFO in
 the cycle of its grant; the write engine loads AW from the granted request and W from its
-payload). The rule for every path from a core-domain register into a bus-domain register:
-each request's valid is one flop (or a compare that can only fall when the reset clears its
-bits), reset to 0, and its payload is in flops without reset, written only while the valid is
-low or with it. At the reset a valid can then only fall, and a payload does not change, so a
-bus-domain register samples a complete request or none; the arbiter's grant among several
-falling valids selects one complete request or none. Per requester:
+payload). The requesters' valids and payloads are still built the way an asynchronous
+assertion needed (each request's valid one flop, or a compare that can only fall when the
+reset clears its bits, reset to 0; its payload in flops without reset, written only while
+the valid is low or with it), which the edge-asserted reset no longer depends on:
 
 =========================== ==================================== ==============================
 path                        valid                                payload
@@ -252,20 +258,19 @@ window)                     (``wk_lsu_dev``; 2 bits, DV_WAIT     ``size_q``, ``d
                             cannot pass through DV_REQ)          ``priv_q``, no reset
 walker PTE read             ``rd_valid_q`` (``wk_mmu_ptw``, the  ``cur_q``, ``level_q``,
                             state compare in a flop of its own)  ``ptr_q``, no reset
+system bus hold             ``!qaccept_nq`` (``wk_pmu_seq``)     none
 =========================== ==================================== ==============================
 
-The walker's valid is a flop of its own because its state compare (``ST_REQ``, 4'd5) would pass
-through ``ST_REQ`` from ``ST_UCHK`` (4'd7) if bit 1 fell first; the device access's privilege is
-taken with the access instead of from the CSR file, whose reset would change it under a
-presented request. What stays is the asynchronous nature of the assertion: a reset edge within
-a bus-domain flop's setup and hold window of a clock edge can leave that flop metastable, as
-for any asynchronous reset crossing; a reset asserted synchronously (the Debug Module's, at a
-core clock edge) has no such window. The answers toward the core's requesters go into
-registers that the core's reset holds, and are dropped from ``core_reset_i`` on.
+The device access's privilege is taken with the access instead of from the CSR file. The
+answers toward the core's requesters go into registers that the core's reset holds, and are
+dropped from ``core_reset_i`` on. Only at power-on (``rst_core_ni``, ``rst_axi_ni`` and
+``rst_dm_ni`` all low) do the three core-clock domains enter reset at once, without a clock;
+then every receiver is in reset as well.
 
 The AXI reset: ``rst_axi_ni`` resets the bus interface, the crossing and every transaction in
-them, so it is asserted only while the core's reset is asserted as well (doc/integration.rst,
-Resets); a system bus access outstanding at an AXI reset loses its answer.
+them (and the core), so it is asserted only while the core's reset is asserted as well, held
+low for at least three core cycles with the core clock running (doc/integration.rst, Resets);
+a system bus access outstanding at an AXI reset loses its answer.
 
 Miss latency budget
 -------------------

@@ -158,6 +158,44 @@ with ``rst_ni`` (asynchronous assertion, no clock needed) and rises at the secon
 ``clk_i`` after ``rst_ni`` rises (synchronous release through two flops). With ``test_mode_i``
 high, ``rst_no`` is ``rst_ni`` so that the tester controls the reset directly.
 
+wk_rst_gen: reset asserted at clock edges
+-----------------------------------------
+
+The reset of a domain whose registers other reset domains sample: its assertion, like its
+release, happens at a rising edge of the domain's clock, so no receiver sees an asynchronous
+change. ``wk_core`` generates its three core-clock reset domains with it (doc/integration.rst,
+Resets).
+
+============== ===== ==============================================================
+Port           Dir   Meaning
+============== ===== ==============================================================
+clk_i          in    clock of the reset domain, free-running
+rst_ni         in    reset input, asynchronous, active low; sampled as data
+rcv_rst_ni     in    low: every receiver of the domain's outputs is in reset
+clr_i          in    synchronous reset request from a flop of the ``clk_i`` domain
+test_mode_i    in    scan mode: ``rst_no`` is ``rst_ni``
+rst_no         out   reset of the domain, active low
+============== ===== ==============================================================
+
+Structure: a two-flop ``wk_sync`` samples ``!rst_ni`` (reset value 1, the request held); its
+output, ORed with ``clr_i``, is the synchronous request (``clr_i``) of a ``wk_rst_sync``,
+whose output is ``rst_no``. Every flop has the asynchronous reset ``rst_ni || rcv_rst_ni``
+(``rst_ni`` alone in test mode); no initial value is relied upon.
+
+Behaviour (edges are rising edges of ``clk_i``):
+
+- ``rst_ni`` falls while ``rcv_rst_ni`` is high: ``rst_no`` falls at the third or fourth edge
+  after it, never between edges. ``rst_no`` rises at the fourth or fifth edge after ``rst_ni``
+  rises (with ``clr_i`` low), never between edges. ``rst_ni`` must be held low for at least
+  three cycles of the running clock to be taken for certain.
+- ``clr_i`` high at an edge: ``rst_no`` is low from that edge and rises at the second edge
+  after ``clr_i`` is sampled low (and the request of ``rst_ni`` is low).
+- ``rst_ni`` and ``rcv_rst_ni`` both low: ``rst_no`` is low at once, without a clock edge
+  (power-on: no receiver is out of reset). It then rises at the fourth or fifth edge after
+  ``rst_ni`` rises, whichever of the two inputs rises first. ``rcv_rst_ni`` low alone does
+  nothing.
+- ``test_mode_i`` high: ``rst_no`` equals ``rst_ni`` (combinational).
+
 wk_cdc_fifo: asynchronous FIFO
 ------------------------------
 
@@ -306,6 +344,12 @@ Each checker is a module with concurrent assertions bound into every instance of
 - ``wk_rst_sync``: ``rst_no`` is low whenever ``rst_ni`` is low and rises only after two edges
   with ``rst_ni`` high (functional mode); once a reset has been seen its two flops hold 00, 01
   or 11.
+- ``wk_rst_gen``: in functional mode ``rst_no`` changes only at a clock edge, except for a
+  fall while ``rst_ni`` and ``rcv_rst_ni`` are both low (then it is low); it is low from the
+  fourth edge with ``rst_ni`` low and high from the fifth with ``rst_ni`` high and ``clr_i``
+  low, low after an edge with ``clr_i`` high; once reset, a fall at an edge follows ``clr_i``
+  at that edge or ``rst_ni`` low at one of the two edges before, and a rise follows four edges
+  with ``rst_ni`` high and two with ``clr_i`` low; in test mode ``rst_no`` is ``rst_ni``.
 - ``wk_cdc_fifo``: each Gray pointer changes by at most one bit per edge of its clock; the
   occupancy each side sees stays within 0 to ``DEPTH`` (no write when full, no read when empty);
   ``rd_valid_o`` and ``rd_data_o`` stable until taken; no ``wr_ready_o`` and no ``rd_valid_o``

@@ -30,21 +30,22 @@ Structure and clocks
   asynchronous FIFO, Gray pointers through ``wk_sync``, with its reset handshake); nothing
   else crosses. The SDC declares TCK asynchronous to both other clocks (``syn/wk_core.sdc``).
 * The DM runs on ``clk_core_i`` before any clock gate, reset only by ``rst_dm_ni`` (a
-  power-on reset of its own, asserted and released at core clock edges by ``wk_dbg_dm_rst``).
+  power-on reset of its own, asserted and released at core clock edges by a ``wk_rst_gen``).
   It keeps its state across the core's reset; ``dmcontrol.dmactive`` low holds the rest of
   the DM in its reset state. Its window ports are reset with their requester, the bus
   interface.
 * ``ndmreset`` and ``hartreset`` reset the hart: the DM drives a reset request from a flop
-  into the core's reset synchronizer as a synchronous request (its ``clr_i``): the core's reset
-  falls at the edge after the flop rises and is released like the port's. The bus interface,
+  into the core's reset generator (``wk_rst_gen``) as a synchronous request (its ``clr_i``):
+  the core's reset falls at the edge after the flop rises and rises two edges after it falls.
+  The bus interface,
   on the AXI reset, finishes what it issued across it (doc/biu.rst). ``ndmreset`` is also an
   output for the SoC's other blocks.
 
 Resets across domains
 ~~~~~~~~~~~~~~~~~~~~~
 
-Three resets meet here: ``trst_ni`` (TCK domain), the DM's reset (``rst_dm_ni``) and the
-core's reset (the hart and the bus interface). A flop of one reset set clears at a slightly
+Resets meet here from four domains: ``trst_ni`` (TCK domain), the DM's reset (``rst_dm_ni``),
+the core's reset (the hart) and the bus reset (the bus interface). A flop of one reset set clears at a slightly
 different instant from its neighbours, so a reset's asynchronous assertion must not reach a
 register of another reset domain as data: a combinational output of half-cleared flops can
 pulse, and a flop that samples a change between clock edges can go metastable. Each place:
@@ -67,15 +68,20 @@ the DM and the TCK-side DMI state     directions: the DM's reset clears only the
                                       clears the response crossing's ``wr_ready_o`` into the
                                       DM.
 DM outputs into the hart, the bus     the DM's reset is asserted at a clock edge
-interface and the SoC (``haltreq``,   (``wk_dbg_dm_rst``: ``rst_dm_ni`` through a two-flop
+interface and the SoC (``haltreq``,   (``wk_rst_gen``: ``rst_dm_ni`` through a two-flop
 ``resethaltreq``, the hart reset,     synchronizer into the synchronous request of a
 ``ndmreset``, ``dmactive``, the SBA   ``wk_rst_sync``), so every DM flop changes only at an
 request, FLAGS and buffer reads of    edge and its outputs are ordinary synchronous paths
 the window)                           into the receiving flops. The reset needs the running
-                                      core clock (three cycles at least). While the AXI
-                                      reset is low as well (power-on; the core's is then low
-                                      too), the receivers are in reset and ``rst_dm_ni``
-                                      asserts the DM's reset at once.
+                                      core clock (three cycles at least). While the core and
+                                      AXI resets are low as well (power-on), the receivers
+                                      are in reset and ``rst_dm_ni`` asserts the DM's reset
+                                      at once.
+Core and bus outputs into the DM      the core's and the bus's resets are asserted at clock
+(the window requests, the system bus  edges as well (``wk_rst_gen``, doc/integration.rst,
+grant and answers)                    Resets), so these are ordinary synchronous paths too;
+                                      the hart's reset state enters through a two-flop
+                                      synchronizer.
 Window answers to the LSU and the     the ports' handshake state is reset with the bus
 I-cache                               interface (``rst_win_ni``), not by the DM's reset:
                                       requester and responder reset together, and every
@@ -98,7 +104,7 @@ port                  dir   function
 ``trst_ni``           in    JTAG test reset, active low, asynchronous
 ``tdo_o``             out   JTAG test data out, changes on the falling TCK edge
 ``tdo_en_o``          out   ``tdo_o`` is driven (Shift-IR or Shift-DR)
-``rst_dm_ni``         in    Debug Module reset, active low, asynchronous assertion; core clock
+``rst_dm_ni``         in    Debug Module reset, active low, asynchronous; core clock samples it
 ``ndmreset_o``        out   ``dmcontrol.ndmreset`` to the SoC; core clock domain, from a flop
 ``dmactive_o``        out   ``dmcontrol.dmactive``: the DM is in use (the SoC keeps the core
                             clock running)
@@ -406,7 +412,7 @@ Debug mode in the core
 Debug mode lives in the commit unit (``rtl/rob``, ``doc/rob.rst``) and the power controller
 (``rtl/pmu``, ``doc/pmu.rst``); decode knows ``dret``. The DM's hart-control levels
 ``dm_core_haltreq`` and ``dm_core_resethaltreq`` come from DM flops on the same core clock,
-whose reset is asserted at a clock edge (``wk_dbg_dm_rst``): the CSR file registers them once
+whose reset is asserted at a clock edge (``wk_rst_gen``): the CSR file registers them once
 (no synchronizer), the power controller uses them directly.
 
 CSRs

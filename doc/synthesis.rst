@@ -142,14 +142,16 @@ clock) to every read-clock        period       the write pointer, which needs tw
 endpoint (read combinationally                 in the synchronizer before the read side uses
 at the read pointer)                           the entry: data within one read period has
                                                settled by then
-AXI reset synchronizer output     2.5 ns       the AXI reset alone clears both of each FIFO's
-into each FIFO's ``wk_rst_sync``               ``wk_rst_sync``, the core-clock one across the
-                                               clocks; assertion is asynchronous, release is
-                                               re-timed by the synchronizer, so the reset
-                                               only needs a bounded delay
-``rst_core_ni``, ``rst_axi_ni``   one period   port into its domain's ``wk_rst_sync``: the
-into their ``wk_rst_sync``        of the       first flop may go metastable on release, the
-                                  domain       second re-times it
+``wk_cdc_fifo`` reset handshake:  2.5 ns       each side's request and acknowledge are single
+each side's request and                        levels held until answered; with the pointers'
+acknowledge flops into the other               bound the request (two stages) is seen no later
+side's ``wk_sync``                             than a pointer bit its reset cleared (three)
+``rst_core_ni``, ``rst_axi_ni``,  2.5 ns       ports sampled as data by the core clock's reset
+``rst_dm_ni`` into the reset                   generators (``wk_rst_gen``) and the hart-state
+generators and the hart-state                  synchronizer: the first flop may go metastable,
+synchronizer                                   the second re-times it
+``rst_axi_ni`` into the AXI       5 ns         asynchronous assertion, release re-timed by
+side's ``wk_rst_sync``                         the synchronizer
 interrupt lines into the CSR      2.5 ns       asynchronous level inputs: a change is seen at
 file's ``wk_sync``                             the next or second core edge
 ================================= ============ ===============================================
@@ -157,8 +159,9 @@ file's ``wk_sync``                             the next or second core edge
 The remaining timing exceptions of the SDC: ``test_en_i`` is held at 0 (scan mode is not timed
 at speed), and every port has a delay of 40 % of its clock's period on the outside
 (``integration.rst``, Port timing). For ``wk_axi_cdc`` laid out or timed alone the same
-procedures apply the FIFO exceptions to its own cells and bound its one reset port,
-``rst_axi_ni``, into the FIFOs' reset synchronizers by 2.5 ns.
+procedures apply the FIFO exceptions to its own cells; each FIFO side is reset in its own
+clock (``rst_biu_ni`` on the core clock, ``rst_axi_ni`` on the AXI clock), so no reset
+crosses the clocks.
 
 Minimum delays (hold at the ports)
 ----------------------------------
