@@ -278,8 +278,8 @@ Miss latency budget
 The cycles a D-cache line fill holds its MSHR, step by step, in core cycles (2.5 ns) with the
 AXI clock at half the core clock (5 ns) and the streaming program's fixed first-beat latency of
 8 AXI cycles (``lat8`` profile of the AXI memory model). A crossing costs its destination's
-two-flop synchronizer of the Gray write pointer plus the phase of the destination clock; the
-figures are by construction of the RTL:
+three-flop synchronizer of the Gray write pointer (the reset handshake mode of the crossing's
+FIFOs) plus the phase of the destination clock; the figures are by construction of the RTL:
 
 =============================================== ============ ====================================
 step                                            core cycles  where
@@ -289,13 +289,13 @@ MSHR allocation edge to the line read presented 1            D-cache: the MSHR's
 read presented to AR in the AR FIFO             0            ``wk_biu_rd``: the granted read is
                                                              written at the edge of its grant, in
                                                              the cycle it is presented
-AR FIFO write to the AR handshake               4 to 6       AR crossing: the write pointer's Gray
+AR FIFO write to the AR handshake               6 to 8       AR crossing: the write pointer's Gray
                                                              register changes at the write edge;
-                                                             two AXI-clock flops synchronize it
-                                                             (ARVALID after the second AXI edge);
-                                                             the slave takes AR at the third
+                                                             three AXI-clock flops synchronize it
+                                                             (ARVALID after the third AXI edge);
+                                                             the slave takes AR at the fourth
 AR handshake to the first R handshake           16           memory (8 AXI cycles)
-first R handshake to its fill event             2 to 3       R crossing: two core-clock flops
+first R handshake to its fill event             3 to 4       R crossing: three core-clock flops
                                                              synchronize the write pointer; the
                                                              beat goes to the D-cache's fill port
                                                              in the cycle its valid rises
@@ -304,18 +304,19 @@ last fill event to the MSHR free                1            D-cache: written in
                                                              cycle, installed in the next
 =============================================== ============ ====================================
 
-Allocation to free: 30 to 33 core cycles, about 31.5 at a random clock phase; a prefetch
-allocates the freed MSHR in the next cycle, so an MSHR turns over in about 32.5 cycles. Four
-MSHRs then carry a line every 8.1 cycles, 98 % of the R channel (a line takes 8 core cycles of
+Allocation to free: 33 to 36 core cycles, about 34.5 at a random clock phase; a prefetch
+allocates the freed MSHR in the next cycle, so an MSHR turns over in about 35.5 cycles. Four
+MSHRs then carry a line every 8.9 cycles, 90 % of the R channel (a line takes 8 core cycles of
 R beats), which leaves the rest of the target's budget (a line per 10 cycles: 40 cycles per
 MSHR) to the cache's own cycles and to stalls of the load stream. Before the R register was
 removed, each beat was registered once more between the crossing and the requesters (one cycle
 more per line).
 
-The AR and R crossings are at the minimum of the common cell (``wk_cdc_fifo``): the entry and the
-Gray pointer are written at the same source edge, the destination reads the entry on the
-synchronized pointer without an output register, and the two synchronizer flops are the
-metastability protection of the common cells (no one-flop variant is allowed). What is left
+The AR and R crossings are at the minimum of the common cell (``wk_cdc_fifo``) in its reset
+handshake mode: the entry and the Gray pointer are written at the same source edge, the
+destination reads the entry on the synchronized pointer without an output register, and the
+three synchronizer flops are the metastability protection (two) and the margin that lets a
+reset request of the other side be seen before a pointer bit its reset cleared (one). What is left
 above the synchronizers is the D-cache's cycle from allocation to the presented read: the
 demand allocation is decided at the end of M3 (the tag compare, the end of the cache's
 longest path), too late for the arbiter and the AR FIFO's write in the same cycle.
