@@ -132,15 +132,16 @@ minutes on 2                        before its last fixes; other builds of up to
                                     CPU (commit f21ebd5), 31 min 25 s and 10,634 s before the
                                     debug tests (commit 074ddb0). Per check:
                                     ``results/<check>.time``, the largest printed by .ci/run.
-streaming read: four misses in      Met at an 8-cycle first-beat latency: 99.2 % of the AXI read
-flight at 80 % of AXI read          bandwidth with 3.848 read MSHRs busy (make
-bandwidth                           ``test-top_edge_perf_stream``, the D-cache's and the LSU's
-                                    streaming changes merged; 61.4 % and 2.56 with the D-cache's
-                                    alone, 79.4 % and 3.66 with the LSU's alone); 99.2 % with an
-                                    always-ready slave but 2.73 busy (``perf_stream_fast``, see the
-                                    failing checks). Sensor-gateway, one MSHR: 24.9 % (printed;
-                                    measured on the D-cache's changes alone, not on the merged
-                                    tree). The LSU's next-page touch and the D-cache's M-mode page
+streaming read: four misses in      Met at an 8-cycle first-beat latency: 89.8 % of the AXI read
+flight at 80 % of AXI read          bandwidth with 3.982 read MSHRs busy, 8.90 cycles per line
+bandwidth                           (make ``test-top_edge_perf_stream``, with the AXI crossing's
+                                    three-flop pointer synchronizers; 99.2 % and 3.848 with two,
+                                    the D-cache's and the LSU's streaming changes merged; 61.4 %
+                                    and 2.56 with the D-cache's alone, 79.4 % and 3.66 with the
+                                    LSU's alone); 99.2 % with an always-ready slave but 2.73 busy
+                                    (``perf_stream_fast``, two-flop synchronizers, see the failing
+                                    checks). Sensor-gateway, one MSHR: 22.4 % with 0.963 busy
+                                    (printed; 24.0 % with two-flop synchronizers). The LSU's next-page touch and the D-cache's M-mode page
                                     continuation overlap on this kernel (no extra line read); the
                                     figure of each alone was not measured.
 line and branch coverage of the RTL Met: every file of rtl/ judged, the top-level builds
@@ -357,16 +358,6 @@ abstract CSR write that faults      An Access Register write of a CSR that does 
                                     value until it restores it through the program buffer
                                     (``csrr s0, dscratch1``). An abstract write of ``dscratch1``
                                     sets ``s0`` likewise (not tested).
-core reset into the Debug Module    The core's reset (``rst_core_ni``, asserted asynchronously
-                                    through ``wk_rst_sync``) clears the LSU's device request
-                                    into the window port (``win_dev_valid_i`` through the bus
-                                    interface, and its HALTED, GOING, RESUMING and EXCEPTION
-                                    decode), which the DM samples as data. The request's valid
-                                    is one flop and only falls at the reset (the bus interface's
-                                    SBA and window state are on the AXI reset now), but a fall
-                                    inside the setup and hold window of a core clock edge can
-                                    leave a DM flop metastable (row "Core reset assertion"). Not
-                                    covered by simulation.
 DM/DTM unit test                    The JTAG agent never takes the TAP through Pause-DR,
                                     Pause-IR or Exit2 (scans are not paused), so those states are
                                     not exercised (``wk_dbg_tap`` branches 70 % in ``test-dbg``);
@@ -380,11 +371,4 @@ System bus access at an AXI reset   ``rst_axi_ni`` resets the bus interface and 
                                     Module would need the bus reset as data (through a
                                     synchronizer of its domain) to end the access with sberror
                                     7; a core reset alone no longer loses the access.
-Core reset assertion                ``rst_core_ni`` asserts asynchronously while the bus
-                                    interface runs on: a request valid that falls inside the
-                                    setup and hold window of the bus domain's clock edge can
-                                    leave a bus-domain flop metastable, as for any asynchronous
-                                    reset crossing (doc/biu.rst, Reset domains); the Debug
-                                    Module's hart reset asserts at a clock edge and has no such
-                                    window. Not covered by simulation.
 =================================== ===========================================================

@@ -166,8 +166,8 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | mispredicts with the TAGE-class predictor / without (each conditional branch at the end of its own 32-byte fetch block; doc/bpu.rst: one branch per block) | <= 0.5 | 0.135 | 0.164 | `test-top_<cfg>_perf_tage` |
 | interpreter-loop indirect jumps predicted right (one dispatch jalr, 8 handlers, a 16-opcode bytecode repeated) | >= 90 % | 99.4 % | 36.9 % | `test-top_<cfg>_perf_indirect` |
 | load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
-| streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 99.2 % | 24.0 % (final tree) | `test-top_<cfg>_perf_stream` |
-| read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.848 | 0.96 | `test-top_<cfg>_perf_stream` |
+| streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 89.8 % | 22.4 % | `test-top_<cfg>_perf_stream` |
+| read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.982 | 0.963 | `test-top_<cfg>_perf_stream` |
 | the same stream with an always-ready slave: bandwidth, busy MSHRs | >= 80 %, >= 3.5 | 99.2 %, 2.73 (missed) | | `test-top_edge_perf_stream_fast` |
 | I-cache read of the trap vector after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 11 | 11 | `test-top_<cfg>_pm_wfi_wake` |
 | interrupt in a loop of stores, line rise to the handler: two cached stores / device byte stores (test bound) | <= 400 cycles | 40 / 84 | 43 / 128 | `test-top_<cfg>_irq_store_loop`, `test-top_<cfg>_irq_dev_loop` |
@@ -217,9 +217,7 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   `top_edge_perf_stream_fast`, listed, and three checks mended after it that pass alone on
   the final tree), so at least 158 minutes on two processors: above CI's 120-minute limit.
 - Resets: a system bus access outstanding at an AXI reset leaves `sbbusy` set until
-  `rst_dm_ni` (the Debug Module does not see the bus reset); the core reset's asynchronous
-  assertion can leave a bus-domain or Debug Module flop metastable when a request valid falls
-  inside a clock edge's setup and hold window (not covered by simulation).
+  `rst_dm_ni` (the Debug Module does not see the bus reset).
 - Not built or not run: `make pnr` past the power controller, the bus interface and the AXI
   crossing (the sensor-gateway issue unit, ROB, prediction unit, MMU and fetch unit are above
   the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the
