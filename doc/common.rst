@@ -347,9 +347,10 @@ Each checker is a module with concurrent assertions bound into every instance of
 - ``wk_rst_gen``: in functional mode ``rst_no`` changes only at a clock edge, except for a
   fall while ``rst_ni`` and ``rcv_rst_ni`` are both low (then it is low); it is low from the
   fourth edge with ``rst_ni`` low and high from the fifth with ``rst_ni`` high and ``clr_i``
-  low, low after an edge with ``clr_i`` high; once reset, a fall at an edge follows ``clr_i``
-  at that edge or ``rst_ni`` low at one of the two edges before, and a rise follows four edges
-  with ``rst_ni`` high and two with ``clr_i`` low; in test mode ``rst_no`` is ``rst_ni``.
+  low, low after an edge with ``clr_i`` high; once reset, a fall at an edge needs ``clr_i`` at
+  that edge or ``rst_ni`` low at the second or third edge before, a rise ``rst_ni`` high at
+  the second and third edges before and ``clr_i`` low at that edge and the one before; in test
+  mode ``rst_no`` is ``rst_ni``.
 - ``wk_cdc_fifo``: each Gray pointer changes by at most one bit per edge of its clock; the
   occupancy each side sees stays within 0 to ``DEPTH`` (no write when full, no read when empty);
   ``rd_valid_o`` and ``rd_data_o`` stable until taken; no ``wr_ready_o`` and no ``rd_valid_o``

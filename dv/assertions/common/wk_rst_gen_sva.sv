@@ -3,9 +3,10 @@
 // while rst_ni and rcv_rst_ni are both low (a_edge_only); it is low from the fourth edge on
 // which rst_ni has been low (a_assert_in_time) and high from the fifth edge with rst_ni high
 // and clr_i low (a_release_in_time); an edge with clr_i high asserts it (a_clr). Once reset, it
-// falls at an edge only after rst_ni was low at one of the two edges before, or with clr_i at
-// that edge (a_fall_cause), and rises only after four edges with rst_ni high and two with clr_i
-// low (a_rise_cause); both inputs low hold it low (a_at_once). Test mode: rst_no is rst_ni.
+// falls at an edge only with clr_i at that edge or rst_ni low at the second or third edge
+// before (a_fall_cause), and rises only with rst_ni high at the second and third edges before
+// and clr_i low at that edge and the one before (a_rise_cause); both inputs low hold it low
+// (a_at_once). Test mode: rst_no is rst_ni.
 // The edge checks run at each change of rst_no, the others at clock edges.
 module wk_rst_gen_sva (
     input logic clk_i,
@@ -22,12 +23,18 @@ module wk_rst_gen_sva (
   bit started = 1'b0;
   always @(posedge clk_i) started <= 1'b1;
 
-  // Consecutive edges with rst_ni low, and with rst_ni high and clr_i low (saturating).
+  // Consecutive edges with rst_ni low, and with rst_ni high and clr_i low since both inputs
+  // were last low together (saturating).
+  logic gen_rst_n;
+  assign gen_rst_n = rst_ni || rcv_rst_ni;
   int unsigned edges_low = 0;
   int unsigned edges_high = 0;
   always @(posedge clk_i) begin
-    edges_low  <= !rst_ni ? (edges_low < CntMax ? edges_low + 1 : CntMax) : 0;
-    edges_high <= (rst_ni && !clr_i) ? (edges_high < CntMax ? edges_high + 1 : CntMax) : 0;
+    edges_low <= !rst_ni ? (edges_low < CntMax ? edges_low + 1 : CntMax) : 0;
+  end
+  always @(posedge clk_i or negedge gen_rst_n) begin
+    if (!gen_rst_n) edges_high <= 0;
+    else edges_high <= (rst_ni && !clr_i) ? (edges_high < CntMax ? edges_high + 1 : CntMax) : 0;
   end
 
   // The generator has been reset (four edges with rst_ni low, or both inputs low): from then
@@ -49,9 +56,9 @@ module wk_rst_gen_sva (
   end
 
   // Every change of rst_no in functional mode: at a clock edge, or a fall at once while both
-  // inputs are low; at an edge, a fall follows clr_i at that edge or rst_ni low at one of the
-  // two edges before (the request synchronizer), a rise four edges with rst_ni high and two
-  // with clr_i low.
+  // inputs are low. At an edge the request synchronizer's output is rst_ni low at the second
+  // edge before (the third if its first flop resolved late): a fall needs it or clr_i, a rise
+  // neither at this edge nor the one before.
   always @(rst_no) begin
     if (started && !test_mode_i) begin
       if ($realtime != edge_t) begin
@@ -60,11 +67,11 @@ module wk_rst_gen_sva (
         else $error("wk_rst_gen: rst_no changed to %b between clock edges", rst_no);
       end else if (reset_seen && !rst_no) begin
         a_fall_cause :
-        assert (clr_at_edge[0] || !rst_at_edge[1] || !rst_at_edge[2] || (!rst_ni && !rcv_rst_ni))
+        assert (clr_at_edge[0] || !rst_at_edge[2] || !rst_at_edge[3] || (!rst_ni && !rcv_rst_ni))
         else $error("wk_rst_gen: rst_no fell at an edge without a request");
       end else if (reset_seen && rst_no) begin
         a_rise_cause :
-        assert (rst_at_edge == 4'b1111 && clr_at_edge == 2'b00)
+        assert (rst_at_edge[3:2] == 2'b11 && clr_at_edge == 2'b00)
         else
           $error(
               "wk_rst_gen: rst_no rose early (rst_ni %b, clr_i %b at the last edges)",
