@@ -27,34 +27,6 @@ top_edge_perf_stream_fast         The same kernel with an always-ready slave: 99
                                   cycles, so 3.5 busy MSHRs would need a line every 8.3 cycles
                                   (96 % of the bus) from one load port; the kernel already
                                   consumes a line per 8.06 cycles, its eight loads per line.
-top_sensor_core_reset_a           ``wk_core_rst_sva``: ``rst_n``, the core's reset, which the bus
-                                  domain samples as data, falls between core clock edges at
-                                  ``rst_core_ni``'s assertion (``wk_rst_sync`` asserts it at
-                                  once), the test's first failure (row "Core reset assertion").
-                                  The checker judges the reset scheme the design must have; the
-                                  test fails until the core's reset asserts at a clock edge.
-top_sensor_core_reset_b           As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_core_reset_c           As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_core_reset_d           As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_dbg_sba_reset_0        As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_dbg_sba_reset_1        As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_dbg_sba_reset_2        As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_dbg_sba_reset_3        As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_qch_reset_a            As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_qch_reset_b            As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_sensor_reset_traffic          As ``top_sensor_core_reset_a``, the core's and the Debug
-                                  Module's resets together: with ``rst_n``, the D-cache's read
-                                  valid ``dc_biu_rd_valid``, its grant ``biu_dc_rd_ready`` and the
-                                  AR offer ``biu_axi_ar_valid`` into the crossing change between
-                                  core clock edges.
-top_edge_core_reset_a             As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_edge_core_reset_b             As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_edge_core_reset_c             As ``top_sensor_core_reset_a``; the first failure is the AR
-                                  offer ``biu_axi_ar_valid`` into the crossing.
-top_edge_dbg_sba_reset_1          As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_edge_qch_reset_a              As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_edge_qch_reset_b              As ``top_sensor_core_reset_a`` (``rst_n`` first).
-top_edge_reset_traffic            As ``top_sensor_core_reset_a`` (``rst_n`` first).
 ================================= =============================================================
 
 Features not built yet
@@ -194,15 +166,17 @@ minutes on 2                        before its last fixes; other builds of up to
                                     tests being added; most of what is left is the C++ build
                                     of the unit testbenches (their runs take seconds) and of
                                     the two top-level testbenches.
-streaming read: four misses in      Met at an 8-cycle first-beat latency: 99.2 % of the AXI read
-flight at 80 % of AXI read          bandwidth with 3.848 read MSHRs busy (make
-bandwidth                           ``test-top_edge_perf_stream``, the D-cache's and the LSU's
-                                    streaming changes merged; 61.4 % and 2.56 with the D-cache's
-                                    alone, 79.4 % and 3.66 with the LSU's alone); 99.2 % with an
-                                    always-ready slave but 2.73 busy (``perf_stream_fast``, see the
-                                    failing checks). Sensor-gateway, one MSHR: 24.9 % (printed;
-                                    measured on the D-cache's changes alone, not on the merged
-                                    tree). The LSU's next-page touch and the D-cache's M-mode page
+streaming read: four misses in      Met at an 8-cycle first-beat latency: 89.8 % of the AXI read
+flight at 80 % of AXI read          bandwidth with 3.982 read MSHRs busy, 8.90 cycles per line
+bandwidth                           (make ``test-top_edge_perf_stream``, with the AXI crossing's
+                                    three-flop pointer synchronizers; 99.2 % and 3.848 with two,
+                                    the D-cache's and the LSU's streaming changes merged; 61.4 %
+                                    and 2.56 with the D-cache's alone, 79.4 % and 3.66 with the
+                                    LSU's alone); 99.2 % with an always-ready slave but 2.73 busy
+                                    (``perf_stream_fast``, two-flop synchronizers, see the failing
+                                    checks). Sensor-gateway, one MSHR: 22.4 % with 0.963 busy
+                                    (printed; 24.0 % with two-flop synchronizers). The LSU's
+                                    next-page touch and the D-cache's M-mode page
                                     continuation overlap on this kernel (no extra line read); the
                                     figure of each alone was not measured.
 line and branch coverage of the RTL Met: every file of rtl/ judged, the top-level builds
@@ -419,27 +393,9 @@ abstract CSR write that faults      An Access Register write of a CSR that does 
                                     value until it restores it through the program buffer
                                     (``csrr s0, dscratch1``). An abstract write of ``dscratch1``
                                     sets ``s0`` likewise (not tested).
-core reset into the Debug Module    The core's reset (``rst_core_ni``, asserted asynchronously
-                                    through ``wk_rst_sync``) clears the LSU's device request
-                                    into the window port (``win_dev_valid_i`` through the bus
-                                    interface, and its HALTED, GOING, RESUMING and EXCEPTION
-                                    decode), which the DM samples as data. The request's valid
-                                    is one flop and only falls at the reset (the bus interface's
-                                    SBA and window state are on the AXI reset now), but a fall
-                                    inside the setup and hold window of a core clock edge can
-                                    leave a DM flop metastable (row "Core reset assertion").
 DM/DTM unit test                    The JTAG agent never takes the TAP through Pause-DR,
                                     Pause-IR or Exit2 (scans are not paused), so those states are
                                     not exercised (``wk_dbg_tap`` branches 70 % in ``test-dbg``);
                                     FP register access with ``mstatus.FS`` off and commands to a
                                     nonexistent hart are not issued (doc/testplan_dbg.rst).
-Core reset assertion                ``rst_core_ni`` asserts asynchronously while the bus
-                                    interface runs on: a request valid that falls inside the
-                                    setup and hold window of the bus domain's clock edge can
-                                    leave a bus-domain flop metastable, as for any asynchronous
-                                    reset crossing (doc/biu.rst, Reset domains); the Debug
-                                    Module's hart reset asserts at a clock edge and has no such
-                                    window. ``wk_core_rst_sva`` fails every test that asserts
-                                    ``rst_core_ni`` between core clock edges while the AXI
-                                    reset is high (first table).
 =================================== ===========================================================
