@@ -23,7 +23,8 @@ module wk_gl_tb;
   localparam int unsigned CorePs = 2500;
   localparam int unsigned AxiPs = 5000;
   localparam int unsigned RstCycles = 16;
-  localparam int unsigned XSettle = 4;  // reset synchronizer (2) and the first unit edges
+  // The core-clock reset generators release at the 4th or 5th edge, then the first unit edges.
+  localparam int unsigned XSettle = 7;
   localparam int unsigned QchTimeout = 20000;
 
   logic clk_core = 1'b0;
@@ -94,6 +95,16 @@ module wk_gl_tb;
       .qaccept_no     (qaccept_n),
       .qdeny_o        (qdeny),
       .qactive_o      (qactive),
+      .tck_i          (1'b0),
+      .tms_i          (1'b1),
+      .tdi_i          (1'b0),
+      .trst_ni        (1'b0),
+      .tdo_o          (),
+      .tdo_en_o       (),
+      .rst_dm_ni      (rst_n),
+      .ndmreset_o     (),
+      .dmactive_o     (),
+      .stoptime_o     (),
       .m_axi_awid     (awid),
       .m_axi_awaddr   (awaddr),
       .m_axi_awlen    (awlen),

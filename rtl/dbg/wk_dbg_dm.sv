@@ -5,7 +5,7 @@
 // DMI: one request at a time, answered in the cycle after it is taken, held until taken.
 // Window: device requests always ready, answered in the next cycle; line reads answered by
 // four beats in the next four cycles. SBA: one access at a time, request held until ready.
-// Hart-control outputs come from flops. rst_ni comes from wk_dbg_dm_rst (asserted at a clock
+// Hart-control outputs come from flops. rst_ni comes from wk_rst_gen (asserted at a clock
 // edge); the window ports' handshakes are reset with their requester (rst_win_ni). The SBA
 // engine sees rst_win_ni as data, two DM-domain flops late, and ends an access it loses.
 module wk_dbg_dm
@@ -14,7 +14,7 @@ module wk_dbg_dm
   import wk_dbg_dm_pkg::*;
 (
     input  logic             clk_i,                   // core clock, free-running
-    input  logic             rst_ni,                  // Debug Module reset (wk_dbg_dm_rst)
+    input  logic             rst_ni,                  // Debug Module reset (wk_rst_gen)
     input  logic             rst_win_ni,              // reset of the window's requester (BIU)
     // DMI (core clock side of the DTM's crossing); one response per request, in order
     input  logic             dmi_req_valid_i,
