@@ -156,9 +156,10 @@ module tb_common_rst;
 
 
   // rst_no changes only at a rising edge, but at once while the clear is active (falling) and
-  // in test mode.
+  // in test mode. Time zero is the flops' random power-up value, judged by the power-on check.
   always @(rst_no) begin
-    if ($realtime != edge_time && !test_mode && $realtime != test_change_time) begin
+    if ($realtime != 0 && $realtime != edge_time && !test_mode &&
+        $realtime != test_change_time) begin
       if (!(clear_now() && rst_no === 1'b0)) begin
         error($sformatf("rst_no changed to %b between edges", rst_no));
       end
