@@ -168,10 +168,11 @@ set f [open $rpt/wk_sta_cells.rpt a]
 puts $f "cells_buffered [llength [$block getInsts]]"
 close $f
 
-# Per clock, and for the crossings' maximum-delay exceptions (OpenSTA's group "path delay"):
+# Per clock (the core, AXI and JTAG clocks), and for the crossings' maximum-delay exceptions
+# (OpenSTA's group "path delay"):
 # the worst endpoint, every failing endpoint (their sum is the TNS), and the start and end
 # point of each failing endpoint's worst path (for the failing paths by unit).
-foreach {name group} {clk_core clk_core clk_axi clk_axi cdc {path delay}} {
+foreach {name group} {clk_core clk_core clk_axi clk_axi tck tck cdc {path delay}} {
   report_checks -path_delay max -scenes $corner -path_group [list $group] -format end \
     -group_path_count 1 > $rpt/wk_sta_${name}_wns.rpt
   report_checks -path_delay max -scenes $corner -path_group [list $group] -format end \
@@ -185,12 +186,15 @@ foreach {name group} {clk_core clk_core clk_axi clk_axi cdc {path delay}} {
 report_checks -path_delay max -scenes $corner -group_path_count 100 -endpoint_path_count 1 \
   -sort_by_slack -format full > $rpt/wk_sta_paths.rpt
 
-# Paths between the two clocks: every one must be in the group "path delay" (an exception of
-# syn/wk_core.sdc); one in a clock's group is timed as a synchronous path.
-report_checks -path_delay max -scenes $corner -from [get_clocks clk_core] \
-  -to [get_clocks clk_axi] -format end -group_path_count 1000 > $rpt/wk_sta_cdc.rpt
-report_checks -path_delay max -scenes $corner -from [get_clocks clk_axi] \
-  -to [get_clocks clk_core] -format end -group_path_count 1000 >> $rpt/wk_sta_cdc.rpt
+# Paths between the core clock and the AXI or JTAG clock: every one must be in the group "path
+# delay" (an exception of syn/wk_core.sdc); one in a clock's group is timed as a synchronous
+# path. (The SDC cuts the JTAG clock from the AXI clock as asynchronous groups.)
+set f [open $rpt/wk_sta_cdc.rpt w]
+close $f
+foreach {from to} {clk_core clk_axi clk_axi clk_core clk_core tck tck clk_core} {
+  report_checks -path_delay max -scenes $corner -from [get_clocks $from] \
+    -to [get_clocks $to] -format end -group_path_count 1000 >> $rpt/wk_sta_cdc.rpt
+}
 
 # Every endpoint of the crossings' exceptions, with its slack (the group "path delay").
 report_checks -path_delay max -scenes $corner -path_group {{path delay}} -format end \

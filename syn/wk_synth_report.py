@@ -14,8 +14,8 @@ import os
 import re
 import sys
 
-# Path groups: the two clocks, and the crossings' maximum-delay exceptions.
-GROUPS = ("clk_core", "clk_axi", "cdc")
+# Path groups: the three clocks (core, AXI, JTAG), and the crossings' maximum-delay exceptions.
+GROUPS = ("clk_core", "clk_axi", "tck", "cdc")
 # An endpoint row of `report_checks -format end`: pin (cell), required, arrival, slack.
 END_ROW = re.compile(r"^(\S+)(?: \(\S+\))?\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)"
                      r"(?: \((?:VIOLATED|MET)\))?$")
@@ -279,7 +279,8 @@ def main():
         for (su, eu), (n, wns, tns) in sorted(by_units.items(), key=lambda i: i[1][1]):
             print(f"    {su} -> {eu}: {n}, {wns:.1f}, {tns:.1f}")
 
-    # Paths between the clocks outside the exceptions' group are timed as synchronous ones.
+    # Paths between the core clock and the AXI or JTAG clock outside the exceptions' group are
+    # timed as synchronous ones.
     cdc = endpoints(rpt("wk_sta_cdc.rpt"), with_group=True)
     loose = [r for r in cdc if r[0] != "path delay"]
     print(f"paths between the clocks: {len(cdc)} listed, {len(loose)} without an exception")
