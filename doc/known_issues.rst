@@ -250,13 +250,14 @@ LSU and D-cache file sizes          wk_dc_pipe.sv (694 lines, about 270 of them 
                                     and submodule connections) and wk_dcache.sv (743, wiring: 398
                                     lines of port connections) are past the coding standard's 600
                                     lines.
-LSU timed alone                     make synth-unit UNIT=wk_lsu (edge-application): no failing
-                                    path, worst slack +2 ps (lsu_dc_kill_m2_o from the DTLB
-                                    response) and +30 ps (isu_lsu_req_i to lsu_dc_req_o), both at
-                                    the default 1,000 ps port budget because the issue unit's
-                                    memory port, the D-cache's M3 response, the DTLB lookup and the
-                                    ROB head have no measured figure; the margin moved by tens of
-                                    ps between syntheses of the same logic.
+LSU timed alone                     make synth-unit UNIT=wk_lsu (edge-application, tree of
+                                    commit e6be9e3): -164.9 ps, only on paths from input to output
+                                    between two default 1,000 ps port budgets (the trigger
+                                    settings to lsu_dc_kill_m2_o, the issue port to
+                                    lsu_dc_req_o), because the trigger unit, the issue unit's
+                                    memory port and the DTLB lookup have no measured budget; the
+                                    MMU and the prefetcher alone fail likewise (synthesis.rst,
+                                    Units of the tree of commit e6be9e3).
 LR/SC after a trap                  An SC at the reserved address after a trap succeeds, as in
                                     the co-simulation's Spike; standalone ``spike
                                     --log-commits`` fails it (both are allowed). No program

@@ -798,8 +798,79 @@ figure: the logic that drives them sits in ``wk_isu`` itself, which is not timed
 
 Not measured per unit: the memory issue queue (its parameter set ``iq_mem_edge`` is defined but
 was not run), the FP register file, ``wk_isu``'s own glue (the
-wakeup-bus and port-block logic), sensor-gateway, the memory side; wire delays before placement
+wakeup-bus and port-block logic), sensor-gateway (but the FPU, the D-cache and the fetch unit); wire delays before placement
 (the 150 ps per crossing is an allowance, not a figure).
+
+Units of the tree of commit e6be9e3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed after the tree of the earlier whole-core timing (Results:
+edge-application) and had no unit timing since, each timed alone on the
+tree of commit e6be9e3 with ``make synth-unit UNIT=<unit> SYNTH_CFG=edge SYNTH_CORES=1``: the
+load/store unit (the load pipe's replays, the next-page touch, the trigger match), the D-cache
+(the prefetcher's check stage, the MSHR reservation, the bus requests' valid flops), the MMU
+(the debug window, the walkers' stale flag), the ROB (debug mode, the trigger unit, the bus-error
+CSR), the prefetcher (bias-aware suppression, the drop mark), decode (the execute triggers), the
+fetch unit, the execution units and the FPU (the completions without result fields). Slow
+corner, the pre-placement buffering, the budgets of ``syn/wk_unit_budget.tcl`` (the ports that
+it does not name keep the 1,000 ps default); slack in ps, logic depth in cells; wall time and
+peak memory of the whole run on the shared machine (one thread, beside the whole-core
+synthesis). The prediction unit (more than 150,000 cells alone) was not run.
+
+============== ======== ======= ===============================================================
+unit           cells    worst   worst paths
+============== ======== ======= ===============================================================
+``wk_lsu``     86,187   -164.9  Failing only from input to output between two 1,000 ps defaults
+                                (total -4,701.3): the trigger settings ``csr_lsu_trig_cfg_i``
+                                through the address match to ``lsu_dc_kill_m2_o`` -164.9 (22
+                                cells) and to ``lsu_mmu_dtlb_req_o`` -86.6; the memory issue
+                                port ``isu_lsu_req_i`` to ``lsu_dc_req_o`` -69.9 (16 cells).
+                                Input to register +387.6 (the issue port into M2, 32 cells),
+                                register to output +588.9 (M2 to the cache kill, 25 cells),
+                                register to register +1,246.9 (34 cells). 5 min 11 s, 0.81 GB.
+``wk_dcache``  98,611   +109.6  No failing path. Worst: the prefetch enable to an event output
+                                (11 cells, both ends at the default); register to register
+                                +616.6 (the M2 operation to a data macro's write data, 51 cells);
+                                the read beat into a data macro +568.9 (25 cells); the M3 set to
+                                the walk response +248.2 (35 cells). 4 min 44 s, 0.81 GB.
+``wk_mmu``     134,091  -807.6  Failing from input to output (total -6,663.6): the CSR state
+                                ``csr_state_i`` (1,000 ps default) through the DTLB lookup and
+                                the PMP check of its physical address to the access fault of
+                                ``mmu_lsu_dtlb_rsp_o`` -807.6 (45 cells, 1,308 ps in the MMU),
+                                to the event outputs -341.4, the DTLB request to its response
+                                -184.3 (23 cells). The DTLB entry registers to the access fault
+                                +165.8 (43 cells, 1,334 ps); input to register +14.7 (the CSR
+                                state into the ITLB's fetch-PMP register, 50 cells); register
+                                to register +764.8 (the L2 TLB's macro read to its S1 valid, 48
+                                cells). 6 min 56 s, 1.05 GB.
+``wk_rob``     76,344   +442.0  No failing path. Worst: the LSU's replay pointer into the
+                                dispatch free count (29 cells); register to register +818.4 (an
+                                entry's slot state to the free count, 48 cells); register to
+                                output +889.4. 4 min 29 s, 0.74 GB.
+``wk_btbpf``   48,069   -384.4  Failing from input to register (total -175,836.1): the L1-BTB
+                                write ``bpu_pf_l1_wr_i`` (1,000 ps default) through the
+                                prefetch buffer's compare into the suppression counters
+                                (``u_supp``) -384.4 (55 cells, 1,843 ps in the unit), to the
+                                power controller's busy output -261.7, the probe PC to the probe
+                                answer -51.8. Register to register +572.1 (an arrival to the
+                                suppression counters, 52 cells). 2 min 49 s, 0.59 GB.
+``wk_decode``  11,251   +120.8  No failing path. Worst: the FTQ's next index to
+                                ``dec_ren_valid_o`` (11 cells, both ends at the default); the
+                                instructions into D1 +629.6 (28 cells). 1 min 42 s, 0.36 GB.
+``wk_ifu``     93,612   +306.7  No failing path. Worst: the aligner's F3 register into the
+                                instruction buffer (56 cells); the ITLB response into F3 +481.5
+                                (31 cells). 6 min 38 s, 0.99 GB.
+``wk_exu``     54,781   +314.0  No failing path. Worst: the operand input to the CSR request
+                                (5 cells, a pass-through); input to register +687.0 (22 cells);
+                                the divider +1,426.6. 3 min 8 s, 0.92 GB.
+``wk_fpu``     49,505   +221.6  No failing path. Worst: a branch resolution to the wakeup output
+                                (17 cells); the operand input into F2 +294.4 (32 cells); F5 to
+                                F6 +753.4 (44 cells). 3 min 29 s, 0.69 GB.
+============== ======== ======= ===============================================================
+
+Each failing path above starts at a port that keeps the 1,000 ps default, so alone each unit
+states only its own share of the path; the whole-core timing (Results: edge-application) gives
+the paths across the units.
 
 Layout (``make pnr``)
 ---------------------
