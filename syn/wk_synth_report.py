@@ -259,14 +259,17 @@ def main():
         worst = endpoints(rpt(f"wk_sta_{name}_wns.rpt"))
         if len(worst) != 1:
             fail(f"wk_sta_{name}_wns.rpt: no worst path for {name}")
+        # The report lists every endpoint of slack 0 or less: a latch that borrows time to its
+        # limit has slack 0 (met), which is listed but does not fail.
         failing = endpoints(rpt(f"wk_sta_{name}_tns.rpt"))
-        if any(s >= 0 for s in failing):
-            fail(f"wk_sta_{name}_tns.rpt: a non-negative slack among the failing endpoints")
+        if any(s > 0 for s in failing):
+            fail(f"wk_sta_{name}_tns.rpt: a positive slack among the failing endpoints")
+        failing = [s for s in failing if s < 0]
         what = "crossings (max-delay exceptions)" if name == "cdc" else name
         print(f"{what}: WNS {min(worst[0], 0):.1f} ps (worst slack {worst[0]:.1f} ps), "
               f"TNS {sum(failing):.1f} ps, {len(failing)} failing endpoints")
         # The worst path of each failing endpoint, grouped by the units of its start and end.
-        rows = summary(rpt(f"wk_sta_{name}_fail.rpt"))
+        rows = [r for r in summary(rpt(f"wk_sta_{name}_fail.rpt")) if r[2] < 0]
         if len(rows) != len(failing) or abs(sum(r[2] for r in rows) - sum(failing)) > 1.0:
             fail(f"wk_sta_{name}_fail.rpt: its paths differ from the failing endpoints")
         by_units = {}
