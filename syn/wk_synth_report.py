@@ -102,7 +102,8 @@ def drive_violations(path):
         if re.match(r"^(|-+|Pin\s+Limit\s+\S+\s+Slack|Net\s+Limit\s+\S+\s+Slack|"
                     r"Pin\s+Limit\s+Fanout\s+Slack|Scene: \S+|Corner: \S+)$", t):
             continue
-        if re.match(r"^\S+(?: \(\S+\))?\s+-?\d+(\.\d+)?\s+-?\d+(\.\d+)?\s+-?\d+(\.\d+)? "
+        # OpenSTA leaves the slack column of a fanout row empty at a slack of -1.
+        if re.match(r"^\S+(?: \(\S+\))?\s+-?\d+(\.\d+)?\s+-?\d+(\.\d+)?(\s+-?\d+(\.\d+)?)? +"
                     r"\((?:VIOLATED|MET)\)$", t):
             if check is None:
                 fail(f"{path}: a violator before its check")
