@@ -52,15 +52,17 @@ fails; ``make synth-sta`` runs the last two again on the netlist of an earlier r
    counts in all and per unit, the flop arrays above 4,096 bits, the nets above the fanout
    limit, the worst endpoint and every failing endpoint per path group (``-format end``), the
    start and end point of each failing endpoint's worst path (``-format summary``), the 100
-   worst paths in full, every path between the two clocks, every endpoint of the crossings'
-   exceptions and the slew, capacitance and fanout violators.
+   worst paths in full, every path between the core clock and the AXI or JTAG clock (the SDC
+   cuts the JTAG clock from the AXI clock), every endpoint of the crossings' exceptions and the
+   slew, capacitance and fanout violators. The path groups are the three clocks (``clk_core``,
+   ``clk_axi``, ``tck``) and the crossings' exceptions.
 3. ``syn/wk_synth_report.py`` reads those reports and prints the mode with the step's wall time
    and peak memory, the cell count (before and after buffering), the macro count, the cells
    and macros of each unit, the flop arrays above 4,096 bits, the nets above the fanout limit
    (the largest data nets by name), the worst and total negative setup slack per clock and for
    the crossings' exceptions, the failing endpoints grouped by the units of their path's start
-   and end point (count, worst and total slack), the number of paths between the clocks that no
-   exception covers, every crossing endpoint with its slack, the drive-limit violator counts,
+   and end point (count, worst and total slack; an endpoint of slack 0, a latch that borrows
+   to its limit, is met), the number of paths between the clocks that no exception covers, every crossing endpoint with its slack, the drive-limit violator counts,
    and the 20 worst paths with their slack, their logic depth (the cells of the data path
    between start and end point, buffers included) and the units they pass through. A missing
    report or section, or a line it cannot read, fails it.
@@ -293,6 +295,111 @@ delay with the whole load; the clock and reset nets are ideal and excluded befor
 Results: edge-application
 -------------------------
 
+Whole-core timing of the tree of commit e6be9e3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_CFG=edge SYNTH_CORES=2`` (no pre-placement buffering) on a copy of the tree
+of commit e6be9e3: the prediction unit's L3-BTB, the load-pipe and miss-path changes, the
+completion-port and FTQ-port removals, the power controller's reset flop, the debug units
+(transport, Debug Module, triggers, debug mode), the bus interface in the AXI reset domain.
+Run on the shared machine (load average 7 to 14 where sampled), measured by the flow's logs and
+``/usr/bin/time -v``:
+
+============================== ============ ===================================================
+step                           wall time    peak memory
+============================== ============ ===================================================
+slang front end                27 s         0.6 GB
+synthesis (Yosys, ABC)         72 min 17 s  4.0 GB (Yosys)
+netlist to OpenDB, SDC read    1 min 20 s   4.1 GB
+timing step, no buffering      2 min 31 s   4.8 GB (5 min 12 s with the JTAG clock's group,
+                                            below)
+============================== ============ ===================================================
+
+The SDC read of that run stopped on a pattern that matches no cell: the Debug Module reset's
+synchronizer exception names ``u_dm_rst_sync.sync_q*``, and the synchronizer now sits inside
+``wk_dbg_dm_rst`` (``u_dm_rst.u_req_sync``, ``u_dm_rst.u_rst_sync``). The figures below come
+from the run's netlist with that one pattern replaced in the flow's copies of the SDC; the
+committed ``syn/wk_core.sdc`` still has the old name, so ``make synth`` of this tree stops at
+the SDC read.
+
+Netlist: 1,183,471 cells and 136 RAM macros (1,119,083 and 124 on the earlier tree). Cells per
+unit (``wk_sta_units.rpt``):
+
+=================== =========== ====== ========================================================
+unit (first level)  cells       macros notes
+=================== =========== ====== ========================================================
+``isu``             263,222     0
+``bpu``             193,638     56     earlier tree 171,057 and 44 (without the L3-BTB)
+``mmu``             100,090     8
+``dcache``          89,353      32
+``ifu``             88,045      40
+``lsu``             74,972      0
+``rob``             70,418      0      earlier tree 60,234 (without debug mode, triggers)
+``rename``          58,600      0
+``exu``             53,550      0
+``fpu``             48,125      0
+``ftq``             46,904      0
+``btbpf``           46,133      0      earlier tree 34,620 (without the suppression table)
+``axi_cdc``         16,497      0
+``decode``          11,128      0      earlier tree 3,795 (without the execute triggers)
+``dbg_dm``          8,055       0      the Debug Module's flops and its window (kept, as
+                                       ``wk_dbg_dm_win`` is above 10,000 NAND2 equivalents);
+                                       its other gates count under ``wk_core``
+``biu``             6,397       0
+wk_core             4,214       0      the reset synchronizers and the gates of the debug
+                                       transport and the Debug Module (not on the keep list)
+``dispatch``        3,428       0
+``dbg_dtm``         540         0      flops only (likewise)
+``pmu``             148         0
+=================== =========== ====== ========================================================
+
+The reset synchronizers of ``wk_core`` (two flops each) and ``u_dm_rst`` (4 cells) are listed
+apart in the report. One flop array is above 4,096 bits, the L1-BTB's data array (4,608 bits,
+Flop arrays below). 46 nets are above 32 loads before buffering: 10 clock nets (the gated
+front-end clock ``clk_fe`` 45,291 loads, ``clk_be`` 33,915, ``clk_mem`` 21,299), 22 constant
+nets, 6 reset nets (the synchronized core reset ``rst_n`` 18,603 loads) and 8 data nets (the
+I-cache data macros' address bits, 36 loads, and a bit of the branch-resolution bus, 33).
+Drive limits are exceeded on 19,496 pins (slew), 36 (capacitance) and 14 (fanout) before
+buffering.
+
+Slow-corner timing before placement (``wk_synth_report.py``):
+
+========================= ============ ============ ==================== =====================
+clock                     WNS          TNS          failing endpoints    worst slack
+========================= ============ ============ ==================== =====================
+``clk_core`` (2.5 ns)     -350.6 ps    -163,133.7   512                  -350.6 ps
+                                       ps
+``clk_axi`` (5 ns)        0            0            0                    +2,616.5 ps
+``tck`` (50 ns)           0            0            0                    +4,910.9 ps
+crossings (max delay)     0            0            0 of 8,420 endpoints +612.8 ps
+clock gating checks       0            0            0 of 5               +423.1 ps
+========================= ============ ============ ==================== =====================
+
+All 2,587 paths between the core clock and the AXI or JTAG clock are under an exception. The
+crossings' exceptions end at 8,420 endpoints (493 on the earlier tree); the worst is the MMU
+walk cache's pointer register, reached from the AXI crossing's R storage (read
+combinationally at the read pointer) through the bus interface's R beat, the D-cache's fill
+and the walk response: +612.8 ps under the one-read-period bound. The
+clock gating checks are the five gates of the power controller (``wk_sta_paths.rpt``): the
+prefetcher's gate enable reaches its latch at 2,038 ps and borrows through it (slack 0 at the
+latch, listed in the ``clk_core`` report as met), then meets the gate's check with +423.1 ps.
+
+Every one of the 512 failing ``clk_core`` endpoints is a bit of the prefetcher's suppression
+table (``u_btbpf/u_supp.ctr_q``: 256 counters of 2 bits), each reached from the prediction
+unit; the worst path (69 cells) starts at its update register (``u_bpu/u_l1.u_upd.upd_pc_o``):
+
+* in ``wk_bpu`` (1,236 ps): the U stage's L1-BTB lookup of the update (the tag compare of the
+  set's ways, the hit way) to the write decision, which for an alternate-bit update depends on
+  the hit entry; it leaves the unit as the valid bit of ``bpu_pf_l1_wr_o``, the L1-BTB write
+  copy;
+* in ``wk_btbpf`` (1,578 ps): the prefetch buffer's match of the written block (the drop mark
+  of a reserved entry, the invalidation of an arrived one), the buffer's departures of the
+  cycle, the table's choice of its one training write (a used departure first, the lowest
+  entry of each kind) and the decode of its index to the 256 counters.
+
+The 100 worst paths of ``clk_core`` that the step writes are all of that group, so this run
+gives no slack for any other data path of the core clock.
+
 Whole-core timing, tree without the ROB's trace state and with the D-cache tags in SRAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -365,8 +472,8 @@ the power controller's ``!rst_ni`` term of each gate enable; the same five latch
 the "gated clock" group's -100.5 ps, the time they borrowed. That is an RTL defect as much as
 a buffering one: the reset distribution sat on the setup path of a latch. The power controller
 now holds the gates open in reset through a flop that the reset sets asynchronously (commit
-8276c13, doc/pmu.rst), so the reset net ends at asynchronous pins only; that change was made
-after this run and has not been timed with the whole core.
+8276c13, doc/pmu.rst), so the reset net ends at asynchronous pins only; on the tree of commit
+e6be9e3 (above) the five latches and their gates meet.
 
 The 20 worst paths after those are data paths of 48 to 55 cells from the commit unit's head
 state (``u_rob/u_commit.state_q``) through the LSU and the issue unit to the FPU's short-op
