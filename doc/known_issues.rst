@@ -100,9 +100,12 @@ two models of the Debug Module      The unit testbench's DM model (``dv/unit/dbg
                                     top-level debugger's register model
                                     (``dv/tests/dbg/wk_dbg_tb_pkg.sv``) repeat the register map;
                                     one model should serve both.
-debug SDC                           The TCK clock, the JTAG port budgets and the DMI crossing's
-                                    bounds in ``syn/wk_core.sdc`` have not been through make
-                                    synth (the flow was not run with the debug units).
+debug SDC                           ``syn/wk_core.sdc`` names the Debug Module reset's
+                                    synchronizer ``u_dm_rst_sync``, which no longer exists (it is
+                                    ``u_dm_rst.u_req_sync`` and ``u_dm_rst.u_rst_sync``): make
+                                    synth stops at the SDC read. With that name replaced, the TCK
+                                    clock, the JTAG port budgets and the DMI crossing's bounds met
+                                    on the tree of commit e6be9e3 (synthesis.rst, Results).
 triggers not built                  Data-value triggers (``select`` 1), instruction-count,
                                     interrupt and exception triggers, ``mcontext`` and
                                     ``scontext``, the hit bits, timing "after". Action 1 (enter
@@ -148,17 +151,21 @@ line and branch coverage of the RTL Met: every file of rtl/ judged, the top-leve
                                     (make coverage in .ci/run on commit 074ddb0, judged with two
                                     stale exclusions fixed; doc/testplan.rst, Coverage); not yet
                                     run whole on the final tree.
-timing at 2.5 ns and 5 ns           Edge-application timed before placement on a tree without
-                                    the ROB's trace state and with the D-cache tags in SRAM
-                                    (make synth, no pre-placement buffering, synthesis.rst,
-                                    Results): clk_axi and all 493 crossing endpoints met; clk_core
-                                    failed on five clock-gate enable latches reached from the
-                                    unbuffered core reset net (-100,662 ps), fixed in the RTL
-                                    afterwards (reset-open flop in wk_pmu) but not timed again;
-                                    every data path met, worst +126.6 ps (ROB head state to the
-                                    FPU's short-op stage, 55 cells). Not timed: the L3-BTB, the
-                                    load-pipe and miss-path changes that landed after that tree,
-                                    any corner but the slow one, and any figure after buffering
+timing at 2.5 ns and 5 ns           Edge-application timed before placement on the tree of commit
+                                    e6be9e3 (make synth, no pre-placement buffering, synthesis.rst,
+                                    Results): clk_core fails on 512 endpoints, the prefetcher's
+                                    suppression-table counters, reached from the prediction
+                                    unit's L1-BTB write decision (-350.6 ps, 69 cells: 1,236 ps in
+                                    wk_bpu, 1,578 ps in wk_btbpf); the table's training select is
+                                    shorter since (make synth-unit UNIT=wk_btbpf: -384.4 to -200.4
+                                    ps from the L1-BTB write at the default budget), not timed
+                                    with the core and short of the 350.6 ps. clk_axi, tck, all
+                                    8,420 crossing endpoints and the five clock-gating checks
+                                    met. syn/wk_core.sdc names the Debug Module reset's
+                                    synchronizer by an instance name that no longer exists
+                                    (u_dm_rst_sync), so make synth of this tree stops at the SDC
+                                    read (the run above had it replaced in the flow's copies). Not
+                                    timed: any corner but the slow one, any figure after buffering
                                     or placement; sensor-gateway's timing step did not finish (it
                                     ran out of the memory that other builds left).
 =================================== ===========================================================

@@ -400,6 +400,16 @@ unit; the worst path (69 cells) starts at its update register (``u_bpu/u_l1.u_up
 The 100 worst paths of ``clk_core`` that the step writes are all of that group, so this run
 gives no slack for any other data path of the core clock.
 
+The table (``wk_btbpf_supp``) now chooses its training write with two fixed-priority grants
+over the buffer entries (``wk_arb_fixed``, a parallel prefix) and takes the written index as an
+AND-OR of the granted entry's index, where it had a priority chain over the entries of each
+kind; the choice is the same (``btbpf.rst``, Bias-aware suppression). ``make synth-unit
+UNIT=wk_btbpf SYNTH_CFG=edge SYNTH_CORES=1``: 48,391 cells (48,069 before); the L1-BTB write
+(1,000 ps default) into the counters -200.4 ps (-384.4 before, 54 cells), register to register
++772.0 (+572.1); 4 min 1 s, 0.59 GB. The core has not been timed with the change: its gain in
+the unit (184 ps) is less than the 350.6 ps that the core's path lacks, so that path is not
+closed.
+
 Whole-core timing, tree without the ROB's trace state and with the D-cache tags in SRAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -960,7 +970,9 @@ unit           cells    worst   worst paths
                                 (``u_supp``) -384.4 (55 cells, 1,843 ps in the unit), to the
                                 power controller's busy output -261.7, the probe PC to the probe
                                 answer -51.8. Register to register +572.1 (an arrival to the
-                                suppression counters, 52 cells). 2 min 49 s, 0.59 GB.
+                                suppression counters, 52 cells). 2 min 49 s, 0.59 GB. Before
+                                the table's training select was changed (Results:
+                                edge-application).
 ``wk_decode``  11,251   +120.8  No failing path. Worst: the FTQ's next index to
                                 ``dec_ren_valid_o`` (11 cells, both ends at the default); the
                                 instructions into D1 +629.6 (28 cells). 1 min 42 s, 0.36 GB.

@@ -47,9 +47,15 @@ module wk_btbpf_supp
 
   assign q_sat_o = ctr_q[q_idx_i] == CtrSat;
 
-  // ---- Training: one write per cycle, an untrain before a train, the lowest entry first
+  // ---- Training: one write per cycle, an untrain before a train, the lowest entry first.
+  // The departures come late in the cycle: each kind's lowest entry is a fixed-priority grant
+  // (a parallel prefix, wk_arb_fixed), and the written index an AND-OR of the granted
+  // entry's index, so that no chain over the entries follows them.
   logic [PFB_ENTRIES-1:0] used_v;
   logic [PFB_ENTRIES-1:0] unused_v;
+  logic [PFB_ENTRIES-1:0] used_gnt;
+  logic [PFB_ENTRIES-1:0] unused_gnt;
+  logic [PFB_ENTRIES-1:0] wr_sel;
   logic                   untrain;
   logic [     SUPP_W-1:0] wr_idx;
 
@@ -58,25 +64,29 @@ module wk_btbpf_supp
     assign unused_v[i] = dep_unused_i[i] && supp_i[i].sval;
   end
 
+  wk_arb_fixed #(
+      .N(PFB_ENTRIES)
+  ) u_used_gnt (
+      .req_i(used_v),
+      .gnt_o(used_gnt)
+  );
+
+  wk_arb_fixed #(
+      .N(PFB_ENTRIES)
+  ) u_unused_gnt (
+      .req_i(unused_v),
+      .gnt_o(unused_gnt)
+  );
+
+  assign untrain = |used_v;
+  assign wr_o    = untrain || (|unused_v);
+  assign wr_sel  = untrain ? used_gnt : unused_gnt;
+
   always_comb begin
-    logic found;
-    found   = 1'b0;
-    untrain = 1'b0;
-    wr_idx  = '0;
+    wr_idx = '0;
     for (int unsigned i = 0; i < PFB_ENTRIES; i++) begin
-      if (used_v[i] && !found) begin
-        found   = 1'b1;
-        untrain = 1'b1;
-        wr_idx  = supp_i[i].sidx;
-      end
+      wr_idx = wr_idx | (wr_sel[i] ? supp_i[i].sidx : '0);
     end
-    for (int unsigned i = 0; i < PFB_ENTRIES; i++) begin
-      if (unused_v[i] && !found) begin
-        found  = 1'b1;
-        wr_idx = supp_i[i].sidx;
-      end
-    end
-    wr_o = found;
   end
 
   assign unused_o = |dep_unused_i;

@@ -188,14 +188,15 @@ program by the bound checkers (`dv/assertions/pmu`); the power-controller unit t
 gated-clock edge in light idle or stopped (`test-pmu`).
 
 Whole-core timing before placement (`make synth`, slow corner, no pre-placement buffering,
-`doc/synthesis.rst`), edge-application on a tree without the ROB's trace state and with the
-D-cache tags in SRAM (1,119,083 cells, 124 RAM macros; 5 minutes and 4.5 GB for the timing
-step): every data path of `clk_core` meets 2.5 ns (worst +126.6 ps, the ROB head's flush
-state through the LSU and the issue unit to the FPU), `clk_axi` meets 5 ns (+2,617.9 ps), all
-493 crossing endpoints meet their bounds (+1,470 ps); five `clk_core` endpoints failed, the
-clock-gate enable latches reached from the unbuffered core reset net, since moved onto an
-asynchronous pin by a reset flop in `wk_pmu` (not timed again). The L3-BTB and the load-pipe
-changes landed after that tree. Layout: `make pnr` routes the AXI crossing, the power controller and the bus interface with
+`doc/synthesis.rst`), edge-application on the tree of commit e6be9e3 (1,183,471 cells, 136 RAM
+macros; 2.5 minutes and 4.8 GB for the timing step): `clk_core` fails on 512 endpoints, the
+L1-BTB prefetcher's suppression-table counters reached from the prediction unit's L1-BTB write
+decision (-350.6 ps, 69 cells); the table's training select is shorter since (`make synth-unit
+UNIT=wk_btbpf`: 184 ps gained), not timed with the core and not enough to close it. `clk_axi`
+(+2,616.5 ps), the JTAG clock, all 8,420 crossing endpoints (+612.8 ps) and the five clock
+gating checks meet. `syn/wk_core.sdc` still names the Debug Module reset's synchronizer by its
+old instance name, so `make synth` of this tree stops at the SDC read.
+Layout: `make pnr` routes the AXI crossing, the power controller and the bus interface with
 no DRC and positive setup and hold slack at both corners with a minimum delay at every port
 (worst: the bus interface, WC setup +29.1 ps, hold +5.0 ps; `doc/synthesis.rst`, Layout
 results); no other unit is laid out yet. The sensor-gateway L1
@@ -225,7 +226,8 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the
   register files and ROB entries are flops by their ports),
   the gate-level checks `gl-test` and `gl-xcheck` on the netlist, the vector unit, the
-  hypervisor extension and the private L2 cache. The debug units have not been through
-  `make synth`.
+  hypervisor extension and the private L2 cache. The debug units' constraints stop
+  `make synth` at the SDC read (a stale instance name; met once it was replaced).
 - Timing is signed off nowhere: no figure after buffering or placement, none at the fast
-  corner for the whole core, and none yet for the tree as it stands.
+  corner for the whole core; the tree of commit e6be9e3 fails `clk_core` by 350.6 ps on the
+  prefetcher's suppression-table path.
