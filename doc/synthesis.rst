@@ -311,8 +311,11 @@ step                           wall time    peak memory
 slang front end                27 s         0.6 GB
 synthesis (Yosys, ABC)         72 min 17 s  4.0 GB (Yosys)
 netlist to OpenDB, SDC read    1 min 20 s   4.1 GB
-timing step, no buffering      2 min 31 s   4.8 GB (5 min 12 s with the JTAG clock's group,
-                                            below)
+timing step, no buffering      2 min 31 s   4.8 GB
+``make synth-sta``, the same   5 min 12 s   4.8 GB
+netlist with the JTAG clock's
+group (the timing step's
+scripts of this page)
 ============================== ============ ===================================================
 
 The SDC read of that run stopped on a pattern that matches no cell: the Debug Module reset's
