@@ -365,7 +365,8 @@ I-cache data macros' address bits, 36 loads, and a bit of the branch-resolution 
 Drive limits are exceeded on 19,496 pins (slew), 36 (capacitance) and 14 (fanout) before
 buffering.
 
-Slow-corner timing before placement (``wk_synth_report.py``):
+Slow-corner timing before placement (``wk_synth_report.py``; the ``tck`` row and the paths
+between the core and JTAG clocks from the ``make synth-sta`` run, the rest the same in both):
 
 ========================= ============ ============ ==================== =====================
 clock                     WNS          TNS          failing endpoints    worst slack
