@@ -52,15 +52,17 @@ fails; ``make synth-sta`` runs the last two again on the netlist of an earlier r
    counts in all and per unit, the flop arrays above 4,096 bits, the nets above the fanout
    limit, the worst endpoint and every failing endpoint per path group (``-format end``), the
    start and end point of each failing endpoint's worst path (``-format summary``), the 100
-   worst paths in full, every path between the two clocks, every endpoint of the crossings'
-   exceptions and the slew, capacitance and fanout violators.
+   worst paths in full, every path between the core clock and the AXI or JTAG clock (the SDC
+   cuts the JTAG clock from the AXI clock), every endpoint of the crossings' exceptions and the
+   slew, capacitance and fanout violators. The path groups are the three clocks (``clk_core``,
+   ``clk_axi``, ``tck``) and the crossings' exceptions.
 3. ``syn/wk_synth_report.py`` reads those reports and prints the mode with the step's wall time
    and peak memory, the cell count (before and after buffering), the macro count, the cells
    and macros of each unit, the flop arrays above 4,096 bits, the nets above the fanout limit
    (the largest data nets by name), the worst and total negative setup slack per clock and for
    the crossings' exceptions, the failing endpoints grouped by the units of their path's start
-   and end point (count, worst and total slack), the number of paths between the clocks that no
-   exception covers, every crossing endpoint with its slack, the drive-limit violator counts,
+   and end point (count, worst and total slack; an endpoint of slack 0, a latch that borrows
+   to its limit, is met), the number of paths between the clocks that no exception covers, every crossing endpoint with its slack, the drive-limit violator counts,
    and the 20 worst paths with their slack, their logic depth (the cells of the data path
    between start and end point, buffers included) and the units they pass through. A missing
    report or section, or a line it cannot read, fails it.
@@ -296,6 +298,125 @@ delay with the whole load; the clock and reset nets are ideal and excluded befor
 Results: edge-application
 -------------------------
 
+Whole-core timing of the tree of commit e6be9e3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_CFG=edge SYNTH_CORES=2`` (no pre-placement buffering) on a copy of the tree
+of commit e6be9e3: the prediction unit's L3-BTB, the load-pipe and miss-path changes, the
+completion-port and FTQ-port removals, the power controller's reset flop, the debug units
+(transport, Debug Module, triggers, debug mode), the bus interface in the AXI reset domain.
+Run on the shared machine (load average 7 to 14 where sampled), measured by the flow's logs and
+``/usr/bin/time -v``:
+
+============================== ============ ===================================================
+step                           wall time    peak memory
+============================== ============ ===================================================
+slang front end                27 s         0.6 GB
+synthesis (Yosys, ABC)         72 min 17 s  4.0 GB (Yosys)
+netlist to OpenDB, SDC read    1 min 20 s   4.1 GB
+timing step, no buffering      2 min 31 s   4.8 GB
+``make synth-sta``, the same   5 min 12 s   4.8 GB
+netlist with the JTAG clock's
+group (the timing step's
+scripts of this page)
+============================== ============ ===================================================
+
+The SDC read of that run stopped on a pattern that matches no cell: the Debug Module reset's
+synchronizer exception names ``u_dm_rst_sync.sync_q*``, and the synchronizer now sits inside
+``wk_dbg_dm_rst`` (``u_dm_rst.u_req_sync``, ``u_dm_rst.u_rst_sync``). The figures below come
+from the run's netlist with that one pattern replaced in the flow's copies of the SDC; the
+committed ``syn/wk_core.sdc`` still has the old name, so ``make synth`` of this tree stops at
+the SDC read.
+
+Netlist: 1,183,471 cells and 136 RAM macros (1,119,083 and 124 on the earlier tree). Cells per
+unit (``wk_sta_units.rpt``):
+
+=================== =========== ====== ========================================================
+unit (first level)  cells       macros notes
+=================== =========== ====== ========================================================
+``isu``             263,222     0
+``bpu``             193,638     56     earlier tree 171,057 and 44 (without the L3-BTB)
+``mmu``             100,090     8
+``dcache``          89,353      32
+``ifu``             88,045      40
+``lsu``             74,972      0
+``rob``             70,418      0      earlier tree 60,234 (without debug mode, triggers)
+``rename``          58,600      0
+``exu``             53,550      0
+``fpu``             48,125      0
+``ftq``             46,904      0
+``btbpf``           46,133      0      earlier tree 34,620 (without the suppression table)
+``axi_cdc``         16,497      0
+``decode``          11,128      0      earlier tree 3,795 (without the execute triggers)
+``dbg_dm``          8,055       0      the Debug Module's flops and its window (kept, as
+                                       ``wk_dbg_dm_win`` is above 10,000 NAND2 equivalents);
+                                       its other gates count under ``wk_core``
+``biu``             6,397       0
+wk_core             4,214       0      the reset synchronizers and the gates of the debug
+                                       transport and the Debug Module (not on the keep list)
+``dispatch``        3,428       0
+``dbg_dtm``         540         0      flops only (likewise)
+``pmu``             148         0
+=================== =========== ====== ========================================================
+
+The reset synchronizers of ``wk_core`` (two flops each) and ``u_dm_rst`` (4 cells) are listed
+apart in the report. One flop array is above 4,096 bits, the L1-BTB's data array (4,608 bits,
+Flop arrays below). 46 nets are above 32 loads before buffering: 10 clock nets (the gated
+front-end clock ``clk_fe`` 45,291 loads, ``clk_be`` 33,915, ``clk_mem`` 21,299), 22 constant
+nets, 6 reset nets (the synchronized core reset ``rst_n`` 18,603 loads) and 8 data nets (the
+I-cache data macros' address bits, 36 loads, and a bit of the branch-resolution bus, 33).
+Drive limits are exceeded on 19,496 pins (slew), 36 (capacitance) and 14 (fanout) before
+buffering.
+
+Slow-corner timing before placement (``wk_synth_report.py``; the ``tck`` row and the paths
+between the core and JTAG clocks from the ``make synth-sta`` run, the rest the same in both):
+
+========================= ============ ============ ==================== =====================
+clock                     WNS          TNS          failing endpoints    worst slack
+========================= ============ ============ ==================== =====================
+``clk_core`` (2.5 ns)     -350.6 ps    -163,133.7   512                  -350.6 ps
+                                       ps
+``clk_axi`` (5 ns)        0            0            0                    +2,616.5 ps
+``tck`` (50 ns)           0            0            0                    +4,910.9 ps
+crossings (max delay)     0            0            0 of 8,420 endpoints +612.8 ps
+clock gating checks       0            0            0 of 5               +423.1 ps
+========================= ============ ============ ==================== =====================
+
+All 2,587 paths between the core clock and the AXI or JTAG clock are under an exception. The
+crossings' exceptions end at 8,420 endpoints (493 on the earlier tree); the worst is the MMU
+walk cache's pointer register, reached from the AXI crossing's R storage (read
+combinationally at the read pointer) through the bus interface's R beat, the D-cache's fill
+and the walk response: +612.8 ps under the one-read-period bound. The
+clock gating checks are the five gates of the power controller (``wk_sta_paths.rpt``): the
+prefetcher's gate enable reaches its latch at 2,038 ps and borrows through it (slack 0 at the
+latch, listed in the ``clk_core`` report as met), then meets the gate's check with +423.1 ps.
+
+Every one of the 512 failing ``clk_core`` endpoints is a bit of the prefetcher's suppression
+table (``u_btbpf/u_supp.ctr_q``: 256 counters of 2 bits), each reached from the prediction
+unit; the worst path (69 cells) starts at its update register (``u_bpu/u_l1.u_upd.upd_pc_o``):
+
+* in ``wk_bpu`` (1,236 ps): the U stage's L1-BTB lookup of the update (the tag compare of the
+  set's ways, the hit way) to the write decision, which for an alternate-bit update depends on
+  the hit entry; it leaves the unit as the valid bit of ``bpu_pf_l1_wr_o``, the L1-BTB write
+  copy;
+* in ``wk_btbpf`` (1,578 ps): the prefetch buffer's match of the written block (the drop mark
+  of a reserved entry, the invalidation of an arrived one), the buffer's departures of the
+  cycle, the table's choice of its one training write (a used departure first, the lowest
+  entry of each kind) and the decode of its index to the 256 counters.
+
+The 100 worst paths of ``clk_core`` that the step writes are all of that group, so this run
+gives no slack for any other data path of the core clock.
+
+The table (``wk_btbpf_supp``) now chooses its training write with two fixed-priority grants
+over the buffer entries (``wk_arb_fixed``, a parallel prefix) and takes the written index as an
+AND-OR of the granted entry's index, where it had a priority chain over the entries of each
+kind; the choice is the same (``btbpf.rst``, Bias-aware suppression). ``make synth-unit
+UNIT=wk_btbpf SYNTH_CFG=edge SYNTH_CORES=1``: 48,391 cells (48,069 before); the L1-BTB write
+(1,000 ps default) into the counters -200.4 ps (-384.4 before, 54 cells), register to register
++772.0 (+572.1); 4 min 1 s, 0.59 GB. The core has not been timed with the change: its gain in
+the unit (184 ps) is less than the 350.6 ps that the core's path lacks, so that path is not
+closed.
+
 Whole-core timing, tree without the ROB's trace state and with the D-cache tags in SRAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -368,8 +489,8 @@ the power controller's ``!rst_ni`` term of each gate enable; the same five latch
 the "gated clock" group's -100.5 ps, the time they borrowed. That is an RTL defect as much as
 a buffering one: the reset distribution sat on the setup path of a latch. The power controller
 now holds the gates open in reset through a flop that the reset sets asynchronously (commit
-8276c13, doc/pmu.rst), so the reset net ends at asynchronous pins only; that change was made
-after this run and has not been timed with the whole core.
+8276c13, doc/pmu.rst), so the reset net ends at asynchronous pins only; on the tree of commit
+e6be9e3 (above) the five latches and their gates meet.
 
 The 20 worst paths after those are data paths of 48 to 55 cells from the commit unit's head
 state (``u_rob/u_commit.state_q``) through the LSU and the issue unit to the FPU's short-op
@@ -801,8 +922,81 @@ figure: the logic that drives them sits in ``wk_isu`` itself, which is not timed
 
 Not measured per unit: the memory issue queue (its parameter set ``iq_mem_edge`` is defined but
 was not run), the FP register file, ``wk_isu``'s own glue (the
-wakeup-bus and port-block logic), sensor-gateway, the memory side; wire delays before placement
+wakeup-bus and port-block logic), sensor-gateway (but the FPU, the D-cache and the fetch unit); wire delays before placement
 (the 150 ps per crossing is an allowance, not a figure).
+
+Units of the tree of commit e6be9e3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed after the tree of the earlier whole-core timing (Results:
+edge-application) and had no unit timing since, each timed alone on the
+tree of commit e6be9e3 with ``make synth-unit UNIT=<unit> SYNTH_CFG=edge SYNTH_CORES=1``: the
+load/store unit (the load pipe's replays, the next-page touch, the trigger match), the D-cache
+(the prefetcher's check stage, the MSHR reservation, the bus requests' valid flops), the MMU
+(the debug window, the walkers' stale flag), the ROB (debug mode, the trigger unit, the bus-error
+CSR), the prefetcher (bias-aware suppression, the drop mark), decode (the execute triggers), the
+fetch unit, the execution units and the FPU (the completions without result fields). Slow
+corner, the pre-placement buffering, the budgets of ``syn/wk_unit_budget.tcl`` (the ports that
+it does not name keep the 1,000 ps default); slack in ps, logic depth in cells; wall time and
+peak memory of the whole run on the shared machine (one thread, beside the whole-core
+synthesis). The prediction unit (more than 150,000 cells alone) was not run.
+
+============== ======== ======= ===============================================================
+unit           cells    worst   worst paths
+============== ======== ======= ===============================================================
+``wk_lsu``     86,187   -164.9  Failing only from input to output between two 1,000 ps defaults
+                                (total -4,701.3): the trigger settings ``csr_lsu_trig_cfg_i``
+                                through the address match to ``lsu_dc_kill_m2_o`` -164.9 (22
+                                cells) and to ``lsu_mmu_dtlb_req_o`` -86.6; the memory issue
+                                port ``isu_lsu_req_i`` to ``lsu_dc_req_o`` -69.9 (16 cells).
+                                Input to register +387.6 (the issue port into M2, 32 cells),
+                                register to output +588.9 (M2 to the cache kill, 25 cells),
+                                register to register +1,246.9 (34 cells). 5 min 11 s, 0.81 GB.
+``wk_dcache``  98,611   +109.6  No failing path. Worst: the prefetch enable to an event output
+                                (11 cells, both ends at the default); register to register
+                                +616.6 (the M2 operation to a data macro's write data, 51 cells);
+                                the read beat into a data macro +568.9 (25 cells); the M3 set to
+                                the walk response +248.2 (35 cells). 4 min 44 s, 0.81 GB.
+``wk_mmu``     134,091  -807.6  Failing from input to output (total -6,663.6): the CSR state
+                                ``csr_state_i`` (1,000 ps default) through the DTLB lookup and
+                                the PMP check of its physical address to the access fault of
+                                ``mmu_lsu_dtlb_rsp_o`` -807.6 (45 cells, 1,308 ps in the MMU),
+                                to the event outputs -341.4, the DTLB request to its response
+                                -184.3 (23 cells). The DTLB entry registers to the access fault
+                                +165.8 (43 cells, 1,334 ps); input to register +14.7 (the CSR
+                                state into the ITLB's fetch-PMP register, 50 cells); register
+                                to register +764.8 (the L2 TLB's macro read to its S1 valid, 48
+                                cells). 6 min 56 s, 1.05 GB.
+``wk_rob``     76,344   +442.0  No failing path. Worst: the LSU's replay pointer into the
+                                dispatch free count (29 cells); register to register +818.4 (an
+                                entry's slot state to the free count, 48 cells); register to
+                                output +889.4. 4 min 29 s, 0.74 GB.
+``wk_btbpf``   48,069   -384.4  Failing from input to register (total -175,836.1): the L1-BTB
+                                write ``bpu_pf_l1_wr_i`` (1,000 ps default) through the
+                                prefetch buffer's compare into the suppression counters
+                                (``u_supp``) -384.4 (55 cells, 1,843 ps in the unit), to the
+                                power controller's busy output -261.7, the probe PC to the probe
+                                answer -51.8. Register to register +572.1 (an arrival to the
+                                suppression counters, 52 cells). 2 min 49 s, 0.59 GB. Before
+                                the table's training select was changed (Results:
+                                edge-application).
+``wk_decode``  11,251   +120.8  No failing path. Worst: the FTQ's next index to
+                                ``dec_ren_valid_o`` (11 cells, both ends at the default); the
+                                instructions into D1 +629.6 (28 cells). 1 min 42 s, 0.36 GB.
+``wk_ifu``     93,612   +306.7  No failing path. Worst: the aligner's F3 register into the
+                                instruction buffer (56 cells); the ITLB response into F3 +481.5
+                                (31 cells). 6 min 38 s, 0.99 GB.
+``wk_exu``     54,781   +314.0  No failing path. Worst: the operand input to the CSR request
+                                (5 cells, a pass-through); input to register +687.0 (22 cells);
+                                the divider +1,426.6. 3 min 8 s, 0.92 GB.
+``wk_fpu``     49,505   +221.6  No failing path. Worst: a branch resolution to the wakeup output
+                                (17 cells); the operand input into F2 +294.4 (32 cells); F5 to
+                                F6 +753.4 (44 cells). 3 min 29 s, 0.69 GB.
+============== ======== ======= ===============================================================
+
+Each failing path above starts at a port that keeps the 1,000 ps default, so alone each unit
+states only its own share of the path; the whole-core timing (Results: edge-application) gives
+the paths across the units.
 
 Layout (``make pnr``)
 ---------------------

@@ -14,8 +14,8 @@ import os
 import re
 import sys
 
-# Path groups: the two clocks, and the crossings' maximum-delay exceptions.
-GROUPS = ("clk_core", "clk_axi", "cdc")
+# Path groups: the three clocks (core, AXI, JTAG), and the crossings' maximum-delay exceptions.
+GROUPS = ("clk_core", "clk_axi", "tck", "cdc")
 # An endpoint row of `report_checks -format end`: pin (cell), required, arrival, slack.
 END_ROW = re.compile(r"^(\S+)(?: \(\S+\))?\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)"
                      r"(?: \((?:VIOLATED|MET)\))?$")
@@ -102,7 +102,8 @@ def drive_violations(path):
         if re.match(r"^(|-+|Pin\s+Limit\s+\S+\s+Slack|Net\s+Limit\s+\S+\s+Slack|"
                     r"Pin\s+Limit\s+Fanout\s+Slack|Scene: \S+|Corner: \S+)$", t):
             continue
-        if re.match(r"^\S+(?: \(\S+\))?\s+-?\d+(\.\d+)?\s+-?\d+(\.\d+)?\s+-?\d+(\.\d+)? "
+        # OpenSTA leaves the slack column of a fanout row empty at a slack of -1.
+        if re.match(r"^\S+(?: \(\S+\))?\s+-?\d+(\.\d+)?\s+-?\d+(\.\d+)?(\s+-?\d+(\.\d+)?)? +"
                     r"\((?:VIOLATED|MET)\)$", t):
             if check is None:
                 fail(f"{path}: a violator before its check")
@@ -259,14 +260,17 @@ def main():
         worst = endpoints(rpt(f"wk_sta_{name}_wns.rpt"))
         if len(worst) != 1:
             fail(f"wk_sta_{name}_wns.rpt: no worst path for {name}")
+        # The report lists every endpoint of slack 0 or less: a latch that borrows time to its
+        # limit has slack 0 (met), which is listed but does not fail.
         failing = endpoints(rpt(f"wk_sta_{name}_tns.rpt"))
-        if any(s >= 0 for s in failing):
-            fail(f"wk_sta_{name}_tns.rpt: a non-negative slack among the failing endpoints")
+        if any(s > 0 for s in failing):
+            fail(f"wk_sta_{name}_tns.rpt: a positive slack among the failing endpoints")
+        failing = [s for s in failing if s < 0]
         what = "crossings (max-delay exceptions)" if name == "cdc" else name
         print(f"{what}: WNS {min(worst[0], 0):.1f} ps (worst slack {worst[0]:.1f} ps), "
               f"TNS {sum(failing):.1f} ps, {len(failing)} failing endpoints")
         # The worst path of each failing endpoint, grouped by the units of its start and end.
-        rows = summary(rpt(f"wk_sta_{name}_fail.rpt"))
+        rows = [r for r in summary(rpt(f"wk_sta_{name}_fail.rpt")) if r[2] < 0]
         if len(rows) != len(failing) or abs(sum(r[2] for r in rows) - sum(failing)) > 1.0:
             fail(f"wk_sta_{name}_fail.rpt: its paths differ from the failing endpoints")
         by_units = {}
@@ -279,7 +283,8 @@ def main():
         for (su, eu), (n, wns, tns) in sorted(by_units.items(), key=lambda i: i[1][1]):
             print(f"    {su} -> {eu}: {n}, {wns:.1f}, {tns:.1f}")
 
-    # Paths between the clocks outside the exceptions' group are timed as synchronous ones.
+    # Paths between the core clock and the AXI or JTAG clock outside the exceptions' group are
+    # timed as synchronous ones.
     cdc = endpoints(rpt("wk_sta_cdc.rpt"), with_group=True)
     loose = [r for r in cdc if r[0] != "path delay"]
     print(f"paths between the clocks: {len(cdc)} listed, {len(loose)} without an exception")
