@@ -17,13 +17,13 @@ difference, kept in the suite.
 ================================= =============================================================
 check                             reason
 ================================= =============================================================
-top_edge_perf_stream_fast         The same kernel with an always-ready slave: 99.2 % of the AXI
-                                  read bandwidth (target 80 %, met) and 2.73 read MSHRs busy
-                                  (target 3.5, missed), 8.06 cycles per line, every line
-                                  prefetched (make test-top_edge_perf_stream_fast on the tree
-                                  with the D-cache's and the LSU's streaming changes merged;
-                                  99.4 % and 2.73 with the D-cache's alone, 80.0 % and 2.93 with
-                                  the LSU's alone). With a fast memory an MSHR is held about 29
+top_edge_perf_stream_fast         The same kernel with an always-ready slave: 98.5 % of the AXI
+                                  read bandwidth (target 80 %, met) and 2.96 read MSHRs busy
+                                  (target 3.5, missed), 8.12 cycles per line, every line
+                                  prefetched (make test-top_edge_perf_stream_fast with the AXI
+                                  crossing's three-flop pointer synchronizers; 99.2 % and 2.73
+                                  with two, the D-cache's and the LSU's streaming changes
+                                  merged). With a fast memory an MSHR is held about 29
                                   cycles, so 3.5 busy MSHRs would need a line every 8.3 cycles
                                   (96 % of the bus) from one load port; the kernel already
                                   consumes a line per 8.06 cycles, its eight loads per line.
@@ -41,8 +41,8 @@ pnr                                 make pnr lays out sensor-gateway unit by uni
                                     syn/wk_pnr_report.py. Laid out with every net routed, no
                                     DRC violation and no negative setup or hold slack at WC and
                                     BC, each with a minimum delay at every port: wk_axi_cdc
-                                    (17,081 cells: WC setup +356 ps, hold +43 ps, BC setup +414
-                                    ps, hold +21 ps, 2 hours 2 minutes, 5.6 GB), wk_pmu (186
+                                    (16,834 cells: WC setup +827 ps, hold +20 ps, BC setup +976
+                                    ps, hold +14 ps, 54 minutes, 5.7 GB), wk_pmu (186
                                     cells: +79, +16, +166, +20 ps) and wk_biu (7,815 cells:
                                     +29, +5, +258, +5 ps, 54 minutes, 6.5 GB). Not laid out (the
                                     run is what is missing; a unit whose flow has not run fails
@@ -50,9 +50,8 @@ pnr                                 make pnr lays out sensor-gateway unit by uni
                                     (27,672 cells in the core netlist), wk_fpu (44,126), wk_lsu
                                     (47,891), wk_ftq (48,478), wk_exu (56,041), wk_dcache
                                     (51,385 alone with its L1 data banks in RAM macros, make
-                                    synth-unit; 259,836 with them in flops; its layout was
-                                    started when wk_axi_cdc's ended and had not finished when
-                                    this was written), wk_ifu (62,274 alone with the I-cache in
+                                    synth-unit; 259,836 with them in flops; no layout of
+                                    it has finished), wk_ifu (62,274 alone with the I-cache in
                                     macros; 222,037 before), wk_mmu (98,696: eight PMP checkers
                                     and the L2 TLB, whose 16-set ways fit no macro), wk_bpu
                                     (106,776), wk_rob (109,059: 24 entries of flops with many
@@ -100,12 +99,6 @@ two models of the Debug Module      The unit testbench's DM model (``dv/unit/dbg
                                     top-level debugger's register model
                                     (``dv/tests/dbg/wk_dbg_tb_pkg.sv``) repeat the register map;
                                     one model should serve both.
-debug SDC                           ``syn/wk_core.sdc`` names the Debug Module reset's
-                                    synchronizer ``u_dm_rst_sync``, which no longer exists (it is
-                                    ``u_dm_rst.u_req_sync`` and ``u_dm_rst.u_rst_sync``): make
-                                    synth stops at the SDC read. With that name replaced, the TCK
-                                    clock, the JTAG port budgets and the DMI crossing's bounds met
-                                    on the tree of commit e6be9e3 (synthesis.rst, Results).
 triggers not built                  Data-value triggers (``select`` 1), instruction-count,
                                     interrupt and exception triggers, ``mcontext`` and
                                     ``scontext``, the hit bits, timing "after". Action 1 (enter
@@ -175,9 +168,8 @@ bandwidth                           (make ``test-top_edge_perf_stream``, with th
                                     three-flop pointer synchronizers; 99.2 % and 3.848 with two,
                                     the D-cache's and the LSU's streaming changes merged; 61.4 %
                                     and 2.56 with the D-cache's alone, 79.4 % and 3.66 with the
-                                    LSU's alone); 99.2 % with an always-ready slave but 2.73 busy
-                                    (``perf_stream_fast``, two-flop synchronizers, see the failing
-                                    checks). Sensor-gateway, one MSHR: 22.4 % with 0.963 busy
+                                    LSU's alone); 98.5 % with an always-ready slave but 2.96 busy
+                                    (``perf_stream_fast``, see the failing checks). Sensor-gateway, one MSHR: 22.4 % with 0.963 busy
                                     (printed; 24.0 % with two-flop synchronizers). The LSU's
                                     next-page touch and the D-cache's M-mode page
                                     continuation overlap on this kernel (no extra line read); the
@@ -197,11 +189,10 @@ timing at 2.5 ns and 5 ns           Edge-application timed before placement on t
                                     ps from the L1-BTB write at the default budget), not timed
                                     with the core and short of the 350.6 ps. clk_axi, tck, all
                                     8,420 crossing endpoints and the five clock-gating checks
-                                    met. syn/wk_core.sdc names the Debug Module reset's
-                                    synchronizer by an instance name that no longer exists
-                                    (u_dm_rst_sync), so make synth of this tree stops at the SDC
-                                    read (the run above had it replaced in the flow's copies). Not
-                                    timed: any corner but the slow one, any figure after buffering
+                                    met (the run had the Debug Module reset's stale
+                                    synchronizer name replaced in the flow's copies of the SDC;
+                                    the SDC now names the reset generators, wk_rst_gen, and make
+                                    synth has not been run with it). Not timed: any corner but the slow one, any figure after buffering
                                     or placement; sensor-gateway's timing step did not finish (it
                                     ran out of the memory that other builds left).
 =================================== ===========================================================

@@ -903,6 +903,12 @@ presence probes                 1.005        1.005
 installs                        1.002        1.003
 =============================== ============ ============
 
+Those figures are of the AXI crossing with two-flop pointer synchronizers. With its reset
+handshake mode (three flops, one more destination edge per crossing, doc/biu.rst) the same
+targets print: ``lat8`` 8.901 cycles per line, 89.8 % of the AXI read bandwidth, 3.982 read
+MSHRs busy, 0.096 line and 0.190 fill-bank replays per line; ``fast`` 8.115 cycles, 98.5 %,
+2.962 busy.
+
 Every line was brought by a prefetch, and the page
 crossing no longer costs cycles: the cache's stream continues into the next page in M mode, so
 the LSU's next-page touch finds its line cached or in an MSHR and adds no line read (1.000 line

@@ -324,9 +324,9 @@ scripts of this page)
 The SDC read of that run stopped on a pattern that matches no cell: the Debug Module reset's
 synchronizer exception names ``u_dm_rst_sync.sync_q*``, and the synchronizer now sits inside
 ``wk_dbg_dm_rst`` (``u_dm_rst.u_req_sync``, ``u_dm_rst.u_rst_sync``). The figures below come
-from the run's netlist with that one pattern replaced in the flow's copies of the SDC; the
-committed ``syn/wk_core.sdc`` still has the old name, so ``make synth`` of this tree stops at
-the SDC read.
+from the run's netlist with that one pattern replaced in the flow's copies of the SDC. The
+SDC now names the three reset generators (``wk_rst_gen``) that replaced that synchronizer;
+``make synth`` has not been run with it.
 
 Netlist: 1,183,471 cells and 136 RAM macros (1,119,083 and 124 on the earlier tree). Cells per
 unit (``wk_sta_units.rpt``):
@@ -1055,33 +1055,35 @@ Layout results
 Sensor-gateway, on the shared machine (load average 10 to 50 on its 8 cores), figures of
 ``make pnr`` and ``make pnr-report`` (slack in ps; wall time and peak memory of the whole flow
 run from synthesis to the final report), every unit with the ports' minimum delays (Minimum
-delays, above). ``wk_axi_cdc`` was laid out on the tree of commit 988f811 (4 threads), with the
-crossing's one reset; ``wk_cdc_fifo`` gained its ``RST_HANDSHAKE`` parameter after that run,
-whose default keeps the registers and instance names of that tree (the crossing was not laid
-out again). ``wk_pmu`` (2 threads) and ``wk_biu`` (4 threads) were laid out on the integrated
-tree of commit 8340416, whose power controller and bus interface are those of this tree: the
-system bus hold of the stopped state, and the bus interface in the AXI reset domain.
+delays, above). ``wk_axi_cdc`` was laid out on the tree of commit 1d36604 (4 threads), whose
+crossing, ``wk_cdc_fifo`` and unit constraints are those of this tree: every FIFO in the reset
+handshake mode, its core side reset by ``rst_biu_ni``. ``wk_pmu`` (2 threads) and ``wk_biu`` (4
+threads) were laid out on the integrated tree of commit 8340416, whose power controller and
+bus interface RTL and constraints are those of this tree: the system bus hold of the stopped
+state, and the bus interface in the AXI reset domain.
 
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
 unit           cells  macros area um2 util  nets   DRC WC     WC    BC     BC    wall time peak
                                                        setup  hold  setup  hold            GB
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
-``wk_axi_cdc`` 17,081 0      2,351.1  0.472 17,539 0   +355.9 +42.6 +414.4 +21.4 2 h 2 min 5.63
+``wk_axi_cdc`` 16,834 0      2,389.3  0.473 17,412 0   +826.7 +20.1 +975.5 +13.6 53 min 58 5.65
 ``wk_pmu``     186    0      21.1     0.062 229    0   +78.7  +15.6 +166.1 +19.5 14 min 28 1.15
 ``wk_biu``     7,815  0      845.5    0.105 9,209  0   +29.1  +5.0  +258.3 +5.0  53 min 44 6.47
 ============== ====== ====== ======== ===== ====== === ====== ===== ====== ===== ========= =====
 
 Every net of each unit is routed, the detailed router ended with no violation, and every port
-has its minimum delay (``ports_without_min 0`` in ``wk_pnr_final.rpt``). The earlier layouts,
-with one delay per port serving as its minimum (no hold check at a port could fail), had:
-``wk_axi_cdc`` 17,091 cells, WC setup +470.6, hold +61.2, BC setup +484.0, hold +26.8 (2 h 6
-min, 5.69 GB); ``wk_pmu`` 173 cells, +207.2, +68.8, +229.6, +31.0; ``wk_biu`` 6,039 cells,
-+156.6, +74.4, +342.2, +36.3 (on the tree of commit f01462a).
+has its minimum delay (``ports_without_min 0`` in ``wk_pnr_final.rpt``). The earlier layout of
+``wk_axi_cdc``, with the crossing's one reset (commit 988f811, the same minimum delays), had
+17,081 cells, WC setup +355.9, hold +42.6, BC setup +414.4, hold +21.4 (2 h 2 min, 5.63 GB).
+The layouts before the minimum delays (one delay per port serving as its minimum, so no hold
+check at a port could fail) had: ``wk_axi_cdc`` 17,091 cells, WC setup +470.6, hold +61.2, BC
+setup +484.0, hold +26.8 (2 h 6 min, 5.69 GB); ``wk_pmu`` 173 cells, +207.2, +68.8, +229.6,
++31.0; ``wk_biu`` 6,039 cells, +156.6, +74.4, +342.2, +36.3 (on the tree of commit f01462a).
 
-``wk_axi_cdc``: its core is at 45 % utilization before the flow's repair, 47.2 % after. The
-flow's hold repair after clock-tree synthesis and after global routing found no violation. Its
-worst hold endpoints, in a query of the final database (global-routing parasitics), are the
-pointer synchronizers' second flops (about +24 ps), not its ports.
+``wk_axi_cdc``: 47.3 % utilization after the flow's repair, 247 cells fewer than the crossing
+with one reset (the reset handshake and the third pointer synchronizer stage added, in the
+flow's own synthesis and repair). The worst hold slack (+20.1 ps WC, +13.6 ps BC) was read from the
+final report only; its endpoint was not queried.
 
 ``wk_pmu``: its worst setup path at WC runs from the Debug Module's halt request
 ``dm_core_haltreq_i`` (an input at the 1,000 ps default) into a clock gate's enable latch, which

@@ -168,7 +168,7 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
 | streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 89.8 % | 22.4 % | `test-top_<cfg>_perf_stream` |
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.982 | 0.963 | `test-top_<cfg>_perf_stream` |
-| the same stream with an always-ready slave: bandwidth, busy MSHRs | >= 80 %, >= 3.5 | 99.2 %, 2.73 (missed) | | `test-top_edge_perf_stream_fast` |
+| the same stream with an always-ready slave: bandwidth, busy MSHRs | >= 80 %, >= 3.5 | 98.5 %, 2.96 (missed) | | `test-top_edge_perf_stream_fast` |
 | I-cache read of the trap vector after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 11 | 11 | `test-top_<cfg>_pm_wfi_wake` |
 | interrupt in a loop of stores, line rise to the handler: two cached stores / device byte stores (test bound) | <= 400 cycles | 40 / 84 | 43 / 128 | `test-top_<cfg>_irq_store_loop`, `test-top_<cfg>_irq_dev_loop` |
 | halt request in a loop of stores, request to debug mode (test bound) | <= 200 cycles | 8 | 3 | `test-top_<cfg>_dbg_halt_loop` |
@@ -194,12 +194,13 @@ L1-BTB prefetcher's suppression-table counters reached from the prediction unit'
 decision (-350.6 ps, 69 cells); the table's training select is shorter since (`make synth-unit
 UNIT=wk_btbpf`: 184 ps gained), not timed with the core and not enough to close it. `clk_axi`
 (+2,616.5 ps), the JTAG clock, all 8,420 crossing endpoints (+612.8 ps) and the five clock
-gating checks meet. `syn/wk_core.sdc` still names the Debug Module reset's synchronizer by its
-old instance name, so `make synth` of this tree stops at the SDC read.
-Layout: `make pnr` routes the AXI crossing, the power controller and the bus interface with
-no DRC and positive setup and hold slack at both corners with a minimum delay at every port
-(worst: the bus interface, WC setup +29.1 ps, hold +5.0 ps; `doc/synthesis.rst`, Layout
-results); no other unit is laid out yet. The sensor-gateway L1
+gating checks meet (that run had a stale instance name of the SDC replaced; the SDC now names
+the reset generators, and `make synth` has not been run since). The reset generators and the
+crossing's reset handshake came after that tree.
+Layout: `make pnr` routes the AXI crossing (with its reset handshake: WC setup +826.7 ps, hold
++20.1 ps), the power controller and the bus interface with no DRC and positive setup and hold
+slack at both corners with a minimum delay at every port (worst: the bus interface, WC setup
++29.1 ps, hold +5.0 ps; `doc/synthesis.rst`, Layout results); no other unit is laid out yet. The sensor-gateway L1
 cache arrays are RAM macros: the D-cache is 51,385 cells alone (259,836 with flop banks) and the
 fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
 
@@ -208,7 +209,7 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
 `doc/known_issues.rst` holds the full list, a line and a reason each. In short:
 
 - Failing checks, listed so that they do not fail CI: `top_edge_perf_stream_fast` (an
-  always-ready slave needs fewer than 3.5 MSHRs busy for its 99.2 % of the bandwidth).
+  always-ready slave needs fewer than 3.5 MSHRs busy for its 98.5 % of the bandwidth: 2.96).
   `top_edge_perf_region` passes since the program measures suppression on and off
   interleaved (the kernel's suppression drops few triggers; the earlier runs, one after the
   other, differed by their position), and `top_sensor_perf_l3btb` since the
@@ -225,8 +226,7 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the
   register files and ROB entries are flops by their ports),
   the gate-level checks `gl-test` and `gl-xcheck` on the netlist, the vector unit, the
-  hypervisor extension and the private L2 cache. The debug units' constraints stop
-  `make synth` at the SDC read (a stale instance name; met once it was replaced).
+  hypervisor extension and the private L2 cache.
 - Timing is signed off nowhere: no figure after buffering or placement, none at the fast
   corner for the whole core; the tree of commit e6be9e3 fails `clk_core` by 350.6 ps on the
   prefetcher's suppression-table path.
