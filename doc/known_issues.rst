@@ -397,4 +397,18 @@ DM/DTM unit test                    The JTAG agent never takes the TAP through P
                                     not exercised (``wk_dbg_tap`` branches 70 % in ``test-dbg``);
                                     FP register access with ``mstatus.FS`` off and commands to a
                                     nonexistent hart are not issued (doc/testplan_dbg.rst).
+reset assertion timing              The core, bus and Debug Module resets assert at a core clock
+                                    edge (``wk_rst_gen``), so a register of one domain sees
+                                    another domain's register change at an edge; that holds only
+                                    if the reset net's delay, the clear-to-output delay and the
+                                    receiving logic fit in a core cycle. That path (through the
+                                    flops' asynchronous clear and set arcs) is not timed: the
+                                    timing step does not enable OpenSTA's preset and clear arcs,
+                                    and the reset nets are unbuffered before placement. Zero-delay
+                                    simulation (``wk_core_rst_sva``) checks the edge only.
+reset with the core clock stopped   A reset of the core, the bus side or the Debug Module alone
+                                    takes effect only at core clock edges: with the core clock
+                                    stopped (a SoC may stop it in the Q-Channel's stopped state)
+                                    it waits for the clock (doc/integration.rst, Resets); only
+                                    the three together act at once.
 =================================== ===========================================================
