@@ -548,7 +548,8 @@ time of the simulation: ``dbg_examine`` 305,476 (91 s), ``dbg_gpr`` 987,592 (287
 ``dbg_fpr`` 671,610 (203 s), ``dbg_csr`` 249,846 (74 s), ``dbg_progbuf`` 457,308 (142 s),
 ``dbg_step`` 299,334 (88 s), ``dbg_bkpt`` 329,701 (103 s), ``dbg_ebreak`` 196,193 (57 s) and
 ``dbg_qch`` 47,807 (14 s) and ``dbg_sba`` 406,194 (132 s) pass, every record outside debug
-mode compared with Spike.
+mode compared with Spike. The programs now run at TCK 20 ns, apart from ``dbg_examine``,
+``dbg_wfi`` and ``dbg_qch`` at 50 ns (``dv/tests/test.mk``; ``dbg_gpr`` 395,706 core cycles).
 ``dbg_hartreset``, ``dbg_resethalt`` and ``dbg_ndmreset`` failed on the hart reset under AXI
 traffic on that tree; with the bus interface in the AXI reset domain (doc/biu.rst, Reset
 domains) they pass on sensor-gateway. ``dbg_wfi`` and ``pm_wfi_wake`` failed at 1 ns on that
