@@ -117,6 +117,122 @@
   j .Ltraffic_pass\@
 .endm
 
+/* Interrupt latency in a loop (irq_store_loop, irq_dev_loop): the records, the arming, the end
+ * of the measurement and the handler. IRQ_LAT_DATA goes into .data; IRQ_LAT_VECTOR sets mtvec
+ * to handler and enables the machine external interrupt; IRQ_LAT_RAISE raises its line `at`
+ * cycles after the IRQ_SET write (s2: mcycle before it, for the handler). Both use t0. */
+.macro IRQ_LAT_DATA
+irq_count:
+  .dword 0
+irq_lat:
+  .dword 0
+irq_epc:
+  .dword 0
+.endm
+
+.macro IRQ_LAT_VECTOR handler
+  la t0, \handler
+  csrw mtvec, t0
+  li t0, 1 << IRQ_MEI
+  csrw mie, t0
+.endm
+
+.macro IRQ_LAT_RAISE at
+  li t0, \at
+  TBDEV_WRITE WK_TBDEV_IRQ_DELAY, t0
+  csrsi mstatus, 8
+  /* The line rises `at` cycles after the IRQ_SET write reaches the device, which is after
+   * this read: the latency measured is never less than the core's. */
+  csrr s2, mcycle
+  li t0, WK_IRQ_M_EXT
+  TBDEV_WRITE WK_TBDEV_IRQ_SET, t0
+.endm
+
+/* After the loop: waits for the interrupt (an interrupt held off by the loop is taken here at
+ * the latest; fail 1 if none), restores the default trap entry, reports the latency as the
+ * PERF figure name/unit (labels) with its bound, fail 2 above it. */
+.macro IRQ_LAT_END name, unit, bound
+  li t0, 100000
+.Lirq_wait\@:
+  la t1, irq_count
+  ld t1, 0(t1)
+  bnez t1, .Lirq_taken\@
+  addi t0, t0, -1
+  bnez t0, .Lirq_wait\@
+  li a0, 1
+  j wk_fail
+.Lirq_taken\@:
+  csrci mstatus, 8
+  csrw mie, zero
+  la t0, wk_mtrap_entry
+  csrw mtvec, t0
+  la a0, \name
+  la t0, irq_lat
+  ld a1, 0(t0)
+  la a2, \unit
+  li a3, \bound
+  call wk_report_max
+  la t0, irq_lat
+  ld t1, 0(t0)
+  li t2, \bound
+  bleu t1, t2, .Lirq_in_bound\@
+  li a0, 2
+  j wk_fail
+.Lirq_in_bound\@:
+.endm
+
+/* One interrupt (fail code_count) taken inside the loop, mepc in [first, end) (fail code_epc). */
+.macro IRQ_LAT_CHECK_ONE first, end, code_count, code_epc
+  la t0, irq_count
+  ld t1, 0(t0)
+  CHECK_EQ t1, 1, \code_count
+  la t0, irq_epc
+  ld t1, 0(t0)
+  la t2, \first
+  bltu t1, t2, .Lirq_epc_bad\@
+  la t2, \end
+  bltu t1, t2, .Lirq_epc_ok\@
+.Lirq_epc_bad\@:
+  li a0, \code_epc
+  j wk_fail
+.Lirq_epc_ok\@:
+.endm
+
+/* Handler of the external interrupt: records the latency (mcycle - s2 - at), mepc and the
+ * count, lowers the line and waits until it reads low. Uses t2, t5, t6 only. */
+.macro IRQ_LAT_HANDLER name, at
+  .balign 64
+\name:
+  csrr t5, mcycle
+  csrr t6, mcause
+  li t2, IRQ_CAUSE(IRQ_MEI)
+  bne t6, t2, .Lirq_bad\@
+  sub t5, t5, s2
+  addi t5, t5, -\at
+  la t6, irq_lat
+  sd t5, 0(t6)
+  csrr t5, mepc
+  la t6, irq_epc
+  sd t5, 0(t6)
+  la t6, irq_count
+  ld t5, 0(t6)
+  addi t5, t5, 1
+  sd t5, 0(t6)
+  li t6, WK_TBDEV_BASE
+  sd zero, WK_TBDEV_IRQ_DELAY(t6)
+  li t5, WK_IRQ_M_EXT
+  sd t5, WK_TBDEV_IRQ_CLR(t6)
+.Lirq_low\@:
+  ld t2, WK_TBDEV_IRQ_LEVEL(t6)
+  andi t2, t2, WK_IRQ_M_EXT
+  bnez t2, .Lirq_low\@
+  mret
+.Lirq_bad\@:
+  andi a0, t6, 0xFF
+  addi a0, a0, FAIL_UNEXPECTED_TRAP
+  j wk_fail
+.endm
+
 /* Fails with code when reg differs from the immediate value. */
 .macro CHECK_EQ reg, val, code
   li t6, \val

@@ -170,7 +170,7 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.982 | 0.963 | `test-top_<cfg>_perf_stream` |
 | the same stream with an always-ready slave: bandwidth, busy MSHRs | >= 80 %, >= 3.5 | 98.5 %, 2.96 (missed) | | `test-top_edge_perf_stream_fast` |
 | I-cache read of the trap vector after a wake interrupt from WFI light idle (worst of four lines) | <= 12 cycles | 11 | 11 | `test-top_<cfg>_pm_wfi_wake` |
-| interrupt in a loop of stores, line rise to the handler: two cached stores / device byte stores (test bound) | <= 400 cycles | 40 / 84 | 43 / 128 | `test-top_<cfg>_irq_store_loop`, `test-top_<cfg>_irq_dev_loop` |
+| interrupt in a loop of stores, line rise to the handler: two cached stores / device byte stores (test bound) | <= 400 cycles | 39 / 109 | 77 / 126 | `test-top_<cfg>_irq_store_loop`, `test-top_<cfg>_irq_dev_loop` |
 | halt request in a loop of stores, request to debug mode (test bound) | <= 200 cycles | 8 | 3 | `test-top_<cfg>_dbg_halt_loop` |
 | RTL lines / branches covered, every file of `rtl/`, unit and top-level builds | >= 90 % | 99.3 % / 98.8 %, 358 of 358 bins (both configurations merged) | | `coverage` |
 | FMA latency / throughput (unit) | pipelined | 6 cycles / 1.000 per cycle | same | `test-fpu`, `test-fpu_sensor` |
