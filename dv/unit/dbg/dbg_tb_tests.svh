@@ -709,12 +709,10 @@ task automatic dm_reset_enter();
   dmi_pending.delete();
 endtask
 
-task automatic t_dm_reset();
+// rst_dm_ni low for 5 core cycles; then dmihardreset recovers the DTM (reset with the DM).
+task automatic dm_reset_pulse();
   logic [31:0] v;
   logic [ 1:0] s;
-  phase_name = "dm_reset";
-  wr(DmData0, 32'h7777_7777);
-  u_jtag.dmi_scan(2'd1, DmData0, '0, s, v);
   @(posedge clk);
   rst_dm_raw_n <= 1'b0;
   dm_reset_enter();
@@ -726,12 +724,148 @@ task automatic t_dm_reset();
   u_jtag.dmi_scan(2'd0, '0, '0, s, v);
   u_jtag.dmi_hard_reset();
   port_log.delete();
+endtask
+
+task automatic t_dm_reset();
+  logic [31:0] v;
+  logic [ 1:0] s;
+  phase_name = "dm_reset";
+  wr(DmData0, 32'h7777_7777);
+  u_jtag.dmi_scan(2'd1, DmData0, '0, s, v);
+  dm_reset_pulse();
   rd(DmControl, v);
   check(v == 0, $sformatf("dmcontrol 0x%08h after the DM's reset", v));
   wr(DmControl, Active);
   rd(DmData0, v);
   check(v == 0, "data0 after the DM's reset");
   u_cov.sample_tdtm(6);
+endtask
+
+// ---- dmactive 0 (the Debug Specification, dmcontrol.dmactive; doc/debug.rst): the DM's
+// state takes its reset values, and no DMI access starts a system bus access or an abstract
+// command. Done twice: after a write of dmactive 1 then 0 with the hart halted and the system
+// bus registers loaded, and from the DM's reset (rst_dm_ni) with the hart running. From the
+// start of each DMI access to SbQuietCycles core cycles after its end the system-bus request
+// stays low, the slave grants nothing and no request to the hart rises.
+localparam int unsigned SbQuietCycles = 50;
+// sbcs at its reset value: sbversion 1, sbaccess 2, sbasize 56, sbaccess8-64 (sbaccess128 0)
+localparam logic [31:0] SbcsReset = (32'd1 << 29) | (32'd2 << 17) | (32'd56 << 5) | 32'hF;
+
+// core cycles with the system-bus request valid, and with a request to the hart
+int unsigned sba_valid_cycles = 0;
+int unsigned hart_req_cycles = 0;
+always @(posedge clk) begin
+  if (sba_valid) sba_valid_cycles++;
+  if (haltreq || resethaltreq || core_reset || ndmreset) hart_req_cycles++;
+end
+
+// A DMI access with dmactive 0: nothing on the bus or to the hart during it and after it.
+task automatic inactive_acc(bit write, logic [6:0] a, logic [31:0] wd, output logic [31:0] v);
+  int unsigned reqs0;
+  int unsigned valid0;
+  int unsigned hreq0;
+  string what;
+  what   = $sformatf("DMI %s 0x%02h 0x%08h", write ? "write" : "read", a, wd);
+  reqs0  = u_sba.reqs;
+  valid0 = sba_valid_cycles;
+  hreq0  = hart_req_cycles;
+  dmi_acc(write, a, wd, v);
+  core_cycles(SbQuietCycles);
+  check(sba_valid_cycles == valid0 && u_sba.reqs == reqs0, $sformatf(
+        "dmactive 0: %s: system-bus request valid in %0d cycles, %0d granted",
+        what,
+        sba_valid_cycles - valid0,
+        u_sba.reqs - reqs0
+        ));
+  check(hart_req_cycles == hreq0, $sformatf(
+        "dmactive 0: %s: a request to the hart in %0d cycles", what, hart_req_cycles - hreq0));
+endtask
+
+task automatic t_sba_inactive();
+  logic [31:0] v;
+  logic [31:0] hi;
+  logic [31:0] d;
+  longint unsigned a;
+  int unsigned ends0;
+  int unsigned entries0;
+  logic [63:0] s1;
+  acc_t seq[$];
+  for (int unsigned src = 0; src < 2; src++) begin
+    phase_name = src == 0 ? "sba_inactive dmactive 1 then 0" : "sba_inactive DM reset";
+    if (src == 0) begin
+      // settings away from their reset values, no access started
+      halt();
+      s1 = hart_reg(RegS1);
+      wr(DmSbcs, sbcs_cfg(3, 1, 0, 0));
+      wr(DmSbaddress1, 32'h0000_0000);
+      wr(DmSbaddress0, 32'h8000_3500);
+      wr(DmData0, 32'h1234_5678);
+      wr(DmControl, 32'h0);
+    end else dm_reset_pulse();
+    ends0 = u_hart.cmd_ends;
+    entries0 = u_hart.entries;
+    // sbcs with read on address and on data at 32 and 64 bits (and autoincrement), then
+    // sbaddress0-1 and sbdata0-1 written, sbdata0 read, sbcs read (its reset value); an
+    // abstract register read, and a register write with postexec
+    seq.delete();
+    for (int unsigned k = 0; k < 4; k++) begin
+      seq.push_back('{1, DmSbcs, sbcs_cfg(k < 2 ? 3 : 2, k[0], k != 3, k != 2)});
+      seq.push_back('{1, DmSbaddress1, 32'h0});
+      seq.push_back('{1, DmSbaddress0, 32'h8000_3600 + 32'(8 * k)});
+      seq.push_back('{1, DmSbdata1, 32'(trnd())});
+      seq.push_back('{1, DmSbdata0, 32'(trnd())});
+      seq.push_back('{0, DmSbdata0, 32'h0});
+      seq.push_back('{0, DmSbcs, 32'h0});
+    end
+    seq.push_back('{1, DmCommand, cmd_reg(RegS1, 0, 1, 1, 0)});
+    seq.push_back('{1, DmData0, 32'h0BAD_0BAD});
+    seq.push_back('{1, DmCommand, cmd_reg(RegS1, 1, 1, 1, 1)});
+    seq.push_back('{0, DmAbstractcs, 32'h0});
+    seq.push_back('{0, DmSbaddress0, 32'h0});
+    seq.push_back('{0, DmSbaddress1, 32'h0});
+    seq.push_back('{0, DmSbdata1, 32'h0});
+    foreach (seq[i]) begin
+      inactive_acc(seq[i].write, seq[i].addr, seq[i].data, v);
+      if (seq[i].write) continue;
+      if (seq[i].addr == DmSbcs) begin
+        check(v == SbcsReset, $sformatf("dmactive 0: sbcs 0x%08h, reset value 0x%08h", v, SbcsReset
+              ));
+      end else if (seq[i].addr == DmAbstractcs) begin
+        check(v[12] == 0 && v[10:8] == 0, $sformatf(
+              "dmactive 0: abstractcs 0x%08h after a command", v));
+      end else check(v == 0, $sformatf("dmactive 0: 0x%02h reads 0x%08h", seq[i].addr, v));
+    end
+    check(u_hart.cmd_ends == ends0 && u_hart.entries == entries0,
+          "dmactive 0: the hart ran an abstract command");
+    if (src == 0) begin
+      check(hart_reg(RegS1) == s1, "dmactive 0: s1 changed by a command");
+      wr(DmControl, Active);
+      poll(DmStatus, 32'h200, 32'h200, 200, v);
+      check(hart_reg(RegS1) == s1, "s1 changed by a command after dmactive 1");
+      resume();
+    end else wr(DmControl, Active);
+    // dmactive 1: a 32-bit write and a read of the same address complete
+    rd(DmSbcs, v);
+    check(v == SbcsReset, $sformatf("sbcs 0x%08h after dmactive 1", v));
+    a = 64'h8000_3700 + 64'(8 * src);
+    d = 32'(trnd());
+    wr(DmSbaddress1, 32'(a >> 32));
+    wr(DmSbaddress0, 32'(a));
+    wr(DmSbdata0, d);
+    sb_wait(v);
+    check(v[14:12] == 0, $sformatf("sberror %0d on the write after dmactive 1", v[14:12]));
+    for (int b = 0; b < 4; b++) begin
+      check(u_sba.rd_byte(a + 64'(b)) == d[8*b+:8], $sformatf(
+            "byte %0d of the write after dmactive 1", b));
+    end
+    wr(DmSbcs, sbcs_cfg(2, 0, 1, 0));
+    wr(DmSbaddress0, 32'(a));
+    sb_wait(v);
+    check(v[14:12] == 0, $sformatf("sberror %0d on the read after dmactive 1", v[14:12]));
+    rd(DmSbdata0, hi);
+    check(hi == d, $sformatf("read 0x%08h after dmactive 1, wrote 0x%08h", hi, d));
+    wr(DmSbcs, sbcs_cfg(2, 0, 0, 0));
+  end
 endtask
 
 // rst_dm_ni with the hart parked in the ROM (doc/debug.rst: the park loop writes HALTED in
@@ -1029,6 +1163,7 @@ task automatic run_all();
       t_hardreset();
       t_trst();
       t_dm_reset();
+      t_sba_inactive();
       t_xing_skew(0);
       t_xing_skew(1);
       t_dm_reset_parked(0);
