@@ -150,6 +150,19 @@ test                   what it does
                        the next accesses correct, no stale answer
 ``t_dm_reset``         ``rst_dm_ni`` with a read outstanding: ``dmihardreset`` recovers the DTM,
                        the DM reads its reset values
+``t_sba_inactive``     ``dmactive`` 0, in the first pass, twice: after a write of 1 then 0 with
+                       the hart halted and the system bus registers loaded, and from the DM's
+                       reset with the hart running. Writes of ``sbcs`` (``sbreadonaddr``,
+                       ``sbreadondata``, ``sbaccess`` 2 and 3, ``sbautoincrement``),
+                       ``sbaddress0``-``1`` and ``sbdata0``-``1`` and reads of ``sbdata0``: no
+                       system-bus request valid and no request to the hart during each access
+                       and in the 50 core cycles after it; ``sbcs``
+                       reads its reset value (``sbversion`` 1, ``sbaccess`` 2, ``sbasize`` 56,
+                       ``sbaccess8``-``64``; ``sbbusy`` 0), the other system bus registers 0;
+                       an abstract register read and a write with postexec start nothing
+                       (``busy`` 0, ``cmderr`` 0, no hart model command, the halted hart's
+                       ``s1`` unchanged). Then ``dmactive`` 1: a 32-bit write and a read of the
+                       same address complete with the slave's data
 ``t_xing_skew``        reset skew in the DMI crossings (a harness in ``tb_dbg`` holds a
                        crossing's read-pointer registers 1.3 clock periods after the rest of its
                        read side has cleared): TRST with the crossings empty at a pointer other
@@ -265,13 +278,15 @@ Results
 A run stops at the first failed check (Verilator's error limit of 1), so an assertion that
 fails fails the run.
 
-On this tree's Debug Module, which does not yet end an access lost at a reset of the bus
-domain, ``make test-dbg`` (seed 81) and ``make test-dbg_sensor`` (seed 82) run every test
-before ``t_sba_bus_reset`` without an error (``before sba_bus_reset: 0 errors``) and fail in
-its first case, the granted read: the ``sbcs`` read taken 8 cycles after the reset returns
-0x2036070f (``sbbusy`` set, ``sberror`` 0) where the model expects 0x2016770f (``sbbusy``
-clear, ``sberror`` 7). The DM's reset comes from the common cell ``wk_rst_gen``, which this
-tree does not have yet: these runs used a model of the cell written from its specification.
+On this tree ``make test-dbg`` (seed 81) and ``make test-dbg_sensor`` (seed 82) pass, every
+test including ``t_sba_bus_reset`` and ``t_sba_inactive``: 4,718 and 4,280 DMI accesses (104
+busy answers retried in each), 116 and 129 system-bus requests (4 answers dropped at a bus
+reset in each), 243,371 and 245,596 events checked by the model (at most 2 hypotheses at a
+time), 76 of 76 covergroup bins hit in each. On a Debug Module whose system bus engine starts
+an access without ``dmactive`` (``make test-dbg_sensor``), ``t_sba_inactive`` fails at its
+first ``sbdata0`` write with ``dmactive`` 0: the DM issues a 32-bit write to address 0, which
+the model reports as an unexpected system-bus request and the test's own check as a request
+valid and granted.
 
 Before ``t_sba_bus_reset`` was added, ``make test-dbg`` (seed 81) passed: 4,004 DMI accesses
 through the DTM (104 busy answers retried), 54 entries into debug mode, 473 abstract programs
