@@ -136,7 +136,12 @@ sensor-gateway netlist: a program to its exit code in Verilator, and from X in I
   `dbg_sba_reset_<d>`, three times on sensor-gateway and once on edge-application). A reset of the core side alone (`rst_core_ni`,
   `hartreset`, `ndmreset`) keeps every AXI4 rule at the port: the bus interface is in the AXI
   reset domain, finishes what it issued, drops the older answers and reuses no ID before its
-  answer; system bus accesses complete across it (`doc/biu.rst`, Reset domains).
+  answer; system bus accesses complete across it (`doc/biu.rst`, Reset domains). The core,
+  bus-interface and Debug Module resets assert and release at core clock edges (at once only
+  when all three reset ports are low), so no register of one reset domain sees another's
+  change between edges (checked by `wk_core_rst_sva` in every top-level program); the AXI
+  crossing's two sides are reset each by its own reset with a handshake between them; a system
+  bus access lost with an AXI reset ends with `sberror` 7 (`doc/integration.rst`, Resets).
 
 Not built, simplified or failing: `doc/known_issues.rst`, a line and a reason each.
 
