@@ -1,13 +1,16 @@
 // wk_btbpf_supp: suppression table of the L1-BTB prefetcher (doc/btbpf.rst, Bias-aware
 // suppression): SUPP_ENTRIES 2-bit saturating counters in flops, indexed by a hash of the
-// branch that started a chain. Read: combinational from the registers (q_sat_o: the counter
-// at q_idx_i is 3), for the trigger in T1. Training from the buffer's departures of the cycle
-// (entries with a valid index only): a used entry untrains (counter to 0) before an unused one
-// trains (counter + 1, saturating); one write per cycle, the lowest entry of the chosen kind.
-// Aging: every SUPP_DECAY cycles the counter at the aging pointer steps down (saturating at 0)
-// and the pointer advances; a training write of the same counter in that cycle wins.
-// Latency: a write at an edge is read from the next cycle. No handshake. Reset: counters,
-// pointer and interval count cleared. unused_o: a cycle with an unused departure (any index).
+// branch that started a chain. Training event (S1, the departures' cycle): of the buffer's
+// departures with a valid index, a used one untrains (counter to 0) before an unused one
+// trains (+ 1, saturating), the lowest entry of the chosen kind; registered with the aging
+// step of the cycle (every SUPP_DECAY cycles, at the aging pointer). Write (S2, next cycle):
+// the registered event updates its counter; a training write of the aged counter wins over
+// its decrement; the pointer advances. Read: q_sat_o (the counter at q_idx_i is 3), for the
+// trigger in T1, from the registers with the pending S2 write forwarded, so that a read sees
+// every event of the earlier cycles. Latency: an event in cycle t is read from t + 1 and
+// is in the counters from t + 2. No handshake. fence.i and the control bit do not clear the
+// table. Reset: counters, pending event, pointer and interval count cleared. Status: unused_o
+// an unused departure (any index), wr_o a training event, age_o an aging step (both in S1).
 module wk_btbpf_supp
   import wk_pkg::*;
   import wk_btbpf_pkg::*;
@@ -45,19 +48,17 @@ module wk_btbpf_supp
 
   logic [1:0] ctr_q[SUPP_ENTRIES];
 
-  assign q_sat_o = ctr_q[q_idx_i] == CtrSat;
-
-  // ---- Training: one write per cycle, an untrain before a train, the lowest entry first.
+  // ---- S1 training event: one per cycle, an untrain before a train, the lowest entry first.
   // The departures come late in the cycle: each kind's lowest entry is a fixed-priority grant
-  // (a parallel prefix, wk_arb_fixed), and the written index an AND-OR of the granted
-  // entry's index, so that no chain over the entries follows them.
+  // (a parallel prefix, wk_arb_fixed), and the event's index an AND-OR of the granted
+  // entry's index, into the S2 register.
   logic [PFB_ENTRIES-1:0] used_v;
   logic [PFB_ENTRIES-1:0] unused_v;
   logic [PFB_ENTRIES-1:0] used_gnt;
   logic [PFB_ENTRIES-1:0] unused_gnt;
-  logic [PFB_ENTRIES-1:0] wr_sel;
-  logic                   untrain;
-  logic [     SUPP_W-1:0] wr_idx;
+  logic [PFB_ENTRIES-1:0] trn_sel_s1;
+  logic                   trn_untrain_s1;
+  logic [     SUPP_W-1:0] trn_idx_s1;
 
   for (genvar i = 0; i < PFB_ENTRIES; i++) begin : g_dep
     assign used_v[i]   = dep_used_i[i] && supp_i[i].sval;
@@ -78,54 +79,92 @@ module wk_btbpf_supp
       .gnt_o(unused_gnt)
   );
 
-  assign untrain = |used_v;
-  assign wr_o    = untrain || (|unused_v);
-  assign wr_sel  = untrain ? used_gnt : unused_gnt;
+  assign trn_untrain_s1 = |used_v;
+  assign wr_o           = trn_untrain_s1 || (|unused_v);
+  assign trn_sel_s1     = trn_untrain_s1 ? used_gnt : unused_gnt;
 
   always_comb begin
-    wr_idx = '0;
+    trn_idx_s1 = '0;
     for (int unsigned i = 0; i < PFB_ENTRIES; i++) begin
-      wr_idx = wr_idx | (wr_sel[i] ? supp_i[i].sidx : '0);
+      trn_idx_s1 = trn_idx_s1 | (trn_sel_s1[i] ? supp_i[i].sidx : '0);
     end
   end
 
   assign unused_o = |dep_unused_i;
 
-  // ---- Aging: the interval count and the pointer
+  // ---- S1 aging step: the interval count; the pointer names the counter of the pending step
+  // and advances with its write in S2.
   logic [DecayW-1:0] interval_q;
-  logic [SUPP_W-1:0] age_ptr_q;
 
   assign age_o = interval_q == DecayW'(SUPP_DECAY - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) interval_q <= '0;
+    else if (age_o) interval_q <= '0;
+    else interval_q <= interval_q + DecayW'(1);
+  end
+
+  // ---- S2 register: the pending training event and aging step
+  logic              trn_valid_s2_q;
+  logic              trn_untrain_s2_q;
+  logic [SUPP_W-1:0] trn_idx_s2_q;
+  logic              age_valid_s2_q;
+  logic [SUPP_W-1:0] age_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      interval_q <= '0;
-      age_ptr_q  <= '0;
-    end else if (age_o) begin
-      interval_q <= '0;
-      age_ptr_q  <= age_ptr_q + SUPP_W'(1);
+      trn_valid_s2_q <= 1'b0;
+      age_valid_s2_q <= 1'b0;
+      age_ptr_q      <= '0;
     end else begin
-      interval_q <= interval_q + DecayW'(1);
+      trn_valid_s2_q <= wr_o;
+      age_valid_s2_q <= age_o;
+      if (age_valid_s2_q) age_ptr_q <= age_ptr_q + SUPP_W'(1);
     end
   end
 
-  // ---- Counters
+  always_ff @(posedge clk_i) begin
+    if (wr_o) begin
+      trn_untrain_s2_q <= trn_untrain_s1;
+      trn_idx_s2_q     <= trn_idx_s1;
+    end
+  end
+
+  // ---- S2 write: index decode and the read-modify-write of the counter; a training write
+  // of the aged counter wins over its decrement
   for (genvar e = 0; e < SUPP_ENTRIES; e++) begin : g_ctr
     logic train_sel;
     logic age_sel;
-    assign train_sel = wr_o && (wr_idx == SUPP_W'(e));
-    assign age_sel   = age_o && (age_ptr_q == SUPP_W'(e));
+    assign train_sel = trn_valid_s2_q && (trn_idx_s2_q == SUPP_W'(e));
+    assign age_sel   = age_valid_s2_q && (age_ptr_q == SUPP_W'(e));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ctr_q[e] <= '0;
       end else if (train_sel) begin
-        if (untrain) ctr_q[e] <= '0;
+        if (trn_untrain_s2_q) ctr_q[e] <= '0;
         else if (ctr_q[e] != CtrSat) ctr_q[e] <= ctr_q[e] + 2'd1;
       end else if (age_sel && (ctr_q[e] != '0)) begin
         ctr_q[e] <= ctr_q[e] - 2'd1;
       end
     end
+  end
+
+  // ---- Read with the pending S2 write forwarded: a pending training of the read counter
+  // saturates it when it is 2 or 3 (untrain: 0) and wins over a pending decrement of it,
+  // which leaves it below 3.
+  logic [1:0] q_ctr;
+  logic       q_trn_hit;
+  logic       q_age_hit;
+
+  assign q_ctr     = ctr_q[q_idx_i];
+  assign q_trn_hit = trn_valid_s2_q && (trn_idx_s2_q == q_idx_i);
+  assign q_age_hit = age_valid_s2_q && (age_ptr_q == q_idx_i);
+
+  always_comb begin
+    if (q_trn_hit) q_sat_o = !trn_untrain_s2_q && q_ctr[1];
+    else if (q_age_hit) q_sat_o = 1'b0;
+    else q_sat_o = q_ctr == CtrSat;
   end
 
 endmodule
