@@ -25,7 +25,8 @@ prefetch queue       8 / 4 entries  block start PC[63:1], compressed tag, chain 
 prefetch engine      --             filter stage E1, issue register E2, two in-flight  ``wk_btbpf_engine``
                                     stages R1 and R2, the L3-BTB read slot X3 (edge),
                                     generation count
-suppression table    256 / 64       2-bit counters, aging pointer and interval count   ``wk_btbpf_supp``
+suppression table    256 / 64       2-bit counters, aging pointer and interval count,  ``wk_btbpf_supp``
+                                    the pending write (training event, aging step)
 L1-BTB shadow tags   64 / 16        valid and compressed tag per L1-BTB set and way    ``wk_btbpf_shadow_l1``
 PB shadow tags       16 / 4         valid and compressed tag per PB entry              ``wk_btbpf_shadow_pb``
 prefetch buffer (PB) 16 / 4 entries valid, arrived, drop, used, tag PC[63:1], BTB      ``wk_btbpf_pfb``
@@ -306,6 +307,12 @@ learns, per triggering branch, whether its prefetches are used.
   several of one kind the lowest buffer entry; the others of that cycle are lost (a counter
   is a hint). ``EVT_PFB_UNUSED`` (22) counts every cycle with at least one unused departure or
   drop, whatever ``sval``.
+* **Training latency**: the training event of a cycle (its kind and index) is registered at
+  the end of that cycle with the aging step of the cycle, and the counter is written at the
+  end of the next (S2). The T1 read forwards that pending write (a pending train of the read
+  counter saturates it when it is 2 or 3, a pending untrain clears it, a pending decrement
+  leaves it below 3), so a read sees every event of the earlier cycles: an event in cycle t
+  counts for a suppression test from t + 1, as if written at the end of its cycle.
 * **Decay (aging)**: an interval counter counts cycles; every ``SUPP_DECAY`` cycles the counter
   at the aging pointer is decremented (saturating at 0) and the pointer advances by one,
   wrapping at ``SUPP_ENTRIES``: each counter loses one step every ``SUPP_ENTRIES x
@@ -344,9 +351,11 @@ sensor-gateway (four buffer entries) the reduction is 24 % in chunks of two agai
 
 Timing: the T1 read is a ``SUPP_ENTRIES``:1 mux of 2 bits from flops (8 levels), indexed by an
 XOR of the registered trigger (about 0.8 ns), in parallel with the address formation, into the
-candidate valid bits (about 1.2 ns). Training: the buffer's departure vectors (from the
-reservation victim and the L1-BTB write compare, about 1.0 ns), a priority pick of one entry,
-its ``sidx`` mux and the counter write enables (about 1.8 ns).
+candidate valid bits (about 1.2 ns); the forwarding compares of the pending write run in
+parallel with the mux. Training, first cycle: the buffer's departure vectors (from the
+reservation victim and the L1-BTB write compare, about 1.0 ns), two fixed-priority grants and
+an AND-OR of the granted entry's ``sidx`` into the pending-write register; second cycle, from
+registers: the index decode to the counters and their 2-bit update.
 
 Flush, fence.i and control
 --------------------------

@@ -46,7 +46,7 @@ module wk_btbpf_supp
     $error("wk_btbpf_supp: SUPP_DECAY must be from 1 to 65535");
   end
 
-  logic [1:0] ctr_q[SUPP_ENTRIES];
+  logic [            1:0] ctr_q          [SUPP_ENTRIES];
 
   // ---- S1 training event: one per cycle, an untrain before a train, the lowest entry first.
   // The departures come late in the cycle: each kind's lowest entry is a fixed-priority grant
