@@ -26,7 +26,8 @@ prefetch engine      --             filter stage E1, issue register E2, two in-f
                                     stages R1 and R2, the L3-BTB read slot X3 (edge),
                                     generation count
 suppression table    256 / 64       2-bit counters, aging pointer and interval count,  ``wk_btbpf_supp``
-                                    the pending write (training event, aging step)
+                                    the pending write (the departures with their
+                                    indices, the aging step)
 L1-BTB shadow tags   64 / 16        valid and compressed tag per L1-BTB set and way    ``wk_btbpf_shadow_l1``
 PB shadow tags       16 / 4         valid and compressed tag per PB entry              ``wk_btbpf_shadow_pb``
 prefetch buffer (PB) 16 / 4 entries valid, arrived, drop, used, tag PC[63:1], BTB      ``wk_btbpf_pfb``
@@ -307,9 +308,9 @@ learns, per triggering branch, whether its prefetches are used.
   several of one kind the lowest buffer entry; the others of that cycle are lost (a counter
   is a hint). ``EVT_PFB_UNUSED`` (22) counts every cycle with at least one unused departure or
   drop, whatever ``sval``.
-* **Training latency**: the training event of a cycle (its kind and index) is registered at
-  the end of that cycle with the aging step of the cycle, and the counter is written at the
-  end of the next (S2). The T1 read forwards that pending write (a pending train of the read
+* **Training latency**: the departures of a cycle (used and unused, with ``sval``) and their
+  indices are registered at the end of that cycle with the aging step of the cycle; the
+  choice of the one write above and the counter write happen in the next cycle (S2). The T1 read forwards that pending write (a pending train of the read
   counter saturates it when it is 2 or 3, a pending untrain clears it, a pending decrement
   leaves it below 3), so a read sees every event of the earlier cycles: an event in cycle t
   counts for a suppression test from t + 1, as if written at the end of its cycle.
@@ -353,9 +354,12 @@ Timing: the T1 read is a ``SUPP_ENTRIES``:1 mux of 2 bits from flops (8 levels),
 XOR of the registered trigger (about 0.8 ns), in parallel with the address formation, into the
 candidate valid bits (about 1.2 ns); the forwarding compares of the pending write run in
 parallel with the mux. Training, first cycle: the buffer's departure vectors (from the
-reservation victim and the L1-BTB write compare, about 1.0 ns), two fixed-priority grants and
-an AND-OR of the granted entry's ``sidx`` into the pending-write register; second cycle, from
-registers: the index decode to the counters and their 2-bit update.
+reservation victim and the L1-BTB write compare, about 1.0 ns) and the departing entries'
+``sidx`` into the pending-write register; second cycle, from registers: two fixed-priority
+grants, an AND-OR of the granted entry's ``sidx``, its decode to the counters and their 2-bit
+update (about 0.8 ns). ``make synth-unit UNIT=wk_btbpf`` (edge-application, 1,000 ps port
+budget): the L1-BTB write into the pending-write register +196.3 ps; the counters' worst
+path, from that register, +1,643.7 ps.
 
 Flush, fence.i and control
 --------------------------

@@ -192,10 +192,14 @@ timing at 2.5 ns and 5 ns           Edge-application timed before placement on t
                                     Results): clk_core fails on 512 endpoints, the prefetcher's
                                     suppression-table counters, reached from the prediction
                                     unit's L1-BTB write decision (-350.6 ps, 69 cells: 1,236 ps in
-                                    wk_bpu, 1,578 ps in wk_btbpf); the table's training select is
-                                    shorter since (make synth-unit UNIT=wk_btbpf: -384.4 to -200.4
-                                    ps from the L1-BTB write at the default budget), not timed
-                                    with the core and short of the 350.6 ps. clk_axi, tck, all
+                                    wk_bpu, 1,578 ps in wk_btbpf); the table now registers the
+                                    departures before its training choice and counter update
+                                    (make synth-unit UNIT=wk_btbpf: the L1-BTB write into the
+                                    table +196.3 ps at the default budget, -384.4 before), not
+                                    timed with the core, whose part in wk_bpu (1,236 ps) is 236
+                                    ps over that budget, so the core's path is not shown closed.
+                                    The unit's worst is the L1-BTB write to pf_pmu_busy_o,
+                                    -254.7 ps between two default budgets. clk_axi, tck, all
                                     8,420 crossing endpoints and the five clock-gating checks
                                     met. syn/wk_core.sdc names the Debug Module reset's
                                     synchronizer by an instance name that no longer exists

@@ -417,6 +417,15 @@ UNIT=wk_btbpf SYNTH_CFG=edge SYNTH_CORES=1``: 48,391 cells (48,069 before); the 
 the unit (184 ps) is less than the 350.6 ps that the core's path lacks, so that path is not
 closed.
 
+The table now registers the buffer's departures and their indices in the departures' cycle
+and makes its training choice, the index decode and the counter update in the next cycle from
+that register (``btbpf.rst``, Bias-aware suppression). ``make synth-unit UNIT=wk_btbpf
+SYNTH_CFG=edge SYNTH_CORES=2``: 48,125 cells; no failing path into the table: the L1-BTB write
+(1,000 ps default) into the pending-write register +196.3 ps (43 cells), the counters' worst
+path +1,643.7 ps (from that register); the unit's worst -254.7 ps, the L1-BTB write to the
+power controller's busy output (input to output, not through the table), then the probe PC to
+the probe answer -65.4 ps. The core has not been timed with the change.
+
 Whole-core timing, tree without the ROB's trace state and with the D-cache tags in SRAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -191,8 +191,9 @@ Whole-core timing before placement (`make synth`, slow corner, no pre-placement 
 `doc/synthesis.rst`), edge-application on the tree of commit e6be9e3 (1,183,471 cells, 136 RAM
 macros; 2.5 minutes and 4.8 GB for the timing step): `clk_core` fails on 512 endpoints, the
 L1-BTB prefetcher's suppression-table counters reached from the prediction unit's L1-BTB write
-decision (-350.6 ps, 69 cells); the table's training select is shorter since (`make synth-unit
-UNIT=wk_btbpf`: 184 ps gained), not timed with the core and not enough to close it. `clk_axi`
+decision (-350.6 ps, 69 cells); the table now registers the departures before its training
+choice and counter update (`make synth-unit UNIT=wk_btbpf`: the L1-BTB write into the table
++196.3 ps at the unit's default port budget, -384.4 ps before), not timed with the core. `clk_axi`
 (+2,616.5 ps), the JTAG clock, all 8,420 crossing endpoints (+612.8 ps) and the five clock
 gating checks meet. `syn/wk_core.sdc` still names the Debug Module reset's synchronizer by its
 old instance name, so `make synth` of this tree stops at the SDC read.
