@@ -573,6 +573,8 @@ class wk_btbpf_env;
     cover_point("training events lost (one write a cycle)", m.n_train_lost, 0);
     cover_point("aging steps", m.n_age, 100);
     cover_point("aging steps skipped for a training", m.n_age_skipped, 0);
+    cover_point("tests of a counter trained the cycle before", m.n_supp_test_after_train, 1);
+    cover_point("tests of a counter aged the cycle before", m.n_supp_test_after_age, 0);
     cover_point("unused evictions", m.n_unused_evict, 10);
     cover_point("unused L1-BTB invalidations", m.n_unused_inval, 5);
     cover_point("used departures", m.n_used_leave, 10);

@@ -51,6 +51,12 @@ class wk_btbpf_model;
   int unsigned n_train_lost;
   int unsigned n_age;
   int unsigned n_age_skipped;
+  // Suppression tests of a counter written in the cycle before (the training write of the
+  // table's previous cycle, or its aging step): the table must show that write at once
+  int last_w_idx;
+  int last_age_idx;
+  int unsigned n_supp_test_after_train;
+  int unsigned n_supp_test_after_age;
   int unsigned n_unused_evict;
   int unsigned n_unused_inval;
   int unsigned n_used_leave;
@@ -146,6 +152,8 @@ class wk_btbpf_model;
     foreach (supp[i]) supp[i] = 2'd0;
     age_ptr = 0;
     age_cnt = 0;
+    last_w_idx = -1;
+    last_age_idx = -1;
     evt_l3hit_q = 0;
     evt_supp_q = 0;
     evt_unused_q = 0;
@@ -429,6 +437,10 @@ class wk_btbpf_model;
 `ifdef WK_BTBPF_TB_NR
     // Suppression test of the initial trigger, on the table at the start of the cycle: a
     // strongly biased conditional whose counter is saturated is dropped.
+    if (t1_init_valid && supp_en && t1_init.data.br_type == BR_COND && t1_init.biased) begin
+      if (int'(tb_sidx(t1_init.pc, t1_init.data)) == last_w_idx) n_supp_test_after_train++;
+      if (int'(tb_sidx(t1_init.pc, t1_init.data)) == last_age_idx) n_supp_test_after_age++;
+    end
     if (t1_init_valid && supp_en && t1_init.data.br_type == BR_COND && t1_init.biased &&
         supp[tb_sidx(
             t1_init.pc, t1_init.data
@@ -790,8 +802,11 @@ class wk_btbpf_model;
         end
       end
       if (n_cand > 1) n_train_lost += n_cand - 1;
+      last_w_idx   = w_idx;
+      last_age_idx = -1;
       if (age_cnt == SuppDecay - 1) begin
         n_age++;
+        last_age_idx = int'(age_ptr);
         if (w_idx == int'(age_ptr)) n_age_skipped++;
         else if (supp[age_ptr] != 2'd0) supp[age_ptr] = supp[age_ptr] - 2'd1;
         age_ptr = (age_ptr + 1) % SuppEntries;
