@@ -298,7 +298,8 @@ learns, per triggering branch, whether its prefetches are used.
   are suppressed (a call's return path is nearly always used).
 * **Suppression test** in T1, for the registered initial trigger: it is **dropped** when
   ``csr_supp_enable_i`` (``WKCTRL.PF_SUPPRESS``), ``e.br_type == BR_COND``, ``biased`` and
-  the counter at ``sidx`` is 3 (saturated), read at the start of the cycle. A dropped trigger
+  the counter at ``sidx`` is 3 (saturated), with every training write and aging step of the
+  earlier cycles (Training latency below). A dropped trigger
   allocates no chain and queues nothing; ``EVT_PF_SUPPRESS`` (21) counts it when it would have
   yielded an address (``alt`` set).
 * **Training**, from the buffer's events of the cycle (previous section), for entries with
@@ -310,10 +311,11 @@ learns, per triggering branch, whether its prefetches are used.
   drop, whatever ``sval``.
 * **Training latency**: the departures of a cycle (used and unused, with ``sval``) and their
   indices are registered at the end of that cycle with the aging step of the cycle; the
-  choice of the one write above and the counter write happen in the next cycle (S2). The T1 read forwards that pending write (a pending train of the read
-  counter saturates it when it is 2 or 3, a pending untrain clears it, a pending decrement
-  leaves it below 3), so a read sees every event of the earlier cycles: an event in cycle t
-  counts for a suppression test from t + 1, as if written at the end of its cycle.
+  choice of the one write above and the counter write happen in the next cycle (S2). The T1
+  read forwards that pending write (a pending train of the read counter saturates it when it
+  is 2 or 3, a pending untrain clears it, a pending decrement leaves it below 3), so a read
+  sees every event of the earlier cycles: an event in cycle t counts for a suppression test
+  from t + 1, as if written at the end of its cycle.
 * **Decay (aging)**: an interval counter counts cycles; every ``SUPP_DECAY`` cycles the counter
   at the aging pointer is decremented (saturating at 0) and the pointer advances by one,
   wrapping at ``SUPP_ENTRIES``: each counter loses one step every ``SUPP_ENTRIES x
