@@ -25,7 +25,9 @@ prefetch queue       8 / 4 entries  block start PC[63:1], compressed tag, chain 
 prefetch engine      --             filter stage E1, issue register E2, two in-flight  ``wk_btbpf_engine``
                                     stages R1 and R2, the L3-BTB read slot X3 (edge),
                                     generation count
-suppression table    256 / 64       2-bit counters, aging pointer and interval count   ``wk_btbpf_supp``
+suppression table    256 / 64       2-bit counters, aging pointer and interval count,  ``wk_btbpf_supp``
+                                    the pending write (the departures with their
+                                    indices, the aging step)
 L1-BTB shadow tags   64 / 16        valid and compressed tag per L1-BTB set and way    ``wk_btbpf_shadow_l1``
 PB shadow tags       16 / 4         valid and compressed tag per PB entry              ``wk_btbpf_shadow_pb``
 prefetch buffer (PB) 16 / 4 entries valid, arrived, drop, used, tag PC[63:1], BTB      ``wk_btbpf_pfb``
@@ -296,7 +298,8 @@ learns, per triggering branch, whether its prefetches are used.
   are suppressed (a call's return path is nearly always used).
 * **Suppression test** in T1, for the registered initial trigger: it is **dropped** when
   ``csr_supp_enable_i`` (``WKCTRL.PF_SUPPRESS``), ``e.br_type == BR_COND``, ``biased`` and
-  the counter at ``sidx`` is 3 (saturated), read at the start of the cycle. A dropped trigger
+  the counter at ``sidx`` is 3 (saturated), with every training write and aging step of the
+  earlier cycles (Training latency below). A dropped trigger
   allocates no chain and queues nothing; ``EVT_PF_SUPPRESS`` (21) counts it when it would have
   yielded an address (``alt`` set).
 * **Training**, from the buffer's events of the cycle (previous section), for entries with
@@ -306,6 +309,13 @@ learns, per triggering branch, whether its prefetches are used.
   several of one kind the lowest buffer entry; the others of that cycle are lost (a counter
   is a hint). ``EVT_PFB_UNUSED`` (22) counts every cycle with at least one unused departure or
   drop, whatever ``sval``.
+* **Training latency**: the departures of a cycle (used and unused, with ``sval``) and their
+  indices are registered at the end of that cycle with the aging step of the cycle; the
+  choice of the one write above and the counter write happen in the next cycle (S2). The T1
+  read forwards that pending write (a pending train of the read counter saturates it when it
+  is 2 or 3, a pending untrain clears it, a pending decrement leaves it below 3), so a read
+  sees every event of the earlier cycles: an event in cycle t counts for a suppression test
+  from t + 1, as if written at the end of its cycle.
 * **Decay (aging)**: an interval counter counts cycles; every ``SUPP_DECAY`` cycles the counter
   at the aging pointer is decremented (saturating at 0) and the pointer advances by one,
   wrapping at ``SUPP_ENTRIES``: each counter loses one step every ``SUPP_ENTRIES x
@@ -344,9 +354,14 @@ sensor-gateway (four buffer entries) the reduction is 24 % in chunks of two agai
 
 Timing: the T1 read is a ``SUPP_ENTRIES``:1 mux of 2 bits from flops (8 levels), indexed by an
 XOR of the registered trigger (about 0.8 ns), in parallel with the address formation, into the
-candidate valid bits (about 1.2 ns). Training: the buffer's departure vectors (from the
-reservation victim and the L1-BTB write compare, about 1.0 ns), a priority pick of one entry,
-its ``sidx`` mux and the counter write enables (about 1.8 ns).
+candidate valid bits (about 1.2 ns); the forwarding compares of the pending write run in
+parallel with the mux. Training, first cycle: the buffer's departure vectors (from the
+reservation victim and the L1-BTB write compare, about 1.0 ns) and the departing entries'
+``sidx`` into the pending-write register; second cycle, from registers: two fixed-priority
+grants, an AND-OR of the granted entry's ``sidx``, its decode to the counters and their 2-bit
+update (about 0.8 ns). ``make synth-unit UNIT=wk_btbpf`` (edge-application, 1,000 ps port
+budget): the L1-BTB write into the pending-write register +196.3 ps; the counters' worst
+path, from that register, +1,643.7 ps.
 
 Flush, fence.i and control
 --------------------------
