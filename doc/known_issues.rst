@@ -27,6 +27,25 @@ top_edge_perf_stream_fast         The same kernel with an always-ready slave: 98
                                   cycles, so 3.5 busy MSHRs would need a line every 8.3 cycles
                                   (96 % of the bus) from one load port; the kernel already
                                   consumes a line per 8.06 cycles, its eight loads per line.
+top_sensor_bpu_fencei_pf          Fail code 0x42: a prefetch-buffer hit counted in the window
+                                  after fence.i. Traced (a prefetch-buffer monitor, run outside
+                                  the suite, on the tree before the suppression table's register
+                                  stage, which fails the same way): the buffer was emptied at the
+                                  fence (core cycle 31,474) and every hit after it is of an entry
+                                  reserved after it, by a trigger of a block looked up after it
+                                  (the call at 0x800014a4 in main, whose fall-through 0x800014a8
+                                  is prefetched and then hit); no entry from before the fence is
+                                  installed or used. The front end runs ahead of the window's
+                                  closing mhpmcounter3 read (fpf_join) into main and its next
+                                  call, and the event is counted at prediction time, so the
+                                  program's window does not end where its read is. It passed
+                                  before the reset generators and the AXI crossing's reset
+                                  handshake were merged (their timing moves the program's; not
+                                  isolated further); now the run-ahead reaches that call within
+                                  the window on this seed. The program's check
+                                  needs a window the front end cannot run past (or a bound
+                                  checker of the rule itself: no entry reserved before a fence
+                                  arrives or is hit after it). top_edge_bpu_fencei_pf passes.
 ================================= =============================================================
 
 Features not built yet
@@ -111,57 +130,25 @@ Requirement figures not met or not measured
 =================================== ===========================================================
 figure                              status
 =================================== ===========================================================
-CI time with mutants: half an       Missed on two processors. .ci/run on a clean clone with an
-hour on 8 cores, under 120          empty HOME, 8 cores, commit 7e10caa (the integrated tree
-minutes on 2                        before its last fixes; other builds of up to 8 jobs beside
-                                    it): 69 min 41 s, 18,921 s of CPU (user 17,758 s, system
-                                    1,164 s), 310 passed and 4 failed (top_edge_perf_stream_fast,
-                                    listed; top_edge_pm_idle_trig and top_sensor_pm_idle_trig,
-                                    the wake monitor's rule for an untaken wake, and
-                                    top_sensor_dbg_dmreset, the line-read variant's trigger,
-                                    both mended after that commit and passing alone on the
-                                    final tree). 18,921 s of CPU is at least 158 minutes on two
-                                    processors, above CI's 120-minute limit; the half-hour aim
-                                    on 8 cores is missed too. The two top-level builds take
-                                    2,495 s of CPU, the debug programs and the DM/DTM unit
-                                    tests 3,724 s. Earlier: 49 min 27 s and 18,440 s of
-                                    CPU (commit f21ebd5), 31 min 25 s and 10,634 s before the
-                                    debug tests (commit 074ddb0). Per check:
-                                    ``results/<check>.time``, the largest printed by .ci/run.
-                                    Changed since, measured check by check (make -j2
-                                    test-<check> and mutant-<id> on the shared machine, CPU
-                                    from ``results/<check>.time``), every check below passing:
-                                    the debug programs run at TCK 20 ns, the DTM's idle count
-                                    still sufficing (doc/debug.rst), apart from dbg_examine,
-                                    dbg_wfi and dbg_qch at the SDC's 50 ns: the 17
-                                    sensor-gateway runs moved take 565 s of CPU (the eight
-                                    with a figure at 50 ns, gpr, fpr, csr, progbuf, step,
-                                    bkpt, ebreak and sba, 1,074 s before and 399 s now; dbg_gpr
-                                    987,592 core cycles before, 395,706 now; hartreset and
-                                    halt_loop, bound by the hart rather than JTAG, 39 and 19 s
-                                    before, 36 and 16 s now), the six edge-application ones
-                                    204 s (not run at 50 ns). A top-level mutant's copy
-                                    builds without line coverage and with the per-cycle code
-                                    at -O0, since every one of its compiles misses the cache:
-                                    mutant-24 274 s and mutant-15 280 s of CPU in all, each
-                                    killed as before (mutant-24 without line coverage at -O1:
-                                    604 s; before, each built the whole instrumented -O1
-                                    testbench). Unchanged: tb_sensor 493 s and tb_edge 617 s
-                                    (the machine's shared compiler cache may have answered some
-                                    compiles), top_sensor_isa_alu 1.6 s, rand_mix_1 4.3 s,
-                                    perf_fletcher 12.5 s, core_reset_a 32.4 s, fpu_sensor 94 s
-                                    (11 s of it the run), bpu_sensor 161 s (6 s the run; 187 s
-                                    with the per-cycle code at -O0, so the unit testbenches keep
-                                    -O1), mutant-9 25 s (its copy's compiles from the cache),
-                                    lint-verilator-sensor 32 s, elab-sensor 69 s, formal-fifo
-                                    13 s, formal-cdc_fifo 17 s. Estimate for a whole run, not
-                                    measured: about 17,300 s of CPU (about 950 s less for the
-                                    debug programs, 650 s less for the two top-level mutants),
-                                    at least 144 minutes on two processors: still above the
-                                    limit and above the 13,000 s that would leave room for the
-                                    tests being added; most of what is left is the C++ build
-                                    of the unit testbenches (their runs take seconds) and of
-                                    the two top-level testbenches.
+CI time with mutants: half an       Not shown on two processors. .ci/run on a clean clone with
+hour on 8 cores, under 120          an empty HOME, 8 cores, commit a4458c4 (a whole-core make
+minutes on 2                        synth of 2 threads beside it): make step 1,884 s (31 min 24
+                                    s), 12,415 s of CPU (user 11,387 s, system 1,028 s), 321
+                                    passed and 2 failed (the two failing checks above). 12,415 s
+                                    of CPU is at least 103 minutes on two processors: under the
+                                    120-minute limit as a lower bound (perfect use of both), not
+                                    a measurement on a two-processor machine; the half-hour aim
+                                    on 8 cores is missed by 1 min 24 s. Largest: tb_edge 935 s,
+                                    tb_sensor 707 s, mmu_edge 542 s, mmu_sensor 495 s, the DM
+                                    unit tests 408 s (dbg) and 398 s (dbg_sensor), mutant-15 359
+                                    s, mutant-24 333 s, bpu 263 s (``results/<check>.time``,
+                                    printed by .ci/run). Changed
+                                    before that run: the debug programs at TCK 20 ns apart from
+                                    dbg_examine, dbg_wfi and dbg_qch at the SDC's 50 ns; the two
+                                    top-level mutants' copies built without line coverage and
+                                    with the per-cycle code at -O0. The earlier run (commit
+                                    7e10caa, other builds of up to 8 jobs beside it) took 69 min
+                                    41 s and 18,921 s of CPU.
 streaming read: four misses in      Met at an 8-cycle first-beat latency: 89.8 % of the AXI read
 flight at 80 % of AXI read          bandwidth with 3.982 read MSHRs busy, 8.90 cycles per line
 bandwidth                           (make ``test-top_edge_perf_stream``, with the AXI crossing's
@@ -180,25 +167,26 @@ line and branch coverage of the RTL Met: every file of rtl/ judged, the top-leve
                                     stale exclusions fixed; doc/testplan.rst, Coverage); not yet
                                     run whole on the final tree.
 timing at 2.5 ns and 5 ns           Edge-application timed before placement on the tree of commit
-                                    e6be9e3 (make synth, no pre-placement buffering, synthesis.rst,
-                                    Results): clk_core fails on 512 endpoints, the prefetcher's
-                                    suppression-table counters, reached from the prediction
-                                    unit's L1-BTB write decision (-350.6 ps, 69 cells: 1,236 ps in
-                                    wk_bpu, 1,578 ps in wk_btbpf); the table now registers the
-                                    departures before its training choice and counter update
-                                    (make synth-unit UNIT=wk_btbpf: the L1-BTB write into the
-                                    table +196.3 ps at the default budget, -384.4 before), not
-                                    timed with the core, whose part in wk_bpu (1,236 ps) is 236
-                                    ps over that budget, so the core's path is not shown closed.
-                                    The unit's worst is the L1-BTB write to pf_pmu_busy_o,
-                                    -254.7 ps between two default budgets. clk_axi, tck, all
-                                    8,420 crossing endpoints and the five clock-gating checks
-                                    met (the run had the Debug Module reset's stale
-                                    synchronizer name replaced in the flow's copies of the SDC;
-                                    the SDC now names the reset generators, wk_rst_gen, and make
-                                    synth has not been run with it). Not timed: any corner but the slow one, any figure after buffering
-                                    or placement; sensor-gateway's timing step did not finish (it
-                                    ran out of the memory that other builds left).
+                                    a9507c3 (make synth, no pre-placement buffering, SDC as
+                                    committed; synthesis.rst, Results): clk_core fails on 2
+                                    endpoints only, the synchronizers that sample the core reset
+                                    as data (u_in_reset_sync, u_core_biu_reset_sync, -107 ns):
+                                    they take it after the reset generator's scan-mode bypass
+                                    gate, which drives the whole unbuffered reset net; the fix
+                                    (a data copy from the generator's flop, a second output of
+                                    wk_rst_gen) is not made. Every other clk_core endpoint
+                                    meets (worst 0.0 ps at a clock-gate enable latch with its
+                                    borrow, +89.4 ps at a flop); the suppression counters,
+                                    -350.6 ps on the tree of commit e6be9e3, meet with the
+                                    fixed-priority training grants; the table's registered
+                                    training stage came after that netlist (make synth-unit
+                                    UNIT=wk_btbpf: the L1-BTB write into the table +196.3 ps at
+                                    the default budget). clk_axi, tck, all 8,443 crossing
+                                    endpoints (+352.6 ps) met. Not timed: any corner but the
+                                    slow one, any figure after buffering or placement, the
+                                    reset assertion's path through clear arcs (weaknesses);
+                                    sensor-gateway's timing step did not finish (it ran out of
+                                    the memory that other builds left).
 =================================== ===========================================================
 
 Weaknesses found by review

@@ -298,6 +298,33 @@ delay with the whole load; the clock and reset nets are ideal and excluded befor
 Results: edge-application
 -------------------------
 
+Whole-core timing of the tree of commit a9507c3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_CFG=edge SYNTH_CORES=2`` (no pre-placement buffering) on a copy of the tree
+of commit a9507c3: the three core-clock reset generators (``wk_rst_gen``), the AXI crossing's
+reset handshake, the Debug Module's end of a lost system bus access, and the suppression
+table's fixed-priority training grants; the table's registered training stage came after it
+and is not in this netlist. The SDC was read as committed. Synthesis 51 min 15 s (3.9 GB peak),
+netlist to OpenDB 1 min 36 s (4.1 GB), timing step 3 min 46 s (5.0 GB), with a .ci/run of 8
+jobs beside it for most of the time. Reports ``wk_sta_*.rpt`` of the timing step:
+
+* 1,171,923 cells, 136 RAM macros.
+* ``clk_core``: 2 failing endpoints, both data inputs of synchronizers that sample the core's
+  reset as data (``u_in_reset_sync``, -106,990.3 ps, and ``u_core_biu_reset_sync``,
+  -106,477.1 ps): the reset generator's last flop reaches them through the scan-mode bypass
+  gate (an AO21) that drives the whole unbuffered core reset net, 89,645 ps in that gate alone.
+  The data copy must be taken from the flop before that gate (a second output of
+  ``wk_rst_gen``); not done yet. Every other ``clk_core`` endpoint meets: the worst, the
+  prefetcher's clock-gate enable latch (``u_pmu/u_cg_pf``) from the prediction unit's L1-BTB
+  update register, at 0.0 ps with its borrow; the worst flop endpoint +89.4 ps (a D-cache tag
+  macro into the ROB's event counters, ``wk_sta_paths.rpt``). The suppression table's
+  counters, which failed by 350.6 ps on the tree of commit e6be9e3, meet with the
+  fixed-priority grants.
+* ``clk_axi`` +2,653.5 ps; ``tck`` +4,910.9 ps; 8,443 crossing endpoints under their
+  exceptions, worst +352.6 ps (the hart's reset state synchronizer for the Debug Module); every
+  one of the 2,597 paths between the clocks has an exception.
+
 Whole-core timing of the tree of commit e6be9e3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

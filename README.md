@@ -193,16 +193,14 @@ program by the bound checkers (`dv/assertions/pmu`); the power-controller unit t
 gated-clock edge in light idle or stopped (`test-pmu`).
 
 Whole-core timing before placement (`make synth`, slow corner, no pre-placement buffering,
-`doc/synthesis.rst`), edge-application on the tree of commit e6be9e3 (1,183,471 cells, 136 RAM
-macros; 2.5 minutes and 4.8 GB for the timing step): `clk_core` fails on 512 endpoints, the
-L1-BTB prefetcher's suppression-table counters reached from the prediction unit's L1-BTB write
-decision (-350.6 ps, 69 cells); the table now registers the departures before its training
-choice and counter update (`make synth-unit UNIT=wk_btbpf`: the L1-BTB write into the table
-+196.3 ps at the unit's default port budget, -384.4 ps before), not timed with the core. `clk_axi`
-(+2,616.5 ps), the JTAG clock, all 8,420 crossing endpoints (+612.8 ps) and the five clock
-gating checks meet (that run had a stale instance name of the SDC replaced; the SDC now names
-the reset generators, and `make synth` has not been run since). The reset generators and the
-crossing's reset handshake came after that tree.
+`doc/synthesis.rst`), edge-application on the tree of commit a9507c3 (1,171,923 cells, 136 RAM
+macros; 3 min 46 s and 5.0 GB for the timing step): `clk_core` fails on 2 endpoints, the two
+synchronizers that sample the core reset as data through the unbuffered reset net (-107 ns; the
+data copy belongs before the generator's scan-mode bypass gate, not done yet); every other
+core-clock endpoint meets (worst 0.0 ps at a clock-gate enable latch, +89.4 ps at a flop),
+the suppression-table counters included (-350.6 ps on the earlier tree, met with its
+fixed-priority grants; its registered training stage came after this netlist). `clk_axi`
+(+2,653.5 ps), the JTAG clock and all 8,443 crossing endpoints (+352.6 ps) meet.
 Layout: `make pnr` routes the AXI crossing (with its reset handshake: WC setup +826.7 ps, hold
 +20.1 ps), the power controller and the bus interface with no DRC and positive setup and hold
 slack at both corners with a minimum delay at every port (worst: the bus interface, WC setup
@@ -215,18 +213,19 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
 `doc/known_issues.rst` holds the full list, a line and a reason each. In short:
 
 - Failing checks, listed so that they do not fail CI: `top_edge_perf_stream_fast` (an
-  always-ready slave needs fewer than 3.5 MSHRs busy for its 98.5 % of the bandwidth: 2.96).
+  always-ready slave needs fewer than 3.5 MSHRs busy for its 98.5 % of the bandwidth: 2.96),
+  `top_sensor_bpu_fencei_pf` (a prefetch-buffer hit in the window after fence.i, traced to an
+  entry prefetched after the fence: the front end runs past the window's closing counter read;
+  the program's window, not the design).
   `top_edge_perf_region` passes since the program measures suppression on and off
   interleaved (the kernel's suppression drops few triggers; the earlier runs, one after the
   other, differed by their position), and `top_sensor_perf_l3btb` since the
   program has a sensor-gateway form that fits the 4 KiB I-cache.
-- CI time: `.ci/run` with every target took 69 min 41 s on 8 cores (other builds beside it)
-  and 18,921 s of CPU on the integrated tree before its last fixes (310 passed, 4 failed:
-  `top_edge_perf_stream_fast`, listed, and three checks mended after it that pass alone on
-  the final tree), so at least 158 minutes on two processors: above CI's 120-minute limit.
-  With the debug programs at TCK 20 ns and the top-level mutants built without line
-  coverage at `-O0`, the estimate (from single checks, the whole run not repeated) is about
-  17,300 s, still above the limit.
+- CI time: `.ci/run` on a clean clone with an empty HOME (commit a4458c4, 8 cores, a
+  whole-core synthesis beside it) took 31 min 24 s for the make step and 12,415 s of CPU
+  (321 passed, 2 failed: the two listed checks). 12,415 s is at least 103 minutes on two
+  processors, under CI's 120-minute limit as a lower bound; the run was not made on a
+  two-processor machine.
 - Not built or not run: `make pnr` past the power controller, the bus interface and the AXI
   crossing (the sensor-gateway issue unit, ROB, prediction unit, MMU and fetch unit are above
   the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the
@@ -234,5 +233,5 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   the gate-level checks `gl-test` and `gl-xcheck` on the netlist, the vector unit, the
   hypervisor extension and the private L2 cache.
 - Timing is signed off nowhere: no figure after buffering or placement, none at the fast
-  corner for the whole core; the tree of commit e6be9e3 fails `clk_core` by 350.6 ps on the
-  prefetcher's suppression-table path.
+  corner for the whole core; the tree of commit a9507c3 fails `clk_core` on the two
+  synchronizers that sample the core reset as data through the unbuffered reset net.
