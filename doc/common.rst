@@ -175,11 +175,16 @@ rcv_rst_ni     in    low: every receiver of the domain's outputs is in reset
 clr_i          in    synchronous reset request from a flop of the ``clk_i`` domain
 test_mode_i    in    scan mode: ``rst_no`` is ``rst_ni``
 rst_no         out   reset of the domain, active low
+rst_state_no   out   the reset stage's last flop: ``rst_no`` outside scan mode, for use as
+                     data by another domain's synchronizer
 ============== ===== ==============================================================
 
 Structure: a two-flop ``wk_sync`` samples ``!rst_ni`` (reset value 1, the request held); its
-output, ORed with ``clr_i``, is the synchronous request (``clr_i``) of a ``wk_rst_sync``,
-whose output is ``rst_no``. Every flop has the asynchronous reset ``rst_ni || rcv_rst_ni``
+output, ORed with ``clr_i``, is the synchronous request (``clr_i``) of a ``wk_rst_sync``
+without its own bypass, whose output is ``rst_state_no``; ``rst_no`` is ``rst_state_no``
+behind the scan-mode bypass. The bypass gate drives the domain's whole reset net, so a
+register that samples the reset as data takes ``rst_state_no``, whose path does not run
+through that load. Every flop has the asynchronous reset ``rst_ni || rcv_rst_ni``
 (``rst_ni`` alone in test mode); no initial value is relied upon.
 
 Behaviour (edges are rising edges of ``clk_i``):

@@ -172,9 +172,9 @@ timing at 2.5 ns and 5 ns           Edge-application timed before placement on t
                                     endpoints only, the synchronizers that sample the core reset
                                     as data (u_in_reset_sync, u_core_biu_reset_sync, -107 ns):
                                     they take it after the reset generator's scan-mode bypass
-                                    gate, which drives the whole unbuffered reset net; the fix
-                                    (a data copy from the generator's flop, a second output of
-                                    wk_rst_gen) is not made. Every other clk_core endpoint
+                                    gate, which drives the whole unbuffered reset net; they
+                                    take the generator's flop (wk_rst_gen's rst_state_no) since,
+                                    not timed with the core again. Every other clk_core endpoint
                                     meets (worst 0.0 ps at a clock-gate enable latch with its
                                     borrow, +89.4 ps at a flop); the suppression counters,
                                     -350.6 ps on the tree of commit e6be9e3, meet with the

@@ -314,8 +314,8 @@ jobs beside it for most of the time. Reports ``wk_sta_*.rpt`` of the timing step
   reset as data (``u_in_reset_sync``, -106,990.3 ps, and ``u_core_biu_reset_sync``,
   -106,477.1 ps): the reset generator's last flop reaches them through the scan-mode bypass
   gate (an AO21) that drives the whole unbuffered core reset net, 89,645 ps in that gate alone.
-  The data copy must be taken from the flop before that gate (a second output of
-  ``wk_rst_gen``); not done yet. Every other ``clk_core`` endpoint meets: the worst, the
+  Since that run the two synchronizers take the generator's flop before that gate
+  (``wk_rst_gen``'s ``rst_state_no``); not timed with the core again. Every other ``clk_core`` endpoint meets: the worst, the
   prefetcher's clock-gate enable latch (``u_pmu/u_cg_pf``) from the prediction unit's L1-BTB
   update register, at 0.0 ps with its borrow; the worst flop endpoint +89.4 ps (a D-cache tag
   macro into the ROB's event counters, ``wk_sta_paths.rpt``). The suppression table's

@@ -9,14 +9,18 @@
 // rst_no at once, without a clock (power-on). Every flop's asynchronous reset is
 // rst_ni || rcv_rst_ni, so rcv_rst_ni low alone does nothing, and after both were low rst_no
 // rises at the fourth or fifth edge after rst_ni rises, whichever input rises first.
-// test_mode_i: rst_no is rst_ni, and rst_ni alone resets the flops.
+// test_mode_i: rst_no is rst_ni, and rst_ni alone resets the flops. rst_state_no is the last
+// flop itself, before the scan-mode bypass that drives the domain's reset net: the copy that
+// another domain's synchronizer samples as data, so that its path does not run through the
+// reset net's whole load (equal to rst_no outside scan mode).
 module wk_rst_gen (
     input  logic clk_i,        // clock of the reset domain, free-running
     input  logic rst_ni,       // reset input, asynchronous, active low; sampled as data
     input  logic rcv_rst_ni,   // low: every receiver of the domain's outputs is in reset
     input  logic clr_i,        // synchronous reset request from a flop of the clk_i domain
     input  logic test_mode_i,  // scan mode: rst_no is rst_ni
-    output logic rst_no        // reset of the domain, active low
+    output logic rst_no,       // reset of the domain, active low
+    output logic rst_state_no  // the reset stage's last flop, for use as data
 );
 
   logic gen_rst_n;  // asynchronous reset of the generator's flops
@@ -41,12 +45,15 @@ module wk_rst_gen (
 
   assign req_any = req_rst || clr_i;
 
+  // The reset stage without its own bypass: the bypass is applied here, after the data copy.
   wk_rst_sync u_rst_sync (
       .clk_i      (clk_i),
       .rst_ni     (gen_rst_n),
       .clr_i      (req_any),
-      .test_mode_i(test_mode_i),
-      .rst_no     (rst_no)
+      .test_mode_i(1'b0),
+      .rst_no     (rst_state_no)
   );
+
+  assign rst_no = test_mode_i ? rst_ni : rst_state_no;
 
 endmodule

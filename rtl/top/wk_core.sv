@@ -119,11 +119,10 @@ module wk_core
   // Resets: three reset domains on the core clock, asserted and released at core clock edges
   // (wk_rst_gen), and the AXI side of the crossing (doc/integration.rst, Resets)
   // ==========================================================================================
-  // rst_n, the core's reset, is also sampled as data by the bus domain (u_core_biu_reset_sync)
-  // and the Debug Module's (u_in_reset_sync): intended crossings between reset domains
-  /* verilator lint_off SYNCASYNCNET */
+  // The core's reset state is sampled as data by the bus domain (u_core_biu_reset_sync) and the
+  // Debug Module's (u_in_reset_sync) from the generator's flop (rst_core_state_n), not from
+  // the reset net rst_n, whose whole load would lie on that path.
   logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
   logic rst_axi_n;  // AXI side of the crossing: rst_axi_ni released in the AXI clock
   logic rst_dm_n;  // Debug Module reset domain
   logic rst_biu_n;  // bus reset domain: the bus interface and the crossing's core side
@@ -133,6 +132,7 @@ module wk_core
   logic rst_rcv_dm_n;  // receivers of the DM (core domain, bus domain) not both in reset
   logic dm_core_reset;  // the Debug Module resets the hart (ndmreset or hartreset), a flop
   logic rst_core_dm_n;  // the hart's reset request or its reset, as data for the DM
+  logic rst_core_state_n;  // the core reset generator's last flop: rst_n as data
   logic core_dm_in_reset;  // the hart is held in reset, synchronized for the Debug Module
   logic core_biu_reset;  // the core side is in reset, synchronized as data into the bus domain
 
@@ -149,23 +149,25 @@ module wk_core
   // at the edge after the DM's flop rises and rises two edges after it falls. In scan mode the
   // DM's flop is part of a scan chain and must not reset the core.
   wk_rst_gen u_core_rst_gen (
-      .clk_i      (clk_core_i),
-      .rst_ni     (rst_core_axi_n),
-      .rcv_rst_ni (rst_rcv_core_n),
-      .clr_i      (dm_core_reset && !test_en_i),
-      .test_mode_i(test_en_i),
-      .rst_no     (rst_n)
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_core_axi_n),
+      .rcv_rst_ni  (rst_rcv_core_n),
+      .clr_i       (dm_core_reset && !test_en_i),
+      .test_mode_i (test_en_i),
+      .rst_no      (rst_n),
+      .rst_state_no(rst_core_state_n)
   );
 
   // Debug Module: its own reset only; it keeps its state across the core's and the bus's
   // resets.
   wk_rst_gen u_dm_rst_gen (
-      .clk_i      (clk_core_i),
-      .rst_ni     (rst_dm_ni),
-      .rcv_rst_ni (rst_rcv_dm_n),
-      .clr_i      (1'b0),
-      .test_mode_i(test_en_i),
-      .rst_no     (rst_dm_n)
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_dm_ni),
+      .rcv_rst_ni  (rst_rcv_dm_n),
+      .clr_i       (1'b0),
+      .test_mode_i (test_en_i),
+      .rst_no      (rst_dm_n),
+      .rst_state_no()
   );
 
   // Bus domain: the bus interface, the core side of the AXI crossing and the DM's window
@@ -173,12 +175,13 @@ module wk_core
   // hartreset, ndmreset) leaves its record of outstanding transactions, its write engine and
   // the crossing running.
   wk_rst_gen u_biu_rst_gen (
-      .clk_i      (clk_core_i),
-      .rst_ni     (rst_axi_ni),
-      .rcv_rst_ni (rst_rcv_biu_n),
-      .clr_i      (1'b0),
-      .test_mode_i(test_en_i),
-      .rst_no     (rst_biu_n)
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_axi_ni),
+      .rcv_rst_ni  (rst_rcv_biu_n),
+      .clr_i       (1'b0),
+      .test_mode_i (test_en_i),
+      .rst_no      (rst_biu_n),
+      .rst_state_no()
   );
 
   // AXI side of the crossing: asserted with the port (the master's VALIDs are low while
@@ -196,7 +199,7 @@ module wk_core
   // hart unavailable from two or three edges after the request, before the core enters
   // reset, until two edges after the core leaves it. It comes out of the DM's reset reading
   // "in reset" until it has sampled.
-  assign rst_core_dm_n = rst_core_axi_n && rst_n && (test_en_i || !dm_core_reset);
+  assign rst_core_dm_n = rst_core_axi_n && rst_core_state_n && (test_en_i || !dm_core_reset);
 
   wk_sync #(
       .WIDTH      (1),
@@ -209,9 +212,10 @@ module wk_core
       .q_o   (core_dm_in_reset)
   );
 
-  // The core's reset reaches the bus domain only as data: rst_n, which stays low for at least
-  // two core edges after any assertion, sampled by two flops of the bus domain
-  // (core_biu_reset reads "in reset" out of the bus reset until it has sampled).
+  // The core's reset reaches the bus domain only as data: the core reset generator's last flop
+  // (rst_n outside scan mode), which stays low for at least two core edges after any
+  // assertion, sampled by two flops of the bus domain (core_biu_reset reads "in reset" out of
+  // the bus reset until it has sampled).
   wk_sync #(
       .WIDTH      (1),
       .STAGES     (2),
@@ -219,7 +223,7 @@ module wk_core
   ) u_core_biu_reset_sync (
       .clk_i (clk_core_i),
       .rst_ni(rst_biu_n),
-      .d_i   (!rst_n),
+      .d_i   (!rst_core_state_n),
       .q_o   (core_biu_reset)
   );
 

@@ -147,10 +147,11 @@ bind wk_find_first_n wk_find_first_n_sva #(
 );
 
 bind wk_rst_gen wk_rst_gen_sva u_wk_rst_gen_sva (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .rcv_rst_ni (rcv_rst_ni),
-    .clr_i      (clr_i),
-    .test_mode_i(test_mode_i),
-    .rst_no     (rst_no)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rcv_rst_ni  (rcv_rst_ni),
+    .clr_i       (clr_i),
+    .test_mode_i (test_mode_i),
+    .rst_no      (rst_no),
+    .rst_state_no(rst_state_no)
 );

@@ -6,7 +6,7 @@
 // falls at an edge only with clr_i at that edge or rst_ni low at the second or third edge
 // before (a_fall_cause), and rises only with rst_ni high at the second and third edges before
 // and clr_i low at that edge and the one before (a_rise_cause); both inputs low hold it low
-// (a_at_once). Test mode: rst_no is rst_ni.
+// (a_at_once). Test mode: rst_no is rst_ni. Outside it rst_state_no is rst_no (a_state_copy).
 // The edge checks run at each change of rst_no, the others at clock edges.
 module wk_rst_gen_sva (
     input logic clk_i,
@@ -14,7 +14,8 @@ module wk_rst_gen_sva (
     input logic rcv_rst_ni,
     input logic clr_i,
     input logic test_mode_i,
-    input logic rst_no
+    input logic rst_no,
+    input logic rst_state_no
 );
 
   localparam int unsigned CntMax = 7;
@@ -96,5 +97,14 @@ module wk_rst_gen_sva (
 
   a_bypass :
   assert property (@(posedge clk_i) started && test_mode_i |-> rst_no == rst_ni);
+
+  // The data copy is the reset itself outside scan mode (checked at every change of either).
+  always @(rst_no or rst_state_no) begin
+    if (!test_mode_i) begin
+      a_state_copy :
+      assert (rst_state_no === rst_no || !started)
+      else $error("wk_rst_gen: rst_state_no %b differs from rst_no %b", rst_state_no, rst_no);
+    end
+  end
 
 endmodule

@@ -34,12 +34,13 @@ module tb_common_rst;
   logic rst_no;
 
   wk_rst_gen u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .rcv_rst_ni (rcv_n),
-      .clr_i      (clr),
-      .test_mode_i(test_mode),
-      .rst_no     (rst_no)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rcv_rst_ni  (rcv_n),
+      .clr_i       (clr),
+      .test_mode_i (test_mode),
+      .rst_no      (rst_no),
+      .rst_state_no()
   );
 
   rst_gen_model model;

@@ -37,12 +37,13 @@ module tb_dbg;
   // core's reset and the bus domain's standing in for rst_core_ni and rst_axi_ni: asserted at
   // once only while both are low as well, else at a clock edge.
   wk_rst_gen u_dm_rst (
-      .clk_i      (clk),
-      .rst_ni     (rst_dm_raw_n),
-      .rcv_rst_ni (rst_hart_n || rst_win_n),
-      .clr_i      (1'b0),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_dm_n)
+      .clk_i       (clk),
+      .rst_ni      (rst_dm_raw_n),
+      .rcv_rst_ni  (rst_hart_n || rst_win_n),
+      .clr_i       (1'b0),
+      .test_mode_i (1'b0),
+      .rst_no      (rst_dm_n),
+      .rst_state_no()
   );
 
   // ---- JTAG

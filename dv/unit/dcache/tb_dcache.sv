@@ -94,12 +94,13 @@ module tb_dcache;
   // input asserts its domain's reset at a core clock edge, at once only while every port is
   // low (power-on); a bus reset implies the core's. The AXI side's reset as in wk_core.
   wk_rst_gen u_core_rst_gen (
-      .clk_i      (clk_core),
-      .rst_ni     (rst_core_ext_n && rst_axi_ext_n),
-      .rcv_rst_ni (rst_axi_ext_n || rst_dm_ext_n),
-      .clr_i      (1'b0),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_core_n)
+      .clk_i       (clk_core),
+      .rst_ni      (rst_core_ext_n && rst_axi_ext_n),
+      .rcv_rst_ni  (rst_axi_ext_n || rst_dm_ext_n),
+      .clr_i       (1'b0),
+      .test_mode_i (1'b0),
+      .rst_no      (rst_core_n),
+      .rst_state_no()
   );
 
   wk_rst_sync u_axi_rst_sync (
@@ -116,12 +117,13 @@ module tb_dcache;
   logic core_biu_reset;
 
   wk_rst_gen u_biu_rst_gen (
-      .clk_i      (clk_core),
-      .rst_ni     (rst_axi_ext_n),
-      .rcv_rst_ni (rst_core_ext_n || rst_dm_ext_n),
-      .clr_i      (1'b0),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_biu_n)
+      .clk_i       (clk_core),
+      .rst_ni      (rst_axi_ext_n),
+      .rcv_rst_ni  (rst_core_ext_n || rst_dm_ext_n),
+      .clr_i       (1'b0),
+      .test_mode_i (1'b0),
+      .rst_no      (rst_biu_n),
+      .rst_state_no()
   );
 
   wk_sync #(

@@ -195,9 +195,9 @@ gated-clock edge in light idle or stopped (`test-pmu`).
 Whole-core timing before placement (`make synth`, slow corner, no pre-placement buffering,
 `doc/synthesis.rst`), edge-application on the tree of commit a9507c3 (1,171,923 cells, 136 RAM
 macros; 3 min 46 s and 5.0 GB for the timing step): `clk_core` fails on 2 endpoints, the two
-synchronizers that sample the core reset as data through the unbuffered reset net (-107 ns; the
-data copy belongs before the generator's scan-mode bypass gate, not done yet); every other
-core-clock endpoint meets (worst 0.0 ps at a clock-gate enable latch, +89.4 ps at a flop),
+synchronizers that sample the core reset as data through the unbuffered reset net (-107 ns;
+they take the generator's flop before its scan-mode bypass gate since, not timed again);
+every other core-clock endpoint meets (worst 0.0 ps at a clock-gate enable latch, +89.4 ps at a flop),
 the suppression-table counters included (-350.6 ps on the earlier tree, met with its
 fixed-priority grants; its registered training stage came after this netlist). `clk_axi`
 (+2,653.5 ps), the JTAG clock and all 8,443 crossing endpoints (+352.6 ps) meet.
@@ -233,5 +233,6 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   the gate-level checks `gl-test` and `gl-xcheck` on the netlist, the vector unit, the
   hypervisor extension and the private L2 cache.
 - Timing is signed off nowhere: no figure after buffering or placement, none at the fast
-  corner for the whole core; the tree of commit a9507c3 fails `clk_core` on the two
-  synchronizers that sample the core reset as data through the unbuffered reset net.
+  corner for the whole core; the tree of commit a9507c3 fails `clk_core` only on the two
+  synchronizers that sampled the core reset as data through the unbuffered reset net (changed
+  since, not timed again).
