@@ -131,19 +131,18 @@ Requirement figures not met or not measured
 figure                              status
 =================================== ===========================================================
 CI time with mutants: half an       Not shown on two processors. .ci/run on a clean clone with
-hour on 8 cores, under 120          an empty HOME, 8 cores, commit a4458c4 (a whole-core make
-minutes on 2                        synth of 2 threads beside it): make step 1,884 s (31 min 24
-                                    s), 12,415 s of CPU (user 11,387 s, system 1,028 s), 321
-                                    passed and 2 failed (the two failing checks above). 12,415 s
-                                    of CPU is at least 103 minutes on two processors: under the
+hour on 8 cores, under 120          an empty HOME, 8 cores, commit 8877d9d: make step 1,438 s
+minutes on 2                        (24 min), 11,028 s of CPU (user 10,115 s, system 912 s), 321
+                                    passed and 2 failed (the two failing checks above). 11,028 s
+                                    of CPU is at least 92 minutes on two processors: under the
                                     120-minute limit as a lower bound (perfect use of both), not
                                     a measurement on a two-processor machine; the half-hour aim
-                                    on 8 cores is missed by 1 min 24 s. Largest: tb_edge 935 s,
-                                    tb_sensor 707 s, mmu_edge 542 s, mmu_sensor 495 s, the DM
-                                    unit tests 408 s (dbg) and 398 s (dbg_sensor), mutant-15 359
-                                    s, mutant-24 333 s, bpu 263 s (``results/<check>.time``,
-                                    printed by .ci/run). Changed
-                                    before that run: the debug programs at TCK 20 ns apart from
+                                    on 8 cores is met in that run. Largest: tb_edge 788 s,
+                                    tb_sensor 612 s, mmu_edge 429 s, mmu_sensor 426 s
+                                    (``results/<check>.time``, printed by .ci/run). The run
+                                    before it (commit a4458c4, a whole-core make synth beside
+                                    it) took 31 min 24 s and 12,415 s. Changed before those
+                                    runs: the debug programs at TCK 20 ns apart from
                                     dbg_examine, dbg_wfi and dbg_qch at the SDC's 50 ns; the two
                                     top-level mutants' copies built without line coverage and
                                     with the per-cycle code at -O0. The earlier run (commit

@@ -221,11 +221,10 @@ fetch unit 62,274 (222,037), `make synth-unit SYNTH_CFG=sensor`.
   interleaved (the kernel's suppression drops few triggers; the earlier runs, one after the
   other, differed by their position), and `top_sensor_perf_l3btb` since the
   program has a sensor-gateway form that fits the 4 KiB I-cache.
-- CI time: `.ci/run` on a clean clone with an empty HOME (commit a4458c4, 8 cores, a
-  whole-core synthesis beside it) took 31 min 24 s for the make step and 12,415 s of CPU
-  (321 passed, 2 failed: the two listed checks). 12,415 s is at least 103 minutes on two
-  processors, under CI's 120-minute limit as a lower bound; the run was not made on a
-  two-processor machine.
+- CI time: `.ci/run` on a clean clone with an empty HOME (commit 8877d9d, 8 cores) took
+  24 min for the make step and 11,028 s of CPU (321 passed, 2 failed: the two listed checks).
+  11,028 s is at least 92 minutes on two processors, under CI's 120-minute limit as a lower
+  bound; the run was not made on a two-processor machine.
 - Not built or not run: `make pnr` past the power controller, the bus interface and the AXI
   crossing (the sensor-gateway issue unit, ROB, prediction unit, MMU and fetch unit are above
   the 60,000 cells a layout can take here, the D-cache now below it is not laid out yet; the
