@@ -16,9 +16,3 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/top/wk_core.sv" -match "*_pmu_*"
 lint_off -rule PINCONNECTEMPTY -file "rtl/top/wk_core.sv"
 
 
-// The bus domain's reset is also data on purpose: the Debug Module samples rst_biu_n through
-// a two-flop wk_sync of its own domain, so that its system bus engine ends an access that the
-// bus interface's reset has lost (doc/debug.rst, system bus access). Verilator names the net
-// after one of its loads: in wk_core, or the write-side reset of the AXI crossing's FIFOs.
-lint_off -rule SYNCASYNCNET -file "rtl/top/wk_core.sv" -match "*'wk_core.rst_biu_n'*"
-lint_off -rule SYNCASYNCNET -file "rtl/common/wk_cdc_fifo.sv" -match "*'wk_core.u_axi_cdc.u_*_fifo.wr_side_rst_in_n'*"

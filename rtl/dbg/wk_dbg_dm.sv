@@ -7,7 +7,8 @@
 // four beats in the next four cycles. SBA: one access at a time, request held until ready.
 // Hart-control outputs come from flops. rst_ni comes from wk_rst_gen (asserted at a clock
 // edge); the window ports' handshakes are reset with their requester (rst_win_ni). The SBA
-// engine sees rst_win_ni as data, two DM-domain flops late, and ends an access it loses.
+// engine sees that reset as data (rst_win_state_ni, its generator's flop), two DM-domain flops
+// late, and ends an access it loses.
 module wk_dbg_dm
   import wk_pkg::*;
   import wk_dbg_pkg::*;
@@ -16,6 +17,7 @@ module wk_dbg_dm
     input  logic             clk_i,                   // core clock, free-running
     input  logic             rst_ni,                  // Debug Module reset (wk_rst_gen)
     input  logic             rst_win_ni,              // reset of the window's requester (BIU)
+    input  logic             rst_win_state_ni,        // the same reset's state, as data
     // DMI (core clock side of the DTM's crossing); one response per request, in order
     input  logic             dmi_req_valid_i,
     output logic             dmi_req_ready_o,
@@ -148,8 +150,9 @@ module wk_dbg_dm
   );
 
   // The bus interface's reset reaches the SBA engine only as data, through two flops of the
-  // DM's domain (rst_win_ni may change between edges). Out of the DM's reset they read "in
-  // reset" until they have sampled, two cycles in which dmactive is still 0.
+  // DM's domain (rst_win_state_ni: the reset generator's flop, not the reset net). Out of the
+  // DM's reset they read "in reset" until they have sampled, two cycles in which dmactive is
+  // still 0.
   wk_sync #(
       .WIDTH      (1),
       .STAGES     (2),
@@ -157,7 +160,7 @@ module wk_dbg_dm
   ) u_win_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (!rst_win_ni),
+      .d_i   (!rst_win_state_ni),
       .q_o   (biu_dm_in_reset)
   );
 

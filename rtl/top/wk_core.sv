@@ -133,6 +133,7 @@ module wk_core
   logic dm_core_reset;  // the Debug Module resets the hart (ndmreset or hartreset), a flop
   logic rst_core_dm_n;  // the hart's reset request or its reset, as data for the DM
   logic rst_core_state_n;  // the core reset generator's last flop: rst_n as data
+  logic rst_biu_state_n;  // the bus reset generator's last flop: rst_biu_n as data (the DM)
   logic core_dm_in_reset;  // the hart is held in reset, synchronized for the Debug Module
   logic core_biu_reset;  // the core side is in reset, synchronized as data into the bus domain
 
@@ -181,7 +182,7 @@ module wk_core
       .clr_i       (1'b0),
       .test_mode_i (test_en_i),
       .rst_no      (rst_biu_n),
-      .rst_state_no()
+      .rst_state_no(rst_biu_state_n)
   );
 
   // AXI side of the crossing: asserted with the port (the master's VALIDs are low while
@@ -1168,6 +1169,7 @@ module wk_core
       .clk_i                 (clk_core_i),
       .rst_ni                (rst_dm_n),
       .rst_win_ni            (rst_biu_n),
+      .rst_win_state_ni      (rst_biu_state_n),
       .dmi_req_valid_i       (dtm_dm_dmi_req_valid),
       .dmi_req_ready_o       (dm_dtm_dmi_req_ready),
       .dmi_req_i             (dtm_dm_dmi_req),

@@ -121,6 +121,7 @@ module tb_dbg;
       .clk_i                 (clk),
       .rst_ni                (rst_dm_n),
       .rst_win_ni            (rst_win_n),
+      .rst_win_state_ni      (rst_win_n),
       .dmi_req_valid_i       (dm_dmi_req_valid),
       .dmi_req_ready_o       (dmi_req_ready),
       .dmi_req_i             (dmi_req),
