@@ -87,11 +87,13 @@ Window answers to the LSU and the     the ports' handshake state is reset with t
 I-cache                               interface (``rst_win_ni``), not by the DM's reset:
                                       requester and responder reset together, and every
                                       access taken is answered, also across a DM reset.
-The bus interface's reset into the    ``rst_win_ni`` is data to the system bus engine: two
+The bus interface's reset into the    That reset is data to the system bus engine: two
 system bus engine                     flops of the DM's domain (``u_win_rst_sync``, a
                                       ``wk_sync`` reset by the DM's reset to "in reset")
-                                      sample it, and the engine ends the access it holds
-                                      while they read "in reset" (Register behaviour).
+                                      sample ``rst_win_state_ni``, the bus reset
+                                      generator's flop (not the reset net), and the engine
+                                      ends the access it holds while they read "in reset"
+                                      (Register behaviour).
 ===================================== ======================================================
 
 While the TCK side of a crossing has no clock (TCK stopped), the core side stays empty and
