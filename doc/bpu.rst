@@ -1071,16 +1071,28 @@ disabled (799 / 801 TAGE overrides); one ``jalr`` dispatching to 8 handlers in a
 order mispredicted 4 / 4 times with the indirect predictor enabled and 1,402 / 1,402 times with
 it disabled (1,225 / 1,224 indirect overrides).
 
-The interpreter loop of ``perf_indirect`` (one ``jr`` to 8 handlers in a 16-step order in
-which every handler appears twice, so the next target follows from the last two): with the
-former single direct-mapped table and the plain path-history fold, a trace of the run showed
-the 16 contexts of the dispatch on only 8 indices (the dispatch jump's entries cancelled and the
-handlers' branches were reduced to the XOR of their codes), and 306 of 1000 dispatches were
-predicted right on edge-application. With the two tables and ``pfold``, ``make
-test-top_edge_perf_indirect`` measures 994 of 1000 (3 mispredicts in 512 counted dispatches,
-457 indirect overrides; target 900). Not yet run on sensor-gateway with this design (its
-figure was 373 of 1000 with the former one); a scratch model of the tables outside the project
-predicts a low figure there (2 x 16 entries for 16 contexts). Not run yet: synthesis and timing (the stage paths above are estimates).
+The interpreter loop of ``perf_indirect`` is one ``jr`` to 8 handlers in the 16-step order
+0 1 2 3 4 5 6 7 7 5 3 1 6 4 2 0, in which every handler appears twice and every pair of
+successive handlers once, so the next target follows from the last two. ``make
+test-top_edge_perf_indirect`` measures 994 of 1000 dispatches predicted right (3 mispredicts
+in 512 counted dispatches, 457 indirect overrides; the test's bound is 900, no requirement
+sets a figure for indirect prediction); ``make test-top_sensor_perf_indirect`` prints 369 of
+1000 (2 x 16 entries for the loop's 16 contexts).
+
+That figure holds for that order, not for every loop of its kind. Other 16-opcode orders were
+measured outside the suite (no make target runs them) on edge-application, AXI memory with an
+8-cycle first-beat latency, M mode, in a dispatch loop of the same kind: a count-down exit
+branch, the opcode loaded from the bytecode, the index wrapped by a branch, the handler
+address loaded from a table, one ``jalr``, 8 handlers at 16-byte boundaries each adding to a
+register and jumping back; one warm pass of 480 dispatches, one counted pass of 480, every
+branch mispredict of the loop charged to the dispatches. The loop's conditional branches cost about 10 mispredicts, so it
+reaches about 98 % at most. Of 40 random orders, 30 gave 91.7 % to 98.1 % (28 of them 97 % or
+more) and 10 gave 78.3 % (6 7 3 6 7 0 1 2 2 3 6 3 6 7 2 3) to 85.6 %; among those 10 are
+4 5 7 6 3 5 5 4 2 3 1 2 6 1 0 2 (85.4 %) and 5 6 2 6 0 7 3 5 3 1 5 2 7 4 3 4 (85.2 %), in
+which the last two opcodes determine the next. The order 0 4 7 1 4 3 4 5 0 0 1 7 5 7 3 1,
+whose next opcode also follows from the last two (six handlers, four of them three times),
+gave 84.2 % (76 mispredicts, 465 indirect overrides), the same on commit e6be9e3. The stage
+paths above are estimates; the unit's timed paths are in ``synthesis.rst``.
 
 Next release (L3-BTB, write queues with probes, copy queue, TAGE rules), what was run: Verilator
 and slang lint of both configurations, Verible format of the unit's files, the Yosys

@@ -340,7 +340,13 @@ A bit on a wrong path               A may be set by a wrong-path load or fetch (
                                     does.
 indirect target predictor           Two tables (path histories of 16 and 32 bits); the
                                     sensor-gateway configuration (2 x 16 entries) predicts 369
-                                    of 1000 interpreter-loop dispatches (printed). A correction
+                                    of 1000 interpreter-loop dispatches (printed). The
+                                    edge-application figure (994 of 1000, ``make
+                                    test-top_edge_perf_indirect``) is of the test's bytecode: in
+                                    a loop of the same kind measured outside the suite, 10 of 40
+                                    random 16-opcode orders were predicted below 90 %, down to
+                                    78.3 %, two of them orders in which the last two opcodes set
+                                    the next (``bpu.rst``, Verification). A correction
                                     that misses the L1-BTB sends no stale-copy write, so an old
                                     L2-BTB or L3-BTB copy of a changed branch stays until the
                                     new L1-BTB entry is evicted (its ``ALLOC`` rewrites the

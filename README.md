@@ -169,7 +169,7 @@ only). Unit figures are the unit test's `FIGURE` lines.
 | cycles of the L3-BTB loop, L3-BTB on / off | on < off | 41,845 / 60,023 | | `test-top_edge_perf_l3btb` |
 | useless prefetches, suppression on against off (biased branches) | >= 40 % fewer | 2 against 1,025 (99.8 % fewer) | 0 against 0 (printed) | `test-top_<cfg>_perf_bias` |
 | mispredicts with the TAGE-class predictor / without (each conditional branch at the end of its own 32-byte fetch block; doc/bpu.rst: one branch per block) | <= 0.5 | 0.135 | 0.164 | `test-top_<cfg>_perf_tage` |
-| interpreter-loop indirect jumps predicted right (one dispatch jalr, 8 handlers, a 16-opcode bytecode repeated) | >= 90 % | 99.4 % | 36.9 % | `test-top_<cfg>_perf_indirect` |
+| interpreter-loop indirect jumps predicted right, the test's loop: one dispatch jalr, 8 handlers, its 16-opcode bytecode repeated, in which each handler appears twice and the last two opcodes set the next (test bound; no requirement figure). Other 16-opcode orders of such a loop, measured outside the suite on edge-application (no make target): 78.3 % to 98.1 %, 10 of 40 random orders below 90 %, 84.2 % for another in which the last two opcodes set the next (`doc/bpu.rst`, Verification) | >= 90 % | 99.4 % | 36.9 % | `test-top_<cfg>_perf_indirect` |
 | load-to-use on a D-cache hit (pointer chase) | 3 cycles | 3.000 | 2.999 | `test-top_<cfg>_perf_ptrchase` |
 | streaming read, AXI read bandwidth (8-cycle first-beat latency) | >= 80 % | 89.8 % | 22.4 % | `test-top_<cfg>_perf_stream` |
 | read MSHRs busy during that stream (occupancy event) | >= 3.5 | 3.982 | 0.963 | `test-top_<cfg>_perf_stream` |
