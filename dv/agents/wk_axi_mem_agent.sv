@@ -259,25 +259,28 @@ module wk_axi_mem_agent
 
   function automatic void configure_id_hold();
     string arg;
-    int unsigned id;
     if ($value$plusargs("axi_rid_hold=%s", arg)) begin
-      if ($sscanf(arg, "%d:%d", id, rid_hold_cycles) != 2 || id >= (1 << IdW)) begin
-        $fatal(1, "[axi mem] bad +axi_rid_hold=%s", arg);
-      end
+      parse_id_hold("axi_rid_hold", arg, "reads", "AR", rid_hold_id, rid_hold_cycles);
       rid_hold = 1;
-      rid_hold_id = IdW'(id);
-      $display("[axi mem] reads of ID %0d answered %0d cycles after AR at the earliest", id,
-               rid_hold_cycles);
     end
     if ($value$plusargs("axi_bid_hold=%s", arg)) begin
-      if ($sscanf(arg, "%d:%d", id, bid_hold_cycles) != 2 || id >= (1 << IdW)) begin
-        $fatal(1, "[axi mem] bad +axi_bid_hold=%s", arg);
-      end
+      parse_id_hold("axi_bid_hold", arg, "writes", "WLAST", bid_hold_id, bid_hold_cycles);
       bid_hold = 1;
-      bid_hold_id = IdW'(id);
-      $display("[axi mem] writes of ID %0d answered %0d cycles after WLAST at the earliest", id,
-               bid_hold_cycles);
     end
+  endfunction
+
+  // One +<name>=id:N argument: the responses of AXI ID id ("what") answered N cycles after
+  // "after" at the earliest.
+  function automatic void parse_id_hold(string name, string arg, string what, string after,
+                                        output logic [IdW-1:0] id_o,
+                                        output longint unsigned cycles_o);
+    int unsigned id;
+    if ($sscanf(arg, "%d:%d", id, cycles_o) != 2 || id >= (1 << IdW)) begin
+      $fatal(1, "[axi mem] bad +%s=%s", name, arg);
+    end
+    id_o = IdW'(id);
+    $display("[axi mem] %s of ID %0d answered %0d cycles after %s at the earliest", what, id,
+             cycles_o, after);
   endfunction
 
   function automatic void configure_wr_err();

@@ -98,6 +98,16 @@ package dbg_tb_model_pkg;
     ev_q.push_back(e);
   endfunction
 
+  // A level change seen by a monitor (EvInReset, EvBusReset): the new level in data[0],
+  // complete when pushed.
+  function automatic void push_level_ev(ev_kind_e kind, bit level);
+    dbg_ev e = new();
+    e.kind = kind;
+    e.data = 64'(level);
+    push_ev(e);
+    e.done = 1;
+  endfunction
+
   // Equal in the bits of mask (the simulator is two-state: unknown bits are masked out).
   function automatic bit match32(logic [31:0] obs, logic [31:0] exp, logic [31:0] mask = '1);
     return ((obs ^ exp) & mask) == 0;

@@ -308,23 +308,9 @@ module tb_dbg;
           u_cov.sample_dmi(e.op, e.addr, e.wdata, e.rdata);
         end
       end
-      if (in_reset != last_in_reset) begin
-        dbg_ev e;
-        e = new();
-        e.kind = EvInReset;
-        e.data = 64'(in_reset);
-        push_ev(e);
-        e.done = 1;
-      end
+      if (in_reset != last_in_reset) push_level_ev(EvInReset, in_reset);
       last_in_reset <= in_reset;
-      if (rst_win_n != last_win) begin
-        dbg_ev e;
-        e = new();
-        e.kind = EvBusReset;
-        e.data = 64'(rst_win_n);
-        push_ev(e);
-        e.done = 1;
-      end
+      if (rst_win_n != last_win) push_level_ev(EvBusReset, rst_win_n);
       last_win <= rst_win_n;
     end
     model.log_outputs(cycle, {dmactive, ndmreset, core_reset, resethaltreq, haltreq});
